@@ -1,0 +1,801 @@
+Gilding-EVB interface specification
+===================================
+
+Gilding-EVB takes the readout of four pixel chips on four 1.28 Gb/s links, matches their
+fragments to the L1 accepts of the timing system, and sends whole events on one 2.56 Gb/s
+uplink. This document fixes what is seen at the ports: the signals, the chip stream, the
+uplink packets, the registers, and the rules that decide what each event contains. It is
+written so that a testbench and a reference model can be built from it alone.
+
+Everything runs on one clock, ``clk``, at 80 MHz. A cycle below is one ``clk`` period and an
+edge is a rising edge of ``clk``. An event time is 80 cycles, the mean spacing of L1 accepts
+at the nominal 1 MHz rate.
+
+
+Ports
+-----
+
+The top module is ``gld_top``. Chip-indexed ports are packed arrays with chip 0 in the low
+slice (``link_data[c]`` is chip ``c``'s word).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 8 64
+
+   * - Signal
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - 80 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous active-low reset of the whole block
+   * - ``link_data``
+     - in
+     - 4 x 16
+     - deserialized chip link words, bit 0 is the earliest bit on the link
+   * - ``link_valid``
+     - in
+     - 4
+     - a word is presented on this edge; there is no backpressure
+   * - ``resync_req``
+     - out
+     - 4
+     - one-cycle pulse asking the chip to resynchronize
+   * - ``l1a_valid``
+     - in
+     - 1
+     - L1 accept on this edge; there is no backpressure
+   * - ``l1a_id``
+     - in
+     - 32
+     - L1 ID of the accept
+   * - ``l1a_bcid``
+     - in
+     - 12
+     - bunch-crossing ID of the accept
+   * - ``busy``
+     - out
+     - 1
+     - trigger throttle request, high during reset
+   * - ``up_data``
+     - out
+     - 32
+     - uplink word
+   * - ``up_valid``
+     - out
+     - 1
+     - ``up_data`` holds a word
+   * - ``up_ready``
+     - in
+     - 1
+     - the serializer takes the word on this edge
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 write byte strobes
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``pslverr``
+     - out
+     - 1
+     - APB4 error, valid with ``pready``
+
+A transfer on the uplink happens on an edge where ``up_valid`` and ``up_ready`` are both high.
+While ``up_valid`` is high and ``up_ready`` is low, ``up_data`` and ``up_valid`` hold. The APB
+port follows AMBA APB4 and completes every transfer with no wait state, so ``pready`` is high
+in every access phase once the block is out of reset.
+
+
+Reset
+-----
+
+``rst_n`` resets the whole block asynchronously. Its release is synchronized inside the
+block, so the logic leaves reset on the second edge after ``rst_n`` rises. Until then, and
+while ``rst_n`` is low, the block accepts no transfer: ``pready`` and ``up_valid`` are low,
+``l1a_valid`` and ``link_valid`` are ignored, and ``busy`` is high. On the first edge after
+that, every port works normally, so an APB access, an L1 accept and a link word on that edge
+are all taken.
+
+After reset every register holds its reset value, every counter is zero, all 512 buffer
+pages are free, the event table is empty, no chip is locked, every chip is in the normal
+health state with a tag offset of zero, and both configuration epochs hold the reset values.
+
+Each chip's receive path can also be held in reset alone by ``CTRL.CHIP_RESET[c]``. While the
+bit is set, chip ``c``'s link words are ignored, its block lock is lost (this is not counted
+as a lock loss), any fragment it has open is closed as truncated, and nothing else in the
+block is disturbed. Events still wait for the chip and time out as usual, so software that
+resets a chip for long should also quarantine it. When the bit is cleared the chip hunts for
+block lock from scratch.
+
+
+Chip link
+---------
+
+Each link carries a continuous bit stream of 66-bit blocks. The deserializer hands over 16
+bits per valid edge, earliest bit in ``link_data[c][0]``. Block boundaries are not aligned
+to words, so the block builder finds them by itself (see Block lock).
+
+Blocks
+~~~~~~
+
+A block is a 2-bit sync header followed by 64 payload bits. The header is written here in
+order of arrival:
+
+* ``01`` (first bit 0, second bit 1) is a data block.
+* ``10`` is a control block.
+* ``00`` and ``11`` are invalid.
+
+In the package these are ``SyncData = 2'b10`` and ``SyncControl = 2'b01`` with bit 0 first.
+Payload bit ``i`` is the ``i``-th payload bit in arrival order. Payload byte ``k`` is bits
+``8k`` to ``8k+7``, with bit ``8k`` as its least significant bit.
+
+Scrambler
+~~~~~~~~~
+
+The payload bits are scrambled by the self-synchronous scrambler x^58 + x^39 + 1, which runs
+over payload bits only and skips sync headers. With ``d[n]`` the n-th payload bit before
+scrambling and ``s[n]`` the bit on the link, ``s[n] = d[n] xor s[n-39] xor s[n-58]``. The
+receiver computes ``d[n] = s[n] xor s[n-39] xor s[n-58]``, so its first 58 payload bits
+after it starts are unreliable. The chip model starts its scrambler with all ones.
+
+Control blocks
+~~~~~~~~~~~~~~
+
+Payload byte 0 of a control block is its type. Multi-byte fields are little-endian, so their
+lowest byte comes first. Reserved bytes are sent as zero and ignored on receipt.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Block
+     - Type
+     - Bytes 1 to 7
+   * - idle
+     - ``0x1E``
+     - reserved
+   * - fragment header
+     - ``0x78``
+     - byte 1 L1 tag, bytes 2 and 3 BCID (bits 11:0, bits 15:12 zero), bytes 4 to 7 reserved
+   * - trailer
+     - ``0xB4``
+     - bytes 1 and 2 region count, byte 3 L1 tag, bytes 4 to 7 CRC-32
+   * - register readback
+     - ``0xD2``
+     - bytes 1 and 2 register address, byte 3 reserved, bytes 4 to 7 register data
+
+A control block of any other type is ignored and counted as a bit error.
+
+A chip's L1 tag is the low byte of the L1 ID plus the chip's tag offset, modulo 256. The
+offset is zero after reset and is learned again when a chip rejoins after a resync.
+
+Fragments
+~~~~~~~~~
+
+A chip sends one fragment per L1 accept it received, in accept order: a header block, zero
+or more data blocks, and a trailer block. Idle and readback blocks can stand anywhere, also
+inside a fragment, and do not belong to it.
+
+The payload of the data blocks of a fragment is one stream of region records. A record is
+the 15-bit region address, the 8-bit hit map and one 4-bit ToT for every set hit map bit, in
+ascending pixel order, so it is 27 to 55 bits long. Every field is sent least significant bit
+first. For example, region ``0x1234`` with hit map ``0x05`` (pixels 0 and 2) and ToT values 9
+and 3 is the 31-bit sequence address bits 0 to 14, then ``1, 0, 1, 0, 0, 0, 0, 0``, then
+``1, 0, 0, 1``, then ``1, 1, 0, 0``.
+
+Records follow each other with no gap and can straddle into the next data block of the same
+fragment. There are two padding rules, and the chip applies them as follows:
+
+* A record only starts where at least 23 bits (address and hit map) remain in the current
+  data block. Where fewer remain, they are zero and the next record starts at bit 0 of the
+  next data block.
+* A record whose hit map is zero is padding. It and the rest of its data block are
+  discarded, and the next record starts at bit 0 of the next data block.
+
+The chip pads the end of its last data block with zeros. A record still incomplete when the
+trailer arrives is discarded, and the fragment is marked with a CRC error.
+
+The trailer's region count is the number of records the chip sent in the fragment, padding
+excluded. Its CRC is zlib's CRC-32 (``crc32(0, buf, len)``) over the 8 payload bytes of the
+header block followed by the 8 payload bytes of every data block of the fragment, in link
+order. The CRC field holds it little-endian. A fragment whose CRC or region count disagrees
+with what was received is marked with a CRC error. Its records are still delivered.
+
+Block lock
+~~~~~~~~~~
+
+The receiver is locked after 32 valid sync headers in a row at one alignment. While it hunts,
+every invalid sync header makes it slip by one bit and start counting again. Once locked,
+every invalid sync header counts as a bit error, and if 16 invalid headers fall in one window
+of 64 blocks the lock is lost, the lock loss is counted, and the receiver hunts again. Windows
+are counted from the moment of lock. While the receiver is not locked, no block is decoded.
+``link_valid`` may drop at any time; words that are not valid are simply absent from the bit
+stream.
+
+
+Fragment reception
+------------------
+
+The receive path of a chip handles its fragments one after another at full link rate. It never
+stops the link. Each region a chip sends is counted as received when its record is unpacked
+inside a fragment, and it then ends exactly once as kept (it appears on the uplink), masked,
+truncated or dropped, as described below. The counters named here are listed under Registers.
+
+Framing errors
+~~~~~~~~~~~~~~
+
+* A data block outside a fragment is dropped and counted in ``DATA_OUTSIDE``. So is a trailer
+  outside a fragment.
+* A header while a fragment is open closes the open fragment as truncated and starts a new
+  one. The closed fragment's missing regions are unknown and are not counted.
+* A lock loss while a fragment is open closes it as truncated. The path then discards every
+  block until the next header or trailer. A header ends the discard, counts the closed
+  fragment in ``FRAGMENTS_LOST`` and starts a new fragment. A trailer ends the discard. If its
+  L1 tag equals the tag of the closed fragment, its region count minus the regions received
+  before the lock loss is added to ``REGIONS_TRUNCATED`` (nothing if negative). Otherwise the
+  closed fragment is counted in ``FRAGMENTS_LOST`` and the trailer's region count is added to
+  ``REGIONS_DROPPED``, because those regions belong to a fragment whose header was not seen.
+
+Every fragment closed as truncated is counted once in ``FRAGMENTS_TRUNCATED``, whatever the
+cause.
+
+Hit filter
+~~~~~~~~~~
+
+Records are filtered in this order:
+
+#. The hot-pixel CAM of the chip holds 64 entries, each a region address, an 8-bit pixel
+   mask and a valid bit. The masks of all valid entries whose address equals the record's
+   are ORed, and the masked pixels are cleared from the hit map along with their ToT.
+#. Hits whose ToT is below ``FILTER.TOT_THRESHOLD`` are cleared. With the reset value 0
+   nothing is cleared.
+#. A record left with an empty hit map is dropped and counted in ``REGIONS_MASKED``.
+#. The first ``FILTER.REGION_CAP`` surviving records of a fragment are kept. Every later one
+   is counted in ``REGIONS_TRUNCATED`` and the fragment is marked truncated. A cap of zero
+   keeps no record.
+
+A record that loses some but not all hits keeps its place and is re-encoded with its
+shorter length.
+
+Buffer space and share credit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Kept records are stored in the shared fragment buffer of 512 pages of 64 bytes. A record
+needs buffer space and share credit. If either is short, that record and every later record
+of the fragment are counted in ``REGIONS_TRUNCATED`` and the fragment is marked truncated.
+Kept records are therefore always a prefix of the fragment's surviving records.
+
+Each chip is guaranteed ``QUOTA.GUARANTEE`` pages (48 after reset). The pages above ``4 x
+GUARANTEE`` form a shared pool. A chip that holds its guaranteed number of pages may take a
+pool page only while its pool pages number fewer than alpha times the free pool pages, with
+alpha = 2^(``QUOTA.POOL_ALPHA`` - 3) from 1/8 to 8 (1 after reset). Pages count from the
+moment a fragment's first record needs one until the page has been sent on the uplink. A
+fragment with no kept record takes no page.
+
+The share credit keeps one chip to its part of the uplink. Each chip has a balance in
+sixteenths of a bit. It starts full, at ``CREDIT.DEPTH`` times 512 (that is, DEPTH 32-bit
+words), grows by ``CREDIT.RATE`` each cycle up to that depth, and each kept record spends its
+length in bits times 16. A record is kept only if the balance covers it. The reset values
+(RATE 120, which is 7.5 bits a cycle or a quarter of the event share of the uplink, and DEPTH
+1024 words) let a chip send bursts of 24 triggers of 15 words each without loss, while a chip
+sending at full link rate is held to about 19 words per event time.
+
+Whether a given record fits depends on timing, so the reference model can only check that
+kept records form a prefix and that every cut record is counted.
+
+
+Event building
+--------------
+
+Event table
+~~~~~~~~~~~
+
+Every L1 accept on an edge where the block is out of reset allocates one entry in a ring of 64,
+in accept order. An accept that finds 64 entries open is rejected: it is counted in
+``TRIGGERS_REJECTED``, and no event is built for it. Accepts at least two cycles apart are
+required (one bunch crossing). ``busy`` does not change what the table does; the timing
+system is expected to hold accepts while it is high.
+
+An entry holds the L1 ID, the BCID, the deadline, the configuration epoch, and for every chip
+one of these states:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Meaning
+   * - waiting
+     - no fragment has been bound yet
+   * - bound
+     - a fragment has been bound and is being written
+   * - done
+     - the fragment is written and its descriptor stored
+   * - skipped
+     - the chip's fragment for a newer entry was bound first
+   * - timed out
+     - the deadline passed while the chip was waiting
+   * - quarantined
+     - the chip was quarantined while waiting, or when the entry was allocated
+
+An entry starts with every chip waiting, except a chip that is quarantined at that moment,
+which starts quarantined. An entry is complete when no chip is waiting or bound. Entries leave
+the table from the oldest, one at a time, when the oldest is complete, so events reach the
+uplink in accept order.
+
+The deadline of an entry is ``TIMEOUT`` cycles after the edge of its L1 accept. On that edge
+every waiting chip becomes timed out and is counted in that chip's ``TIMEOUTS``, and a chip
+still bound has its fragment truncated (see below). ``TIMEOUT`` ranges from 1 to 65,535 with
+2,000 after reset. The deadline holds however long the uplink stalls.
+
+Matching
+~~~~~~~~
+
+Each fragment header is matched to an entry. Its tag minus the chip's tag offset is extended
+to a full L1 ID against the newest L1 accept received, rejected ones included: the result is
+the newest L1 ID whose low byte equals the tag and that is not newer than that accept. This
+is right as long as the chip lags the timing system by fewer than 256 accepts. The head below
+is the oldest open entry, or when no entry is open, the L1 ID after the newest accept.
+
+The header is then classified by the first rule that applies:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 50 20 24
+
+   * - #
+     - Condition
+     - Outcome
+     - Counter
+   * - 1
+     - the chip is quarantined, or the entry holds it quarantined
+     - dropped while quarantined
+     - ``FRAGMENTS_QUARANTINED``
+   * - 2
+     - the L1 ID is older than the head, or the entry holds the chip timed out
+     - late
+     - ``FRAGMENTS_LATE``
+   * - 3
+     - the L1 ID is not older than the head but has no open entry
+     - rejected trigger
+     - ``FRAGMENTS_UNMATCHED``
+   * - 4
+     - the entry holds the chip bound, done or skipped
+     - duplicate
+     - ``FRAGMENTS_DUPLICATE``
+   * - 5
+     - the BCID differs from the entry's
+     - desync
+     - ``FRAGMENTS_DESYNC``
+   * - 6
+     - otherwise
+     - bound
+     -
+
+A bound fragment moves its chip to bound in the entry. In the same step every older entry
+still waiting for that chip marks it skipped, because a chip sends its fragments in accept
+order and that fragment will not come. All other outcomes drop the fragment, and its records
+are counted in ``REGIONS_DROPPED``.
+
+A desync whose BCID equals the BCID of the next newer open entry means that the chip has
+missed an accept. The chip is quarantined at once and a resync is requested.
+
+The table is the only place that changes entry state. When requests meet on one entry and
+chip in one cycle, they are applied in this order, the first winning: deadline, quarantine,
+skip, bind. So a header that reaches the table in its deadline cycle is late, and one that
+meets its chip's quarantine is dropped while quarantined. A writer's done never conflicts
+with these, because it only moves a bound chip to done, and the others only change waiting
+chips.
+
+Truncation of a bound fragment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Only the chip's own writer moves a bound chip to done. When the deadline passes or the chip
+is quarantined while its fragment is bound, the writer is told to stop. It keeps the records
+it has stored, counts the rest of the fragment in ``REGIONS_TRUNCATED``, marks the fragment
+truncated and finishes within 5 cycles. The event then closes as usual with this chip present
+and truncated.
+
+Event flags
+~~~~~~~~~~~
+
+Each chip has five flags in its event. ``present`` is set when the chip ends done. ``missing``
+is the inverse of ``present``. ``truncated`` and ``crc_error`` are set when the stored fragment
+was marked so. ``quarantined`` is set when the chip ends quarantined in the entry.
+
+Latencies at the ports
+~~~~~~~~~~~~~~~~~~~~~~
+
+The rules above are applied inside the block. At the ports they mean the following, where
+``h`` is the edge of the link word that carries the last bit of a header block, ``a`` the
+edge of the event's L1 accept and ``D = a + TIMEOUT`` its deadline.
+
+* A header reaches the table between 4 and 16 cycles after ``h``. If ``h + 16 < D`` and the
+  chip is waiting, it is bound. If ``h + 4 >= D`` it is late. In between, either outcome is
+  correct.
+* With the uplink idle and this event the oldest, its first uplink word appears at most 32
+  cycles after the edge of the link word that carries the last bit of its last trailer.
+* An event whose chips are all done or final except a silent chip leaves at its deadline:
+  with the uplink idle its first uplink word appears at most 16 cycles after ``D``.
+* A bind makes older waiting entries skipped in the same step, so an event with one silent
+  chip closes as soon as that chip's next fragment is bound.
+
+
+Uplink
+------
+
+The uplink carries packets of 32-bit words. The first word of every packet gives its type and
+length, so the stream can be parsed with no other framing. Packets are never interleaved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits of word 0
+     - Field
+   * - 31:28
+     - packet type: 1 event, 2 register readback, 3 status
+   * - 27:16
+     - reserved, zero
+   * - 15:0
+     - packet length in words, this word and the trailer included
+
+Every packet ends with a two-word trailer. The first trailer word repeats the packet length.
+The second is zlib's CRC-32 over every earlier word of the packet, from word 0 to the first
+trailer word, each word taken as four bytes with bits 7:0 first.
+
+Event packet
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Word
+     - Contents
+   * - 0
+     - type 1 and length
+   * - 1
+     - L1 ID
+   * - 2
+     - bits 11:0 BCID, then for chip ``c`` its five flags at bits ``12+5c`` to ``16+5c``
+   * - 3 on
+     - the fragments of chips 0, 1, 2 and 3 in that order
+   * - last two
+     - trailer
+
+A chip's five flags are, from its lowest bit: present, missing, truncated, CRC error,
+quarantined.
+
+Every chip has a fragment in every event, even when it has no data. A fragment is one header
+word and its payload words:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits of the fragment header
+     - Field
+   * - 31:30
+     - chip number
+   * - 29:25
+     - the chip's five flags, as in word 2
+   * - 24:13
+     - number of records kept
+   * - 12:0
+     - number of payload words that follow
+
+The payload holds the kept records in the order the chip sent them, packed back to back as
+on the chip link: record bit ``k`` of the fragment's stream is bit ``k mod 32`` of payload
+word ``k / 32``. There is no padding between records. The last word is padded with zeros. A
+fragment with no kept record has no payload word. An event of four empty fragments is 9
+words long.
+
+Monitoring packets
+~~~~~~~~~~~~~~~~~~
+
+A register readback packet is 5 words: word 0, then bits 17:16 the chip and bits 15:0 the
+register address, then the register data, then the trailer. Each chip's readbacks wait in a
+queue of four. A readback that finds its chip's queue full is dropped and counted in
+``READBACK_OVERFLOWS``. The queues are served by round robin.
+
+A status packet is 6 words, sent every ``STATUS_PERIOD`` cycles when that register is not
+zero. Word 1 holds the four chips' health states at bits ``2c+1:2c`` (0 normal, 1 suspect, 2
+quarantined, 3 resyncing), their lock status at bits 11:8 and ``busy`` at bit 12. Word 2
+holds the used pages at bits 9:0 and the open entries at bits 22:16. Word 3 is the number of
+events sent so far. A status packet that is still waiting when the next period ends is not
+repeated.
+
+Sharing the uplink
+~~~~~~~~~~~~~~~~~~
+
+Event packets and monitoring packets form two classes. When both have packets waiting, a
+deficit round robin in words with quanta of 240 for events and 16 for monitoring gives the
+monitoring class at least one sixteenth of the uplink. A class with nothing waiting gives its
+share to the other, and its deficit returns to zero. Events always leave in accept order,
+and monitoring packets never split an event.
+
+With packets waiting the uplink word is valid on every cycle; there is no idle cycle between
+packets or inside one.
+
+
+Chip health
+-----------
+
+Each chip is normal, suspect, quarantined or resyncing. A lock loss, a bit error, a CRC error,
+a desync, a duplicate and a timeout are health errors. The first moves a normal chip to
+suspect. ``HEALTH.ERRORS`` health errors within ``HEALTH.WINDOW`` cycles, a lock loss that
+lasts ``LOCK_LOSS_LIMIT`` cycles, a missed accept (see Matching) or ``CTRL.FORCE_QUARANTINE``
+quarantine the chip. A suspect chip with no health error for a whole window returns to
+normal.
+
+When a chip is quarantined, every open entry still waiting for it marks it quarantined, its
+bound fragment is truncated, and every later header is dropped while quarantined. The block
+pulses ``resync_req[c]`` for one cycle and the chip becomes resyncing. Once the link is
+locked again, the first header from the chip is compared by BCID with the 16 most recent L1
+accepts, whether their entries are still open or not. A unique match sets the chip's tag
+offset and the chip returns to normal for every entry allocated after that moment. Entries
+allocated before still hold it quarantined, so the chip's older fragments are dropped while
+quarantined and cause no health error. Without a unique match the chip stays resyncing and
+tries again with its next header. Writing ``CTRL.RELEASE[c]`` moves a quarantined chip to
+resyncing at once; ``FORCE_QUARANTINE`` holds it quarantined while set.
+
+
+Trigger throttle
+----------------
+
+``busy`` rises on the edge after the used pages reach ``BUSY_PAGES.HIGH`` or the open entries
+reach ``BUSY_ENTRIES.HIGH``, and falls on the edge after both are at or below their LOW marks.
+It is high during reset and counted in ``BUSY_CYCLES`` every cycle it is high after reset.
+
+
+Registers
+---------
+
+The APB port addresses 32-bit registers at word-aligned byte addresses. A transfer to an
+address not listed, a misaligned address, a write to a read-only register, or a write of a
+value the table calls illegal completes with ``pslverr`` high and changes nothing. Reads of
+such addresses return zero. Byte strobes apply to writes; unstrobed bytes keep their value,
+and the legality check applies to the resulting value.
+
+Configuration and epochs
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Configuration registers are written into a shadow copy, and reads return the shadow. Writing
+1 to ``CTRL.COMMIT`` makes the shadow active:
+
+* ``TIMEOUT``, ``FILTER`` and the CAM shape events, so they follow the configuration epoch. The
+  table takes the commit at its next L1 accept, or at once when no entry is open. Every event
+  from then on uses the new values and every older event keeps the old ones, on every chip.
+  ``STATUS.EPOCH`` toggles when the commit is taken.
+* All other configuration registers take effect on the edge after the commit write.
+
+``STATUS.COMMIT_PENDING`` is set by the commit and clears when the last event of the previous
+epoch has left on the uplink. A commit written while it is set completes with ``pslverr`` and
+is ignored.
+
+CAM entries are written into a staging queue of eight writes that the commit moves into the
+CAMs at the epoch boundary. A ninth CAM write before a commit completes with ``pslverr``.
+A CAM read returns the entry as it will be after the pending writes.
+
+Counters
+~~~~~~~~
+
+Counters are 32-bit, read-only and wrap. Writing 1 to ``CTRL.COUNTER_CLEAR`` clears all of
+them. An increment in the same cycle as the clear is lost. A read returns the value before
+any increment of the same edge.
+
+Register map
+~~~~~~~~~~~~
+
+Access types: RW read and write, RO read only, W1 write 1 to act (reads zero).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 12 18 36
+
+   * - Offset
+     - Register
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - ``0x474C4401``
+     - block identifier and version 1
+   * - 0x004
+     - ``CTRL``
+     - RW, W1
+     - ``0x00000000``
+     - 0 ``COMMIT`` (W1), 1 ``COUNTER_CLEAR`` (W1), 11:8 ``CHIP_RESET``, 19:16
+       ``FORCE_QUARANTINE``, 23:20 ``RELEASE`` (W1)
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - ``0x00000002`` in reset
+     - 0 ``COMMIT_PENDING``, 1 ``BUSY``, 2 ``EPOCH``, 11:8 ``LOCKED``, 23:16 health states
+       (2 bits a chip)
+   * - 0x00C
+     - ``OCCUPANCY``
+     - RO
+     - ``0x00000000``
+     - 6:0 open entries, 25:16 used pages
+   * - 0x010
+     - ``TIMEOUT``
+     - RW
+     - ``0x000007D0``
+     - 15:0 deadline in cycles, 0 is illegal
+   * - 0x014
+     - ``FILTER``
+     - RW
+     - ``0x00FF0000``
+     - 3:0 ``TOT_THRESHOLD``, 27:16 ``REGION_CAP``
+   * - 0x018
+     - ``QUOTA``
+     - RW
+     - ``0x00030030``
+     - 8:0 ``GUARANTEE`` (4 x GUARANTEE above 512 is illegal), 18:16 ``POOL_ALPHA`` (7 is
+       illegal)
+   * - 0x01C
+     - ``CREDIT``
+     - RW
+     - ``0x04000078``
+     - 11:0 ``RATE`` in sixteenths of a bit per cycle, 31:16 ``DEPTH`` in words
+   * - 0x020
+     - ``BUSY_PAGES``
+     - RW
+     - ``0x018001C0``
+     - 9:0 ``HIGH``, 25:16 ``LOW`` (LOW above HIGH is illegal)
+   * - 0x024
+     - ``BUSY_ENTRIES``
+     - RW
+     - ``0x00300038``
+     - 6:0 ``HIGH``, 22:16 ``LOW`` (LOW above HIGH is illegal)
+   * - 0x028
+     - ``STATUS_PERIOD``
+     - RW
+     - ``0x00000000``
+     - 15:0 cycles between status packets, 0 off
+   * - 0x02C
+     - ``HEALTH``
+     - RW
+     - ``0x00042000``
+     - 15:0 ``WINDOW`` in cycles, 19:16 ``ERRORS``
+   * - 0x030
+     - ``LOCK_LOSS_LIMIT``
+     - RW
+     - ``0x00001000``
+     - 15:0 cycles
+   * - 0x080
+     - ``TRIGGERS_ACCEPTED``
+     - RO
+     - 0
+     - counter
+   * - 0x084
+     - ``TRIGGERS_REJECTED``
+     - RO
+     - 0
+     - counter
+   * - 0x088
+     - ``EVENTS_SENT``
+     - RO
+     - 0
+     - counter, event packets whose last word was sent
+   * - 0x08C
+     - ``UPLINK_WORDS``
+     - RO
+     - 0
+     - counter, words sent of every packet type
+   * - 0x090
+     - ``BUSY_CYCLES``
+     - RO
+     - 0
+     - counter
+   * - 0x094
+     - ``MONITOR_PACKETS``
+     - RO
+     - 0
+     - counter, readback and status packets sent
+   * - 0x100 + 0x80 c
+     - chip counters
+     - RO
+     - 0
+     - see below
+   * - 0x400 + 0x100 c + 4 i
+     - ``CAM[c][i]``
+     - RW
+     - 0
+     - 14:0 region address, 23:16 pixel mask, 31 valid
+
+Chip ``c``'s counters sit at ``0x100 + 0x80 c + 4 n``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - n
+     - Counter
+     - Counts
+   * - 0
+     - ``LOCK_LOSSES``
+     - lock losses
+   * - 1
+     - ``BIT_ERRORS``
+     - invalid sync headers while locked, and control blocks of unknown type
+   * - 2
+     - ``CRC_ERRORS``
+     - fragments marked with a CRC error
+   * - 3
+     - ``REGIONS_RECEIVED``
+     - records unpacked inside a fragment
+   * - 4
+     - ``REGIONS_MASKED``
+     - records emptied by the CAM or the ToT threshold
+   * - 5
+     - ``REGIONS_TRUNCATED``
+     - records cut by the cap, buffer space, credit, deadline, quarantine or lock loss
+   * - 6
+     - ``REGIONS_DROPPED``
+     - records of fragments that were not bound
+   * - 7
+     - ``FRAGMENTS_LATE``
+     - headers classified late
+   * - 8
+     - ``FRAGMENTS_DUPLICATE``
+     - headers classified duplicate
+   * - 9
+     - ``FRAGMENTS_UNMATCHED``
+     - headers of rejected triggers
+   * - 10
+     - ``FRAGMENTS_DESYNC``
+     - headers classified desync
+   * - 11
+     - ``FRAGMENTS_QUARANTINED``
+     - headers dropped while quarantined
+   * - 12
+     - ``FRAGMENTS_TRUNCATED``
+     - fragments closed or marked truncated
+   * - 13
+     - ``FRAGMENTS_LOST``
+     - fragments whose trailer was lost after a lock loss
+   * - 14
+     - ``DATA_OUTSIDE``
+     - data and trailer blocks outside a fragment
+   * - 15
+     - ``TIMEOUTS``
+     - entries in which the chip timed out
+   * - 16
+     - ``QUARANTINES``
+     - moves into the quarantined state
+   * - 17
+     - ``READBACK_OVERFLOWS``
+     - readbacks dropped on a full queue
+
+Region accounting holds per chip once the block is idle: ``REGIONS_RECEIVED`` equals the
+records kept on the uplink plus ``REGIONS_MASKED``, ``REGIONS_TRUNCATED`` and
+``REGIONS_DROPPED``, less the regions that ``REGIONS_TRUNCATED`` took from a lock-loss trailer
+(those were never received). Software sees the register map in the C header ``gld_regs.h``.

@@ -1,0 +1,4 @@
+rtl/common/gld_reset_sync.sv
+rtl/common/gld_fifo.sv
+rtl/common/gld_rr_arb.sv
+rtl/common/gld_crc32.sv

@@ -1,0 +1,311 @@
+// Gilding-EVB shared widths, formats, configuration and unit-boundary structs
+package gld_pkg;
+
+  // Sizes
+  localparam int unsigned NumChips = 4;
+  localparam int unsigned ChipW = 2;
+  localparam int unsigned LinkW = 16;
+  localparam int unsigned SyncW = 2;
+  localparam int unsigned PayloadW = 64;
+  localparam int unsigned BlockW = SyncW + PayloadW;
+  localparam int unsigned L1IdW = 32;
+  localparam int unsigned BcidW = 12;
+  localparam int unsigned TagW = 8;
+  localparam int unsigned MatchIdW = 16;
+  localparam int unsigned Entries = 64;
+  localparam int unsigned EntryW = 6;
+  localparam int unsigned EntryCountW = 7;
+  localparam int unsigned Pages = 512;
+  localparam int unsigned PageW = 9;
+  localparam int unsigned PageCountW = 10;
+  localparam int unsigned BufWordW = 128;
+  localparam int unsigned WordsPerPage = 4;
+  localparam int unsigned BufAddrW = 11;
+  localparam int unsigned UpW = 32;
+  localparam int unsigned RegionAddrW = 15;
+  localparam int unsigned HitMapW = 8;
+  localparam int unsigned TotW = 4;
+  localparam int unsigned RecordMinW = RegionAddrW + HitMapW + TotW;
+  localparam int unsigned RecordMaxW = RegionAddrW + HitMapW + HitMapW * TotW;
+  localparam int unsigned RecordLenW = 6;
+  localparam int unsigned TrailerCountW = 16;
+  localparam int unsigned FragRegionsW = 12;
+  localparam int unsigned FragWordsW = 13;
+  localparam int unsigned TimeoutW = 16;
+  localparam int unsigned CounterW = 32;
+  localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned ApbDataW = 32;
+  localparam int unsigned CamEntries = 64;
+  localparam int unsigned CamIndexW = 6;
+  localparam int unsigned ReadbackAddrW = 16;
+  localparam int unsigned ReadbackDataW = 32;
+  localparam int unsigned CreditRateW = 12;
+  localparam int unsigned CreditDepthW = 16;
+
+  // Chip link sync headers, written as received: bit 0 is the first bit on the link
+  localparam logic [SyncW-1:0] SyncData = 2'b10;
+  localparam logic [SyncW-1:0] SyncControl = 2'b01;
+
+  // Control block type, payload byte 0
+  typedef enum logic [7:0] {
+    BlockIdle     = 8'h1E,
+    BlockHeader   = 8'h78,
+    BlockTrailer  = 8'hB4,
+    BlockReadback = 8'hD2
+  } gld_block_type_e;
+
+  // Block lock
+  localparam int unsigned LockGoodHeaders = 32;
+  localparam int unsigned UnlockWindow = 64;
+  localparam int unsigned UnlockBadHeaders = 16;
+
+  // Uplink packet types, header word bits 31:28
+  typedef enum logic [3:0] {
+    PacketEvent    = 4'h1,
+    PacketReadback = 4'h2,
+    PacketStatus   = 4'h3
+  } gld_packet_type_e;
+
+  localparam int unsigned EventHeaderWords = 3;
+  localparam int unsigned TrailerWords = 2;
+  localparam int unsigned ReadbackPacketWords = 5;
+  localparam int unsigned StatusPacketWords = 6;
+
+  // Event-class to monitoring-class uplink share under backlog
+  localparam int unsigned EventQuantum = 15;
+  localparam int unsigned MonitorQuantum = 1;
+
+  // Per-chip flags in the uplink event header
+  typedef struct packed {
+    logic quarantined;
+    logic crc_error;
+    logic truncated;
+    logic missing;
+    logic present;
+  } gld_chip_flags_t;
+
+  // Per-chip state of an event table entry
+  typedef enum logic [2:0] {
+    ChipWaiting     = 3'd0,
+    ChipBound       = 3'd1,
+    ChipDone        = 3'd2,
+    ChipSkipped     = 3'd3,
+    ChipTimedOut    = 3'd4,
+    ChipQuarantined = 3'd5
+  } gld_chip_state_e;
+
+  // Chip health
+  typedef enum logic [1:0] {
+    HealthNormal      = 2'd0,
+    HealthSuspect     = 2'd1,
+    HealthQuarantined = 2'd2,
+    HealthResyncing   = 2'd3
+  } gld_health_e;
+
+  // Bind outcome, in classification order
+  typedef enum logic [2:0] {
+    BindBound       = 3'd0,
+    BindQuarantined = 3'd1,
+    BindLate        = 3'd2,
+    BindRejected    = 3'd3,
+    BindDuplicate   = 3'd4,
+    BindDesync      = 3'd5,
+    BindSlip        = 3'd6
+  } gld_bind_result_e;
+
+  // Configuration, one copy per epoch
+  typedef struct packed {
+    logic [TimeoutW-1:0] timeout;
+    logic [TotW-1:0] tot_threshold;
+    logic [FragRegionsW-1:0] region_cap;
+    logic [PageW-1:0] guarantee_pages;
+    logic [2:0] pool_alpha_log2;
+    logic [CreditRateW-1:0] credit_rate;
+    logic [CreditDepthW-1:0] credit_depth;
+    logic [PageCountW-1:0] busy_pages_high;
+    logic [PageCountW-1:0] busy_pages_low;
+    logic [EntryCountW-1:0] busy_entries_high;
+    logic [EntryCountW-1:0] busy_entries_low;
+    logic [15:0] status_period;
+    logic [15:0] health_window;
+    logic [3:0] health_errors;
+    logic [15:0] lock_loss_limit;
+  } gld_cfg_t;
+
+  localparam gld_cfg_t CfgReset = '{
+    timeout: 16'd2000,
+    tot_threshold: 4'd0,
+    region_cap: 12'd255,
+    guarantee_pages: 9'd48,
+    pool_alpha_log2: 3'd3,
+    credit_rate: 12'd120,
+    credit_depth: 16'd1024,
+    busy_pages_high: 10'd448,
+    busy_pages_low: 10'd384,
+    busy_entries_high: 7'd56,
+    busy_entries_low: 7'd48,
+    status_period: 16'd0,
+    health_window: 16'd8192,
+    health_errors: 4'd4,
+    lock_loss_limit: 16'd4096
+  };
+
+  // Front end to parser
+  typedef struct packed {
+    logic control;
+    logic [PayloadW-1:0] payload;
+  } gld_block_t;
+
+  typedef struct packed {
+    logic locked;
+    logic lock_lost;
+    logic bit_error;
+  } gld_link_status_t;
+
+  // A region record with one ToT nibble per pixel, zero where the hit map bit is clear
+  typedef struct packed {
+    logic [RegionAddrW-1:0] address;
+    logic [HitMapW-1:0] hit_map;
+    logic [HitMapW*TotW-1:0] tot;
+  } gld_region_t;
+
+  typedef enum logic [1:0] {
+    TokenHeader  = 2'd0,
+    TokenRecord  = 2'd1,
+    TokenTrailer = 2'd2
+  } gld_token_kind_e;
+
+  // Fragment token, parser to filter and filter to writer
+  typedef struct packed {
+    gld_token_kind_e kind;
+    gld_region_t region;
+    logic [TagW-1:0] tag;
+    logic [BcidW-1:0] bcid;
+    logic [EntryW-1:0] entry;
+    logic epoch;
+    logic crc_error;
+    logic truncated;
+  } gld_token_t;
+
+  // Parser to matcher
+  typedef struct packed {
+    logic [TagW-1:0] tag;
+    logic [BcidW-1:0] bcid;
+  } gld_bind_req_t;
+
+  // Matcher to filter, one answer per request, in request order
+  typedef struct packed {
+    gld_bind_result_e result;
+    logic [EntryW-1:0] entry;
+    logic epoch;
+  } gld_bind_rsp_t;
+
+  // Chip register readback, parser to the monitoring path
+  typedef struct packed {
+    logic [ReadbackAddrW-1:0] address;
+    logic [ReadbackDataW-1:0] data;
+  } gld_readback_t;
+
+  // Trigger
+  typedef struct packed {
+    logic [L1IdW-1:0] l1id;
+    logic [BcidW-1:0] bcid;
+  } gld_trigger_t;
+
+  // Writer to table, after the descriptor is written
+  typedef struct packed {
+    logic [EntryW-1:0] entry;
+    logic [ChipW-1:0] chip;
+  } gld_done_t;
+
+  // Fragment descriptor, one per entry and chip
+  typedef struct packed {
+    logic [PageW-1:0] head_page;
+    logic [FragWordsW-1:0] words;
+    logic [FragRegionsW-1:0] regions;
+    logic truncated;
+    logic crc_error;
+  } gld_desc_t;
+
+  // Table to scheduler
+  typedef struct packed {
+    logic [EntryW-1:0] entry;
+    logic [L1IdW-1:0] l1id;
+    logic [BcidW-1:0] bcid;
+    logic epoch;
+    gld_chip_state_e [NumChips-1:0] state;
+  } gld_release_t;
+
+  // Scheduler to buffer
+  typedef struct packed {
+    logic [EntryW-1:0] entry;
+    logic [ChipW-1:0] chip;
+  } gld_desc_req_t;
+
+  typedef struct packed {
+    logic [PageW-1:0] head_page;
+    logic [FragWordsW-1:0] words;
+  } gld_read_cmd_t;
+
+  // Counter increments, one struct per chip per cycle
+  typedef struct packed {
+    logic lock_loss;
+    logic bit_error;
+    logic crc_error;
+    logic region_received;
+    logic [3:0] regions_masked;
+    logic [TrailerCountW-1:0] regions_truncated;
+    logic [TrailerCountW-1:0] regions_dropped;
+    logic fragment_late;
+    logic fragment_duplicate;
+    logic fragment_unmatched;
+    logic fragment_desync;
+    logic fragment_quarantined;
+    logic fragment_truncated;
+    logic fragment_lost;
+    logic data_outside;
+    logic timeout;
+    logic quarantine;
+    logic readback_overflow;
+  } gld_chip_counts_t;
+
+  typedef struct packed {
+    logic trigger_accepted;
+    logic trigger_rejected;
+    logic event_sent;
+    logic uplink_word;
+    logic busy_cycle;
+    logic monitor_packet;
+  } gld_global_counts_t;
+
+  // Per-chip counter index, register offset is index times four
+  typedef enum logic [4:0] {
+    CntLockLosses         = 5'd0,
+    CntBitErrors          = 5'd1,
+    CntCrcErrors          = 5'd2,
+    CntRegionsReceived    = 5'd3,
+    CntRegionsMasked      = 5'd4,
+    CntRegionsTruncated   = 5'd5,
+    CntRegionsDropped     = 5'd6,
+    CntFragmentsLate      = 5'd7,
+    CntFragmentsDuplicate = 5'd8,
+    CntFragmentsUnmatched = 5'd9,
+    CntFragmentsDesync    = 5'd10,
+    CntFragmentsQuarant   = 5'd11,
+    CntFragmentsTruncated = 5'd12,
+    CntFragmentsLost      = 5'd13,
+    CntDataOutside        = 5'd14,
+    CntTimeouts           = 5'd15,
+    CntQuarantines        = 5'd16,
+    CntReadbackOverflows  = 5'd17
+  } gld_chip_counter_e;
+
+  localparam int unsigned ChipCounters = 18;
+  localparam int unsigned GlobalCounters = 6;
+
+  // Helpers
+  function automatic logic [RecordLenW-1:0] record_length(input logic [HitMapW-1:0] hit_map);
+    record_length = RecordLenW'(RegionAddrW + HitMapW) + RecordLenW'(TotW * $countones(hit_map));
+  endfunction
+
+endpackage
