@@ -1,0 +1,75 @@
+// Flop-based first-word-fall-through FIFO
+module gld_fifo #(
+    parameter type T = logic [7:0],
+    parameter int unsigned DEPTH = 4
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             in_valid,
+    output logic                             in_ready,
+    input  T                                 in_data,
+    output logic                             out_valid,
+    input  logic                             out_ready,
+    output T                                 out_data,
+    output logic [$clog2(DEPTH+1)-1:0]       count
+);
+
+  localparam int unsigned PointerWidth = $clog2(DEPTH);
+  localparam int unsigned CountWidth = $clog2(DEPTH + 1);
+  localparam logic [PointerWidth-1:0] LastSlot = PointerWidth'(DEPTH - 1);
+  localparam logic [CountWidth-1:0] FullCount = CountWidth'(DEPTH);
+
+  if (DEPTH < 2) begin : gen_depth_check
+    $fatal(1, "gld_fifo: DEPTH must be at least 2");
+  end
+
+  T                        storage [DEPTH];
+  logic [PointerWidth-1:0] write_pointer;
+  logic [PointerWidth-1:0] read_pointer;
+  logic                    push;
+  logic                    pop;
+
+  assign in_ready = (count != FullCount);
+  assign out_valid = (count != '0);
+  assign out_data = storage[read_pointer];
+  assign push = in_valid && in_ready;
+  assign pop = out_valid && out_ready;
+
+  // Pointers and occupancy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_pointer <= '0;
+      read_pointer <= '0;
+      count <= '0;
+    end else begin
+      if (push) begin
+        write_pointer <= (write_pointer == LastSlot) ? '0 : write_pointer + 1'b1;
+      end
+      if (pop) begin
+        read_pointer <= (read_pointer == LastSlot) ? '0 : read_pointer + 1'b1;
+      end
+      if (push && !pop) begin
+        count <= count + 1'b1;
+      end else if (pop && !push) begin
+        count <= count - 1'b1;
+      end
+    end
+  end
+
+  // Storage, not reset
+  always_ff @(posedge clk) begin
+    if (push) begin
+      storage[write_pointer] <= in_data;
+    end
+  end
+
+  push_not_full_a :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> count < FullCount);
+
+  pop_not_empty_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> count != '0);
+
+  count_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= FullCount);
+
+endmodule

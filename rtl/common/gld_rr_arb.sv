@@ -1,0 +1,64 @@
+// Round-robin arbiter
+//
+// The grant is combinational from request. Priority starts just after the
+// requester served last, and the pointer moves only when advance is high, so
+// a user can hold a grant over several cycles.
+module gld_rr_arb #(
+    parameter int unsigned N = 4
+) (
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic [N-1:0]         request,
+    input  logic                 advance,
+    output logic [N-1:0]         grant,
+    output logic [$clog2(N)-1:0] grant_index,
+    output logic                 grant_valid
+);
+
+  localparam int unsigned IndexWidth = $clog2(N);
+
+  if (N < 2) begin : gen_size_check
+    $fatal(1, "gld_rr_arb: N must be at least 2");
+  end
+
+  logic [IndexWidth-1:0] last_index;
+  logic [N-1:0]          upper_mask;
+  logic [N-1:0]          upper_request;
+  logic [N-1:0]          chosen_request;
+
+  // Requests above the last served index win first
+  assign upper_mask = {N{1'b1}} << (32'(last_index) + 32'd1);
+  assign upper_request = request & upper_mask;
+  assign chosen_request = (upper_request != '0) ? upper_request : request;
+
+  // Lowest set bit
+  assign grant = chosen_request & (~chosen_request + 1'b1);
+  assign grant_valid = (request != '0);
+
+  always_comb begin
+    grant_index = '0;
+    for (int unsigned i = 0; i < N; i++) begin
+      if (grant[i]) begin
+        grant_index = grant_index | IndexWidth'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_index <= IndexWidth'(N - 1);
+    end else if (advance && grant_valid) begin
+      last_index <= grant_index;
+    end
+  end
+
+  grant_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+
+  grant_subset_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == '0);
+
+  grant_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_valid == (grant != '0));
+
+endmodule
