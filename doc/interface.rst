@@ -636,7 +636,7 @@ Access types: RW read and write, RO read only, W1 write 1 to act (reads zero).
    * - 0x008
      - ``STATUS``
      - RO
-     - ``0x00000002`` in reset
+     - ``0x00000000``
      - 0 ``COMMIT_PENDING``, 1 ``BUSY``, 2 ``EPOCH``, 11:8 ``LOCKED``, 23:16 health states
        (2 bits a chip)
    * - 0x00C
@@ -795,7 +795,7 @@ Chip ``c``'s counters sit at ``0x100 + 0x80 c + 4 n``:
      - ``READBACK_OVERFLOWS``
      - readbacks dropped on a full queue
 
-Region accounting holds per chip once the block is idle: ``REGIONS_RECEIVED`` equals the
-records kept on the uplink plus ``REGIONS_MASKED``, ``REGIONS_TRUNCATED`` and
-``REGIONS_DROPPED``, less the regions that ``REGIONS_TRUNCATED`` took from a lock-loss trailer
-(those were never received). Software sees the register map in the C header ``gld_regs.h``.
+Region accounting holds per chip once the block is idle: ``REGIONS_RECEIVED`` plus the
+amounts taken from trailers after a lock loss equals the records kept on the uplink plus
+``REGIONS_MASKED``, ``REGIONS_TRUNCATED`` and ``REGIONS_DROPPED``. The trailer amounts are
+regions the chip sent that were never received (see Framing errors). Software sees the register map in the C header ``gld_regs.h``.
