@@ -1,0 +1,19 @@
+#!/usr/bin/env bash
+# Simulator hook: build and run one test on Poppy.
+# Usage: tools/sim.sh OUTDIR FILELIST TOP SEED "PLUSARGS" "C_SOURCES"
+# Exit status: 0 run ended with status 0, 3 the build failed, else the run's own status.
+set -u
+out_dir=$1 file_list=$2 top=$3 seed=$4 plusargs=${5:-} c_sources=${6:-}
+mkdir -p "$out_dir"
+
+# Build alone first, so that a build error is told apart from a failing run
+# shellcheck disable=SC2086
+if ! poppy sim --lint-only --timescale 1ns/1ps -f "$file_list" $c_sources --top "$top" \
+    > "$out_dir/build.log" 2>&1; then
+  cat "$out_dir/build.log"
+  echo "SIM-HOOK: build failed"
+  exit 3
+fi
+
+# shellcheck disable=SC2086
+exec poppy sim --timescale 1ns/1ps -f "$file_list" $c_sources --top "$top" --seed "$seed" $plusargs

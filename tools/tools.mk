@@ -1,0 +1,27 @@
+# Commands of the tools that the build uses. The Makefile and the test
+# runner name steps only ("the simulator", "synthesis") and take the
+# commands from here.
+
+# Simulation: one test, one seed (see tools/sim.sh for the arguments)
+SIM_RUN := tools/sim.sh
+
+# Simulation under Verilator, needed for line and branch coverage
+SIM_VERILATE := tools/verilate.sh
+
+# Lint
+LINT_VERILATOR := verilator -Wall --lint-only --timescale 1ns/1ps
+LINT_SLANG := slang -Wextra -Wpedantic --timescale 1ns/1ps
+
+# Elaboration checks: no latch, loop, undriven or multiply driven net.
+# The SRAM macros are black boxes declared by their simulation models.
+ELAB_CHECK := gatesyn lint --rules chip --no-latches
+ELAB_BLACKBOX = $(foreach m,$(MACRO_MODELS),--blackbox $(basename $(notdir $(m))) --ours $(m)) \
+  --ours dv/macros/gld_sram_model.sv
+
+# Tools that must be on PATH for lint, test and elab
+TOOLS_REQUIRED := poppy gatesyn verilator slang
+
+# Steps not set up yet
+SYNTH_CMD :=
+PNR_CMD :=
+EQUIV_CMD :=
