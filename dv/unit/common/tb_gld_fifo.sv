@@ -6,7 +6,8 @@ module tb_gld_fifo;
   localparam int unsigned Depths[DepthCount] = '{2, 3, 4};
 
   logic clk = 1'b0;
-  logic rst_n;
+  logic rst_n = 1'b1;
+  logic reset_released = 1'b0;
   int unsigned cycle = 0;
   int unsigned max_cycles = 200000;
   logic [DepthCount-1:0] depth_done;
@@ -25,10 +26,11 @@ module tb_gld_fifo;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
       max_cycles = 200000;
     end
-    // Reset edge after time zero, so every flop sees it
+    // Falling reset edge after time zero, so every flop sees it
     #1ns rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
+    reset_released <= 1'b1;
     wait (depth_done == '1);
     $display("TEST PASSED");
     $finish;
@@ -78,7 +80,7 @@ module tb_gld_fifo;
       in_valid = 1'b0;
       in_data = '0;
       out_ready = 1'b0;
-      wait (rst_n);
+      wait (reset_released);
 
       while (popped < TransfersPerDepth) begin
         // Traffic phases from bursty to starved

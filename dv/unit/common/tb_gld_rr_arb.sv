@@ -6,7 +6,8 @@ module tb_gld_rr_arb;
   localparam int unsigned Sizes[SizeCount] = '{2, 4, 5};
 
   logic clk = 1'b0;
-  logic rst_n;
+  logic rst_n = 1'b1;
+  logic reset_released = 1'b0;
   int unsigned cycle = 0;
   int unsigned max_cycles = 100000;
   logic [SizeCount-1:0] size_done;
@@ -25,10 +26,11 @@ module tb_gld_rr_arb;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
       max_cycles = 100000;
     end
-    // Reset edge after time zero, so every flop sees it
+    // Falling reset edge after time zero, so every flop sees it
     #1ns rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
+    reset_released <= 1'b1;
     wait (size_done == '1);
     $display("TEST PASSED");
     $finish;
@@ -71,7 +73,7 @@ module tb_gld_rr_arb;
       request = '0;
       advance = 1'b0;
       foreach (served[i]) served[i] = 0;
-      wait (rst_n);
+      wait (reset_released);
 
       for (int unsigned n = 0; n < Cycles; n++) begin
         @(negedge clk);

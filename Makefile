@@ -1,0 +1,105 @@
+# Gilding-EVB build. Tool commands come from tools/tools.mk.
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := help
+
+TOP := gld_top
+TOP_FILE := rtl/$(TOP).sv
+RTL_FILES := rtl/gld_top.f
+SIM_FILES := dv/gld_top_sim.f
+MACRO_MODELS := $(wildcard dv/macros/RM_*.sv)
+LINT_WAIVERS := rtl/lint_waivers.vlt
+LINT_WAIVERS_SLANG := rtl/lint_waivers_slang.f
+TEST_LIST := dv/tests.txt
+KNOWN_FAILURES := dv/known_failures.txt
+BUILD := build
+JOBS ?= $(shell nproc)
+SEED ?=
+
+include tools/tools.mk
+
+.PHONY: help lint test elab model verilate-test coverage formal mutants mutants-ci synth pnr \
+  clean check-tools check-filelists
+
+help:
+	@echo "targets: lint test elab model verilate-test T=NAME [SEED=N] mutants-ci clean"
+	@echo "not yet set up: coverage formal mutants synth pnr"
+
+check-tools:
+	@for tool in $(TOOLS_REQUIRED); do \
+	  command -v $$tool > /dev/null || { echo "ERROR: $$tool is not on PATH"; exit 1; }; \
+	done
+
+# Every file named by the design's file lists must exist
+check-filelists:
+	@missing=0; pending="$(RTL_FILES)"; \
+	while [ -n "$$pending" ]; do \
+	  set -- $$pending; list=$$1; shift; pending="$$*"; \
+	  if [ ! -f "$$list" ]; then echo "ERROR: missing file list $$list"; missing=1; continue; fi; \
+	  while read -r entry rest; do \
+	    case "$$entry" in \
+	      ""|//*|+*) ;; \
+	      -f|-F) pending="$$pending $$rest" ;; \
+	      -*) ;; \
+	      *) [ -f "$$entry" ] || { echo "ERROR: $$list names missing file $$entry"; missing=1; } ;; \
+	    esac; \
+	  done < "$$list"; \
+	done; \
+	[ -f $(TOP_FILE) ] || { echo "ERROR: the top level $(TOP_FILE) does not exist yet"; missing=1; }; \
+	exit $$missing
+
+lint: check-tools check-filelists
+	@echo "lint: Verilator on $(TOP)"
+	$(LINT_VERILATOR) --top-module $(TOP) $(LINT_WAIVERS) -f $(RTL_FILES) $(MACRO_MODELS) \
+	  dv/macros/gld_sram_model.sv
+	@echo "lint: slang on $(TOP)"
+	$(LINT_SLANG) --top $(TOP) -f $(LINT_WAIVERS_SLANG) -f $(RTL_FILES) $(MACRO_MODELS) \
+	  dv/macros/gld_sram_model.sv 2>&1 | tee $(BUILD)/lint_slang.log
+	@! grep -q "warning:" $(BUILD)/lint_slang.log || { echo "ERROR: slang warnings"; exit 1; }
+
+$(BUILD):
+	@mkdir -p $(BUILD)
+
+lint: | $(BUILD)
+
+test: check-tools | $(BUILD)
+	python3 dv/run_tests.py --hook $(SIM_RUN) --list $(TEST_LIST) --known $(KNOWN_FAILURES) \
+	  --out $(BUILD)/test --jobs $(JOBS) $(if $(T),--only $(T))
+
+# One test under Verilator: make verilate-test T=name [SEED=n]
+verilate-test: | $(BUILD)
+	@test -n "$(T)" || { echo "usage: make verilate-test T=name [SEED=n]"; exit 1; }
+	@line=$$(awk -v name="$(T)" '$$1 == name' $(TEST_LIST)); \
+	test -n "$$line" || { echo "ERROR: $(T) is not in $(TEST_LIST)"; exit 1; }; \
+	set -- $$line; name=$$1; list=$$2; top=$$3; seeds=$$4; shift 4; \
+	seed="$(SEED)"; [ -n "$$seed" ] || seed=$${seeds%%,*}; \
+	plusargs=""; csources=""; \
+	for arg in "$$@"; do case "$$arg" in +*) plusargs="$$plusargs $$arg" ;; *) csources="$$csources $$arg" ;; esac; done; \
+	mkdir -p $(BUILD)/verilator; \
+	$(SIM_VERILATE) $(BUILD)/verilator/$$name $$list $$top $$seed "$$plusargs" "$$csources" \
+	  2>&1 | tee $(BUILD)/verilator/$$name.seed$$seed.log \
+	  && grep -q "TEST PASSED" $(BUILD)/verilator/$$name.seed$$seed.log \
+	  && echo "PASS $$name seed=$$seed (Verilator)" \
+	  || { echo "FAIL $$name seed=$$seed (Verilator)"; exit 1; }
+
+elab: check-tools check-filelists | $(BUILD)
+	@echo "elab: synthesis reads $(TOP) and checks for latches, loops, undriven and multiply driven nets"
+	$(ELAB_CHECK) --top $(TOP) $(ELAB_BLACKBOX) -f $(RTL_FILES) > $(BUILD)/elab.log 2>&1 \
+	  || { cat $(BUILD)/elab.log; echo "ERROR: elaboration checks failed"; exit 1; }
+	@! grep -q "ERROR" $(BUILD)/elab.log || { cat $(BUILD)/elab.log; echo "ERROR: elaboration checks failed"; exit 1; }
+	@echo "elab: clean"
+
+model:
+	@test -x dv/protocol/run_models.sh || test -f dv/protocol/run_models.sh \
+	  || { echo "ERROR: dv/protocol/run_models.sh is missing"; exit 1; }
+	bash dv/protocol/run_models.sh
+
+mutants-ci: check-tools | $(BUILD)
+	bash dv/mutants/ci.sh
+
+coverage formal mutants synth pnr:
+	@echo "ERROR: make $@ is not yet set up"; exit 1
+
+clean:
+	rm -rf $(BUILD)
