@@ -1,0 +1,295 @@
+// Fragment parser
+//
+// The block decoder keeps the framing state of the chip (no fragment, open fragment, or
+// discarding after a lock loss), runs the fragment CRC and turns every block that matters
+// into a work order for the record unpacker, which emits the token stream in link order.
+// Bind requests and readbacks leave straight from the decoder.
+module gld_frag_parser
+  import gld_pkg::*;
+  import gld_rx_pkg::*;
+#(
+    parameter type token_t = gld_pkg::gld_token_t,
+    parameter type bind_req_t = gld_pkg::gld_bind_req_t,
+    parameter type readback_t = gld_pkg::gld_readback_t,
+    parameter type counts_t = gld_pkg::gld_chip_counts_t
+) (
+    input  logic       clk,
+    // The assertions sample rst_n in their disable, which lint takes for a synchronous use
+    // verilator lint_off SYNCASYNCNET
+    input  logic       rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input  logic       chip_reset,
+    input  logic       block_valid,
+    input  gld_block_t block,
+    input  logic       locked,
+    input  logic       lock_lost,
+    output logic       bind_req_valid,
+    input  logic       bind_req_ready,
+    output bind_req_t  bind_req,
+    output logic       token_valid,
+    output token_t     token,
+    output logic       readback_valid,
+    output readback_t  readback,
+    output counts_t    counts
+);
+
+  // One header every four cycles at most, so four slots cover a matcher stall of 16 cycles
+  localparam int unsigned BindDepth = 4;
+  localparam int unsigned CmdDepth = 4;
+
+  typedef enum logic [1:0] {
+    FrameIdle    = 2'd0,
+    FrameOpen    = 2'd1,
+    FrameDiscard = 2'd2
+  } frame_state_e;
+
+  frame_state_e frame_state;
+  frame_state_e frame_next;
+  logic [TagW-1:0] frame_tag;
+
+  logic accept;
+  logic [7:0] block_type;
+  logic is_data;
+  logic is_header;
+  logic is_trailer;
+  logic is_readback;
+  logic is_unknown;
+  logic [TagW-1:0] header_tag;
+  logic [TagW-1:0] trailer_tag;
+  logic [31:0] trailer_crc;
+
+  logic cmd_push;
+  logic cmd_push_ready;
+  gld_rx_cmd_t cmd_in;
+  logic cmd_valid;
+  logic cmd_ready;
+  gld_rx_cmd_t cmd_out;
+  logic [$clog2(CmdDepth+1)-1:0] cmd_count;
+
+  logic bind_push;
+  logic bind_push_ready;
+  bind_req_t bind_in;
+  logic [$clog2(BindDepth+1)-1:0] bind_count;
+
+  logic crc_clear;
+  logic crc_enable;
+  logic [31:0] crc;
+
+  logic data_outside;
+  logic unpack_crc_error;
+  logic unpack_region_received;
+  logic [TrailerCountW-1:0] unpack_regions_truncated;
+  logic [TrailerCountW-1:0] unpack_regions_dropped;
+  logic unpack_fragment_truncated;
+  logic unpack_fragment_lost;
+
+  // Block decode
+  assign accept = block_valid && locked && !chip_reset && !lock_lost;
+  assign block_type = block.payload[TypeLsb+:8];
+  assign is_data = accept && !block.control;
+  assign is_header = accept && block.control && (block_type == BlockHeader);
+  assign is_trailer = accept && block.control && (block_type == BlockTrailer);
+  assign is_readback = accept && block.control && (block_type == BlockReadback);
+  assign is_unknown = accept && block.control && (block_type != BlockHeader)
+      && (block_type != BlockTrailer) && (block_type != BlockReadback)
+      && (block_type != BlockIdle);
+  assign header_tag = block.payload[HeaderTagLsb+:TagW];
+  assign trailer_tag = block.payload[TrailerTagLsb+:TagW];
+  assign trailer_crc = block.payload[TrailerCrcLsb+:32];
+
+  // Fragment CRC over the header and data payloads
+  assign crc_clear = is_header;
+  assign crc_enable = is_header || (is_data && frame_state == FrameOpen);
+
+  gld_crc32 #(
+      .DataW(PayloadW)
+  ) u_crc (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (crc_clear),
+      .enable(crc_enable),
+      .data  (block.payload),
+      .crc   (crc)
+  );
+
+  // Framing
+  always_comb begin
+    frame_next = frame_state;
+    cmd_push = 1'b0;
+    cmd_in = '0;
+    cmd_in.payload = block.payload;
+    data_outside = 1'b0;
+
+    if (chip_reset) begin
+      frame_next = FrameIdle;
+      if (frame_state == FrameOpen) begin
+        cmd_push = 1'b1;
+        cmd_in.kind = CmdClose;
+      end
+    end else if (lock_lost) begin
+      if (frame_state == FrameOpen) begin
+        frame_next = FrameDiscard;
+        cmd_push = 1'b1;
+        cmd_in.kind = CmdClose;
+        cmd_in.lock_loss = 1'b1;
+      end
+    end else if (is_header) begin
+      frame_next = FrameOpen;
+      cmd_push = 1'b1;
+      cmd_in.kind = CmdHeader;
+      cmd_in.close_open = (frame_state == FrameOpen);
+      cmd_in.lost_open = (frame_state == FrameDiscard);
+    end else if (is_data) begin
+      if (frame_state == FrameOpen) begin
+        cmd_push = 1'b1;
+        cmd_in.kind = CmdData;
+      end else if (frame_state == FrameIdle) begin
+        data_outside = 1'b1;
+      end
+    end else if (is_trailer) begin
+      frame_next = FrameIdle;
+      if (frame_state == FrameOpen) begin
+        cmd_push = 1'b1;
+        cmd_in.kind = CmdTrailer;
+        cmd_in.check_ok = (trailer_crc == crc) && (trailer_tag == frame_tag);
+      end else if (frame_state == FrameDiscard) begin
+        cmd_push = 1'b1;
+        cmd_in.kind = CmdLossTrailer;
+        cmd_in.tag_match = (trailer_tag == frame_tag);
+      end else begin
+        data_outside = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_state <= FrameIdle;
+      frame_tag   <= '0;
+    end else begin
+      frame_state <= frame_next;
+      if (is_header) begin
+        frame_tag <= header_tag;
+      end
+    end
+  end
+
+  // Work orders for the unpacker
+  gld_fifo #(
+      .T    (gld_rx_cmd_t),
+      .DEPTH(CmdDepth)
+  ) u_cmd_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cmd_push),
+      .in_ready (cmd_push_ready),
+      .in_data  (cmd_in),
+      .out_valid(cmd_valid),
+      .out_ready(cmd_ready),
+      .out_data (cmd_out),
+      .count    (cmd_count)
+  );
+
+  gld_record_unpacker #(
+      .token_t(token_t)
+  ) u_unpacker (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cmd_valid         (cmd_valid),
+      .cmd_ready         (cmd_ready),
+      .cmd               (cmd_out),
+      .token_valid       (token_valid),
+      .token             (token),
+      .crc_error         (unpack_crc_error),
+      .region_received   (unpack_region_received),
+      .regions_truncated (unpack_regions_truncated),
+      .regions_dropped   (unpack_regions_dropped),
+      .fragment_truncated(unpack_fragment_truncated),
+      .fragment_lost     (unpack_fragment_lost)
+  );
+
+  // Bind requests
+  assign bind_push = is_header;
+
+  always_comb begin
+    bind_in = '0;
+    bind_in.tag = header_tag;
+    bind_in.bcid = block.payload[HeaderBcidLsb+:BcidW];
+  end
+
+  gld_fifo #(
+      .T    (bind_req_t),
+      .DEPTH(BindDepth)
+  ) u_bind_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (bind_push),
+      .in_ready (bind_push_ready),
+      .in_data  (bind_in),
+      .out_valid(bind_req_valid),
+      .out_ready(bind_req_ready),
+      .out_data (bind_req),
+      .count    (bind_count)
+  );
+
+  // Readbacks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      readback_valid <= 1'b0;
+      readback <= '0;
+    end else begin
+      readback_valid <= is_readback;
+      if (is_readback) begin
+        readback.address <= block.payload[ReadbackAddrLsb+:ReadbackAddrW];
+        readback.data <= block.payload[ReadbackDataLsb+:ReadbackDataW];
+      end
+    end
+  end
+
+  // Counter increments
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counts <= '0;
+    end else begin
+      counts <= '0;
+      counts.bit_error <= is_unknown;
+      counts.data_outside <= data_outside;
+      counts.crc_error <= unpack_crc_error;
+      counts.region_received <= unpack_region_received;
+      counts.regions_truncated <= unpack_regions_truncated;
+      counts.regions_dropped <= unpack_regions_dropped;
+      counts.fragment_truncated <= unpack_fragment_truncated;
+      counts.fragment_lost <= unpack_fragment_lost;
+    end
+  end
+
+`ifndef SYNTHESIS
+  cmd_no_overflow_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_push |-> cmd_push_ready);
+
+  bind_no_overflow_a :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_push |-> bind_push_ready);
+
+  bind_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bind_req_valid && !bind_req_ready |=> bind_req_valid && $stable(
+      bind_req
+  ));
+
+  block_when_locked_a :
+  assert property (@(posedge clk) disable iff (!rst_n) block_valid |-> locked);
+
+  loss_not_with_block_a :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_lost |-> !block_valid);
+
+  cmd_count_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_count <= $bits(cmd_count)'(CmdDepth));
+
+  bind_count_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) bind_count <= $bits(bind_count)'(BindDepth));
+
+  frame_state_legal_a :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_state inside {FrameIdle, FrameOpen, FrameDiscard});
+`endif
+
+endmodule

@@ -1,0 +1,255 @@
+// Record unpacker
+//
+// Work orders arrive in link order. A data block is appended behind the bits of a record
+// still open from the previous block, and then one record a cycle is cut from the bottom of
+// the work buffer until the block ends: fewer than 23 bits left, a zero hit map, or a record
+// that runs on into the next block. The cycle that ends a block already takes the next order.
+module gld_record_unpacker
+  import gld_pkg::*;
+  import gld_rx_pkg::*;
+#(
+    parameter type token_t = gld_pkg::gld_token_t
+) (
+    input  logic                            clk,
+    // The assertions sample rst_n in their disable, which lint takes for a synchronous use
+    // verilator lint_off SYNCASYNCNET
+    input  logic                            rst_n,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                            cmd_valid,
+    output logic                            cmd_ready,
+    input  gld_rx_cmd_t                     cmd,
+    output logic                            token_valid,
+    output token_t                          token,
+    output logic                            crc_error,
+    output logic                            region_received,
+    output logic        [TrailerCountW-1:0] regions_truncated,
+    output logic        [TrailerCountW-1:0] regions_dropped,
+    output logic                            fragment_truncated,
+    output logic                            fragment_lost
+);
+
+  localparam int unsigned TotsW = HitMapW * TotW;
+  localparam logic [UnpackCountW-1:0] SlotBits = UnpackCountW'(SlotW);
+  localparam logic [UnpackCountW-1:0] BlockBits = UnpackCountW'(PayloadW);
+
+  // Work buffer, the current record starts at bit 0 and bits from fill up are zero
+  logic [UnpackW-1:0] work;
+  logic [UnpackCountW-1:0] fill;
+  logic running;
+  logic closed_first;
+  logic [TrailerCountW-1:0] received;
+  logic [TrailerCountW-1:0] lost_received;
+
+  logic [HitMapW-1:0] hit_map;
+  logic [UnpackCountW-1:0] record_bits;
+  logic block_done;
+  logic emit;
+  logic free;
+  logic [UnpackW-1:0] carry;
+  logic [UnpackCountW-1:0] carry_fill;
+  logic [TotsW-1:0] tot_expanded;
+
+  logic [UnpackW-1:0] work_next;
+  logic [UnpackCountW-1:0] fill_next;
+  logic running_next;
+  logic closed_first_next;
+  logic [TrailerCountW-1:0] received_next;
+  logic [TrailerCountW-1:0] lost_received_next;
+  logic token_valid_next;
+  token_t token_next;
+  logic crc_error_next;
+  logic [TrailerCountW-1:0] regions_truncated_next;
+  logic [TrailerCountW-1:0] regions_dropped_next;
+  logic fragment_truncated_next;
+  logic fragment_lost_next;
+
+  logic [TrailerCountW-1:0] trailer_count;
+
+  // Record at the bottom of the buffer
+  assign hit_map = work[RegionAddrW+:HitMapW];
+  assign record_bits = UnpackCountW'(record_length(hit_map));
+
+  // A block ends on padding or on a record that runs past it
+  assign block_done = running && ((fill < SlotBits) || (hit_map == '0) || (record_bits > fill));
+  assign emit = running && !block_done;
+  assign free = !running || block_done;
+
+  always_comb begin
+    carry = work;
+    carry_fill = fill;
+    if (running && ((fill < SlotBits) || (hit_map == '0))) begin
+      carry = '0;
+      carry_fill = '0;
+    end
+  end
+
+  // ToT fields spread to one nibble per pixel
+  always_comb begin
+    for (int unsigned pixel = 0; pixel < HitMapW; pixel++) begin
+      automatic logic [HitMapW-1:0] below = ~({HitMapW{1'b1}} << pixel);
+      automatic int unsigned rank = unsigned'($countones(hit_map & below));
+      tot_expanded[pixel*TotW+:TotW] = hit_map[pixel] ? work[SlotW+rank*TotW+:TotW] : '0;
+    end
+  end
+
+  assign trailer_count = cmd.payload[TrailerCountLsb+:TrailerCountW];
+
+  // Step
+  always_comb begin
+    work_next = work;
+    fill_next = fill;
+    running_next = running;
+    closed_first_next = closed_first;
+    received_next = received;
+    lost_received_next = lost_received;
+    token_valid_next = 1'b0;
+    token_next = '0;
+    cmd_ready = 1'b0;
+    crc_error_next = 1'b0;
+    regions_truncated_next = '0;
+    regions_dropped_next = '0;
+    fragment_truncated_next = 1'b0;
+    fragment_lost_next = 1'b0;
+
+    if (emit) begin
+      token_valid_next = 1'b1;
+      token_next.kind = TokenRecord;
+      token_next.region.address = work[0+:RegionAddrW];
+      token_next.region.hit_map = hit_map;
+      token_next.region.tot = tot_expanded;
+      work_next = work >> record_bits;
+      fill_next = fill - record_bits;
+      received_next = received + 1'b1;
+    end
+
+    if (free) begin
+      running_next = 1'b0;
+      work_next = carry;
+      fill_next = carry_fill;
+      if (cmd_valid) begin
+        case (cmd.kind)
+          CmdData: begin
+            cmd_ready = 1'b1;
+            running_next = 1'b1;
+            work_next = carry | (UnpackW'(cmd.payload) << carry_fill);
+            fill_next = carry_fill + BlockBits;
+          end
+
+          CmdHeader: begin
+            work_next = '0;
+            fill_next = '0;
+            token_valid_next = 1'b1;
+            if (cmd.close_open && !closed_first) begin
+              closed_first_next = 1'b1;
+              token_next.kind = TokenTrailer;
+              token_next.truncated = 1'b1;
+              fragment_truncated_next = 1'b1;
+            end else begin
+              cmd_ready = 1'b1;
+              closed_first_next = 1'b0;
+              received_next = '0;
+              fragment_lost_next = cmd.lost_open;
+              token_next.kind = TokenHeader;
+              token_next.tag = cmd.payload[HeaderTagLsb+:TagW];
+              token_next.bcid = cmd.payload[HeaderBcidLsb+:BcidW];
+            end
+          end
+
+          CmdTrailer: begin
+            cmd_ready = 1'b1;
+            work_next = '0;
+            fill_next = '0;
+            token_valid_next = 1'b1;
+            token_next.kind = TokenTrailer;
+            token_next.crc_error = !cmd.check_ok || (trailer_count != received)
+                || (carry_fill != '0);
+            crc_error_next = token_next.crc_error;
+          end
+
+          CmdClose: begin
+            cmd_ready = 1'b1;
+            work_next = '0;
+            fill_next = '0;
+            token_valid_next = 1'b1;
+            token_next.kind = TokenTrailer;
+            token_next.truncated = 1'b1;
+            fragment_truncated_next = 1'b1;
+            if (cmd.lock_loss) begin
+              lost_received_next = received;
+            end
+          end
+
+          CmdLossTrailer: begin
+            cmd_ready = 1'b1;
+            if (!cmd.tag_match) begin
+              fragment_lost_next   = 1'b1;
+              regions_dropped_next = trailer_count;
+            end else if (trailer_count > lost_received) begin
+              regions_truncated_next = trailer_count - lost_received;
+            end
+          end
+
+          default: begin
+            cmd_ready = 1'b1;
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      work <= '0;
+      fill <= '0;
+      running <= 1'b0;
+      closed_first <= 1'b0;
+      received <= '0;
+      lost_received <= '0;
+      token_valid <= 1'b0;
+      token <= '0;
+      crc_error <= 1'b0;
+      region_received <= 1'b0;
+      regions_truncated <= '0;
+      regions_dropped <= '0;
+      fragment_truncated <= 1'b0;
+      fragment_lost <= 1'b0;
+    end else begin
+      work <= work_next;
+      fill <= fill_next;
+      running <= running_next;
+      closed_first <= closed_first_next;
+      received <= received_next;
+      lost_received <= lost_received_next;
+      token_valid <= token_valid_next;
+      token <= token_next;
+      crc_error <= crc_error_next;
+      region_received <= emit;
+      regions_truncated <= regions_truncated_next;
+      regions_dropped <= regions_dropped_next;
+      fragment_truncated <= fragment_truncated_next;
+      fragment_lost <= fragment_lost_next;
+    end
+  end
+
+`ifndef SYNTHESIS
+  work_clean_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (work >> fill) == '0);
+
+  carry_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !running |-> fill <= UnpackCountW'(CarryMaxW));
+
+  // A carried record holds its address and hit map
+  carry_whole_slot_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !running && fill != '0 |-> fill >= SlotBits && hit_map != '0);
+
+  cmd_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_valid |-> cmd.kind inside {CmdHeader, CmdData, CmdTrailer, CmdClose, CmdLossTrailer});
+
+  close_then_header_a :
+  assert property (@(posedge clk) disable iff (!rst_n) closed_first |-> cmd_valid);
+`endif
+
+endmodule
