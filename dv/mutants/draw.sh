@@ -1,0 +1,53 @@
+#!/usr/bin/env bash
+# Draw N mutant lines across the unit RTL files and append them to mutants.tsv.
+# Usage: dv/mutants/draw.sh N
+#
+# Control rule: a line is control logic when it lies inside an always_ff or
+# always_comb block (up to the end matching its begin) and holds an
+# assignment or an if/case condition; every other line with an operator is
+# datapath. Half of the draw comes from each pool, the rest from the other
+# pool when one runs short. The draw is repeatable: shuf takes its random
+# bytes from AES-CTR over zeros keyed by dv/mutants/seed.txt and the row count.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+count=${1:?usage: draw.sh N}
+table=dv/mutants/mutants.tsv
+seed=$(cat dv/mutants/seed.txt)
+work=build/mutants/draw
+mkdir -p "$work"
+
+if [ ! -f "$table" ]; then
+  printf '# These are deliberate test bugs, each applied to a copy of the RTL and never to the product.\n' > "$table"
+  printf 'id\tfile\tline\told\tnew\tunit\ttest\n' >> "$table"
+fi
+rows=$(grep -vc -e '^#' -e '^id	' "$table" || true)
+
+random_source() {
+  openssl enc -aes-256-ctr -pass "pass:$seed-$rows-$1" -nosalt -pbkdf2 < /dev/zero 2> /dev/null
+}
+
+# Unit RTL files: everything under rtl/ but the package, the top, common cells and RAM wrappers
+find rtl -name '*.sv' ! -path 'rtl/common/*' ! -path 'rtl/mem/*' ! -name gld_pkg.sv ! -name '*_pkg.sv' \
+  ! -name gld_top.sv | sort > "$work/files.txt"
+[ -s "$work/files.txt" ] || { echo "no unit RTL file to draw from"; exit 1; }
+
+python3 dv/mutants/candidates.py "$table" < "$work/files.txt" > "$work/candidates.tsv"
+grep -P '^control\t' "$work/candidates.tsv" | cut -f2- > "$work/control.tsv" || true
+grep -P '^datapath\t' "$work/candidates.tsv" | cut -f2- > "$work/datapath.tsv" || true
+
+half=$(( (count + 1) / 2 ))
+shuf -n "$half" --random-source=<(random_source control) "$work/control.tsv" > "$work/drawn.tsv" || true
+rest=$(( count - $(wc -l < "$work/drawn.tsv") ))
+shuf -n "$rest" --random-source=<(random_source datapath) "$work/datapath.tsv" >> "$work/drawn.tsv" || true
+rest=$(( count - $(wc -l < "$work/drawn.tsv") ))
+if [ "$rest" -gt 0 ]; then
+  grep -vxF -f "$work/drawn.tsv" "$work/control.tsv" \
+    | shuf -n "$rest" --random-source=<(random_source refill) >> "$work/drawn.tsv" || true
+fi
+
+# Number the new rows after the last id in the table
+last=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
+awk -F'\t' -v OFS='\t' -v last="$last" '{ printf "M%03d\t%s\t%s\t%s\t%s\t%s\t\n", last + NR, $1, $2, $3, $4, $5 }' \
+  "$work/drawn.tsv" >> "$table"
+echo "drew $(wc -l < "$work/drawn.tsv") rows into $table"
