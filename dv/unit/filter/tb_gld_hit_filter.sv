@@ -1,0 +1,646 @@
+// Hit filter unit test against a model of the filter rules
+module tb_gld_hit_filter;
+  import gld_pkg::*;
+
+  // One fragment as the parser sends it, and what the filter must make of it
+  class fragment_c;
+    int unsigned id;
+    gld_bind_rsp_t answer;
+    bit bound;
+    gld_token_t tokens[$];
+    gld_token_t expected[$];
+    bit closure;
+    int unsigned records;
+    int unsigned records_pushed;
+    bit [HitMapW-1:0] masked_record[$];
+    int unsigned masked;
+    int unsigned cut;
+    int unsigned dropped;
+    bit mark;
+    bit header_seen;
+    bit done;
+  endclass
+
+  // Mode of a traffic segment
+  typedef enum int {
+    ModeLink,
+    ModeBurst,
+    ModeLong
+  } mode_e;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+  int unsigned max_cycles;
+
+  always #6.25ns clk = ~clk;
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= max_cycles) begin
+      $fatal(1, "WATCHDOG: no finish after %0d cycles", max_cycles);
+    end
+  end
+
+  // Device under test
+  logic                   chip_reset = 1'b0;
+  gld_cfg_t         [1:0] cfg_epoch;
+  logic                   in_valid = 1'b0;
+  gld_token_t             in_token = '0;
+  logic                   bind_rsp_valid = 1'b0;
+  gld_bind_rsp_t          bind_rsp = '0;
+  logic                   out_valid;
+  logic                   out_ready = 1'b0;
+  gld_token_t             out_token;
+  gld_chip_counts_t       counts;
+
+  gld_hit_filter #(
+      .token_t   (gld_token_t),
+      .bind_rsp_t(gld_bind_rsp_t),
+      .cfg_t     (gld_cfg_t),
+      .counts_t  (gld_chip_counts_t)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .chip_reset    (chip_reset),
+      .cfg_epoch     (cfg_epoch),
+      .in_valid      (in_valid),
+      .in_token      (in_token),
+      .bind_rsp_valid(bind_rsp_valid),
+      .bind_rsp      (bind_rsp),
+      .out_valid     (out_valid),
+      .out_ready     (out_ready),
+      .out_token     (out_token),
+      .counts        (counts)
+  );
+
+  // Model state
+  fragment_c frags[$];
+  int unsigned head_pos = 0;
+  int unsigned inflight[2] = '{0, 0};
+  bit epoch_now = 1'b0;
+  int unsigned next_id = 0;
+  int unsigned errors = 0;
+
+  // Stimulus settings of the running segment
+  mode_e mode = ModeLink;
+  int unsigned ready_percent = 100;
+  int unsigned bound_percent = 75;
+  int unsigned reset_percent_x10 = 0;
+  int unsigned fragments_wanted = 0;
+  int unsigned fragments_made = 0;
+  bit allow_epoch_switch = 1'b0;
+  int unsigned long_records = 0;
+
+  // Totals
+  longint unsigned pushed_records = 0;
+  longint unsigned delivered_records = 0;
+  longint unsigned dut_masked = 0;
+  longint unsigned dut_truncated = 0;
+  longint unsigned dut_dropped = 0;
+  longint unsigned dut_marks = 0;
+  longint unsigned exact_masked = 0;
+  longint unsigned exact_cut = 0;
+  longint unsigned exact_dropped = 0;
+  longint unsigned exact_marks = 0;
+  longint unsigned slack_masked = 0;
+  longint unsigned slack_dropped = 0;
+  longint unsigned slack_marks = 0;
+  int unsigned resets_seen = 0;
+  int unsigned closures_seen = 0;
+  int unsigned cuts_seen = 0;
+  int unsigned masks_seen = 0;
+  int unsigned epoch_switches = 0;
+  int unsigned handshakes = 0;
+  int unsigned first_handshake = 0;
+  int unsigned last_handshake = 0;
+
+  // Random settings
+  function automatic logic [FragRegionsW-1:0] random_cap();
+    case ($urandom_range(
+        5
+    ))
+      0: return 12'd0;
+      1: return 12'd1;
+      2: return 12'd4095;
+      3: return 12'd255;
+      default: return FragRegionsW'($urandom_range(12));
+    endcase
+  endfunction
+
+  function automatic gld_cfg_t random_cfg();
+    gld_cfg_t cfg = CfgReset;
+    cfg.tot_threshold = ($urandom_range(3) == 0) ? 4'd0 : TotW'($urandom_range(15));
+    cfg.region_cap = random_cap();
+    return cfg;
+  endfunction
+
+  function automatic gld_region_t random_region();
+    gld_region_t region;
+    region.address = RegionAddrW'($urandom());
+    do begin
+      region.hit_map = HitMapW'($urandom());
+    end while (region.hit_map == '0);
+    region.tot = '0;
+    for (int unsigned pixel = 0; pixel < HitMapW; pixel++) begin
+      if (region.hit_map[pixel]) begin
+        region.tot[pixel*TotW+:TotW] = TotW'($urandom());
+      end
+    end
+    return region;
+  endfunction
+
+  // Expected output of a fragment under one configuration
+  function automatic void predict(fragment_c frag, gld_cfg_t cfg);
+    int unsigned kept = 0;
+    frag.expected.delete();
+    frag.masked = 0;
+    frag.cut = 0;
+    frag.dropped = 0;
+    frag.mark = 1'b0;
+    frag.masked_record.delete();
+    if (!frag.bound) begin
+      frag.dropped = frag.records;
+      return;
+    end
+    foreach (frag.tokens[i]) begin
+      gld_token_t token = frag.tokens[i];
+      token.entry = frag.answer.entry;
+      token.epoch = frag.answer.epoch;
+      if (token.kind == TokenRecord) begin
+        logic [HitMapW-1:0] hits = '0;
+        for (int unsigned pixel = 0; pixel < HitMapW; pixel++) begin
+          if (token.region.hit_map[pixel] &&
+              token.region.tot[pixel*TotW+:TotW] >= cfg.tot_threshold) begin
+            hits[pixel] = 1'b1;
+          end else begin
+            token.region.tot[pixel*TotW+:TotW] = '0;
+          end
+        end
+        token.region.hit_map = hits;
+        frag.masked_record.push_back(hits == '0);
+        if (hits == '0) begin
+          frag.masked++;
+        end else if (kept < cfg.region_cap) begin
+          kept++;
+          frag.expected.push_back(token);
+        end else begin
+          frag.cut++;
+        end
+      end else if (token.kind == TokenTrailer) begin
+        frag.mark = (frag.cut != 0) && !token.truncated;
+        token.truncated = token.truncated || (frag.cut != 0);
+        frag.expected.push_back(token);
+      end else begin
+        frag.expected.push_back(token);
+      end
+    end
+  endfunction
+
+  function automatic fragment_c make_fragment(int unsigned records);
+    fragment_c  frag = new();
+    gld_token_t token;
+    frag.id = next_id++;
+    frag.records = records;
+    frag.bound = ($urandom_range(99) < bound_percent);
+    frag.answer.entry = EntryW'($urandom());
+    if (frag.bound) begin
+      frag.answer.result = BindBound;
+      frag.answer.epoch  = epoch_now;
+    end else begin
+      frag.answer.result = gld_bind_result_e'($urandom_range(6, 1));
+      frag.answer.epoch  = 1'($urandom());
+    end
+
+    token = '0;
+    token.kind = TokenHeader;
+    token.tag = TagW'($urandom());
+    token.bcid = BcidW'($urandom());
+    frag.tokens.push_back(token);
+    for (int unsigned i = 0; i < records; i++) begin
+      token = '0;
+      token.kind = TokenRecord;
+      token.region = random_region();
+      token.tag = frag.tokens[0].tag;
+      token.bcid = frag.tokens[0].bcid;
+      frag.tokens.push_back(token);
+    end
+    token = '0;
+    token.kind = TokenTrailer;
+    token.region.address = RegionAddrW'(records);
+    token.tag = frag.tokens[0].tag;
+    token.bcid = frag.tokens[0].bcid;
+    token.crc_error = ($urandom_range(9) == 0);
+    token.truncated = ($urandom_range(9) == 0);
+    frag.tokens.push_back(token);
+    predict(frag, cfg_epoch[frag.answer.epoch]);
+    return frag;
+  endfunction
+
+  // Count contributions
+  function automatic void settle(fragment_c frag);
+    exact_masked += frag.masked;
+    exact_cut += frag.cut;
+    exact_dropped += frag.dropped;
+    exact_marks += frag.mark;
+    frag.done = 1'b1;
+    if (frag.bound) begin
+      inflight[frag.answer.epoch]--;
+    end
+  endfunction
+
+  // A chip reset cuts every fragment that has not settled yet
+  function automatic void cut_by_reset();
+    resets_seen++;
+    for (int unsigned k = head_pos; k < frags.size(); k++) begin
+      fragment_c   frag = frags[k];
+      int unsigned masked_pushed = 0;
+      if (frag.done) begin
+        continue;
+      end
+      foreach (frag.masked_record[i]) begin
+        if (i < frag.records_pushed && frag.masked_record[i]) begin
+          masked_pushed++;
+        end
+      end
+      slack_masked += frag.bound ? masked_pushed : 0;
+      slack_dropped += frag.bound ? 0 : frag.records_pushed;
+      slack_marks += frag.mark;
+      frag.masked = 0;
+      frag.cut = 0;
+      frag.dropped = 0;
+      frag.mark = 1'b0;
+      frag.expected.delete();
+      if (frag.bound && !frag.header_seen) begin
+        // The entry is closed by an empty truncated fragment
+        gld_token_t token = '0;
+        token.kind  = TokenHeader;
+        token.entry = frag.answer.entry;
+        token.epoch = frag.answer.epoch;
+        frag.expected.push_back(token);
+        token.kind = TokenTrailer;
+        token.truncated = 1'b1;
+        frag.expected.push_back(token);
+        frag.closure = 1'b1;
+        frag.mark = 1'b1;
+      end else begin
+        frag.done = 1'b1;
+        if (frag.bound) begin
+          inflight[frag.answer.epoch]--;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void advance_head();
+    while (head_pos < frags.size() && frags[head_pos].done) begin
+      head_pos++;
+    end
+  endfunction
+
+  // Output check
+  function automatic void check_output(gld_token_t token);
+    int unsigned k = head_pos;
+    fragment_c   frag;
+    gld_token_t  expected;
+    while (k < frags.size() && (frags[k].done || frags[k].expected.size() == 0)) begin
+      k++;
+    end
+    if (k >= frags.size()) begin
+      $error("cycle %0d: unexpected token %p", cycle, token);
+      errors++;
+      return;
+    end
+    frag = frags[k];
+    expected = frag.expected.pop_front();
+    if (frag.closure) begin
+      if (token.kind != expected.kind || token.entry != expected.entry ||
+          token.epoch != expected.epoch ||
+          (token.kind == TokenTrailer && (!token.truncated || token.region.hit_map != '0))) begin
+        $error("cycle %0d: fragment %0d closure token %p, expected %p", cycle, frag.id, token,
+               expected);
+        errors++;
+      end
+    end else if (token != expected) begin
+      $error("cycle %0d: fragment %0d token %p, expected %p", cycle, frag.id, token, expected);
+      errors++;
+    end
+    if (token.kind == TokenRecord) begin
+      delivered_records++;
+    end
+    if (token.kind == TokenHeader) begin
+      frag.header_seen = 1'b1;
+      for (int unsigned j = head_pos; j < k; j++) begin
+        if (!frags[j].done) begin
+          if (frags[j].bound) begin
+            $error("cycle %0d: fragment %0d overtaken by %0d", cycle, frags[j].id, frag.id);
+            errors++;
+          end
+          settle(frags[j]);
+        end
+      end
+    end
+    if (token.kind == TokenTrailer) begin
+      if (frag.expected.size() != 0) begin
+        $error("cycle %0d: fragment %0d trailer early", cycle, frag.id);
+        errors++;
+      end
+      if (frag.closure) begin
+        closures_seen++;
+      end
+      settle(frag);
+    end
+    advance_head();
+  endfunction
+
+  // Monitor
+  logic chip_reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (out_valid && out_ready) begin
+        check_output(out_token);
+        handshakes++;
+        if (handshakes == 1) begin
+          first_handshake = cycle;
+        end
+        last_handshake = cycle;
+      end
+      if (chip_reset && !chip_reset_seen) begin
+        cut_by_reset();
+      end
+      chip_reset_seen <= chip_reset;
+      dut_masked += counts.regions_masked;
+      dut_truncated += counts.regions_truncated;
+      dut_dropped += counts.regions_dropped;
+      dut_marks += counts.fragment_truncated;
+      if (counts.regions_masked > 1) begin
+        $error("cycle %0d: %0d regions masked in one cycle", cycle, counts.regions_masked);
+        errors++;
+      end
+    end
+  end
+
+  // Stimulus, one decision per cycle at the falling edge
+  typedef struct {
+    int unsigned   due;
+    gld_bind_rsp_t answer;
+  } pending_answer_t;
+
+  pending_answer_t answers[$];
+  gld_token_t push_queue[$];
+  fragment_c push_frag;
+  int unsigned gap_left = 0;
+  int unsigned last_due = 0;
+  int unsigned ready_stall = 0;
+  int unsigned reset_left = 0;
+
+  function automatic int unsigned token_gap(gld_token_t token);
+    if (mode != ModeLink) begin
+      return 0;
+    end
+    if (token.kind == TokenRecord) begin
+      return 1 + (($urandom_range(3) == 0) ? $urandom_range(4) : 0);
+    end
+    return 3 + (($urandom_range(3) == 0) ? $urandom_range(8) : 0);
+  endfunction
+
+  function automatic int unsigned answer_delay();
+    if (mode != ModeLink) begin
+      return 0;
+    end
+    case ($urandom_range(
+        3
+    ))
+      0: return $urandom_range(3, 1);
+      1: return $urandom_range(10, 4);
+      default: return $urandom_range(20, 1);
+    endcase
+  endfunction
+
+  function automatic void maybe_switch_epoch();
+    if (allow_epoch_switch && $urandom_range(7) == 0 && inflight[!epoch_now] == 0) begin
+      cfg_epoch[!epoch_now] = random_cfg();
+      epoch_now = !epoch_now;
+      epoch_switches++;
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      // Chip reset in mid-traffic
+      if (reset_left != 0) begin
+        reset_left--;
+        chip_reset = (reset_left != 0);
+      end else if (reset_percent_x10 != 0 && $urandom_range(999) < reset_percent_x10) begin
+        reset_left = $urandom_range(6, 1);
+        chip_reset = 1'b1;
+      end
+
+      // Parser tokens
+      in_valid = 1'b0;
+      if (chip_reset) begin
+        push_queue.delete();
+        gap_left = 0;
+      end else if (gap_left != 0) begin
+        gap_left--;
+      end else begin
+        if (push_queue.size() == 0 && fragments_made < fragments_wanted) begin
+          int unsigned records;
+          maybe_switch_epoch();
+          if (mode == ModeLong) begin
+            records = long_records;
+          end else if (mode == ModeBurst) begin
+            records = 20;
+          end else begin
+            case ($urandom_range(
+                9
+            ))
+              0: records = 0;
+              1: records = $urandom_range(30, 9);
+              default: records = $urandom_range(8, 1);
+            endcase
+          end
+          push_frag = make_fragment(records);
+          foreach (push_frag.tokens[i]) begin
+            push_queue.push_back(push_frag.tokens[i]);
+          end
+          fragments_made++;
+        end
+        if (push_queue.size() != 0) begin
+          in_token = push_queue.pop_front();
+          in_valid = 1'b1;
+          if (in_token.kind == TokenHeader) begin
+            pending_answer_t pending;
+            frags.push_back(push_frag);
+            if (push_frag.bound) begin
+              inflight[push_frag.answer.epoch]++;
+            end
+            pending.due = cycle + 1 + answer_delay();
+            if (pending.due <= last_due) begin
+              pending.due = last_due + 1;
+            end
+            last_due = pending.due;
+            pending.answer = push_frag.answer;
+            answers.push_back(pending);
+          end else if (in_token.kind == TokenRecord) begin
+            push_frag.records_pushed++;
+            pushed_records++;
+          end
+          gap_left = token_gap(in_token);
+        end
+      end
+
+      // Bind answers, in order, one a cycle
+      bind_rsp_valid = 1'b0;
+      if (answers.size() != 0 && answers[0].due <= cycle + 1) begin
+        bind_rsp_valid = 1'b1;
+        bind_rsp = answers[0].answer;
+        void'(answers.pop_front());
+      end
+
+      // Writer backpressure
+      if (ready_stall != 0) begin
+        ready_stall--;
+        out_ready = 1'b0;
+      end else if (ready_percent < 100 && $urandom_range(49) == 0) begin
+        ready_stall = $urandom_range(6, 1);
+        out_ready   = 1'b0;
+      end else begin
+        out_ready = ($urandom_range(99) < ready_percent);
+      end
+    end
+  end
+
+  // Segments
+  task automatic run_segment(input mode_e segment_mode, input int unsigned fragments,
+                             input int unsigned ready, input int unsigned resets_x10,
+                             input bit switch_epochs);
+    mode = segment_mode;
+    ready_percent = ready;
+    reset_percent_x10 = resets_x10;
+    allow_epoch_switch = switch_epochs;
+    fragments_wanted = fragments_made + fragments;
+    while (fragments_made != fragments_wanted || push_queue.size() != 0) begin
+      @(posedge clk);
+    end
+    reset_percent_x10 = 0;
+    while (reset_left != 0 || chip_reset) begin
+      @(posedge clk);
+    end
+    drain();
+  endtask
+
+  // Wait until everything queued has left, then every unbound fragment has settled
+  task automatic drain();
+    ready_percent = 100;
+    while (answers.size() != 0) begin
+      @(posedge clk);
+    end
+    repeat (60) @(posedge clk);
+    foreach (frags[k]) begin
+      if (!frags[k].done) begin
+        if (frags[k].bound) begin
+          $error("fragment %0d still expects %0d tokens", frags[k].id, frags[k].expected.size());
+          errors++;
+          frags[k].done = 1'b1;
+        end else begin
+          settle(frags[k]);
+        end
+      end
+    end
+    advance_head();
+    check_counts();
+  endtask
+
+  task automatic check_count(string name, longint unsigned actual, longint unsigned low,
+                             longint unsigned high);
+    if (actual < low || actual > high) begin
+      $error("%s: %0d, expected %0d to %0d", name, actual, low, high);
+      errors++;
+    end
+  endtask
+
+  task automatic check_counts();
+    check_count("regions masked", dut_masked, exact_masked, exact_masked + slack_masked);
+    check_count("regions dropped", dut_dropped, exact_dropped, exact_dropped + slack_dropped);
+    check_count("fragments marked", dut_marks, exact_marks, exact_marks + slack_marks);
+    check_count("regions truncated", dut_truncated, exact_cut, dut_truncated);
+    if (pushed_records != delivered_records + dut_masked + dut_truncated + dut_dropped) begin
+      $error("regions: %0d pushed, %0d kept, %0d masked, %0d truncated, %0d dropped",
+             pushed_records, delivered_records, dut_masked, dut_truncated, dut_dropped);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
+      max_cycles = 400000;
+    end
+    cfg_epoch[0] = CfgReset;
+    cfg_epoch[1] = CfgReset;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Random fragments and answers, settings switching between the banks
+    cfg_epoch[0] = random_cfg();
+    cfg_epoch[1] = random_cfg();
+    run_segment(ModeLink, 400, 100, 0, 1'b1);
+    run_segment(ModeLink, 400, 80, 0, 1'b1);
+    if (slack_masked != 0 || slack_dropped != 0 || slack_marks != 0) begin
+      $error("slack without a chip reset");
+      errors++;
+    end
+
+    // One token a cycle with answers on time and no backpressure
+    cfg_epoch[0].tot_threshold = '0;
+    cfg_epoch[0].region_cap = 12'd4095;
+    cfg_epoch[1] = cfg_epoch[0];
+    bound_percent = 100;
+    handshakes = 0;
+    run_segment(ModeBurst, 6, 100, 0, 1'b0);
+    if (handshakes != 6 * 22 || last_handshake - first_handshake + 1 != handshakes) begin
+      $error("burst: %0d tokens over %0d cycles", handshakes, last_handshake - first_handshake + 1);
+      errors++;
+    end
+
+    // Cap of 4095 on a longer fragment
+    long_records = 4100;
+    run_segment(ModeLong, 1, 100, 0, 1'b0);
+    long_records = 4095;
+    run_segment(ModeLong, 1, 100, 0, 1'b0);
+
+    // Chip resets in mid-fragment
+    bound_percent = 75;
+    cfg_epoch[0]  = random_cfg();
+    cfg_epoch[1]  = random_cfg();
+    run_segment(ModeLink, 600, 85, 8, 1'b1);
+    run_segment(ModeLink, 300, 100, 0, 1'b1);
+
+    foreach (frags[k]) begin
+      if (frags[k].closure) begin
+        continue;
+      end
+      cuts_seen += (frags[k].cut != 0);
+      masks_seen += (frags[k].masked != 0);
+    end
+    $display("fragments %0d, records %0d kept %0d masked %0d truncated %0d dropped %0d",
+             frags.size(), pushed_records, delivered_records, dut_masked, dut_truncated,
+             dut_dropped);
+    $display("chip resets %0d, closures %0d, epoch switches %0d, fragments cut %0d, masked %0d",
+             resets_seen, closures_seen, epoch_switches, cuts_seen, masks_seen);
+    if (resets_seen == 0 || closures_seen == 0 || epoch_switches < 4 || cuts_seen == 0 ||
+        masks_seen == 0) begin
+      $error("a planned case never ran");
+      errors++;
+    end
+    if (errors != 0) begin
+      $fatal(1, "%0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

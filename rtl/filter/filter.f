@@ -1,0 +1,1 @@
+rtl/filter/gld_hit_filter.sv
