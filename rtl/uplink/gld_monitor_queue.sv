@@ -1,0 +1,190 @@
+// Monitoring class of the uplink: chip readbacks and the periodic status record
+//
+// Each chip's readbacks wait in a queue of four, and a readback that finds its queue full is
+// dropped and counted. The four queues and the status record are served by round robin, one
+// packet at a time, when the formatter takes the offered packet. A status record becomes due
+// every status_period cycles. It captures the status at that moment, and while one is still
+// waiting a later period end only refreshes its contents.
+module gld_monitor_queue
+  import gld_pkg::*;
+  import gld_uplink_pkg::*;
+#(
+    parameter type readback_t = gld_readback_t,
+    parameter type counts_t   = gld_chip_counts_t,
+    parameter type monitor_t  = gld_monitor_packet_t
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic        [           15:0] status_period,
+    input  logic        [   NumChips-1:0] readback_valid,
+    input  readback_t   [   NumChips-1:0] readback,
+    input  gld_health_e [   NumChips-1:0] health,
+    input  logic        [   NumChips-1:0] link_locked,
+    input  logic                          busy,
+    input  logic        [ PageCountW-1:0] used_pages,
+    input  logic        [EntryCountW-1:0] open_entries,
+    input  logic        [   CounterW-1:0] events_sent,
+    output logic                          packet_valid,
+    input  logic                          packet_ready,
+    output monitor_t                      packet,
+    output counts_t     [   NumChips-1:0] counts
+);
+
+  localparam int unsigned Sources = NumChips + 1;
+  localparam int unsigned SourceW = $clog2(Sources);
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+  localparam logic [SourceW-1:0] StatusSource = SourceW'(NumChips);
+
+  // Readback queues
+  logic      [NumChips-1:0]                  queue_in_ready;
+  logic      [NumChips-1:0]                  queue_out_valid;
+  logic      [NumChips-1:0]                  queue_pop;
+  readback_t [NumChips-1:0]                  queue_head;
+  logic      [NumChips-1:0][QueueCountW-1:0] queue_count;
+  logic      [NumChips-1:0]                  overflow;
+
+  for (genvar chip = 0; chip < NumChips; chip++) begin : g_queue
+    gld_fifo #(
+        .T    (readback_t),
+        .DEPTH(QueueDepth)
+    ) u_queue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (readback_valid[chip]),
+        .in_ready (queue_in_ready[chip]),
+        .in_data  (readback[chip]),
+        .out_valid(queue_out_valid[chip]),
+        .out_ready(queue_pop[chip]),
+        .out_data (queue_head[chip]),
+        .count    (queue_count[chip])
+    );
+
+    assign overflow[chip] = readback_valid[chip] && !queue_in_ready[chip];
+
+    always_comb begin
+      counts[chip] = '0;
+      counts[chip].readback_overflow = overflow[chip];
+    end
+  end
+
+  // Status period
+  logic [   15:0] status_count;
+  logic           status_due;
+  logic           status_pending;
+  logic           status_taken;
+  logic [UpW-1:0] status_state;
+  logic [UpW-1:0] status_occupancy;
+  logic [UpW-1:0] status_events;
+  logic [UpW-1:0] state_now;
+  logic [UpW-1:0] occupancy_now;
+
+  assign status_due = (status_period != '0) && (status_count >= status_period - 16'd1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_count <= '0;
+    end else if (status_period == '0 || status_due) begin
+      status_count <= '0;
+    end else begin
+      status_count <= status_count + 16'd1;
+    end
+  end
+
+  always_comb begin
+    state_now = '0;
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      state_now[2*chip+:2] = health[chip];
+    end
+    state_now[8+:NumChips] = link_locked;
+    state_now[12] = busy;
+    occupancy_now = '0;
+    occupancy_now[0+:PageCountW] = used_pages;
+    occupancy_now[16+:EntryCountW] = open_entries;
+  end
+
+  // A due record while one waits is not repeated, its contents move to the latest values
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_pending <= 1'b0;
+      status_state <= '0;
+      status_occupancy <= '0;
+      status_events <= '0;
+    end else begin
+      if (status_due) begin
+        status_pending <= 1'b1;
+        status_state <= state_now;
+        status_occupancy <= occupancy_now;
+        status_events <= events_sent;
+      end else if (status_taken) begin
+        status_pending <= 1'b0;
+      end
+    end
+  end
+
+  // Round robin over the four queues and the status record
+  logic [Sources-1:0] request;
+  logic [Sources-1:0] grant;
+  logic [SourceW-1:0] grant_index;
+  logic               grant_valid;
+  logic               take;
+
+  assign request = {status_pending, queue_out_valid};
+  assign take = packet_valid && packet_ready;
+
+  gld_rr_arb #(
+      .N(Sources)
+  ) u_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (request),
+      .advance    (take),
+      .grant      (grant),
+      .grant_index(grant_index),
+      .grant_valid(grant_valid)
+  );
+
+  assign queue_pop = take ? grant[NumChips-1:0] : '0;
+  assign status_taken = take && grant[NumChips];
+
+  // Offered packet
+  readback_t chosen_readback;
+
+  assign chosen_readback = queue_head[grant_index[ChipW-1:0]];
+  assign packet_valid = grant_valid;
+
+  always_comb begin
+    packet = '0;
+    if (grant_index == StatusSource) begin
+      packet.kind = PacketStatus;
+      packet.body[0] = status_state;
+      packet.body[1] = status_occupancy;
+      packet.body[2] = status_events;
+    end else begin
+      packet.kind = PacketReadback;
+      packet.body[0][ReadbackAddrW+:ChipW] = grant_index[ChipW-1:0];
+      packet.body[0][0+:ReadbackAddrW] = chosen_readback.address;
+      packet.body[1] = chosen_readback.data;
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  offer_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n) packet_valid |-> request[grant_index]);
+
+  status_taken_pending_a :
+  assert property (@(posedge clk) disable iff (!rst_n) status_taken |-> status_pending);
+
+  overflow_only_full_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    overflow != '0 |-> (overflow & ~readback_valid) == '0);
+
+  for (genvar chip = 0; chip < NumChips; chip++) begin : g_queue_checks
+    overflow_full_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      overflow[chip] |-> queue_count[chip] == QueueCountW'(QueueDepth));
+  end
+`endif
+
+endmodule

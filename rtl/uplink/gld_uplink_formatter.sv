@@ -1,0 +1,386 @@
+// Uplink packet formatter and class arbiter
+//
+// Between packets a deficit round robin in words picks the event class or the monitoring
+// class, and the first word of the chosen packet is loaded in the same cycle, so packets
+// follow each other with no idle cycle. An event packet is built from the job at the head
+// of the job queue and from the payload stream of the buffer reader, a monitoring packet
+// from the body taken at its start. The CRC absorbs every word as it enters the output
+// register, so the finished CRC is ready for the last word one cycle after the length word.
+module gld_uplink_formatter
+  import gld_pkg::*;
+  import gld_uplink_pkg::*;
+#(
+    parameter type job_t = gld_uplink_job_t,
+    parameter type monitor_t = gld_monitor_packet_t
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               job_valid,
+    input  job_t               job,
+    output logic               job_pop,
+    input  logic               payload_valid,
+    input  logic     [UpW-1:0] payload,
+    output logic               payload_pop,
+    input  logic               monitor_valid,
+    input  monitor_t           monitor,
+    output logic               monitor_take,
+    output logic     [UpW-1:0] up_data,
+    output logic               up_valid,
+    input  logic               up_ready,
+    output logic               event_sent,
+    output logic               sent_epoch,
+    output logic               uplink_word,
+    output logic               monitor_sent
+);
+
+  localparam int unsigned DeficitEventW = PacketLengthW + 1;
+  localparam int unsigned DeficitMonitorW = 5;
+  localparam logic [DeficitEventW-1:0] EventCredit = DeficitEventW'(EventQuantumWords);
+  localparam logic [DeficitMonitorW-1:0] MonitorCredit = DeficitMonitorW'(MonitorQuantumWords);
+  localparam logic [PacketLengthW-1:0] ReadbackLength = PacketLengthW'(ReadbackPacketWords);
+  localparam logic [PacketLengthW-1:0] StatusLength = PacketLengthW'(StatusPacketWords);
+
+  typedef enum logic [2:0] {
+    StepWord1    = 3'd0,
+    StepWord2    = 3'd1,
+    StepWord3    = 3'd2,
+    StepFragment = 3'd3,
+    StepPayload  = 3'd4,
+    StepLength   = 3'd5,
+    StepCrc      = 3'd6
+  } step_e;
+
+  typedef enum logic {
+    ClassEvent   = 1'b0,
+    ClassMonitor = 1'b1
+  } class_e;
+
+  // Packet state
+  logic                                             active;
+  class_e                                           packet_class;
+  step_e                                            step;
+  logic             [           ChipW-1:0]          chip;
+  logic             [      FragWordsW-1:0]          remaining;
+  logic             [   PacketLengthW-1:0]          packet_length;
+  gld_packet_type_e                                 monitor_kind;
+  logic             [MonitorBodyWords-1:0][UpW-1:0] monitor_body;
+
+  // Output stage
+  logic                                             load;
+  logic                                             produce;
+  logic             [             UpW-1:0]          word;
+  logic                                             word_last;
+  logic                                             out_last;
+  class_e                                           out_class;
+  logic                                             out_epoch;
+  logic             [                31:0]          crc;
+
+  assign load = !up_valid || up_ready;
+
+  // Class arbiter
+  class_e                       turn;
+  logic   [  DeficitEventW-1:0] deficit_event;
+  logic   [DeficitMonitorW-1:0] deficit_monitor;
+  logic   [  DeficitEventW-1:0] event_size;
+  logic   [DeficitMonitorW-1:0] monitor_size;
+  logic   [  DeficitEventW-1:0] deficit_event_topped;
+  logic   [DeficitMonitorW-1:0] deficit_monitor_topped;
+  logic                         event_fits;
+  logic                         event_fits_topped;
+  logic                         monitor_fits;
+  logic                         pick_valid;
+  class_e                       pick;
+  class_e                       turn_next;
+  logic   [  DeficitEventW-1:0] deficit_event_next;
+  logic   [DeficitMonitorW-1:0] deficit_monitor_next;
+
+  assign event_size = DeficitEventW'(job.length);
+  assign monitor_size = (monitor.kind == PacketStatus) ? DeficitMonitorW'(StatusPacketWords)
+                                                       : DeficitMonitorW'(ReadbackPacketWords);
+  assign deficit_event_topped = deficit_event + EventCredit;
+  assign deficit_monitor_topped = deficit_monitor + MonitorCredit;
+  assign event_fits = event_size <= deficit_event;
+  assign event_fits_topped = event_size <= deficit_event_topped;
+  assign monitor_fits = monitor_size <= deficit_monitor;
+
+  // A monitoring packet always fits once its quantum is added, so at most one turn is skipped.
+  // A class alone on the uplink goes ahead with both deficits at zero.
+  always_comb begin
+    pick_valid = job_valid || monitor_valid;
+    pick = ClassEvent;
+    turn_next = turn;
+    deficit_event_next = deficit_event;
+    deficit_monitor_next = deficit_monitor;
+    if (job_valid && monitor_valid) begin
+      if (turn == ClassEvent) begin
+        if (event_fits) begin
+          pick = ClassEvent;
+          deficit_event_next = deficit_event - event_size;
+        end else begin
+          pick = ClassMonitor;
+          turn_next = ClassMonitor;
+          deficit_monitor_next = deficit_monitor_topped - monitor_size;
+        end
+      end else if (monitor_fits) begin
+        pick = ClassMonitor;
+        deficit_monitor_next = deficit_monitor - monitor_size;
+      end else if (event_fits_topped) begin
+        pick = ClassEvent;
+        turn_next = ClassEvent;
+        deficit_event_next = deficit_event_topped - event_size;
+      end else begin
+        pick = ClassMonitor;
+        deficit_event_next = deficit_event_topped;
+        deficit_monitor_next = deficit_monitor_topped - monitor_size;
+      end
+    end else if (job_valid) begin
+      pick = ClassEvent;
+      turn_next = ClassEvent;
+      deficit_event_next = '0;
+      deficit_monitor_next = '0;
+    end else begin
+      pick = ClassMonitor;
+      turn_next = ClassMonitor;
+      deficit_event_next = '0;
+      deficit_monitor_next = '0;
+    end
+  end
+
+  // Current fragment
+  gld_uplink_fragment_t           fragment;
+  logic                 [UpW-1:0] flags_word;
+  logic                           last_chip;
+
+  assign fragment  = job.fragment[chip];
+  assign last_chip = (chip == ChipW'(NumChips - 1));
+
+  always_comb begin
+    flags_word = '0;
+    flags_word[0+:BcidW] = job.bcid;
+    for (int unsigned c = 0; c < NumChips; c++) begin
+      flags_word[BcidW+5*c+:5] = job.fragment[c].flags;
+    end
+  end
+
+  // Next word
+  always_comb begin
+    word = '0;
+    produce = 1'b0;
+    word_last = 1'b0;
+    if (!active) begin
+      produce = load && pick_valid;
+      if (pick == ClassEvent) begin
+        word[PacketTypeLsb+:4] = PacketEvent;
+        word[0+:PacketLengthW] = job.length;
+      end else begin
+        word[PacketTypeLsb+:4] = monitor.kind;
+        word[0+:PacketLengthW] = (monitor.kind == PacketStatus) ? StatusLength : ReadbackLength;
+      end
+    end else begin
+      produce = load;
+      case (step)
+        StepWord1: begin
+          word = (packet_class == ClassEvent) ? job.l1id : monitor_body[0];
+        end
+        StepWord2: begin
+          word = (packet_class == ClassEvent) ? flags_word : monitor_body[1];
+        end
+        StepWord3: begin
+          word = monitor_body[2];
+        end
+        StepFragment: begin
+          word = {chip, fragment.flags, fragment.regions, fragment.words};
+        end
+        StepPayload: begin
+          word = payload;
+          produce = load && payload_valid;
+        end
+        StepLength: begin
+          word = UpW'(packet_length);
+        end
+        StepCrc: begin
+          word = crc;
+          word_last = 1'b1;
+        end
+        default: begin
+          produce = 1'b0;
+        end
+      endcase
+    end
+  end
+
+  assign payload_pop = produce && active && (step == StepPayload);
+  assign job_pop = produce && active && (step == StepCrc) && (packet_class == ClassEvent);
+  assign monitor_take = produce && !active && (pick == ClassMonitor);
+
+  // Packet walk
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active <= 1'b0;
+      packet_class <= ClassEvent;
+      step <= StepWord1;
+      chip <= '0;
+      remaining <= '0;
+      packet_length <= '0;
+      monitor_kind <= PacketReadback;
+      turn <= ClassEvent;
+      deficit_event <= '0;
+      deficit_monitor <= '0;
+    end else if (produce) begin
+      if (!active) begin
+        active <= 1'b1;
+        packet_class <= pick;
+        step <= StepWord1;
+        chip <= '0;
+        turn <= turn_next;
+        deficit_event <= deficit_event_next;
+        deficit_monitor <= deficit_monitor_next;
+        if (pick == ClassEvent) begin
+          packet_length <= job.length;
+        end else begin
+          monitor_kind  <= monitor.kind;
+          packet_length <= (monitor.kind == PacketStatus) ? StatusLength : ReadbackLength;
+        end
+      end else begin
+        case (step)
+          StepWord1: begin
+            step <= StepWord2;
+          end
+          StepWord2: begin
+            if (packet_class == ClassEvent) begin
+              step <= StepFragment;
+            end else if (monitor_kind == PacketStatus) begin
+              step <= StepWord3;
+            end else begin
+              step <= StepLength;
+            end
+          end
+          StepWord3: begin
+            step <= StepLength;
+          end
+          StepFragment: begin
+            if (fragment.words != '0) begin
+              step <= StepPayload;
+              remaining <= fragment.words;
+            end else if (last_chip) begin
+              step <= StepLength;
+            end else begin
+              chip <= chip + 1'b1;
+            end
+          end
+          StepPayload: begin
+            remaining <= remaining - 1'b1;
+            if (remaining == FragWordsW'(1'b1)) begin
+              if (last_chip) begin
+                step <= StepLength;
+              end else begin
+                step <= StepFragment;
+                chip <= chip + 1'b1;
+              end
+            end
+          end
+          StepLength: begin
+            step <= StepCrc;
+          end
+          StepCrc: begin
+            active <= 1'b0;
+          end
+          default: begin
+            active <= 1'b0;
+          end
+        endcase
+      end
+    end
+  end
+
+  // Monitoring body, taken at the packet start
+  always_ff @(posedge clk) begin
+    if (monitor_take) begin
+      monitor_body <= monitor.body;
+    end
+  end
+
+  // Packet CRC
+  logic crc_clear;
+  logic crc_enable;
+
+  assign crc_clear  = produce && !active;
+  assign crc_enable = produce && !word_last;
+
+  gld_crc32 #(
+      .DataW(UpW)
+  ) u_crc (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .clear (crc_clear),
+      .enable(crc_enable),
+      .data  (word),
+      .crc   (crc)
+  );
+
+  // Output register
+  logic   word_epoch;
+  class_e word_class;
+
+  assign word_class = active ? packet_class : pick;
+  assign word_epoch = job.epoch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_valid  <= 1'b0;
+      up_data   <= '0;
+      out_last  <= 1'b0;
+      out_class <= ClassEvent;
+      out_epoch <= 1'b0;
+    end else if (load) begin
+      up_valid <= produce;
+      if (produce) begin
+        up_data   <= word;
+        out_last  <= word_last;
+        out_class <= word_class;
+        out_epoch <= word_epoch;
+      end
+    end
+  end
+
+  // Pulses
+  logic sent;
+
+  assign sent = up_valid && up_ready;
+  assign uplink_word = sent;
+  assign event_sent = sent && out_last && (out_class == ClassEvent);
+  assign monitor_sent = sent && out_last && (out_class == ClassMonitor);
+  assign sent_epoch = out_epoch;
+
+`ifndef SYNTHESIS
+  // Assertions
+  hold_while_stalled_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    up_valid && !up_ready |=> up_valid && $stable(
+      up_data
+  ));
+
+  payload_in_event_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    payload_pop |-> payload_valid && packet_class == ClassEvent);
+
+  job_pop_valid_a :
+  assert property (@(posedge clk) disable iff (!rst_n) job_pop |-> job_valid);
+
+  event_job_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    active && packet_class == ClassEvent |-> job_valid && job.length == packet_length);
+
+  monitor_deficit_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    deficit_monitor < DeficitMonitorW'(MonitorQuantumWords + StatusPacketWords));
+
+  event_deficit_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) deficit_event[DeficitEventW-1] == 1'b0);
+
+  payload_words_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    active && step == StepPayload |-> remaining != '0);
+`endif
+
+endmodule

@@ -1,0 +1,414 @@
+// Uplink scheduler: in-order event release, descriptor prefetch and read command issue
+//
+// The table offers its oldest complete event. We read the descriptor of every done chip, one
+// request a cycle, queue a buffer read command for every fragment with payload, and accept
+// the event once the last descriptor has answered. Accepted events wait in a short job queue
+// while the formatter sends the one ahead, so descriptors and read commands of the next event
+// are already out when its turn comes. With the formatter idle, a job is offered to it in the
+// cycle it is accepted.
+module gld_uplink_sched
+  import gld_pkg::*;
+  import gld_uplink_pkg::*;
+#(
+    parameter type release_t = gld_release_t,
+    parameter type desc_t = gld_desc_t,
+    parameter type desc_req_t = gld_desc_req_t,
+    parameter type read_cmd_t = gld_read_cmd_t,
+    parameter type readback_t = gld_readback_t,
+    parameter type cfg_t = gld_cfg_t,
+    parameter type counts_t = gld_chip_counts_t
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    // Only the status period is used here
+    // verilator lint_off UNUSEDSIGNAL
+    input  cfg_t                          cfg_now,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                          release_valid,
+    output logic                          release_ready,
+    input  release_t                      release_event,
+    output logic                          desc_req_valid,
+    output desc_req_t                     desc_req,
+    input  logic                          desc_rsp_valid,
+    input  desc_t                         desc_rsp,
+    output logic                          read_cmd_valid,
+    input  logic                          read_cmd_ready,
+    output read_cmd_t                     read_cmd,
+    input  logic                          read_valid,
+    output logic                          read_ready,
+    input  logic        [        UpW-1:0] read_data,
+    input  logic        [   NumChips-1:0] readback_valid,
+    input  readback_t   [   NumChips-1:0] readback,
+    input  gld_health_e [   NumChips-1:0] health,
+    input  logic        [   NumChips-1:0] link_locked,
+    input  logic                          busy,
+    input  logic        [ PageCountW-1:0] used_pages,
+    input  logic        [EntryCountW-1:0] open_entries,
+    output logic        [        UpW-1:0] up_data,
+    output logic                          up_valid,
+    input  logic                          up_ready,
+    output logic        [            1:0] epoch_busy,
+    output logic                          event_sent,
+    output logic                          uplink_word,
+    output logic                          monitor_packet,
+    output counts_t     [   NumChips-1:0] counts
+);
+
+  localparam int unsigned JobDepth = 2;
+  localparam int unsigned CommandDepth = 4;
+  localparam int unsigned ReadDepth = 4;
+  localparam int unsigned JobCountW = $clog2(JobDepth + 1);
+  localparam int unsigned CommandCountW = $clog2(CommandDepth + 1);
+  localparam int unsigned ReadCountW = $clog2(ReadDepth + 1);
+  localparam int unsigned EpochCountW = $clog2(JobDepth + 2);
+  localparam int unsigned DescLatency = 2;
+
+  // Chips to read
+  logic [NumChips-1:0] done_mask;
+  logic [NumChips-1:0] requested;
+  logic [NumChips-1:0] answered;
+  logic [NumChips-1:0] answered_now;
+  logic [NumChips-1:0] pending;
+  logic [ChipW-1:0]    next_chip;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumChips; c++) begin
+      done_mask[c] = release_valid && (release_event.state[c] == ChipDone);
+    end
+  end
+
+  assign pending = done_mask & ~requested;
+
+  always_comb begin
+    next_chip = '0;
+    for (int unsigned c = NumChips; c > 0; c--) begin
+      if (pending[c-1]) begin
+        next_chip = ChipW'(c - 1);
+      end
+    end
+  end
+
+  // Descriptor reads in flight, oldest in the last stage
+  logic [  DescLatency-1:0]            lookup_valid;
+  logic [  DescLatency-1:0][ChipW-1:0] lookup_chip;
+  logic                                answer;
+  logic [        ChipW-1:0]            answer_chip;
+  logic [CommandCountW-1:0]            command_count;
+  logic [  CommandCountW:0]            command_claim;
+  logic                                command_room;
+  logic                                issue;
+
+  assign answer = lookup_valid[DescLatency-1];
+  assign answer_chip = lookup_chip[DescLatency-1];
+
+  // Every read in flight may still add a command, so each one holds a command slot
+  always_comb begin
+    command_claim = (CommandCountW + 1)'(command_count);
+    for (int unsigned stage = 0; stage < DescLatency; stage++) begin
+      command_claim = command_claim + (CommandCountW + 1)'(lookup_valid[stage]);
+    end
+  end
+
+  assign command_room = command_claim < (CommandCountW + 1)'(CommandDepth);
+  assign issue = (pending != '0) && command_room;
+
+  assign desc_req_valid = issue;
+
+  always_comb begin
+    desc_req = '0;
+    desc_req.entry = release_event.entry;
+    desc_req.chip = next_chip;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_valid <= '0;
+      lookup_chip  <= '0;
+    end else begin
+      lookup_valid   <= {lookup_valid[DescLatency-2:0], issue};
+      lookup_chip[0] <= next_chip;
+      for (int unsigned stage = 1; stage < DescLatency; stage++) begin
+        lookup_chip[stage] <= lookup_chip[stage-1];
+      end
+    end
+  end
+
+  // Release handshake
+  logic accept;
+  logic job_in_ready;
+
+  always_comb begin
+    answered_now = answered;
+    if (answer) begin
+      answered_now[answer_chip] = 1'b1;
+    end
+  end
+
+  assign release_ready = release_valid && (answered_now == done_mask) && job_in_ready;
+  assign accept = release_valid && release_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      requested <= '0;
+      answered  <= '0;
+    end else if (accept) begin
+      requested <= '0;
+      answered  <= '0;
+    end else begin
+      if (issue) begin
+        requested[next_chip] <= 1'b1;
+      end
+      answered <= answered_now;
+    end
+  end
+
+  // Descriptors of the event being read
+  desc_t [     NumChips-1:0] stored;
+  desc_t [     NumChips-1:0] desc_now;
+  logic  [PacketLengthW-1:0] length_sum;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored <= '0;
+      length_sum <= PacketLengthW'(EventBaseWords);
+    end else if (accept) begin
+      length_sum <= PacketLengthW'(EventBaseWords);
+    end else if (answer) begin
+      stored[answer_chip] <= desc_rsp;
+      length_sum <= length_sum + PacketLengthW'(desc_rsp.words);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumChips; c++) begin
+      desc_now[c] = (answer && answer_chip == ChipW'(c)) ? desc_rsp : stored[c];
+    end
+  end
+
+  // Job of the accepted event
+  gld_uplink_job_t job_in;
+
+  always_comb begin
+    job_in = '0;
+    job_in.l1id = release_event.l1id;
+    job_in.bcid = release_event.bcid;
+    job_in.epoch = release_event.epoch;
+    job_in.length = length_sum + (answer ? PacketLengthW'(desc_rsp.words) : '0);
+    for (int unsigned c = 0; c < NumChips; c++) begin
+      job_in.fragment[c].flags.present = done_mask[c];
+      job_in.fragment[c].flags.missing = !done_mask[c];
+      job_in.fragment[c].flags.truncated = done_mask[c] && desc_now[c].truncated;
+      job_in.fragment[c].flags.crc_error = done_mask[c] && desc_now[c].crc_error;
+      job_in.fragment[c].flags.quarantined = (release_event.state[c] == ChipQuarantined);
+      if (done_mask[c]) begin
+        job_in.fragment[c].regions = desc_now[c].regions;
+        job_in.fragment[c].words   = desc_now[c].words;
+      end
+    end
+  end
+
+  // Job queue
+  logic                            job_out_valid;
+  logic                            job_pop;
+  gld_uplink_job_t                 job_out;
+  logic            [JobCountW-1:0] job_count;
+  logic                            job_valid;
+  gld_uplink_job_t                 job_head;
+
+  gld_fifo #(
+      .T    (gld_uplink_job_t),
+      .DEPTH(JobDepth)
+  ) u_job_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (accept),
+      .in_ready (job_in_ready),
+      .in_data  (job_in),
+      .out_valid(job_out_valid),
+      .out_ready(job_pop),
+      .out_data (job_out),
+      .count    (job_count)
+  );
+
+  // An empty queue passes the job through in its accept cycle
+  assign job_valid = job_out_valid || accept;
+  assign job_head  = job_out_valid ? job_out : job_in;
+
+  // Read commands
+  logic      command_push;
+  logic      command_in_ready;
+  read_cmd_t command_in;
+
+  assign command_push = answer && (desc_rsp.words != '0);
+
+  always_comb begin
+    command_in = '0;
+    command_in.head_page = desc_rsp.head_page;
+    command_in.words = desc_rsp.words;
+  end
+
+  gld_fifo #(
+      .T    (read_cmd_t),
+      .DEPTH(CommandDepth)
+  ) u_command_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (command_push),
+      .in_ready (command_in_ready),
+      .in_data  (command_in),
+      .out_valid(read_cmd_valid),
+      .out_ready(read_cmd_ready),
+      .out_data (read_cmd),
+      .count    (command_count)
+  );
+
+  // Payload words, buffered so that the buffer's read data lands in flops
+  logic                  payload_valid;
+  logic                  payload_pop;
+  logic [       UpW-1:0] payload;
+  logic [ReadCountW-1:0] payload_count;
+
+  gld_fifo #(
+      .T    (logic [UpW-1:0]),
+      .DEPTH(ReadDepth)
+  ) u_payload_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_valid),
+      .in_ready (read_ready),
+      .in_data  (read_data),
+      .out_valid(payload_valid),
+      .out_ready(payload_pop),
+      .out_data (payload),
+      .count    (payload_count)
+  );
+
+  // Monitoring class
+  logic                               monitor_valid;
+  logic                               monitor_take;
+  gld_monitor_packet_t                monitor;
+  logic                [CounterW-1:0] events_sent;
+
+  gld_monitor_queue #(
+      .readback_t(readback_t),
+      .counts_t  (counts_t),
+      .monitor_t (gld_monitor_packet_t)
+  ) u_monitor_queue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .status_period (cfg_now.status_period),
+      .readback_valid(readback_valid),
+      .readback      (readback),
+      .health        (health),
+      .link_locked   (link_locked),
+      .busy          (busy),
+      .used_pages    (used_pages),
+      .open_entries  (open_entries),
+      .events_sent   (events_sent),
+      .packet_valid  (monitor_valid),
+      .packet_ready  (monitor_take),
+      .packet        (monitor),
+      .counts        (counts)
+  );
+
+  // Formatter
+  logic sent_epoch;
+
+  gld_uplink_formatter #(
+      .job_t    (gld_uplink_job_t),
+      .monitor_t(gld_monitor_packet_t)
+  ) u_formatter (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .job_valid    (job_valid),
+      .job          (job_head),
+      .job_pop      (job_pop),
+      .payload_valid(payload_valid),
+      .payload      (payload),
+      .payload_pop  (payload_pop),
+      .monitor_valid(monitor_valid),
+      .monitor      (monitor),
+      .monitor_take (monitor_take),
+      .up_data      (up_data),
+      .up_valid     (up_valid),
+      .up_ready     (up_ready),
+      .event_sent   (event_sent),
+      .sent_epoch   (sent_epoch),
+      .uplink_word  (uplink_word),
+      .monitor_sent (monitor_packet)
+  );
+
+  // Events sent, for the status record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events_sent <= '0;
+    end else if (event_sent) begin
+      events_sent <= events_sent + 1'b1;
+    end
+  end
+
+  // Events of each epoch between acceptance and their last word
+  logic [1:0][EpochCountW-1:0] epoch_count;
+
+  for (genvar e = 0; e < 2; e++) begin : g_epoch
+    logic epoch_in;
+    logic epoch_out;
+
+    assign epoch_in  = accept && (release_event.epoch == e[0]);
+    assign epoch_out = event_sent && (sent_epoch == e[0]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        epoch_count[e] <= '0;
+      end else if (epoch_in && !epoch_out) begin
+        epoch_count[e] <= epoch_count[e] + 1'b1;
+      end else if (epoch_out && !epoch_in) begin
+        epoch_count[e] <= epoch_count[e] - 1'b1;
+      end
+    end
+
+    assign epoch_busy[e] = (epoch_count[e] != '0);
+
+`ifndef SYNTHESIS
+    epoch_count_no_wrap_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      epoch_in && !epoch_out |-> epoch_count[e] != '1);
+
+    epoch_out_counted_a :
+    assert property (@(posedge clk) disable iff (!rst_n) epoch_out |-> epoch_count[e] != '0);
+`endif
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  desc_answer_timing_a :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_rsp_valid == answer);
+
+  desc_req_done_chip_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_req_valid |-> release_valid && release_event.state[desc_req.chip] == ChipDone);
+
+  release_after_descriptors_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept |-> requested == done_mask && !issue && (lookup_valid[DescLatency-2:0] == '0));
+
+  release_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid && !release_ready |=> release_valid && $stable(
+      release_event
+  ));
+
+  command_no_overflow_a :
+  assert property (@(posedge clk) disable iff (!rst_n) command_push |-> command_in_ready);
+
+  command_not_empty_a :
+  assert property (@(posedge clk) disable iff (!rst_n) read_cmd_valid |-> read_cmd.words != '0);
+
+  job_count_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) job_count <= JobCountW'(JobDepth));
+
+  payload_count_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_count <= ReadCountW'(ReadDepth));
+`endif
+
+endmodule
