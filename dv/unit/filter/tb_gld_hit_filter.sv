@@ -9,7 +9,8 @@ module tb_gld_hit_filter;
     bit bound;
     gld_token_t tokens[$];
     gld_token_t expected[$];
-    bit closure;
+    bit closed;
+    int unsigned observed;
     int unsigned records;
     int unsigned records_pushed;
     bit [HitMapW-1:0] masked_record[$];
@@ -17,7 +18,6 @@ module tb_gld_hit_filter;
     int unsigned cut;
     int unsigned dropped;
     bit mark;
-    bit header_seen;
     bit done;
   endclass
 
@@ -104,11 +104,8 @@ module tb_gld_hit_filter;
   longint unsigned exact_cut = 0;
   longint unsigned exact_dropped = 0;
   longint unsigned exact_marks = 0;
-  longint unsigned slack_masked = 0;
-  longint unsigned slack_dropped = 0;
-  longint unsigned slack_marks = 0;
   int unsigned resets_seen = 0;
-  int unsigned closures_seen = 0;
+  int unsigned fragments_closed = 0;
   int unsigned cuts_seen = 0;
   int unsigned masks_seen = 0;
   int unsigned epoch_switches = 0;
@@ -250,49 +247,6 @@ module tb_gld_hit_filter;
     end
   endfunction
 
-  // A chip reset cuts every fragment that has not settled yet
-  function automatic void cut_by_reset();
-    resets_seen++;
-    for (int unsigned k = head_pos; k < frags.size(); k++) begin
-      fragment_c   frag = frags[k];
-      int unsigned masked_pushed = 0;
-      if (frag.done) begin
-        continue;
-      end
-      foreach (frag.masked_record[i]) begin
-        if (i < frag.records_pushed && frag.masked_record[i]) begin
-          masked_pushed++;
-        end
-      end
-      slack_masked += frag.bound ? masked_pushed : 0;
-      slack_dropped += frag.bound ? 0 : frag.records_pushed;
-      slack_marks += frag.mark;
-      frag.masked = 0;
-      frag.cut = 0;
-      frag.dropped = 0;
-      frag.mark = 1'b0;
-      frag.expected.delete();
-      if (frag.bound && !frag.header_seen) begin
-        // The entry is closed by an empty truncated fragment
-        gld_token_t token = '0;
-        token.kind  = TokenHeader;
-        token.entry = frag.answer.entry;
-        token.epoch = frag.answer.epoch;
-        frag.expected.push_back(token);
-        token.kind = TokenTrailer;
-        token.truncated = 1'b1;
-        frag.expected.push_back(token);
-        frag.closure = 1'b1;
-        frag.mark = 1'b1;
-      end else begin
-        frag.done = 1'b1;
-        if (frag.bound) begin
-          inflight[frag.answer.epoch]--;
-        end
-      end
-    end
-  endfunction
-
   function automatic void advance_head();
     while (head_pos < frags.size() && frags[head_pos].done) begin
       head_pos++;
@@ -314,15 +268,8 @@ module tb_gld_hit_filter;
     end
     frag = frags[k];
     expected = frag.expected.pop_front();
-    if (frag.closure) begin
-      if (token.kind != expected.kind || token.entry != expected.entry ||
-          token.epoch != expected.epoch ||
-          (token.kind == TokenTrailer && (!token.truncated || token.region.hit_map != '0))) begin
-        $error("cycle %0d: fragment %0d closure token %p, expected %p", cycle, frag.id, token,
-               expected);
-        errors++;
-      end
-    end else if (token != expected) begin
+    frag.observed++;
+    if (token != expected) begin
       $error("cycle %0d: fragment %0d token %p, expected %p", cycle, frag.id, token, expected);
       errors++;
     end
@@ -330,7 +277,6 @@ module tb_gld_hit_filter;
       delivered_records++;
     end
     if (token.kind == TokenHeader) begin
-      frag.header_seen = 1'b1;
       for (int unsigned j = head_pos; j < k; j++) begin
         if (!frags[j].done) begin
           if (frags[j].bound) begin
@@ -345,9 +291,6 @@ module tb_gld_hit_filter;
       if (frag.expected.size() != 0) begin
         $error("cycle %0d: fragment %0d trailer early", cycle, frag.id);
         errors++;
-      end
-      if (frag.closure) begin
-        closures_seen++;
       end
       settle(frag);
     end
@@ -368,7 +311,7 @@ module tb_gld_hit_filter;
         last_handshake = cycle;
       end
       if (chip_reset && !chip_reset_seen) begin
-        cut_by_reset();
+        resets_seen++;
       end
       chip_reset_seen <= chip_reset;
       dut_masked += counts.regions_masked;
@@ -427,6 +370,28 @@ module tb_gld_hit_filter;
     end
   endfunction
 
+  // The parser closes its open fragment with a truncated trailer and sends nothing more of it
+  function automatic void close_by_reset();
+    gld_token_t trailer = push_queue[push_queue.size()-1];
+    if (push_frag.closed) begin
+      return;
+    end
+    push_frag.closed = 1'b1;
+    if (push_queue[0].kind == TokenTrailer) begin
+      push_queue[0].truncated = 1'b1;
+    end else begin
+      push_queue.delete();
+      trailer.truncated = 1'b1;
+      push_queue.push_back(trailer);
+    end
+    push_frag.tokens = push_frag.tokens[0:push_frag.records_pushed];
+    push_frag.tokens.push_back(push_queue[0]);
+    push_frag.records = push_frag.records_pushed;
+    predict(push_frag, cfg_epoch[push_frag.answer.epoch]);
+    repeat (push_frag.observed) void'(push_frag.expected.pop_front());
+    fragments_closed++;
+  endfunction
+
   always @(negedge clk) begin
     if (rst_n) begin
       // Chip reset in mid-traffic
@@ -440,13 +405,13 @@ module tb_gld_hit_filter;
 
       // Parser tokens
       in_valid = 1'b0;
-      if (chip_reset) begin
-        push_queue.delete();
-        gap_left = 0;
-      end else if (gap_left != 0) begin
+      if (chip_reset && push_queue.size() != 0 && push_queue[0].kind != TokenHeader) begin
+        close_by_reset();
+      end
+      if (gap_left != 0) begin
         gap_left--;
       end else begin
-        if (push_queue.size() == 0 && fragments_made < fragments_wanted) begin
+        if (push_queue.size() == 0 && fragments_made < fragments_wanted && !chip_reset) begin
           int unsigned records;
           maybe_switch_epoch();
           if (mode == ModeLong) begin
@@ -554,19 +519,18 @@ module tb_gld_hit_filter;
     check_counts();
   endtask
 
-  task automatic check_count(string name, longint unsigned actual, longint unsigned low,
-                             longint unsigned high);
-    if (actual < low || actual > high) begin
-      $error("%s: %0d, expected %0d to %0d", name, actual, low, high);
+  task automatic check_count(string name, longint unsigned actual, longint unsigned expected);
+    if (actual != expected) begin
+      $error("%s: %0d, expected %0d", name, actual, expected);
       errors++;
     end
   endtask
 
   task automatic check_counts();
-    check_count("regions masked", dut_masked, exact_masked, exact_masked + slack_masked);
-    check_count("regions dropped", dut_dropped, exact_dropped, exact_dropped + slack_dropped);
-    check_count("fragments marked", dut_marks, exact_marks, exact_marks + slack_marks);
-    check_count("regions truncated", dut_truncated, exact_cut, dut_truncated);
+    check_count("regions masked", dut_masked, exact_masked);
+    check_count("regions dropped", dut_dropped, exact_dropped);
+    check_count("fragments marked", dut_marks, exact_marks);
+    check_count("regions truncated", dut_truncated, exact_cut);
     if (pushed_records != delivered_records + dut_masked + dut_truncated + dut_dropped) begin
       $error("regions: %0d pushed, %0d kept, %0d masked, %0d truncated, %0d dropped",
              pushed_records, delivered_records, dut_masked, dut_truncated, dut_dropped);
@@ -589,10 +553,6 @@ module tb_gld_hit_filter;
     cfg_epoch[1] = random_cfg();
     run_segment(ModeLink, 400, 100, 0, 1'b1);
     run_segment(ModeLink, 400, 80, 0, 1'b1);
-    if (slack_masked != 0 || slack_dropped != 0 || slack_marks != 0) begin
-      $error("slack without a chip reset");
-      errors++;
-    end
 
     // One token a cycle with answers on time and no backpressure
     cfg_epoch[0].tot_threshold = '0;
@@ -612,7 +572,7 @@ module tb_gld_hit_filter;
     long_records = 4095;
     run_segment(ModeLong, 1, 100, 0, 1'b0);
 
-    // Chip resets in mid-fragment
+    // Chip resets in mid-fragment: the parser closes its fragment and the filter carries on
     bound_percent = 75;
     cfg_epoch[0]  = random_cfg();
     cfg_epoch[1]  = random_cfg();
@@ -620,18 +580,16 @@ module tb_gld_hit_filter;
     run_segment(ModeLink, 300, 100, 0, 1'b1);
 
     foreach (frags[k]) begin
-      if (frags[k].closure) begin
-        continue;
-      end
       cuts_seen += (frags[k].cut != 0);
       masks_seen += (frags[k].masked != 0);
     end
     $display("fragments %0d, records %0d kept %0d masked %0d truncated %0d dropped %0d",
              frags.size(), pushed_records, delivered_records, dut_masked, dut_truncated,
              dut_dropped);
-    $display("chip resets %0d, closures %0d, epoch switches %0d, fragments cut %0d, masked %0d",
-             resets_seen, closures_seen, epoch_switches, cuts_seen, masks_seen);
-    if (resets_seen == 0 || closures_seen == 0 || epoch_switches < 4 || cuts_seen == 0 ||
+    $display(
+        "chip resets %0d, fragments closed %0d, epoch switches %0d, fragments cut %0d, masked %0d",
+        resets_seen, fragments_closed, epoch_switches, cuts_seen, masks_seen);
+    if (resets_seen == 0 || fragments_closed == 0 || epoch_switches < 4 || cuts_seen == 0 ||
         masks_seen == 0) begin
       $error("a planned case never ran");
       errors++;
