@@ -97,9 +97,10 @@ module gld_frag_parser
   assign trailer_tag = block.payload[TrailerTagLsb+:TagW];
   assign trailer_crc = block.payload[TrailerCrcLsb+:32];
 
-  // Fragment CRC over the header and data payloads
+  // Fragment CRC over the header and data payloads. Data outside a fragment may go in too,
+  // because the next header restarts the CRC before any trailer is checked.
   assign crc_clear = is_header;
-  assign crc_enable = is_header || (is_data && frame_state == FrameOpen);
+  assign crc_enable = is_header || is_data;
 
   gld_crc32 #(
       .DataW(PayloadW)

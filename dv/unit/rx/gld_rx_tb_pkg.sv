@@ -434,12 +434,14 @@ package gld_rx_tb_pkg;
           int count = payload[23:8];
           if (state == FrameOpen) begin
             gld_token_t token = '0;
-            bit crc_bad = (payload[63:32] != crc) || (payload[31:24] != tag);
+            bit crc_bad = (payload[63:32] != crc);
+            bit tag_bad = (payload[31:24] != tag);
             bit count_bad = (count != received);
             bit incomplete = (carry.size() != 0);
             token.kind = TokenTrailer;
-            token.crc_error = crc_bad || count_bad || incomplete;
+            token.crc_error = crc_bad || tag_bad || count_bad || incomplete;
             if (crc_bad) hit("crc_mismatch");
+            if (tag_bad && !crc_bad) hit("trailer_tag_mismatch");
             if (count_bad) hit("region_count_mismatch");
             if (incomplete) hit("incomplete_record");
             if (!token.crc_error) hit("fragment_good");
@@ -565,7 +567,7 @@ package gld_rx_tb_pkg;
     // more data blocks, and a single bad sync header on one data block.
     function void fragment(int records, bit corrupt_crc = 0, int count_delta = 0, bit cut_last = 0,
                            bit flip_data = 0, bit no_trailer = 0, int lose_after = -1,
-                           int tail_blocks = 0, bit bad_sync_data = 0);
+                           int tail_blocks = 0, bit bad_sync_data = 0, bit wrong_tag = 0);
       bit [63:0] header;
       bit [63:0] data[$];
       bit current[$];
@@ -616,7 +618,7 @@ package gld_rx_tb_pkg;
       crc = gld_zlib_crc32(32'h0, header, 8);
       foreach (data[index]) crc = gld_zlib_crc32(crc, data[index], 8);
       if (corrupt_crc) crc[$urandom_range(31)] ^= 1'b1;
-      trailer = {crc, 8'(tag), 16'(sent + count_delta), TypeTrailer};
+      trailer = {crc, 8'(wrong_tag ? tag + 1 : tag), 16'(sent + count_delta), TypeTrailer};
       if (flip_data && data.size() != 0) begin
         data[$urandom_range(data.size()-1)][$urandom_range(63)] ^= 1'b1;
       end

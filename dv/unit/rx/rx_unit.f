@@ -5,3 +5,4 @@ rtl/common/gld_crc32.sv
 -f rtl/rx/rx.f
 dv/unit/rx/gld_rx_tb_pkg.sv
 dv/unit/rx/tb_gld_link_frontend.sv
+dv/unit/rx/tb_gld_frag_parser.sv
