@@ -3,8 +3,9 @@
 // The testbench plays the event table, the buffer (descriptors two cycles after the request,
 // read data as a stream) and the serializer. It builds every expected packet itself, with the
 // CRC from zlib through DPI, and checks each uplink word, the pulses, epoch_busy, readback
-// drops, status records, and in some scenarios the release latency, idle cycles under backlog
-// and the monitoring share. The scenario is picked with +scenario=random|backlog|latency|monitor.
+// drops, status records and resets in mid-traffic, and in some scenarios the release latency,
+// idle cycles under backlog and the monitoring share. The scenario is picked with
+// +scenario=random|backlog|latency|monitor|reset.
 module tb_gld_uplink_sched;
 
   import gld_pkg::*;
@@ -36,13 +37,18 @@ module tb_gld_uplink_sched;
   int unsigned buffer_latency;
   bit          measure_backlog;
   int unsigned max_cycles;
+  int unsigned reset_per_10k;
 
   // Clock and reset
   logic        clk = 1'b0;
-  logic        rst_n = 1'b1;
+  logic        power_rst_n = 1'b1;
+  logic        mid_rst_n = 1'b1;
+  logic        rst_n;
   int          cycle = 0;
 
   always #6.25ns clk = ~clk;
+
+  assign rst_n = power_rst_n && mid_rst_n;
 
   // Device under test
   gld_cfg_t                           cfg_now;
@@ -252,6 +258,12 @@ module tb_gld_uplink_sched;
   int unsigned readback_received    [  NumChips];
   int unsigned readback_waiting     [  NumChips];
   int unsigned burst_left           [  NumChips];
+  int unsigned readback_flushed     [  NumChips];
+
+  // Resets in mid-traffic
+  int unsigned mid_reset_left;
+  int unsigned resets_done;
+  int unsigned events_discarded;
 
   // Status model
   int unsigned tick_count;
@@ -517,6 +529,45 @@ module tb_gld_uplink_sched;
     endcase
   endfunction
 
+  // Offer the oldest table entry
+  task automatic present_event();
+    current = table_queue[0];
+    current.rise_cycle = cycle + 1;
+    release_valid <= 1'b1;
+    release_event <= release_of(current);
+    for (int chip = 0; chip < NumChips; chip++) begin
+      offered_done[chip] <= (current.state[chip] == ChipDone);
+    end
+  endtask
+
+  // Everything in flight is lost in a reset
+  task automatic flush_models();
+    events_discarded += expected_events.size() + table_queue.size();
+    expected_events.delete();
+    table_queue.delete();
+    expected_commands.delete();
+    buffer_words.delete();
+    buffer_ready_cycle.delete();
+    packet_words.delete();
+    word_held = 0;
+    epoch_open[0] = 0;
+    epoch_open[1] = 0;
+    events_sent_count = 0;
+    tick_cycle.delete();
+    tick_state.delete();
+    tick_occupancy.delete();
+    tick_events.delete();
+    tick_quiet.delete();
+    for (int chip = 0; chip < NumChips; chip++) begin
+      readback_flushed[chip] += readback_waiting[chip];
+      readback_waiting[chip] = 0;
+      readback_expected[chip].delete();
+      burst_left[chip] = 0;
+    end
+    stall_left  = 0;
+    release_gap = 0;
+  endtask
+
   // All models, one clocked process so that their order within an edge is fixed
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -535,6 +586,21 @@ module tb_gld_uplink_sched;
       offered_done <= '0;
       pipe_valid = 1'b0;
       tick_count = 0;
+      flush_models();
+      // Out of reset with an event and a readback offered in the first cycle
+      if (mid_reset_left != 0) begin
+        mid_reset_left--;
+        if (mid_reset_left == 0) begin
+          mid_rst_n <= 1'b1;
+          if (events_made < event_total) begin
+            table_queue.push_back(make_event());
+            events_made++;
+            present_event();
+          end
+          readback_valid[0] <= 1'b1;
+          readback[0] <= '{address: ReadbackAddrW'($urandom), data: $urandom};
+        end
+      end
     end else begin
       // Epoch busy against the events accepted and not yet fully received
       for (int e = 0; e < 2; e++) begin
@@ -600,13 +666,7 @@ module tb_gld_uplink_sched;
         if (release_gap != 0) begin
           release_gap--;
         end else if (table_queue.size() != 0 && (!wait_idle || uplink_quiet())) begin
-          current = table_queue[0];
-          current.rise_cycle = cycle + 1;
-          release_valid <= 1'b1;
-          release_event <= release_of(current);
-          for (int chip = 0; chip < NumChips; chip++) begin
-            offered_done[chip] <= (current.state[chip] == ChipDone);
-          end
+          present_event();
           if (wait_idle) release_gap = 4 + random_below(6);
           if (tick_quiet.size() != 0 && tick_cycle[$] == cycle) tick_quiet[$] = 0;
         end
@@ -760,6 +820,20 @@ module tb_gld_uplink_sched;
       end else begin
         up_ready <= chance_percent(ready_percent);
       end
+
+      // Reset in mid-traffic, one to four cycles long
+      if (reset_per_10k != 0 && events_made < event_total && random_below(
+              10000
+          ) < reset_per_10k) begin
+        // The other units share the reset, so their offers drop with it
+        mid_rst_n <= 1'b0;
+        release_valid <= 1'b0;
+        desc_rsp_valid <= 1'b0;
+        read_valid <= 1'b0;
+        readback_valid <= '0;
+        mid_reset_left = 1 + random_below(4);
+        resets_done++;
+      end
     end
     cycle++;
   end
@@ -806,6 +880,7 @@ module tb_gld_uplink_sched;
     buffer_latency = 3;
     measure_backlog = 0;
     max_cycles = 400000;
+    reset_per_10k = 0;
     case (scenario)
       "random": begin
         ready_percent = 70;
@@ -817,6 +892,17 @@ module tb_gld_uplink_sched;
         readback_burst_per_mille = 1;
         period = 500;
         huge_per_mille = 2;
+      end
+      "reset": begin
+        ready_percent = 80;
+        stall_per_mille = 1;
+        read_gap_percent = 20;
+        command_ready_percent = 70;
+        release_gap_max = 4;
+        readback_per_mille = 2;
+        readback_burst_per_mille = 1;
+        period = 150;
+        reset_per_10k = 8;
       end
       "backlog": begin
         event_total = 600;
@@ -876,18 +962,22 @@ module tb_gld_uplink_sched;
     word_held = 0;
     foreach (latency_worst[i]) latency_worst[i] = -1;
     // Falling reset edge after time zero, so every flop sees it
-    #1ns rst_n = 1'b0;
+    #1ns power_rst_n = 1'b0;
     repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
+    power_rst_n <= 1'b1;
 
-    wait (events_received == event_total);
+    while (events_made < event_total || table_queue.size() != 0 || expected_events.size() != 0
+           || !rst_n) begin
+      @(posedge clk);
+    end
     // Let the readbacks drain
     repeat (2000) @(posedge clk);
     for (int chip = 0; chip < NumChips; chip++) begin
       if (readback_waiting[chip] != 0) begin
         fail($sformatf("chip %0d: %0d readbacks never sent", chip, readback_waiting[chip]));
       end
-      if (readback_sent[chip] != readback_received[chip] + readback_dropped[chip]) begin
+      if (readback_sent[chip] != readback_received[chip] + readback_dropped[chip]
+          + readback_flushed[chip]) begin
         fail($sformatf(
              "chip %0d: %0d readbacks offered, %0d sent, %0d dropped",
              chip,
@@ -907,6 +997,18 @@ module tb_gld_uplink_sched;
     for (int chip = 0; chip < NumChips; chip++) begin
       $display("chip %0d: %0d readbacks offered, %0d sent, %0d dropped", chip, readback_sent[chip],
                readback_received[chip], readback_dropped[chip]);
+    end
+    if (events_received + events_discarded != event_total) begin
+      fail($sformatf(
+           "%0d events received and %0d lost in resets, of %0d",
+           events_received,
+           events_discarded,
+           event_total
+           ));
+    end
+    if (reset_per_10k != 0) begin
+      $display("%0d resets in mid-traffic, %0d events lost in them", resets_done, events_discarded);
+      if (resets_done == 0) fail($sformatf("no reset happened"));
     end
     if (period != 0 && status_received == 0) fail($sformatf("no status packet received"));
     if (wait_idle) begin
