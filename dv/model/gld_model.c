@@ -1,0 +1,1134 @@
+/* Gilding-EVB transaction-level reference model */
+
+#include <dlfcn.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include <zlib.h>
+
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define NUM_CHIPS 4
+#define CAM_ENTRIES 64
+#define MAX_ACCEPTS (1 << 20)
+#define MAX_FRAGMENTS (1 << 20)
+#define MAX_EPOCHS 256
+#define TABLE_ENTRIES 64
+#define RECENT_ACCEPTS 16
+
+/* Ambiguity windows at the ports, in cycles */
+#define HEADER_MIN 4
+#define HEADER_MAX 16
+#define TRAILER_SETTLE 40
+#define QUARANTINE_SETTLE 24
+
+typedef int64_t cycle_t;
+
+/* zlib */
+
+/* crc32 is taken from zlib. Where the simulator does not link zlib into the
+   DPI library we open the system's shared zlib at run time. */
+typedef unsigned long (*crc32_function)(unsigned long, const unsigned char *, unsigned int);
+static crc32_function crc32_pointer;
+
+uint32_t gm_zlib_crc32(const uint8_t *buffer, unsigned length) {
+  if (!crc32_pointer) {
+    void *library = dlopen("libz.so.1", RTLD_NOW | RTLD_GLOBAL);
+    if (!library) library = dlopen("libz.so", RTLD_NOW | RTLD_GLOBAL);
+    if (library) crc32_pointer = (crc32_function)dlsym(library, "crc32");
+    if (!crc32_pointer) {
+      fprintf(stderr, "MODEL ERROR: zlib crc32 not found\n");
+      exit(2);
+    }
+  }
+  return (uint32_t)crc32_pointer(0UL, buffer, length);
+}
+
+/* Registers */
+
+enum {
+  REG_ID = 0x000, REG_CTRL = 0x004, REG_STATUS = 0x008, REG_OCCUPANCY = 0x00C,
+  REG_TIMEOUT = 0x010, REG_FILTER = 0x014, REG_QUOTA = 0x018, REG_CREDIT = 0x01C,
+  REG_BUSY_PAGES = 0x020, REG_BUSY_ENTRIES = 0x024, REG_STATUS_PERIOD = 0x028,
+  REG_HEALTH = 0x02C, REG_LOCK_LOSS_LIMIT = 0x030
+};
+
+enum {
+  C_LOCK_LOSSES, C_BIT_ERRORS, C_CRC_ERRORS, C_REGIONS_RECEIVED, C_REGIONS_MASKED,
+  C_REGIONS_TRUNCATED, C_REGIONS_DROPPED, C_FRAGMENTS_LATE, C_FRAGMENTS_DUPLICATE,
+  C_FRAGMENTS_UNMATCHED, C_FRAGMENTS_DESYNC, C_FRAGMENTS_QUARANTINED, C_FRAGMENTS_TRUNCATED,
+  C_FRAGMENTS_LOST, C_DATA_OUTSIDE, C_TIMEOUTS, C_QUARANTINES, C_READBACK_OVERFLOWS,
+  NUM_CHIP_COUNTERS
+};
+
+static const char *chip_counter_names[NUM_CHIP_COUNTERS] = {
+  "LOCK_LOSSES", "BIT_ERRORS", "CRC_ERRORS", "REGIONS_RECEIVED", "REGIONS_MASKED",
+  "REGIONS_TRUNCATED", "REGIONS_DROPPED", "FRAGMENTS_LATE", "FRAGMENTS_DUPLICATE",
+  "FRAGMENTS_UNMATCHED", "FRAGMENTS_DESYNC", "FRAGMENTS_QUARANTINED", "FRAGMENTS_TRUNCATED",
+  "FRAGMENTS_LOST", "DATA_OUTSIDE", "TIMEOUTS", "QUARANTINES", "READBACK_OVERFLOWS"
+};
+
+typedef struct {
+  uint32_t timeout;
+  uint32_t filter;
+  uint32_t cam[NUM_CHIPS][CAM_ENTRIES];
+} epoch_config_t;
+
+typedef struct {
+  uint32_t ctrl_rw;
+  uint32_t timeout, filter, quota, credit, busy_pages, busy_entries, status_period;
+  uint32_t health, lock_loss_limit;
+  uint32_t cam[NUM_CHIPS][CAM_ENTRIES];
+  int cam_staged;
+} shadow_t;
+
+static shadow_t shadow;
+static epoch_config_t epochs[MAX_EPOCHS];
+static int epoch_count;
+static int epoch_current;
+static int commit_pending_epoch = -1;
+
+/* Counters: a range per counter, widened where the outcome is timing dependent */
+typedef struct {
+  int64_t low, high;
+} range_t;
+
+static range_t chip_counter[NUM_CHIPS][NUM_CHIP_COUNTERS];
+static int64_t regions_kept[NUM_CHIPS];
+static int64_t lockloss_trailer_regions_low[NUM_CHIPS], lockloss_trailer_regions_high[NUM_CHIPS];
+static int loose_counters[NUM_CHIPS];
+
+static void count(int chip, int which, int64_t low, int64_t high) {
+  chip_counter[chip][which].low += low;
+  chip_counter[chip][which].high += high;
+}
+
+/* Records */
+
+typedef struct {
+  uint16_t address;
+  uint8_t hitmap;
+  uint8_t tot[8];
+} record_t;
+
+static int record_bits(const record_t *r) {
+  return 23 + 4 * __builtin_popcount(r->hitmap);
+}
+
+/* Accepts */
+
+enum { ACCEPT_UNKNOWN, ACCEPT_TAKEN, ACCEPT_REJECTED };
+
+typedef struct {
+  uint32_t id;
+  uint16_t bcid;
+  cycle_t cycle;
+  int epoch;
+  int status;
+  int outstanding;
+  cycle_t deadline;
+  int resolved;
+} accept_t;
+
+static accept_t *accepts;
+static int accept_count;
+static int accept_seen_next;
+
+/* Fragments */
+
+enum { LOCKLOSS_NONE, LOCKLOSS_NEXT_HEADER, LOCKLOSS_SAME_TRAILER, LOCKLOSS_OTHER_TRAILER };
+
+typedef struct {
+  int chip;
+  int header_lost;
+  cycle_t header_cycle;
+  cycle_t trailer_cycle;
+  uint8_t tag;
+  uint16_t bcid;
+  uint8_t header_bytes[8];
+  uint64_t *blocks;
+  int block_count, block_capacity;
+  int has_trailer;
+  uint16_t trailer_count;
+  uint8_t trailer_tag;
+  uint32_t trailer_crc;
+  int lockloss;
+  int truth_l1id_index;
+  int64_t extended_index;
+  int classified;
+  /* receiver view */
+  record_t *records;
+  int record_count;
+  int crc_error;
+  int incomplete;
+  int decided;
+} fragment_t;
+
+static fragment_t *fragments;
+static int fragment_count;
+static int fragment_counter_start;
+
+/* Chip health */
+
+typedef struct {
+  cycle_t low, high;
+} window_t;
+
+#define MAX_QUARANTINES 64
+typedef struct {
+  window_t quarantine[MAX_QUARANTINES];
+  window_t rejoin[MAX_QUARANTINES];
+  int rejoin_offset[MAX_QUARANTINES];
+  int count;
+  int resyncing;
+  int offset;
+  cycle_t pulse_seen[MAX_QUARANTINES];
+  int pulse_count;
+  int chip_reset;
+  cycle_t chip_reset_since;
+  window_t chip_reset_window[MAX_QUARANTINES];
+  int chip_reset_count;
+} health_t;
+
+/* After CHIP_RESET clears, the path hunts for lock again */
+#define RELOCK_CYCLES 2500
+
+static health_t health[NUM_CHIPS];
+static int errors_total;
+static int strict_truncation[NUM_CHIPS];
+static cycle_t reset_cycle;
+static int64_t triggers_accepted, triggers_rejected, events_sent, monitor_words, event_words;
+
+static void model_error(const char *format, const char *detail) {
+  errors_total++;
+  fprintf(stdout, "MODEL ERROR: %s %s\n", format, detail ? detail : "");
+}
+
+/* Reset */
+
+static void reset_shadow(void) {
+  memset(&shadow, 0, sizeof shadow);
+  shadow.timeout = 0x000007D0;
+  shadow.filter = 0x00FF0000;
+  shadow.quota = 0x00030030;
+  shadow.credit = 0x04000078;
+  shadow.busy_pages = 0x018001C0;
+  shadow.busy_entries = 0x00300038;
+  shadow.health = 0x00042000;
+  shadow.lock_loss_limit = 0x00001000;
+}
+
+static void free_fragments(void) {
+  for (int i = 0; i < fragment_count; i++) {
+    free(fragments[i].blocks);
+    free(fragments[i].records);
+  }
+  fragment_count = 0;
+}
+
+void gm_reset(long long cycle) {
+  if (!accepts) accepts = (accept_t *)calloc(MAX_ACCEPTS, sizeof(accept_t));
+  if (!fragments) fragments = (fragment_t *)calloc(MAX_FRAGMENTS, sizeof(fragment_t));
+  free_fragments();
+  reset_shadow();
+  memset(epochs, 0, sizeof epochs);
+  epochs[0].timeout = shadow.timeout;
+  epochs[0].filter = shadow.filter;
+  epoch_count = 1;
+  epoch_current = 0;
+  commit_pending_epoch = -1;
+  memset(chip_counter, 0, sizeof chip_counter);
+  memset(regions_kept, 0, sizeof regions_kept);
+  memset(lockloss_trailer_regions_low, 0, sizeof lockloss_trailer_regions_low);
+  memset(lockloss_trailer_regions_high, 0, sizeof lockloss_trailer_regions_high);
+  memset(loose_counters, 0, sizeof loose_counters);
+  memset(health, 0, sizeof health);
+  accept_count = 0;
+  accept_seen_next = 0;
+  fragment_counter_start = 0;
+  reset_cycle = cycle;
+  triggers_accepted = triggers_rejected = events_sent = monitor_words = event_words = 0;
+}
+
+void gm_strict_truncation(int chip, int strict) { strict_truncation[chip] = strict; }
+
+int gm_errors(void) { return errors_total; }
+
+/* APB */
+
+static int config_index(uint32_t address) {
+  switch (address) {
+    case REG_TIMEOUT: return 0;
+    case REG_FILTER: return 1;
+    case REG_QUOTA: return 2;
+    case REG_CREDIT: return 3;
+    case REG_BUSY_PAGES: return 4;
+    case REG_BUSY_ENTRIES: return 5;
+    case REG_STATUS_PERIOD: return 6;
+    case REG_HEALTH: return 7;
+    case REG_LOCK_LOSS_LIMIT: return 8;
+    default: return -1;
+  }
+}
+
+static uint32_t *config_slot(int index) {
+  uint32_t *slots[] = {&shadow.timeout, &shadow.filter, &shadow.quota, &shadow.credit,
+                       &shadow.busy_pages, &shadow.busy_entries, &shadow.status_period,
+                       &shadow.health, &shadow.lock_loss_limit};
+  return slots[index];
+}
+
+static const uint32_t config_fields[9] = {
+  0x0000FFFF, 0x0FFF000F, 0x000701FF, 0xFFFF0FFF, 0x03FF03FF, 0x007F007F, 0x0000FFFF,
+  0x000FFFFF, 0x0000FFFF
+};
+
+static int config_legal(int index, uint32_t value) {
+  switch (index) {
+    case 0: return (value & 0xFFFF) != 0;
+    case 2: return 4 * (value & 0x1FF) <= 512 && ((value >> 16) & 7) != 7;
+    case 4: return ((value >> 16) & 0x3FF) <= (value & 0x3FF);
+    case 5: return ((value >> 16) & 0x7F) <= (value & 0x7F);
+    default: return 1;
+  }
+}
+
+static uint32_t strobe_merge(uint32_t old, uint32_t data, int strobe) {
+  uint32_t mask = 0;
+  for (int b = 0; b < 4; b++)
+    if (strobe & (1 << b)) mask |= 0xFFu << (8 * b);
+  return (old & ~mask) | (data & mask);
+}
+
+/* Some earlier-epoch event may still be waiting for the uplink */
+static int commit_pending_possible(void) {
+  if (commit_pending_epoch < 0) return 0;
+  for (int i = accept_seen_next; i < accept_count; i++)
+    if (accepts[i].epoch < commit_pending_epoch && accepts[i].status != ACCEPT_REJECTED)
+      return 1;
+  return 0;
+}
+
+/* Returns the expected pslverr: 0, 1, or 2 where either is correct */
+int gm_apb_write(long long cycle, int address, int data, int strobe) {
+  uint32_t a = (uint32_t)address, d = (uint32_t)data;
+  if (a & 3) return 1;
+  if (a == REG_ID || a == REG_STATUS || a == REG_OCCUPANCY || (a >= 0x080 && a <= 0x094) ||
+      (a >= 0x100 && a < 0x300))
+    return 1;
+  if (a >= 0x400 && a < 0x800) {
+    int chip = (a - 0x400) >> 8, entry = ((a - 0x400) & 0xFF) >> 2;
+    if (entry >= CAM_ENTRIES) return 1;
+    if (shadow.cam_staged >= 8) return 1;
+    shadow.cam[chip][entry] = strobe_merge(shadow.cam[chip][entry], d, strobe) & 0x80FF7FFF;
+    shadow.cam_staged++;
+    return 0;
+  }
+  if (a == REG_CTRL) {
+    uint32_t value = strobe_merge(shadow.ctrl_rw, d, strobe);
+    int commit = (value & 1) != 0;
+    if (commit) {
+      if (commit_pending_possible()) {
+        /* Either answer is right only while the last old event is leaving */
+        return 2;
+      }
+      /* New epoch: taken at the next accept */
+      epoch_config_t *next = &epochs[epoch_count];
+      next->timeout = shadow.timeout & 0xFFFF;
+      next->filter = shadow.filter;
+      memcpy(next->cam, shadow.cam, sizeof next->cam);
+      commit_pending_epoch = epoch_count;
+      epoch_current = epoch_count;
+      epoch_count++;
+      shadow.cam_staged = 0;
+    }
+    uint32_t rw = value & 0x000F0F00;
+    for (int c = 0; c < NUM_CHIPS; c++) {
+      int was_reset = (shadow.ctrl_rw >> (8 + c)) & 1, now_reset = (rw >> (8 + c)) & 1;
+      if (now_reset && !was_reset) {
+        health[c].chip_reset = 1;
+        health[c].chip_reset_since = cycle;
+        loose_counters[c] = 1;
+      }
+      if (!now_reset && was_reset) {
+        health_t *h = &health[c];
+        h->chip_reset = 0;
+        if (h->chip_reset_count < MAX_QUARANTINES) {
+          h->chip_reset_window[h->chip_reset_count].low = h->chip_reset_since - HEADER_MAX - TRAILER_SETTLE;
+          h->chip_reset_window[h->chip_reset_count].high = cycle + RELOCK_CYCLES;
+          h->chip_reset_count++;
+        }
+      }
+      if (((rw >> (16 + c)) & 1) && !((shadow.ctrl_rw >> (16 + c)) & 1)) {
+        health_t *h = &health[c];
+        if (h->count < MAX_QUARANTINES) {
+          h->quarantine[h->count].low = cycle;
+          h->quarantine[h->count].high = cycle + QUARANTINE_SETTLE;
+          h->rejoin[h->count].low = h->rejoin[h->count].high = INT64_MAX;
+          h->count++;
+        }
+        loose_counters[c] = 1;
+      }
+      if ((value >> (20 + c)) & 1) loose_counters[c] = 1;
+    }
+    shadow.ctrl_rw = rw;
+    return 0;
+  }
+  int index = config_index(a);
+  if (index < 0) return 1;
+  uint32_t *slot = config_slot(index);
+  uint32_t value = strobe_merge(*slot, d, strobe) & config_fields[index];
+  if (!config_legal(index, value)) return 1;
+  *slot = value;
+  return 0;
+}
+
+/* Returns 1 with the value where the read is predicted exactly, 0 where only
+   the response is checked (status and counters) */
+int gm_apb_read(int address, int *value, int *error) {
+  uint32_t a = (uint32_t)address;
+  *value = 0;
+  *error = 0;
+  if (a & 3) { *error = 1; return 1; }
+  if (a == REG_ID) { *value = 0x474C4401; return 1; }
+  if (a == REG_CTRL) { *value = (int)shadow.ctrl_rw; return 1; }
+  if (a == REG_STATUS || a == REG_OCCUPANCY) return 0;
+  int index = config_index(a);
+  if (index >= 0) { *value = (int)*config_slot(index); return 1; }
+  if (a >= 0x080 && a <= 0x094) return 0;
+  if (a >= 0x100 && a < 0x300) {
+    int n = ((a - 0x100) & 0x7F) >> 2;
+    if (n < NUM_CHIP_COUNTERS) return 0;
+    *error = 1;
+    return 1;
+  }
+  if (a >= 0x400 && a < 0x800) {
+    int chip = (a - 0x400) >> 8, entry = ((a - 0x400) & 0xFF) >> 2;
+    if (entry < CAM_ENTRIES) { *value = (int)shadow.cam[chip][entry]; return 1; }
+  }
+  *error = 1;
+  return 1;
+}
+
+/* Trigger side */
+
+void gm_accept(long long cycle, int id, int bcid, int outstanding) {
+  if (accept_count >= MAX_ACCEPTS) {
+    model_error("too many accepts", NULL);
+    return;
+  }
+  accept_t *a = &accepts[accept_count++];
+  a->id = (uint32_t)id;
+  a->bcid = (uint16_t)(bcid & 0xFFF);
+  a->cycle = cycle;
+  a->epoch = epoch_current;
+  a->status = ACCEPT_UNKNOWN;
+  a->outstanding = outstanding;
+  a->deadline = cycle + epochs[a->epoch].timeout;
+  a->resolved = 0;
+}
+
+/* Index of the newest accept on or before a cycle */
+static int newest_accept_at(cycle_t cycle) {
+  int index = accept_count - 1;
+  while (index >= 0 && accepts[index].cycle > cycle) index--;
+  return index;
+}
+
+static int accept_by_id(uint32_t id) {
+  if (accept_count == 0) return -1;
+  int64_t delta = (int64_t)(int32_t)(id - accepts[0].id);
+  if (delta < 0 || delta >= accept_count) return -1;
+  return (int)delta;
+}
+
+/* Chip side */
+
+int gm_fragment_new(int chip, int tag, int bcid, int truth_id, int header_lost) {
+  if (fragment_count >= MAX_FRAGMENTS) {
+    model_error("too many fragments", NULL);
+    return 0;
+  }
+  fragment_t *f = &fragments[fragment_count];
+  memset(f, 0, sizeof *f);
+  f->chip = chip;
+  f->tag = (uint8_t)tag;
+  f->bcid = (uint16_t)(bcid & 0xFFF);
+  f->header_lost = header_lost;
+  f->header_cycle = -1;
+  f->trailer_cycle = -1;
+  f->extended_index = -2;
+  f->truth_l1id_index = accept_by_id((uint32_t)truth_id);
+  uint8_t *h = f->header_bytes;
+  h[0] = 0x78;
+  h[1] = (uint8_t)tag;
+  h[2] = (uint8_t)(bcid & 0xFF);
+  h[3] = (uint8_t)((bcid >> 8) & 0x0F);
+  return fragment_count++;
+}
+
+void gm_fragment_header(int handle, long long cycle) {
+  fragment_t *f = &fragments[handle];
+  f->header_cycle = cycle;
+  /* Tag extension against the newest accept, rejected ones included */
+  int newest = newest_accept_at(cycle);
+  if (newest < 0) {
+    f->extended_index = -1;
+    return;
+  }
+  uint8_t low = (uint8_t)(f->tag - health[f->chip].offset);
+  uint32_t newest_id = accepts[newest].id;
+  uint32_t id = (newest_id & ~0xFFu) | low;
+  if (id > newest_id) id -= 256;
+  f->extended_index = accept_by_id(id);
+  if (f->extended_index < 0) f->extended_index = -1;
+}
+
+void gm_fragment_block(int handle, long long payload) {
+  fragment_t *f = &fragments[handle];
+  if (f->block_count == f->block_capacity) {
+    f->block_capacity = f->block_capacity ? 2 * f->block_capacity : 16;
+    f->blocks = (uint64_t *)realloc(f->blocks, f->block_capacity * sizeof(uint64_t));
+  }
+  f->blocks[f->block_count++] = (uint64_t)payload;
+}
+
+static int bit_at(const uint64_t *blocks, int block, int position) {
+  return (int)((blocks[block] >> position) & 1);
+}
+
+/* Unpack the data blocks as the receiver does */
+static void parse_fragment(fragment_t *f) {
+  int capacity = f->block_count * 3 + 1;
+  f->records = (record_t *)calloc(capacity, sizeof(record_t));
+  f->record_count = 0;
+  f->incomplete = 0;
+  int block = 0, position = 0;
+  while (block < f->block_count) {
+    if (64 - position < 23) {
+      block++;
+      position = 0;
+      continue;
+    }
+    record_t r;
+    memset(&r, 0, sizeof r);
+    for (int i = 0; i < 15; i++) r.address |= (uint16_t)(bit_at(f->blocks, block, position + i) << i);
+    for (int i = 0; i < 8; i++) r.hitmap |= (uint8_t)(bit_at(f->blocks, block, position + 15 + i) << i);
+    position += 23;
+    if (r.hitmap == 0) {
+      block++;
+      position = 0;
+      continue;
+    }
+    int complete = 1;
+    for (int pixel = 0; pixel < 8 && complete; pixel++) {
+      if (!((r.hitmap >> pixel) & 1)) continue;
+      for (int i = 0; i < 4; i++) {
+        if (position == 64) {
+          block++;
+          position = 0;
+        }
+        if (block >= f->block_count) {
+          complete = 0;
+          break;
+        }
+        r.tot[pixel] |= (uint8_t)(bit_at(f->blocks, block, position) << i);
+        position++;
+      }
+    }
+    if (!complete) {
+      f->incomplete = 1;
+      break;
+    }
+    f->records[f->record_count++] = r;
+    if (position == 64) {
+      block++;
+      position = 0;
+    }
+  }
+}
+
+static void check_crc(fragment_t *f) {
+  int length = 8 + 8 * f->block_count;
+  uint8_t *buffer = (uint8_t *)malloc(length);
+  memcpy(buffer, f->header_bytes, 8);
+  for (int b = 0; b < f->block_count; b++)
+    for (int k = 0; k < 8; k++) buffer[8 + 8 * b + k] = (uint8_t)(f->blocks[b] >> (8 * k));
+  uint32_t crc = gm_zlib_crc32(buffer, length);
+  free(buffer);
+  f->crc_error = f->incomplete || crc != f->trailer_crc || f->trailer_count != f->record_count;
+}
+
+/* mode: LOCKLOSS_* ; the blocks given so far are those received before the loss */
+void gm_fragment_trailer(int handle, long long cycle, long long payload, int lockloss) {
+  fragment_t *f = &fragments[handle];
+  uint64_t p = (uint64_t)payload;
+  f->trailer_cycle = cycle;
+  f->has_trailer = 1;
+  f->trailer_count = (uint16_t)((p >> 8) & 0xFFFF);
+  f->trailer_tag = (uint8_t)((p >> 24) & 0xFF);
+  f->trailer_crc = (uint32_t)(p >> 32);
+  f->lockloss = lockloss;
+  parse_fragment(f);
+  if (lockloss != LOCKLOSS_NONE) {
+    /* A record cut by the loss was never unpacked */
+    f->incomplete = 0;
+    f->crc_error = 0;
+  } else {
+    check_crc(f);
+  }
+  int chip = f->chip;
+  if (lockloss == LOCKLOSS_NEXT_HEADER) count(chip, C_FRAGMENTS_LOST, 1, 1);
+  if (lockloss == LOCKLOSS_SAME_TRAILER) {
+    int64_t share = (int64_t)f->trailer_count - f->record_count;
+    if (share < 0) share = 0;
+    count(chip, C_REGIONS_TRUNCATED, share, share);
+    lockloss_trailer_regions_low[chip] += share;
+    lockloss_trailer_regions_high[chip] += share;
+  }
+  if (lockloss == LOCKLOSS_OTHER_TRAILER) {
+    /* The regions of a fragment whose header was not seen are dropped, never received */
+    count(chip, C_REGIONS_DROPPED, f->trailer_count, f->trailer_count);
+    lockloss_trailer_regions_low[chip] += f->trailer_count;
+    lockloss_trailer_regions_high[chip] += f->trailer_count;
+  }
+}
+
+/* Testbench self-check: what the chip meant to send, against our unpacking */
+void gm_fragment_sent_record(int handle, int index, int address, int hitmap, int tots) {
+  fragment_t *f = &fragments[handle];
+  char text[200];
+  if (index >= f->record_count) {
+    snprintf(text, sizeof text, "self-check: chip %d fragment %d record %d was not unpacked (%d unpacked)",
+             f->chip, handle, index, f->record_count);
+    model_error(text, NULL);
+    return;
+  }
+  record_t *r = &f->records[index];
+  uint32_t packed = 0;
+  for (int p = 0; p < 8; p++) packed |= (uint32_t)r->tot[p] << (4 * p);
+  if (r->address != (address & 0x7FFF) || r->hitmap != (hitmap & 0xFF) || packed != (uint32_t)tots) {
+    snprintf(text, sizeof text, "self-check: chip %d fragment %d record %d unpacked as %04x/%02x/%08x, sent %04x/%02x/%08x",
+             f->chip, handle, index, r->address, r->hitmap, packed, address, hitmap, (uint32_t)tots);
+    model_error(text, NULL);
+  }
+}
+
+int gm_fragment_crc_error(int handle) { return fragments[handle].crc_error; }
+int gm_fragment_records(int handle) { return fragments[handle].record_count; }
+
+/* Filter */
+
+static int filter_record(const epoch_config_t *config, int chip, const record_t *in, record_t *out) {
+  uint8_t mask = 0;
+  for (int e = 0; e < CAM_ENTRIES; e++) {
+    uint32_t entry = config->cam[chip][e];
+    if ((entry >> 31) && (entry & 0x7FFF) == in->address) mask |= (uint8_t)((entry >> 16) & 0xFF);
+  }
+  *out = *in;
+  out->hitmap = in->hitmap & (uint8_t)~mask;
+  int threshold = config->filter & 0xF;
+  for (int pixel = 0; pixel < 8; pixel++) {
+    if (!((out->hitmap >> pixel) & 1)) {
+      out->tot[pixel] = 0;
+      continue;
+    }
+    if (out->tot[pixel] < threshold) {
+      out->hitmap &= (uint8_t)~(1u << pixel);
+      out->tot[pixel] = 0;
+    }
+  }
+  return out->hitmap != 0;
+}
+
+/* Event prediction */
+
+enum { OUT_BOUND = 1, OUT_MISSING = 2, OUT_QUARANTINED = 4, OUT_BOUND_TRUNCATED = 8 };
+
+typedef struct {
+  int allowed;
+  int fragment;
+  record_t *survivors;
+  int survivor_count;
+  int cap_truncated;
+  int masked;
+  int crc_error;
+  int lockloss_truncated;
+  int prefix_allowed;
+  int timeout_certain;
+} chip_prediction_t;
+
+static int chip_quarantine_state(int chip, cycle_t cycle, int *near) {
+  health_t *h = &health[chip];
+  int state = 0;
+  *near = 0;
+  for (int q = 0; q < h->count; q++) {
+    cycle_t start_low = h->quarantine[q].low, start_high = h->quarantine[q].high;
+    cycle_t end_low = h->rejoin[q].low, end_high = h->rejoin[q].high;
+    if (cycle >= start_high && cycle < end_low) state = 1;
+    if ((cycle >= start_low && cycle < start_high) || (cycle >= end_low && cycle < end_high))
+      *near = 1;
+  }
+  if (h->chip_reset) *near = 1;
+  return state;
+}
+
+static void predict_chip(int accept_index, int chip, chip_prediction_t *p) {
+  accept_t *a = &accepts[accept_index];
+  const epoch_config_t *config = &epochs[a->epoch];
+  memset(p, 0, sizeof *p);
+  p->fragment = -1;
+  int near = 0;
+  int quarantined_at_allocation = chip_quarantine_state(chip, a->cycle, &near);
+  if (quarantined_at_allocation) {
+    p->allowed = OUT_QUARANTINED;
+    if (near) p->allowed |= OUT_MISSING | OUT_BOUND | OUT_BOUND_TRUNCATED;
+  }
+
+  /* First header of this chip that extends to this entry */
+  int first = -1, later_bind = -1;
+  for (int i = 0; i < fragment_count; i++) {
+    fragment_t *f = &fragments[i];
+    if (f->chip != chip || f->header_lost || f->header_cycle < 0) continue;
+    if (f->extended_index == accept_index && first < 0) first = i;
+    if (f->extended_index > accept_index && later_bind < 0 && accepts[f->extended_index].status != ACCEPT_REJECTED)
+      later_bind = i;
+  }
+
+  int normal = 0;
+  if (first >= 0) {
+    fragment_t *f = &fragments[first];
+    p->fragment = first;
+    cycle_t h = f->header_cycle;
+    int bindable = f->bcid == a->bcid;
+    if (h + HEADER_MAX < a->deadline && bindable) normal |= OUT_BOUND;
+    else if (h + HEADER_MIN >= a->deadline || !bindable) normal |= OUT_MISSING;
+    else normal |= OUT_BOUND | OUT_MISSING;
+    if (later_bind >= 0 && fragments[later_bind].header_cycle < h) normal = OUT_MISSING;
+    if (normal & OUT_BOUND) {
+      if (f->trailer_cycle < 0 || f->trailer_cycle + TRAILER_SETTLE >= a->deadline)
+        p->prefix_allowed = 1;
+      p->survivors = (record_t *)calloc(f->record_count + 1, sizeof(record_t));
+      int cap = (config->filter >> 16) & 0xFFF;
+      for (int r = 0; r < f->record_count; r++) {
+        record_t out;
+        if (!filter_record(config, chip, &f->records[r], &out)) {
+          p->masked++;
+          continue;
+        }
+        if (p->survivor_count >= cap) {
+          p->cap_truncated++;
+          continue;
+        }
+        p->survivors[p->survivor_count++] = out;
+      }
+      p->crc_error = f->crc_error;
+      p->lockloss_truncated = f->lockloss != LOCKLOSS_NONE;
+      if (!strict_truncation[chip]) p->prefix_allowed = 1;
+    }
+  } else {
+    normal = OUT_MISSING;
+  }
+  /* Timed out unless a later fragment was surely bound before the deadline */
+  p->timeout_certain = first < 0 && (later_bind < 0 || fragments[later_bind].header_cycle + HEADER_MIN >= a->deadline);
+
+  /* Quarantine while waiting or bound */
+  health_t *hh = &health[chip];
+  for (int q = 0; q < hh->count; q++) {
+    cycle_t ql = hh->quarantine[q].low, qh = hh->quarantine[q].high;
+    if (a->cycle >= ql) continue;
+    cycle_t done = first >= 0 ? fragments[first].header_cycle : a->deadline;
+    if (done > a->deadline) done = a->deadline;
+    cycle_t finish = first >= 0 && fragments[first].trailer_cycle >= 0 ? fragments[first].trailer_cycle + TRAILER_SETTLE : a->deadline;
+    if (ql <= done + HEADER_MAX && (first < 0 || qh >= fragments[first].header_cycle + HEADER_MIN)) {
+      if (qh < a->deadline) p->allowed |= OUT_QUARANTINED;
+      if (ql <= done + HEADER_MAX) near = 1;
+    }
+    if (ql <= finish && first >= 0) {
+      p->allowed |= OUT_BOUND_TRUNCATED;
+      p->prefix_allowed = 1;
+      near = 1;
+    }
+  }
+  if (!quarantined_at_allocation || near) p->allowed |= normal;
+  int in_reset = hh->chip_reset;
+  for (int w = 0; w < hh->chip_reset_count; w++) {
+    cycle_t start = hh->chip_reset_window[w].low, end = hh->chip_reset_window[w].high;
+    if (a->cycle <= end && a->deadline >= start) in_reset = 1;
+  }
+  if (in_reset || (loose_counters[chip] && near)) {
+    p->allowed |= OUT_MISSING;
+    if (p->allowed & OUT_BOUND) p->prefix_allowed = 1;
+  }
+}
+
+static void put_bits(uint32_t *words, int *bit, uint32_t value, int width) {
+  for (int i = 0; i < width; i++) {
+    if ((value >> i) & 1) words[*bit / 32] |= 1u << (*bit % 32);
+    (*bit)++;
+  }
+}
+
+static int encode_records(const record_t *records, int count, uint32_t *words) {
+  int bit = 0;
+  for (int r = 0; r < count; r++) {
+    put_bits(words, &bit, records[r].address, 15);
+    put_bits(words, &bit, records[r].hitmap, 8);
+    for (int pixel = 0; pixel < 8; pixel++)
+      if ((records[r].hitmap >> pixel) & 1) put_bits(words, &bit, records[r].tot[pixel], 4);
+  }
+  return (bit + 31) / 32;
+}
+
+static uint32_t packet_crc(const uint32_t *words, int count) {
+  uint8_t *buffer = (uint8_t *)malloc(4 * count + 1);
+  for (int w = 0; w < count; w++)
+    for (int k = 0; k < 4; k++) buffer[4 * w + k] = (uint8_t)(words[w] >> (8 * k));
+  uint32_t crc = gm_zlib_crc32(buffer, 4 * count);
+  free(buffer);
+  return crc;
+}
+
+unsigned gm_crc32_words(const svOpenArrayHandle words, int count) {
+  uint32_t *copy = (uint32_t *)malloc(4 * count + 4);
+  for (int i = 0; i < count; i++) copy[i] = *(uint32_t *)svGetArrElemPtr1(words, i);
+  uint32_t crc = packet_crc(copy, count);
+  free(copy);
+  return crc;
+}
+
+unsigned gm_crc32_bytes(const svOpenArrayHandle bytes, int count) {
+  uint8_t *copy = (uint8_t *)malloc(count + 1);
+  for (int i = 0; i < count; i++) copy[i] = *(uint8_t *)svGetArrElemPtr1(bytes, i);
+  uint32_t crc = gm_zlib_crc32(copy, count);
+  free(copy);
+  return crc;
+}
+
+/* Counters for one chip's part of a resolved event */
+static void account_chip(int chip, const chip_prediction_t *p, int outcome, int kept, int flags) {
+  if (outcome == OUT_MISSING) count(chip, C_TIMEOUTS, p->timeout_certain, 1);
+  if ((outcome & (OUT_BOUND | OUT_BOUND_TRUNCATED)) && (flags & 4)) count(chip, C_FRAGMENTS_TRUNCATED, 1, 1);
+  if (p->fragment >= 0) {
+    fragment_t *f = &fragments[p->fragment];
+    if (outcome & (OUT_BOUND | OUT_BOUND_TRUNCATED)) {
+      int filtered_out = p->masked;
+      int survivors = p->survivor_count + p->cap_truncated;
+      count(chip, C_REGIONS_MASKED, filtered_out, filtered_out);
+      count(chip, C_REGIONS_TRUNCATED, survivors - kept, survivors - kept);
+      regions_kept[chip] += kept;
+      f->decided = 1;
+    }
+  }
+}
+
+/* The scoreboard hands over an event packet. We check which outcomes it
+   shows per chip, then build the expected packet from the allowed outcome
+   that is closest to it. Returns the expected length. */
+int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
+                    const svOpenArrayHandle expected_handle, long long cycle) {
+  uint32_t *actual = (uint32_t *)calloc(actual_length + 8, sizeof(uint32_t));
+  for (int i = 0; i < actual_length; i++) actual[i] = *(uint32_t *)svGetArrElemPtr1(actual_handle, i);
+  char text[256];
+  uint32_t id = actual_length > 1 ? actual[1] : 0;
+  int index = accept_by_id(id);
+  if (index < 0 || index < accept_seen_next) {
+    snprintf(text, sizeof text, "event L1 ID 0x%08x is no open accepted trigger (next expected 0x%08x)", id,
+             accept_seen_next < accept_count ? accepts[accept_seen_next].id : 0);
+    model_error(text, NULL);
+    free(actual);
+    return 0;
+  }
+
+  /* Triggers skipped on the uplink were rejected */
+  for (int i = accept_seen_next; i < index; i++) {
+    accepts[i].status = ACCEPT_REJECTED;
+    triggers_rejected++;
+    if (accepts[i].outstanding < TABLE_ENTRIES) {
+      snprintf(text, sizeof text, "L1 ID 0x%08x has no event, but at most %d entries were open at its accept",
+               accepts[i].id, accepts[i].outstanding);
+      model_error(text, NULL);
+    }
+  }
+  accept_seen_next = index + 1;
+  accept_t *a = &accepts[index];
+  a->status = ACCEPT_TAKEN;
+  a->resolved = 1;
+  triggers_accepted++;
+
+  uint32_t expected[16384];
+  memset(expected, 0, sizeof expected);
+  int length = 3;
+  expected[1] = a->id;
+  expected[2] = a->bcid;
+
+  /* Walk the actual packet's fragment headers alongside */
+  int actual_position = 3;
+  for (int chip = 0; chip < NUM_CHIPS; chip++) {
+    chip_prediction_t p;
+    predict_chip(index, chip, &p);
+    uint32_t actual_header = actual_position < actual_length ? actual[actual_position] : 0;
+    int actual_flags = (actual_header >> 25) & 0x1F;
+    int actual_kept = (actual_header >> 13) & 0xFFF;
+    int actual_words = actual_header & 0x1FFF;
+    actual_position += 1 + actual_words;
+
+    int present = actual_flags & 1, truncated = (actual_flags >> 2) & 1, quarantined = (actual_flags >> 4) & 1;
+    int outcome;
+    if (present && (p.allowed & (OUT_BOUND | OUT_BOUND_TRUNCATED)) && p.survivors)
+      outcome = truncated && !(p.cap_truncated || p.lockloss_truncated) ? OUT_BOUND_TRUNCATED : OUT_BOUND;
+    else if (!present && quarantined && (p.allowed & OUT_QUARANTINED))
+      outcome = OUT_QUARANTINED;
+    else if (!present && !quarantined && (p.allowed & OUT_MISSING))
+      outcome = OUT_MISSING;
+    else if (p.allowed & OUT_BOUND)
+      outcome = OUT_BOUND;
+    else if (p.allowed & OUT_QUARANTINED)
+      outcome = OUT_QUARANTINED;
+    else
+      outcome = OUT_MISSING;
+    if ((outcome & (OUT_BOUND | OUT_BOUND_TRUNCATED)) && !p.survivors) outcome = OUT_MISSING;
+
+    int kept = 0, flags = 0;
+    uint32_t payload[8192];
+    memset(payload, 0, sizeof payload);
+    int words = 0;
+    if (outcome & (OUT_BOUND | OUT_BOUND_TRUNCATED)) {
+      kept = p.survivor_count;
+      int prefix_ok = p.prefix_allowed || outcome == OUT_BOUND_TRUNCATED;
+      if (prefix_ok && actual_kept < kept) kept = actual_kept;
+      int cut = kept < p.survivor_count || p.cap_truncated || p.lockloss_truncated;
+      flags = 1 | (cut ? 4 : 0) | (p.crc_error ? 8 : 0);
+      words = encode_records(p.survivors, kept, payload);
+    } else if (outcome == OUT_QUARANTINED) {
+      flags = 2 | 16;
+    } else {
+      flags = 2;
+    }
+    account_chip(chip, &p, outcome, kept, flags);
+    expected[2] |= (uint32_t)flags << (12 + 5 * chip);
+    expected[length++] = ((uint32_t)chip << 30) | ((uint32_t)flags << 25) | ((uint32_t)kept << 13) | (uint32_t)words;
+    for (int w = 0; w < words; w++) expected[length++] = payload[w];
+    free(p.survivors);
+  }
+  length += 2;
+  expected[0] = (1u << 28) | (uint32_t)length;
+  expected[length - 2] = (uint32_t)length;
+  expected[length - 1] = packet_crc(expected, length - 1);
+  for (int i = 0; i < length; i++) *(uint32_t *)svGetArrElemPtr1(expected_handle, i) = expected[i];
+  events_sent++;
+  event_words += length;
+  free(actual);
+  return length;
+}
+
+/* Ending: fragments that were never bound, and counter checks */
+
+static int range_check(const char *name, int chip, int64_t seen, range_t expected) {
+  if (seen >= expected.low && seen <= expected.high) return 0;
+  char text[200];
+  snprintf(text, sizeof text, "chip %d %s is %lld, expected %lld to %lld", chip, name, (long long)seen,
+           (long long)expected.low, (long long)expected.high);
+  model_error(text, NULL);
+  return 1;
+}
+
+static int64_t dropped_fragments[NUM_CHIPS];
+
+/* Counts each fragment's fate once every event is resolved */
+static void settle_fragments(range_t counters[NUM_CHIPS][NUM_CHIP_COUNTERS], int64_t received[NUM_CHIPS]) {
+  for (int i = fragment_counter_start; i < fragment_count; i++) {
+    fragment_t *f = &fragments[i];
+    int chip = f->chip;
+    if (!f->has_trailer && f->lockloss == LOCKLOSS_NONE && f->header_cycle < 0) continue;
+    range_t *c = counters[chip];
+    if (f->header_lost) {
+      /* Header discarded while hunting: only the trailer is seen */
+      continue;
+    }
+    received[chip] += f->record_count;
+    if (f->crc_error) { c[C_CRC_ERRORS].low++; c[C_CRC_ERRORS].high++; }
+    if (f->decided) continue;
+    if (f->lockloss != LOCKLOSS_NONE) { c[C_FRAGMENTS_TRUNCATED].low++; c[C_FRAGMENTS_TRUNCATED].high++; }
+    dropped_fragments[chip]++;
+    /* Not bound: every received record is dropped, or masked first */
+    int64_t n = f->record_count;
+    c[C_REGIONS_DROPPED].high += n;
+    c[C_REGIONS_MASKED].high += n;
+    c[C_FRAGMENTS_LATE].high++;
+    c[C_FRAGMENTS_UNMATCHED].high++;
+    c[C_FRAGMENTS_DUPLICATE].high++;
+    c[C_FRAGMENTS_DESYNC].high++;
+    c[C_FRAGMENTS_QUARANTINED].high++;
+  }
+}
+
+/* Values are read by the testbench once the block is idle. Returns the
+   number of mismatches. */
+int gm_check_chip_counters(int chip, const svOpenArrayHandle values_handle) {
+  int64_t seen[NUM_CHIP_COUNTERS];
+  for (int i = 0; i < NUM_CHIP_COUNTERS; i++) seen[i] = *(uint32_t *)svGetArrElemPtr1(values_handle, i);
+  static range_t counters[NUM_CHIPS][NUM_CHIP_COUNTERS];
+  int64_t received[NUM_CHIPS] = {0};
+  memcpy(counters, chip_counter, sizeof counters);
+  memset(dropped_fragments, 0, sizeof dropped_fragments);
+  settle_fragments(counters, received);
+  int errors = 0;
+  int before = errors_total;
+
+  /* Received regions are known exactly */
+  range_t exact = {received[chip], received[chip]};
+  errors += range_check("REGIONS_RECEIVED", chip, seen[C_REGIONS_RECEIVED], exact);
+
+  /* Every received region ends once as kept, masked, truncated or dropped */
+  int64_t lockloss_extra = seen[C_REGIONS_TRUNCATED];
+  int64_t sum = regions_kept[chip] + seen[C_REGIONS_MASKED] + seen[C_REGIONS_TRUNCATED] + seen[C_REGIONS_DROPPED];
+  (void)lockloss_extra;
+  int64_t low = seen[C_REGIONS_RECEIVED] + lockloss_trailer_regions_low[chip];
+  int64_t high = seen[C_REGIONS_RECEIVED] + lockloss_trailer_regions_high[chip];
+  if (sum < low || sum > high) {
+    char text[256];
+    snprintf(text, sizeof text,
+             "chip %d region accounting: kept %lld + masked %lld + truncated %lld + dropped %lld = %lld, received %lld (lock-loss trailer share %lld to %lld)",
+             chip, (long long)regions_kept[chip], (long long)seen[C_REGIONS_MASKED],
+             (long long)seen[C_REGIONS_TRUNCATED], (long long)seen[C_REGIONS_DROPPED], (long long)sum,
+             (long long)seen[C_REGIONS_RECEIVED], (long long)lockloss_trailer_regions_low[chip],
+             (long long)lockloss_trailer_regions_high[chip]);
+    model_error(text, NULL);
+    errors++;
+  }
+
+  /* Every header that was not bound is counted once by its outcome */
+  int64_t drops = seen[C_FRAGMENTS_LATE] + seen[C_FRAGMENTS_DUPLICATE] + seen[C_FRAGMENTS_UNMATCHED] +
+                  seen[C_FRAGMENTS_DESYNC] + seen[C_FRAGMENTS_QUARANTINED];
+  if (!loose_counters[chip] && drops != dropped_fragments[chip]) {
+    char text[200];
+    snprintf(text, sizeof text, "chip %d: %lld headers counted late, duplicate, unmatched, desync or quarantined, %lld were not bound",
+             chip, (long long)drops, (long long)dropped_fragments[chip]);
+    model_error(text, NULL);
+    errors++;
+  }
+
+  static const int checked[] = {C_CRC_ERRORS, C_REGIONS_MASKED, C_REGIONS_TRUNCATED, C_REGIONS_DROPPED,
+                                C_FRAGMENTS_LATE, C_FRAGMENTS_DUPLICATE, C_FRAGMENTS_UNMATCHED,
+                                C_FRAGMENTS_DESYNC, C_FRAGMENTS_QUARANTINED, C_FRAGMENTS_TRUNCATED,
+                                C_FRAGMENTS_LOST, C_DATA_OUTSIDE, C_TIMEOUTS, C_QUARANTINES,
+                                C_LOCK_LOSSES, C_BIT_ERRORS, C_READBACK_OVERFLOWS};
+  for (unsigned k = 0; k < sizeof checked / sizeof checked[0]; k++) {
+    int which = checked[k];
+    range_t expected = counters[chip][which];
+    if (loose_counters[chip] && which != C_REGIONS_MASKED) continue;
+    errors += range_check(chip_counter_names[which], chip, seen[which], expected);
+  }
+  (void)before;
+  return errors;
+}
+
+/* COUNTER_CLEAR at idle: what came before is no longer counted */
+void gm_reset_counters(void) {
+  memset(chip_counter, 0, sizeof chip_counter);
+  memset(regions_kept, 0, sizeof regions_kept);
+  memset(lockloss_trailer_regions_low, 0, sizeof lockloss_trailer_regions_low);
+  memset(lockloss_trailer_regions_high, 0, sizeof lockloss_trailer_regions_high);
+  fragment_counter_start = fragment_count;
+  triggers_accepted = triggers_rejected = events_sent = event_words = 0;
+}
+
+/* Extra counter expectations that the testbench knows from its stimulus */
+void gm_expect_counter(int chip, int which, long long low, long long high) {
+  count(chip, which, low, high);
+}
+
+void gm_expect_lockloss_trailer(int chip, long long low, long long high) {
+  lockloss_trailer_regions_low[chip] += low;
+  lockloss_trailer_regions_high[chip] += high;
+}
+
+void gm_loose_counters(int chip) { loose_counters[chip] = 1; }
+
+/* Global counters, read once idle: accepted, rejected, events, uplink words */
+int gm_check_global_counters(int accepted, int rejected, int events, int words, int monitor_packets_words) {
+  int errors = 0;
+  char text[200];
+  /* Triggers still unseen at the end had no event */
+  int64_t open = accept_count - accept_seen_next;
+  if (open) {
+    snprintf(text, sizeof text, "%lld accepted triggers never reached the uplink (first L1 ID 0x%08x)",
+             (long long)open, accepts[accept_seen_next].id);
+    /* The block is idle, so such triggers must have been rejected or lost */
+    int64_t rejected_ok = 0;
+    for (int i = accept_seen_next; i < accept_count; i++) rejected_ok += accepts[i].outstanding >= TABLE_ENTRIES;
+    if (rejected_ok != open) {
+      model_error(text, NULL);
+      errors++;
+    }
+  }
+  if ((int64_t)(uint32_t)accepted != triggers_accepted) {
+    snprintf(text, sizeof text, "TRIGGERS_ACCEPTED %u, expected %lld", (uint32_t)accepted, (long long)triggers_accepted);
+    model_error(text, NULL);
+    errors++;
+  }
+  if ((uint32_t)rejected < triggers_rejected || (uint32_t)rejected > triggers_rejected + open) {
+    snprintf(text, sizeof text, "TRIGGERS_REJECTED %u, expected %lld", (uint32_t)rejected, (long long)triggers_rejected);
+    model_error(text, NULL);
+    errors++;
+  }
+  if ((int64_t)(uint32_t)events != events_sent) {
+    snprintf(text, sizeof text, "EVENTS_SENT %u, expected %lld", (uint32_t)events, (long long)events_sent);
+    model_error(text, NULL);
+    errors++;
+  }
+  if ((int64_t)(uint32_t)words != event_words + monitor_packets_words) {
+    snprintf(text, sizeof text, "UPLINK_WORDS %u, expected %lld", (uint32_t)words,
+             (long long)(event_words + monitor_packets_words));
+    model_error(text, NULL);
+    errors++;
+  }
+  return errors;
+}
+
+/* Chip health from the testbench's view of resync_req */
+void gm_expect_quarantine(int chip, long long low, long long high) {
+  health_t *h = &health[chip];
+  if (h->count >= MAX_QUARANTINES) return;
+  h->quarantine[h->count].low = low;
+  h->quarantine[h->count].high = high;
+  h->rejoin[h->count].low = h->rejoin[h->count].high = INT64_MAX;
+  h->count++;
+}
+
+void gm_expect_rejoin(int chip, long long low, long long high, int offset) {
+  health_t *h = &health[chip];
+  if (h->count == 0) return;
+  h->rejoin[h->count - 1].low = low;
+  h->rejoin[h->count - 1].high = high;
+  h->offset = offset;
+}
+
+int gm_chip_offset(int chip) { return health[chip].offset; }
+
+/* Resync pulses must follow a predicted quarantine */
+int gm_resync_pulse(int chip, long long cycle) {
+  health_t *h = &health[chip];
+  for (int q = 0; q < h->count; q++)
+    if (cycle >= h->quarantine[q].low && cycle <= h->quarantine[q].high + QUARANTINE_SETTLE) return 0;
+  char text[120];
+  snprintf(text, sizeof text, "chip %d resync_req at cycle %lld with no quarantine predicted", chip, (long long)cycle);
+  model_error(text, NULL);
+  return 1;
+}
+
+/* The accept that a fragment header extends to, for the testbench's checks */
+int gm_fragment_extended_id(int handle) {
+  long long index = fragments[handle].extended_index;
+  return index >= 0 ? (int)accepts[index].id : -1;
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,635 @@
+// Tests of the top-level testbench, chosen by +test=NAME
+
+// Settings
+task automatic set_strict(bit strict);
+  for (int c = 0; c < NumChips; c++) gm_strict_truncation(c, strict);
+endtask
+
+task automatic wait_commit_clear(int limit = 20000);
+  int unsigned status;
+  longint start = cycle;
+  do begin
+    reg_read(RegStatus, status);
+    if (!status[0]) return;
+    wait_cycles(20);
+  end while (cycle - start < limit);
+  tb_error("STATUS.COMMIT_PENDING stayed set");
+endtask
+
+// Commit with the timing system quiet around the write, because an accept on
+// the commit edge may fall in either epoch
+task automatic commit();
+  wait_commit_clear();
+  trig.hold = 1;
+  wait_cycles(4);
+  reg_write(RegCtrl, 32'h1);
+  wait_cycles(4);
+  trig.hold = 0;
+endtask
+
+task automatic set_timeout(int unsigned value);
+  reg_write(RegTimeout, value);
+  commit();
+  timeout_cycles = value;
+endtask
+
+// Few health errors quarantine nobody, for tests that make errors on purpose
+task automatic lenient_health();
+  reg_write(RegHealth, 32'h000F_0010);
+endtask
+
+task automatic run_triggers(int count);
+  trig.start(count);
+  while (trig.remaining > 0) wait_cycles(10);
+endtask
+
+// The last fragment headers of a chip, for the directed checks
+function automatic gld_fragment last_sent(int chip);
+  return chips[chip].sent.size() > 0 ? chips[chip].sent[$] : null;
+endfunction
+
+// Events whose first word came long after their last trailer
+int latency_growth_max = -1;
+
+function automatic void growth_figure(int baseline);
+  foreach (board.event_ids[i]) begin
+    int unsigned id = board.event_ids[i];
+    int growth;
+    if (!last_trailer.exists(id)) continue;
+    growth = int'(board.event_first_cycle[id] - last_trailer[id]) - baseline;
+    if (growth > latency_growth_max) latency_growth_max = growth;
+  end
+endfunction
+
+// Directed: one trigger
+task automatic test_single_event();
+  bring_up();
+  trig.directed.push_back(cycle + 10);
+  drain();
+  check_counters();
+  if (board.events_seen != 1) tb_error($sformatf("%0d events, expected 1", board.events_seen));
+endtask
+
+// Each chip with hits alone, the others send empty fragments
+task automatic test_chip_alone();
+  bring_up();
+  for (int alone = 0; alone < NumChips; alone++) begin
+    for (int c = 0; c < NumChips; c++) chips[c].mean_regions = c == alone ? 6.0 : 0.0;
+    run_triggers(25);
+    wait_cycles(400);
+  end
+  drain();
+  check_counters();
+endtask
+
+// Random traffic at 1 MHz with random uplink backpressure
+task automatic test_random_traffic();
+  bring_up();
+  serializer.mode = ReadyRandom;
+  serializer.ready_percent = 60;
+  run_triggers(1500);
+  drain();
+  check_counters();
+endtask
+
+// Long uplink stalls, busy honoured
+task automatic test_stall_backpressure();
+  bring_up();
+  serializer.mode = ReadyStalls;
+  run_triggers(1200);
+  drain();
+  check_counters();
+endtask
+
+// Tag wrap with 64 events outstanding, and the 32-bit L1 ID wrapping too
+task automatic test_tag_wrap();
+  int unsigned occupancy;
+  int peak = 0;
+  trig.next_id = 32'hFFFF_FF40;
+  bring_up();
+  trig.honour_busy = 0;
+  serializer.hold = 1;
+  trig.start(700);
+  // Hold the uplink until 64 entries are open, then let it trickle
+  while (trig.remaining > 0) begin
+    reg_read(RegOccupancy, occupancy);
+    if (occupancy[6:0] > peak) peak = occupancy[6:0];
+    if (occupancy[6:0] >= 64) begin
+      serializer.hold = 0;
+      serializer.mode = ReadyRandom;
+      serializer.ready_percent = 25;
+    end else if (occupancy[6:0] < 60) begin
+      serializer.hold = 1;
+    end
+    wait_cycles(20);
+  end
+  serializer.hold = 0;
+  drain();
+  check_counters();
+  $display("FIGURE tag_wrap_peak_entries=%0d", peak);
+  if (peak < 64) tb_error($sformatf("only %0d entries were open at once, expected 64", peak));
+endtask
+
+// Empty and fully masked fragments, partial masks, ToT threshold and a cap
+task automatic test_empty_masked();
+  bring_up();
+  // Chip 0 hits land on four regions that the CAM masks fully
+  chips[0].address_base = 'h0100;
+  chips[0].address_mask = 'h3;
+  for (int i = 0; i < 4; i++) reg_write(RegCam + 'h000 + 4 * i, 32'h80FF_0000 | ('h0100 + i));
+  // Chip 2 loses pixels 0 to 3 on two regions
+  chips[2].address_base = 'h0200;
+  chips[2].address_mask = 'h1;
+  for (int i = 0; i < 2; i++) reg_write(RegCam + 'h200 + 4 * i, 32'h800F_0000 | ('h0200 + i));
+  reg_write(RegFilter, 32'h0005_0008);
+  commit();
+  chips[1].mean_regions = 0.0;
+  chips[3].mean_regions = 7.0;
+  run_triggers(300);
+  drain();
+  // Cap zero keeps no record
+  reg_write(RegFilter, 32'h0000_0000);
+  commit();
+  run_triggers(40);
+  drain();
+  check_counters();
+endtask
+
+// All four trailers on one edge
+task automatic test_same_cycle_trailers();
+  int same = 0;
+  bring_up();
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].latency_min = 40;
+    chips[c].latency_max = 40;
+    chips[c].padding_percent = 0;
+    if (c > 0) chips[c].clone_source = chips[0];
+  end
+  serializer.mode = ReadyRandom;
+  serializer.ready_percent = 50;
+  trig.start(300);
+  while (trig.remaining > 0 || !chips_idle()) begin
+    gld_fragment f[NumChips];
+    for (int c = 0; c < NumChips; c++) f[c] = last_sent(c);
+    if (f[0] != null && f[3] != null && f[0].trailer_cycle > 0 && f[0].trailer_cycle == f[1].trailer_cycle &&
+        f[0].trailer_cycle == f[2].trailer_cycle && f[0].trailer_cycle == f[3].trailer_cycle)
+      same++;
+    wait_cycles(1);
+  end
+  drain();
+  check_counters();
+  $display("FIGURE same_cycle_trailer_cycles=%0d", same);
+  if (same == 0) tb_error("no edge carried four trailers");
+endtask
+
+// The uplink stalls while 300 or more triggers are rejected, then recovers
+longint release_cycle;
+
+task automatic test_stall_reject();
+  int unsigned rejected;
+  longint backlog_words, window_start, window_end, transfers_before;
+  bring_up();
+  trig.honour_busy = 0;
+  serializer.hold = 1;
+  run_triggers(64 + 300);
+  // Chips keep sending while rejected
+  while (!chips_idle()) wait_cycles(10);
+  wait_cycles(100);
+  reg_read(RegTriggersRejected, rejected);
+  $display("FIGURE stall_rejected_triggers=%0d", rejected);
+  if (rejected < 256) tb_error($sformatf("only %0d triggers rejected", rejected));
+  // Recovery: backlog throughput while the held events drain
+  release_cycle = cycle;
+  transfers_before = board.transfer_cycles;
+  serializer.hold = 0;
+  serializer.mode = ReadyAlways;
+  window_start = cycle;
+  while (board.events_seen < 64 && cycle - window_start < 20000) wait_cycles(1);
+  window_end = cycle;
+  begin
+    real ratio = 100.0 * real'(board.transfer_cycles - transfers_before) / real'(window_end - window_start);
+    $display("FIGURE backlog_uplink_busy_percent=%0.2f over %0d cycles", ratio, window_end - window_start);
+    if (ratio < 95.0) tb_error($sformatf("uplink busy %0.2f%% with backlog, below 95%%", ratio));
+  end
+  // Every later event binds all four chips
+  run_triggers(300);
+  drain();
+  check_counters();
+endtask
+
+// Fragments around their deadline: just before, one cycle after and later
+task automatic test_late_fragment();
+  int offsets[$] = '{-30, -12, -6, -3, -1, 0, 1, 2, 3, 5, 8, 12, 20, 40};
+  bring_up();
+  lenient_health();
+  set_timeout(300);
+  foreach (offsets[k]) begin
+    gld_fragment f;
+    // The header's last word lands about 5 cycles after the fragment is ready
+    chips[2].latency_min = 300 + offsets[k] - 5;
+    chips[2].latency_max = 300 + offsets[k] - 5;
+    trig.directed.push_back(cycle + 5);
+    wait_cycles(700);
+    f = last_sent(2);
+    if (f != null && accept_cycles.exists(f.l1id))
+      $display("late_fragment: header at deadline plus %0d cycles", f.header_cycle - (accept_cycles[f.l1id] + 300));
+  end
+  drain();
+  check_counters();
+endtask
+
+// A chip silent for single triggers, then silent at the end until deadlines pass
+task automatic test_silent_chip();
+  int close_max = -1;
+  int unsigned silent_ids[$];
+  bring_up();
+  // Phase 1: isolated silent fragments are skipped by the next bind
+  for (int k = 0; k < 8; k++) begin
+    run_triggers(20);
+    chips[3].silent = 1;
+    run_triggers(1);
+    silent_ids.push_back(trig.next_id - 1);
+    chips[3].silent = 0;
+  end
+  run_triggers(20);
+  wait_cycles(500);
+  latency_figures();
+  growth_figure(32);
+  $display("FIGURE silent_other_latency_growth_cycles=%0d", latency_growth_max);
+  if (latency_growth_max > EventTime)
+    tb_error($sformatf("event latency grew by %0d cycles, more than one event time", latency_growth_max));
+  // Phase 2: the last triggers close at their deadlines
+  chips[3].silent = 1;
+  run_triggers(3);
+  drain();
+  foreach (board.event_ids[i]) begin
+    int unsigned id = board.event_ids[i];
+    if (id >= trig.next_id - 3 && accept_cycles.exists(id)) begin
+      int late = int'(board.event_first_cycle[id] - (accept_cycles[id] + timeout_cycles));
+      if (late > close_max) close_max = late;
+    end
+  end
+  $display("FIGURE silent_close_after_deadline_cycles=%0d", close_max);
+  if (close_max > 16) tb_error($sformatf("silent-chip event closed %0d cycles after its deadline", close_max));
+  check_counters();
+endtask
+
+// A chip misses one accept: desync, quarantine, resync and rejoin
+task automatic test_skip_trigger();
+  bring_up();
+  gm_loose_counters(1);
+  expect_health_normal = 4'b1101;
+  run_triggers(60);
+  chips[1].skip_next = 1;
+  run_triggers(1);
+  // Its next header carries the skipped tag with the next BCID
+  fork
+    begin
+      gld_fragment f;
+      longint start = cycle;
+      do begin
+        wait_cycles(1);
+        f = last_sent(1);
+      end while ((f == null || f.l1id != trig.next_id || f.header_cycle < 0) && cycle - start < 3000);
+      if (f != null && f.header_cycle >= 0) begin
+        gm_expect_quarantine(1, f.header_cycle + 4, f.header_cycle + 16 + 8);
+        chips[1].rejoin_armed = 1;
+        chips[1].rejoin_armed_at = f.header_cycle + 16;
+      end
+    end
+  join_none
+  run_triggers(200);
+  drain();
+  growth_figure(32);
+  $display("FIGURE skip_latency_growth_cycles=%0d", latency_growth_max);
+  if (latency_growth_max > EventTime)
+    tb_error($sformatf("event latency grew by %0d cycles, more than one event time", latency_growth_max));
+  if (resync_seen[1].size() != 1) tb_error($sformatf("chip 1 resync_req pulsed %0d times, expected once",
+                                                     resync_seen[1].size()));
+  if (chips[1].rejoins != 1) tb_error("chip 1 sent no header after its resync");
+  check_counters();
+endtask
+
+// Lock loss inside a fragment
+task automatic lockloss_test(int mode);
+  bring_up();
+  lenient_health();
+  chips[0].mean_regions = 10.0;
+  run_triggers(30);
+  chips[0].lockloss_next = 1;
+  chips[0].lockloss_mode_next = mode;
+  run_triggers(60);
+  drain();
+  gm_expect_counter(0, CntLockLosses, 1, 1);
+  gm_expect_counter(0, CntBitErrors, 15, 31);
+  gm_expect_counter(0, CntDataOutside, 0, 40);
+  // A path that hunts over garbage may slip onto it and lose lock once more
+  check_counters();
+endtask
+
+// A duplicate header after a bit error
+task automatic test_duplicate_header();
+  bring_up();
+  lenient_health();
+  run_triggers(20);
+  chips[2].bad_crc_next = 1;
+  chips[2].duplicate_next = 1;
+  // The others are slow on this trigger, so its entry stays open
+  chips[0].extra_latency_next = 400;
+  chips[1].extra_latency_next = 400;
+  chips[3].extra_latency_next = 400;
+  run_triggers(40);
+  drain();
+  gm_expect_counter(2, CntFragmentsDuplicate, 1, 0);
+  gm_expect_counter(2, CntBitErrors, 1, 1);
+  check_counters();
+endtask
+
+// The buffer fills with many large fragments
+task automatic test_buffer_fill();
+  int unsigned occupancy;
+  int peak = 0;
+  bring_up();
+  set_strict(0);
+  for (int c = 0; c < NumChips; c++) chips[c].mean_regions = 30.0;
+  trig.honour_busy = 0;
+  serializer.mode = ReadyRandom;
+  serializer.ready_percent = 40;
+  trig.start(400);
+  while (trig.remaining > 0) begin
+    reg_read(RegOccupancy, occupancy);
+    if (occupancy[25:16] > peak) peak = occupancy[25:16];
+    wait_cycles(16);
+  end
+  drain();
+  check_counters();
+  $display("FIGURE buffer_peak_pages=%0d", peak);
+endtask
+
+// Reset in mid-traffic, then every port on the first edge after it
+task automatic test_reset_midtraffic();
+  int unsigned id;
+  bring_up();
+  serializer.mode = ReadyRandom;
+  trig.start(200);
+  wait_cycles(4000);
+  // Global reset with traffic running
+  trig.remaining = 0;
+  foreach (chips[c]) chips[c].flush();
+  @(negedge clk);
+  reset_low = 1'b1;
+  working_from = 1 << 30;
+  #1;
+  vif.rst_n = 1'b0;
+  wait_cycles(3);
+  @(negedge clk);
+  #2;
+  reset_low = 1'b0;
+  working_from = cycle + 1 + 2;
+  gm_reset(cycle);
+  accepts_since_reset = 0;
+  events_at_reset = board.events_seen;
+  board.reset();
+  apb.queue.delete();
+  apb.phase = 0;
+  // APB access, L1 accept and link word on the first working edge
+  trig.directed.push_back(working_from);
+  foreach (chips[c]) chips[c].extra_latency_next = 1500;
+  apb.early_from = working_from - 1;
+  begin
+    int request = apb.post(0, RegId, 0, 0);
+    apb.wait_done(request);
+    if (apb.done_cycle[request] != working_from)
+      tb_error($sformatf("first APB access completed on edge %0d, expected %0d", apb.done_cycle[request],
+                         working_from));
+  end
+  wait_locked();
+  run_triggers(200);
+  drain();
+  check_counters();
+endtask
+
+// CTRL.CHIP_RESET on one chip in mid-traffic
+task automatic test_chip_reset();
+  bring_up();
+  lenient_health();
+  gm_loose_counters(1);
+  expect_health_normal = 4'b1101;
+  set_timeout(600);
+  run_triggers(50);
+  reg_write(RegCtrl, 32'h0000_0200);
+  run_triggers(10);
+  reg_write(RegCtrl, 32'h0000_0000);
+  run_triggers(150);
+  drain();
+  check_counters();
+endtask
+
+// Configuration commits in mid-traffic
+task automatic test_commit_midtraffic();
+  bring_up();
+  chips[1].address_base = 'h0300;
+  chips[1].address_mask = 'h7;
+  trig.start(1200);
+  for (int k = 0; k < 6; k++) begin
+    wait_cycles(uniform(2000, 6000));
+    reg_write(RegFilter, {4'b0, 12'(uniform(2, 9)), 12'b0, 4'(uniform(0, 6))});
+    reg_write(RegTimeout, uniform(1500, 3000));
+    reg_write(RegCam + 'h100 + 4 * (k % 8), {1'b1, 7'b0, 8'($urandom), 1'b0, 15'('h0300 + k % 8)});
+    commit();
+  end
+  drain();
+  check_counters();
+endtask
+
+// Review case: a burst of 24 triggers in about 990 cycles with 15-word fragments
+task automatic test_burst_24();
+  bring_up();
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].fixed_regions = 12;
+    chips[c].fixed_hits = 4;
+    chips[c].padding_percent = 0;
+  end
+  trig.mean_gap = 41.0;
+  trig.min_gap = 41;
+  run_triggers(24);
+  trig.mean_gap = 80.0;
+  trig.min_gap = 2;
+  drain();
+  check_counters();
+endtask
+
+// Review case: all four chips quarantined together, then released
+task automatic test_quarantine_all();
+  bring_up();
+  expect_health_normal = 4'hF;
+  for (int c = 0; c < NumChips; c++) gm_loose_counters(c);
+  run_triggers(40);
+  reg_write(RegCtrl, 32'h000F_0000);
+  run_triggers(30);
+  reg_write(RegCtrl, 32'h0000_0000);
+  reg_write(RegCtrl, 32'h00F0_0000);
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].rejoin_armed = 1;
+    chips[c].rejoin_armed_at = cycle;
+  end
+  run_triggers(200);
+  drain();
+  for (int c = 0; c < NumChips; c++) if (chips[c].rejoins != 1) tb_error($sformatf("chip %0d never rejoined", c));
+  check_counters();
+endtask
+
+// Babbling chip 0 and three chips at nominal occupancy
+task automatic babble_test(int count);
+  int unsigned lost = 0;
+  int unsigned value;
+  bring_up();
+  chips[0].babble = 1;
+  chips[0].max_regions = 17;
+  chips[0].latency_min = 2;
+  chips[0].latency_max = 2;
+  gm_strict_truncation(0, 0);
+  gm_loose_counters(0);
+  expect_health_normal = 4'b1110;
+  run_triggers(count);
+  drain();
+  for (int c = 1; c < NumChips; c++) begin
+    reg_read(RegChipCounters + 'h80 * c + 4 * CntRegionsTruncated, value);
+    lost += value;
+    reg_read(RegChipCounters + 'h80 * c + 4 * CntRegionsDropped, value);
+    lost += value;
+  end
+  $display("FIGURE babble_good_chip_regions_lost=%0d triggers=%0d", lost, count);
+  if (lost != 0) tb_error($sformatf("well-behaved chips lost %0d regions", lost));
+  check_counters();
+endtask
+
+// Register access rules
+task automatic test_registers();
+  int unsigned value;
+  bring_up();
+  apb.check_reads = 1;
+  // Reset values
+  begin
+    int addresses[] = '{RegId, RegCtrl, RegStatus, RegTimeout, RegFilter, RegQuota, RegCredit, RegBusyPages,
+                        RegBusyEntries, RegStatusPeriod, RegHealth, RegLockLossLimit};
+    foreach (addresses[i]) reg_read(addresses[i], value);
+  end
+  // Legal, strobed and illegal writes
+  reg_write(RegTimeout, 32'h0000_1234);
+  reg_write(RegTimeout, 32'h0000_0000);
+  reg_write(RegTimeout, 32'h0000_5600, 'b0010);
+  reg_write(RegTimeout, 32'h0000_0000, 'b0001);
+  reg_read(RegTimeout, value);
+  reg_write(RegQuota, 32'h0000_0081);
+  reg_write(RegQuota, 32'h0007_0030);
+  reg_write(RegQuota, 32'h0000_0080);
+  reg_read(RegQuota, value);
+  reg_write(RegBusyPages, 32'h0100_0080);
+  reg_write(RegBusyEntries, 32'h0020_0010);
+  reg_write(RegBusyEntries, 32'h0008_0010);
+  reg_read(RegBusyEntries, value);
+  reg_write(RegCredit, 32'h0200_0040, 'b1100);
+  reg_read(RegCredit, value);
+  reg_write(RegFilter, 32'hFFFF_FFFF);
+  reg_read(RegFilter, value);
+  // Read-only, misaligned and unlisted addresses
+  reg_write(RegId, 32'h0);
+  reg_write(RegStatus, 32'h0);
+  reg_write(RegTriggersAccepted, 32'h1);
+  reg_write(RegChipCounters + 4, 32'h1);
+  reg_write(RegTimeout + 1, 32'h100);
+  reg_read(RegTimeout + 2, value);
+  reg_read('h040, value);
+  reg_write('h040, 32'h1);
+  reg_read('h148, value);
+  reg_read('hFFC, value);
+  // CAM staging: eight writes, a ninth is refused, reads show the staged value
+  for (int i = 0; i < 9; i++) reg_write(RegCam + 'h300 + 4 * i, 32'h8011_0000 | i);
+  for (int i = 0; i < 9; i++) reg_read(RegCam + 'h300 + 4 * i, value);
+  reg_write(RegTimeout, 32'h0000_07D0);
+  reg_write(RegFilter, 32'h00FF_0000);
+  commit();
+  reg_write(RegCam + 'h300 + 4 * 8, 32'h8022_0008);
+  reg_read(RegCam + 'h300 + 4 * 8, value);
+  commit();
+  // Commit while the previous epoch is pending
+  run_triggers(20);
+  reg_write(RegCtrl, 32'h1);
+  reg_write(RegCtrl, 32'h1);
+  drain();
+  // Counter clear at idle
+  reg_write(RegCtrl, 32'h2);
+  apb.check_reads = 0;
+  for (int n = 0; n < 6; n++) begin
+    reg_read(RegTriggersAccepted + 4 * n, value);
+    if (n != 4 && value != 0) tb_error($sformatf("global counter %0d is %0d after COUNTER_CLEAR", n, value));
+  end
+  gm_reset_counters();
+  board.monitor_words = 0;
+  board.monitor_packets = 0;
+  apb.check_reads = 1;
+  check_counters();
+endtask
+
+// Readback and status packets sharing the uplink with events
+task automatic test_monitoring();
+  bring_up();
+  reg_write(RegStatusPeriod, 32'd500);
+  trig.start(400);
+  for (int k = 0; k < 40; k++) begin
+    wait_cycles(uniform(100, 600));
+    chips[k % 4].queue_readback(uniform(0, 'hFFFF), $urandom);
+  end
+  // A burst of readbacks with the uplink held overflows a queue
+  serializer.hold = 1;
+  for (int k = 0; k < 10; k++) chips[2].queue_readback('h100 + k, k);
+  wait_cycles(200);
+  serializer.hold = 0;
+  while (trig.remaining > 0) wait_cycles(10);
+  reg_write(RegStatusPeriod, 32'd0);
+  drain();
+  for (int c = 0; c < NumChips; c++) begin
+    gm_expect_counter(c, CntReadbackOverflows, board.readback_dropped[c] + chips[c].readback_sent.size(),
+                      board.readback_dropped[c] + chips[c].readback_sent.size());
+  end
+  $display("FIGURE monitoring_status_packets=%0d readback_overflows_chip2=%0d", board.status_packets,
+           board.readback_dropped[2] + chips[2].readback_sent.size());
+  if (board.status_packets == 0) tb_error("no status packet was seen");
+  check_counters();
+endtask
+
+task automatic run_test(string name);
+  set_strict(1);
+  case (name)
+    "single_event": begin
+      test_single_event();
+    end
+    "chip_alone": test_chip_alone();
+    "random_traffic": test_random_traffic();
+    "stall_backpressure": test_stall_backpressure();
+    "tag_wrap": test_tag_wrap();
+    "empty_masked": test_empty_masked();
+    "same_cycle_trailers": test_same_cycle_trailers();
+    "stall_reject": test_stall_reject();
+    "late_fragment": test_late_fragment();
+    "silent_chip": test_silent_chip();
+    "skip_trigger": test_skip_trigger();
+    "lockloss_trailer_lost": lockloss_test(LocklossNextHeader);
+    "lockloss_trailer_survives": lockloss_test(LocklossSameTrailer);
+    "lockloss_relock_later": lockloss_test(LocklossOtherTrailer);
+    "duplicate_header": test_duplicate_header();
+    "buffer_fill": test_buffer_fill();
+    "reset_midtraffic": test_reset_midtraffic();
+    "random_start": test_random_traffic();
+    "chip_reset": test_chip_reset();
+    "commit_midtraffic": test_commit_midtraffic();
+    "burst_24": test_burst_24();
+    "quarantine_all": test_quarantine_all();
+    "babble_short": babble_test(2000);
+    "babble_long": babble_test(100000);
+    "registers": test_registers();
+    "monitoring": test_monitoring();
+    default: tb_error($sformatf("unknown test %s", name));
+  endcase
+endtask

@@ -1,0 +1,320 @@
+// Top-level testbench of gld_top
+`timescale 1ns / 1ps
+
+module tb;
+  import gld_tb_pkg::*;
+
+  logic clk = 1'b0;
+  always #6.25 clk = ~clk;
+
+  gld_tb_if vif (.clk(clk));
+
+  gld_top dut (
+    .clk       (clk),
+    .rst_n     (vif.rst_n),
+    .link_data (vif.link_data),
+    .link_valid(vif.link_valid),
+    .resync_req(vif.resync_req),
+    .l1a_valid (vif.l1a_valid),
+    .l1a_id    (vif.l1a_id),
+    .l1a_bcid  (vif.l1a_bcid),
+    .busy      (vif.busy),
+    .up_data   (vif.up_data),
+    .up_valid  (vif.up_valid),
+    .up_ready  (vif.up_ready),
+    .psel      (vif.psel),
+    .penable   (vif.penable),
+    .pwrite    (vif.pwrite),
+    .paddr     (vif.paddr),
+    .pwdata    (vif.pwdata),
+    .pstrb     (vif.pstrb),
+    .prdata    (vif.prdata),
+    .pready    (vif.pready),
+    .pslverr   (vif.pslverr)
+  );
+
+  // Environment
+  gld_chip       chips[NumChips];
+  gld_trigger    trig;
+  gld_serializer serializer;
+  gld_apb        apb;
+  gld_scoreboard board;
+
+  longint cycle;
+  longint max_cycles = 400000;
+  longint working_from = 1 << 30;
+  bit     reset_low = 1'b1;
+  longint accepts_since_reset;
+  longint events_at_reset;
+  string  test_name;
+  int     seed;
+  int     timeout_cycles = 2000;
+  bit     chips_follow_resync = 1;
+  longint resync_seen[NumChips][$];
+  int unsigned accept_ids[$];
+  longint accept_cycles[int unsigned];
+  longint last_trailer[int unsigned];
+  bit     latency_idle[int unsigned];
+  int     latency_max = -1;
+  int     latency_count;
+  bit     measure_latency = 1;
+  int     unsigned expect_health_normal = 4'hF;
+
+  // Cycle loop: drive for the coming edge, then sample just before it
+  function automatic bit ports_working();
+    return !reset_low && cycle >= working_from;
+  endfunction
+
+  function automatic void drive_all();
+    bit fire;
+    vif.rst_n = !reset_low;
+    fire = trig.drive(cycle, ports_working());
+    if (fire) begin
+      int unsigned id = vif.l1a_id;
+      int unsigned bcid = vif.l1a_bcid;
+      trig.fired(cycle);
+      if (ports_working()) begin
+        gm_accept(cycle, id, bcid, int'(accepts_since_reset - (board.events_seen - events_at_reset)));
+        accepts_since_reset++;
+        accept_ids.push_back(id);
+        accept_cycles[id] = cycle;
+      end
+      foreach (chips[c]) void'(chips[c].accept(id, bcid, cycle));
+    end
+    foreach (chips[c]) chips[c].drive(cycle, !ports_working());
+    serializer.drive();
+    apb.drive(ports_working(), cycle);
+  endfunction
+
+  function automatic void sample_all();
+    bit working = ports_working();
+    board.sample(cycle, working);
+    apb.sample(cycle);
+    trig.sample_busy(vif.busy === 1'b1);
+    if (!working && cycle > 2) begin
+      if (vif.busy !== 1'b1) tb_error($sformatf("cycle %0d: busy low during reset", cycle));
+      if (vif.pready !== 1'b0) tb_error($sformatf("cycle %0d: pready high during reset", cycle));
+    end
+    if (working) begin
+      if ($isunknown(vif.busy) || $isunknown(vif.up_valid) || $isunknown(vif.resync_req) || $isunknown(vif.pready))
+        tb_error($sformatf("cycle %0d: a control output is unknown", cycle));
+      for (int c = 0; c < NumChips; c++) begin
+        if (vif.resync_req[c] === 1'b1) begin
+          resync_seen[c].push_back(cycle);
+          void'(gm_resync_pulse(c, cycle));
+          if (chips_follow_resync) chips[c].resync($urandom);
+        end
+      end
+    end
+    // Trailer times per L1 ID, for the latency figure
+    foreach (chips[c]) begin
+      while (chips[c].sent.size() > 0 && chips[c].sent[0].trailer_cycle >= 0) begin
+        gld_fragment f = chips[c].sent.pop_front();
+        if (!last_trailer.exists(f.l1id) || last_trailer[f.l1id] < f.trailer_cycle)
+          last_trailer[f.l1id] = f.trailer_cycle;
+      end
+    end
+    if (cycle >= max_cycles) begin
+      $display("WATCHDOG: cycle limit %0d reached in test %s", max_cycles, test_name);
+      report();
+      $fatal(1, "watchdog");
+    end
+  endfunction
+
+  initial begin
+    vif.rst_n = 1'b0;
+    vif.link_valid = '0;
+    vif.link_data = '0;
+    vif.l1a_valid = 1'b0;
+    vif.l1a_id = '0;
+    vif.l1a_bcid = '0;
+    vif.up_ready = 1'b0;
+    vif.psel = 1'b0;
+    vif.penable = 1'b0;
+    vif.pwrite = 1'b0;
+    vif.paddr = '0;
+    vif.pwdata = '0;
+    vif.pstrb = '0;
+  end
+
+  task automatic cycle_loop();
+    forever begin
+      @(negedge clk);
+      cycle++;
+      drive_all();
+      #5;
+      sample_all();
+    end
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Reset: rst_n low for a few cycles, released before the edge `cycle + 1`
+  task automatic apply_reset(int low_cycles = 5);
+    @(negedge clk);
+    reset_low = 1'b1;
+    working_from = 1 << 30;
+    #1;
+    vif.rst_n = 1'b0;
+    wait_cycles(low_cycles);
+    @(negedge clk);
+    #2;
+    // Released by the next drive phase
+    reset_low = 1'b0;
+    working_from = cycle + 1 + 2;
+    gm_reset(cycle);
+    accepts_since_reset = 0;
+    events_at_reset = board.events_seen;
+    board.reset();
+    apb.queue.delete();
+    apb.phase = 0;
+    while (cycle < working_from) @(posedge clk);
+  endtask
+
+  // Registers
+  task automatic reg_write(int unsigned address, int unsigned data, int unsigned strobe = 'hF);
+    apb.write(address, data, strobe);
+  endtask
+
+  task automatic reg_read(int unsigned address, output int unsigned data);
+    apb.read(address, data);
+  endtask
+
+  task automatic wait_locked(int limit = 5000);
+    int unsigned status;
+    longint start = cycle;
+    do begin
+      reg_read(RegStatus, status);
+      if (status[11:8] == 4'hF) return;
+      wait_cycles(50);
+    end while (cycle - start < limit);
+    tb_error($sformatf("links not locked after %0d cycles (STATUS 0x%08h)", limit, status));
+  endtask
+
+  function automatic bit chips_idle();
+    foreach (chips[c]) if (!chips[c].idle()) return 0;
+    return 1;
+  endfunction
+
+  // Wait for the stimulus to end and the block to drain
+  task automatic drain(int limit = 0);
+    int unsigned occupancy;
+    longint start;
+    if (limit == 0) limit = 3 * timeout_cycles + 20000;
+    start = cycle;
+    while ((trig.remaining > 0 || trig.directed.size() > 0) && cycle - start < 20 * limit) wait_cycles(10);
+    start = cycle;
+    while (!chips_idle() && cycle - start < limit) wait_cycles(10);
+    serializer.mode = ReadyAlways;
+    serializer.hold = 0;
+    wait_cycles(32);
+    start = cycle;
+    forever begin
+      reg_read(RegOccupancy, occupancy);
+      if (occupancy == 0 && board.packet.size() == 0 && vif.up_valid !== 1'b1) break;
+      if (cycle - start > limit) begin
+        tb_error($sformatf("block did not drain: OCCUPANCY 0x%08h after %0d cycles", occupancy, limit));
+        break;
+      end
+      wait_cycles(40);
+    end
+    wait_cycles(20);
+  endtask
+
+  // Counters against the model
+  task automatic check_counters();
+    int unsigned value;
+    int unsigned values[NumChipCounters];
+    int unsigned accepted, rejected, events, words, monitor;
+    for (int c = 0; c < NumChips; c++) begin
+      for (int n = 0; n < NumChipCounters; n++) begin
+        reg_read(RegChipCounters + 'h80 * c + 4 * n, value);
+        values[n] = value;
+      end
+      if (gm_check_chip_counters(c, values) != 0) tb_error($sformatf("chip %0d counters disagree", c));
+      $display("chip %0d counters: %p", c, values);
+    end
+    reg_read(RegTriggersAccepted, accepted);
+    reg_read(RegTriggersRejected, rejected);
+    reg_read(RegEventsSent, events);
+    reg_read(RegUplinkWords, words);
+    reg_read(RegMonitorPackets, monitor);
+    if (monitor != board.monitor_packets)
+      tb_error($sformatf("MONITOR_PACKETS %0d, seen %0d", monitor, board.monitor_packets));
+    if (gm_check_global_counters(accepted, rejected, events, words, int'(board.monitor_words)) != 0)
+      tb_error("global counters disagree");
+    $display("triggers accepted %0d rejected %0d, events %0d, uplink words %0d", accepted, rejected, events,
+             words);
+    reg_read(RegStatus, value);
+    for (int c = 0; c < NumChips; c++)
+      if (expect_health_normal[c] && value[16+2*c+:2] != 0)
+        tb_error($sformatf("chip %0d health state %0d at the end, expected normal", c, value[16+2*c+:2]));
+  endtask
+
+  // Latency from the last trailer to the first uplink word, with the uplink idle
+  function automatic void latency_figures();
+    foreach (board.event_ids[i]) begin
+      int unsigned id = board.event_ids[i];
+      longint first = board.event_first_cycle[id];
+      longint previous_done = i > 0 ? board.event_done_cycle[board.event_ids[i-1]] : 0;
+      if (!last_trailer.exists(id)) continue;
+      // Idle uplink: the previous event left before this trailer
+      if (previous_done >= last_trailer[id]) continue;
+      if (first - last_trailer[id] > latency_max) latency_max = int'(first - last_trailer[id]);
+      latency_count++;
+    end
+  endfunction
+
+  function automatic void report();
+    error_count += gm_errors();
+  endfunction
+
+  task automatic finish();
+    if (measure_latency) begin
+      latency_figures();
+      if (latency_count > 0) begin
+        $display("FIGURE latency_max_cycles=%0d events=%0d", latency_max, latency_count);
+        if (latency_max > 32) tb_error($sformatf("trailer-to-uplink latency %0d above 32 cycles", latency_max));
+      end
+    end
+    report();
+    $display("test %s seed %0d: %0d cycles, %0d accepts, %0d events, %0d monitoring packets",
+             test_name, seed, cycle, trig.accepts_sent, board.events_seen, board.monitor_packets);
+    if (error_count == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", error_count);
+      $fatal(1, "test failed");
+    end
+  endtask
+
+  // Common opening: reset, lock, optional settings
+  task automatic bring_up();
+    apply_reset();
+    wait_locked();
+  endtask
+
+  `include "gld_tb_tests.svh"
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "single_event";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($urandom(seed));
+    for (int c = 0; c < NumChips; c++) chips[c] = new(vif, c);
+    trig = new(vif);
+    serializer = new(vif);
+    apb = new(vif);
+    board = new(vif);
+    foreach (chips[c]) board.chips[c] = chips[c];
+    gm_reset(0);
+    fork
+      cycle_loop();
+    join_none
+    run_test(test_name);
+    finish();
+  end
+endmodule
