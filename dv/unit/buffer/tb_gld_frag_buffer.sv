@@ -1,0 +1,1033 @@
+// Fragment buffer unit test: four random writers, the table and the scheduler around the DUT
+//
+// The testbench packs every fragment's records itself and checks each payload word, each
+// descriptor and each done against that model. It follows page ownership from the ports
+// (descriptors, read commands and used_pages) and looks into the DUT only for the free count.
+// The mode plusarg picks the configuration and the traffic:
+//   exact   plenty of pages and credit, so every accepted record must be kept
+//   credit  no credit refill, so the kept prefix of every fragment is predicted exactly
+//   quota   one chip fills the buffer with reads held, so the quota cut is predicted exactly
+//   random  reset configuration, truncation orders and tight reads, prefix and count checks
+//   reset   as random, plus chip resets and missing trailers
+module tb_gld_frag_buffer;
+
+  import gld_pkg::*;
+
+  localparam int unsigned Chips = NumChips;
+  localparam int unsigned PageLanes = 16;
+
+  typedef enum int {
+    CloseOpen     = 0,
+    CloseTrailer  = 1,
+    CloseTruncate = 2,
+    CloseReset    = 3,
+    CloseHeader   = 4
+  } close_kind_e;
+
+  class Frag;
+    int id;
+    int chip;
+    int entry;
+    logic [RecordMaxW-1:0] bits[$];
+    int len[$];
+    bit trailer_truncated;
+    bit trailer_crc;
+    bit drop_trailer;
+    bit truncate_plan;
+    int truncate_delay;
+    longint header_cycle;
+    longint close_cycle;
+    close_kind_e close_kind;
+    int accepted;
+    int accepted_bits;
+    int predicted;
+    bit cut;
+    int room;
+    int pages_taken;
+    int kept;
+    int words;
+    int head;
+    int pages;
+    bit sync;
+    bit done_seen;
+  endclass
+
+  // Clock, reset, watchdog
+  logic   clk = 1'b0;
+  logic   rst_n;
+  longint cycle = 0;
+  longint max_cycles = 400000;
+
+  always #6.25ns clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= max_cycles) begin
+      $fatal(1, "WATCHDOG: no finish after %0d cycles", max_cycles);
+    end
+  end
+
+  // DUT ports
+  gld_cfg_t cfg;
+  logic [Chips-1:0] chip_reset;
+  logic [Chips-1:0] token_valid;
+  logic [Chips-1:0] token_ready;
+  gld_token_t [Chips-1:0] token;
+  logic [Chips-1:0] writer_active;
+  logic [Chips-1:0][EntryW-1:0] writer_entry;
+  logic [Chips-1:0] writer_truncate;
+  logic done_valid;
+  gld_done_t done;
+  logic desc_req_valid;
+  gld_desc_req_t desc_req;
+  logic desc_rsp_valid;
+  gld_desc_t desc_rsp;
+  logic read_cmd_valid;
+  logic read_cmd_ready;
+  gld_read_cmd_t read_cmd;
+  logic read_valid;
+  logic read_ready;
+  logic [UpW-1:0] read_data;
+  logic [PageCountW-1:0] used_pages;
+  gld_chip_counts_t [Chips-1:0] counts;
+
+  gld_frag_buffer #(
+      .token_t   (gld_token_t),
+      .done_t    (gld_done_t),
+      .desc_t    (gld_desc_t),
+      .desc_req_t(gld_desc_req_t),
+      .read_cmd_t(gld_read_cmd_t),
+      .cfg_t     (gld_cfg_t),
+      .counts_t  (gld_chip_counts_t)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_now        (cfg),
+      .chip_reset     (chip_reset),
+      .token_valid    (token_valid),
+      .token_ready    (token_ready),
+      .token          (token),
+      .writer_active  (writer_active),
+      .writer_entry   (writer_entry),
+      .writer_truncate(writer_truncate),
+      .done_valid     (done_valid),
+      .done           (done),
+      .desc_req_valid (desc_req_valid),
+      .desc_req       (desc_req),
+      .desc_rsp_valid (desc_rsp_valid),
+      .desc_rsp       (desc_rsp),
+      .read_cmd_valid (read_cmd_valid),
+      .read_cmd_ready (read_cmd_ready),
+      .read_cmd       (read_cmd),
+      .read_valid     (read_valid),
+      .read_ready     (read_ready),
+      .read_data      (read_data),
+      .used_pages     (used_pages),
+      .counts         (counts)
+  );
+
+  // Test settings
+  string mode;
+  int frags_per_chip;
+  int max_records;
+  int zero_percent;
+  int truncate_percent;
+  int drop_trailer_percent;
+  int reset_period;
+  int read_ready_percent;
+  int fast_desc_percent;
+  int gap_max;
+  int sync_percent;
+  int live_limit;
+  bit exact_prediction;
+  bit hold_reads;
+  bit [Chips-1:0] chip_enabled;
+  bit stop_traffic;
+  int errors = 0;
+
+  // Scoreboard state
+  Frag open_frag[Chips];
+  Frag sent_frags[Chips][$];
+  Frag wait_done[Chips][$];
+  Frag done_pool[$];
+  Frag read_pool[$];
+  Frag reading[$];
+  Frag desc_inflight[$];
+  longint desc_due[$];
+  logic [UpW-1:0] expected_words[$];
+  Frag expected_owner[$];
+  bit slot_busy[Entries][Chips];
+  int live_frags[Chips];
+  int next_id = 0;
+  bit count_pending[Chips];
+  longint credit[Chips];
+  int chip_pages[Chips];
+
+  // Totals
+  longint records_taken[Chips];
+  longint records_kept[Chips];
+  longint expected_fragment_truncated[Chips];
+  longint seen_regions_truncated[Chips];
+  longint seen_fragment_truncated[Chips];
+  longint frags_done = 0;
+  longint words_checked = 0;
+  longint truncate_closes = 0;
+  longint reset_closes = 0;
+  longint header_closes = 0;
+  longint cut_frags = 0;
+  longint zero_word_frags = 0;
+  longint multi_trailer_cycles = 0;
+  longint four_trailer_cycles = 0;
+  longint fast_desc_reads = 0;
+  int max_truncate_latency = 0;
+  int max_lone_truncate_latency = 0;
+  bit lone_truncate[Chips];
+  longint last_close[Chips];
+
+  // Per-chip driver state
+  bit taken[Chips];
+  int sent_counter[Chips];
+  bit [Chips-1:0] sync_wait;
+  bit sync_go;
+  int sync_records;
+  bit trunc_request[Chips];
+  logic [EntryW-1:0] trunc_entry[Chips];
+  longint trunc_cycle[Chips];
+
+  // Scheduler drive
+  logic sched_desc_valid;
+  gld_desc_req_t sched_desc;
+  logic fast_desc;
+
+  for (genvar c = 0; c < Chips; c++) begin : gen_truncate
+    assign writer_truncate[c] = trunc_request[c] && writer_active[c]
+        && (writer_entry[c] == trunc_entry[c]);
+  end
+
+  assign desc_req_valid = sched_desc_valid || (fast_desc && done_valid);
+  assign desc_req = (fast_desc && done_valid) ?
+      '{entry: done.entry, chip: done.chip}
+      : sched_desc;
+
+  function automatic int ceil_div(int value, int divisor);
+    return (value + divisor - 1) / divisor;
+  endfunction
+
+  function automatic int kept_bits(Frag f, int count);
+    int total = 0;
+    for (int i = 0; i < count; i++) total += f.len[i];
+    return total;
+  endfunction
+
+  // Reference packing of a record: address, hit map, then one ToT per hit, LSB first
+  function automatic void make_record(Frag f, logic [RegionAddrW-1:0] address,
+                                      logic [HitMapW-1:0] hit_map, logic [HitMapW*TotW-1:0] tot);
+    logic [RecordMaxW-1:0] bits = '0;
+    int position = 0;
+    for (int b = 0; b < RegionAddrW; b++) bits[position++] = address[b];
+    for (int b = 0; b < HitMapW; b++) bits[position++] = hit_map[b];
+    for (int pixel = 0; pixel < HitMapW; pixel++) begin
+      if (hit_map[pixel]) begin
+        for (int b = 0; b < TotW; b++) bits[position++] = tot[pixel*TotW+b];
+      end
+    end
+    f.bits.push_back(bits);
+    f.len.push_back(position);
+  endfunction
+
+  function automatic logic [UpW-1:0] payload_word(Frag f, int index);
+    logic [UpW-1:0] word = '0;
+    int start = 0;
+    for (int r = 0; r < f.kept; r++) begin
+      for (int b = 0; b < f.len[r]; b++) begin
+        if ((start + b) / UpW == index) word[(start+b)%UpW] = f.bits[r][b];
+      end
+      start += f.len[r];
+    end
+    return word;
+  endfunction
+
+  function automatic gld_token_t record_token(Frag f, int index);
+    gld_token_t t = '0;
+    int position = 0;
+    t.kind = TokenRecord;
+    for (int b = 0; b < RegionAddrW; b++) t.region.address[b] = f.bits[index][position++];
+    for (int b = 0; b < HitMapW; b++) t.region.hit_map[b] = f.bits[index][position++];
+    for (int pixel = 0; pixel < HitMapW; pixel++) begin
+      if (t.region.hit_map[pixel]) begin
+        for (int b = 0; b < TotW; b++) t.region.tot[pixel*TotW+b] = f.bits[index][position++];
+      end
+    end
+    t.entry = EntryW'(f.entry);
+    return t;
+  endfunction
+
+  function automatic Frag build_frag(int c, int records);
+    Frag f = new();
+    f.id = next_id++;
+    f.chip = c;
+    f.entry = -1;
+    f.predicted = 0;
+    f.close_kind = CloseOpen;
+    f.trailer_truncated = ($urandom_range(99) < 10);
+    f.trailer_crc = ($urandom_range(99) < 10);
+    f.drop_trailer = ($urandom_range(99) < drop_trailer_percent);
+    f.truncate_plan = ($urandom_range(99) < truncate_percent);
+    f.truncate_delay = $urandom_range(1, 12);
+    for (int r = 0; r < records; r++) begin
+      logic [HitMapW-1:0] hit_map;
+      logic [HitMapW*TotW-1:0] tot = '0;
+      int hits = $urandom_range(1, HitMapW);
+      hit_map = '0;
+      while ($countones(hit_map) < hits) hit_map[$urandom_range(HitMapW-1)] = 1'b1;
+      for (int pixel = 0; pixel < HitMapW; pixel++) begin
+        if (hit_map[pixel]) tot[pixel*TotW+:TotW] = TotW'($urandom());
+      end
+      make_record(f, RegionAddrW'($urandom()), hit_map, tot);
+    end
+    return f;
+  endfunction
+
+  // Exact model of the keep rule: credit, page quota and descriptor size
+  function automatic bit model_keep(Frag f, int len);
+    int needs_page;
+    int pool_size;
+    int pool_total = 0;
+    int pool_free;
+    bit page_ok;
+    if (f.cut) return 1'b0;
+    needs_page = (len > f.room);
+    pool_size  = (4 * cfg.guarantee_pages >= Pages) ? 0 : Pages - 4 * cfg.guarantee_pages;
+    foreach (chip_pages[c]) begin
+      if (chip_pages[c] > cfg.guarantee_pages) pool_total += chip_pages[c] - cfg.guarantee_pages;
+    end
+    pool_free = (pool_size > pool_total) ? pool_size - pool_total : 0;
+    page_ok = !needs_page || (chip_pages[f.chip] < cfg.guarantee_pages)
+        || (((chip_pages[f.chip] - cfg.guarantee_pages) * 8) < (pool_free << cfg.pool_alpha_log2));
+    if (credit[f.chip] < 16 * len || !page_ok || f.predicted >= 4095) return 1'b0;
+    credit[f.chip] -= 16 * len;
+    if (needs_page) begin
+      f.room += 512 - len;
+      f.pages_taken++;
+      chip_pages[f.chip]++;
+    end else begin
+      f.room -= len;
+    end
+    return 1'b1;
+  endfunction
+
+  // Pages one chip can hold alone: its guarantee plus the pool pages the alpha rule allows
+  function automatic int quota_limit();
+    int pool = Pages - 4 * cfg.guarantee_pages;
+    int taken = 0;
+    while (taken * 8 < ((pool - taken) << cfg.pool_alpha_log2)) taken++;
+    return cfg.guarantee_pages + taken;
+  endfunction
+
+  function automatic void close_frag(Frag f, close_kind_e kind);
+    f.close_kind = kind;
+    f.close_cycle = cycle;
+    last_close[f.chip] = cycle;
+    case (kind)
+      CloseTrailer: begin
+        if (f.cut && !f.trailer_truncated) expected_fragment_truncated[f.chip]++;
+      end
+      CloseTruncate: begin
+        count_pending[f.chip] = 1'b1;
+        truncate_closes++;
+      end
+      CloseReset: begin
+        expected_fragment_truncated[f.chip]++;
+        reset_closes++;
+      end
+      default: begin
+        expected_fragment_truncated[f.chip]++;
+        header_closes++;
+      end
+    endcase
+    open_frag[f.chip] = null;
+  endfunction
+
+  // Monitor of the writer ports, one pass a cycle before any DUT flop moves
+  always @(posedge clk) begin
+    automatic int trailers = 0;
+    if (rst_n) begin
+      for (int c = 0; c < Chips; c++) begin
+        automatic Frag f = open_frag[c];
+        automatic bit  handshake = token_valid[c] && token_ready[c];
+        taken[c] = handshake;
+        if (counts[c].regions_truncated > 1) begin
+          $error("chip %0d: regions_truncated increment %0d", c, counts[c].regions_truncated);
+          errors++;
+        end
+        seen_regions_truncated[c] += counts[c].regions_truncated;
+        seen_fragment_truncated[c] += counts[c].fragment_truncated;
+        if (seen_fragment_truncated[c] != expected_fragment_truncated[c]) begin
+          $error("chip %0d: fragments truncated %0d at cycle %0d, expected %0d", c,
+                 seen_fragment_truncated[c], cycle, expected_fragment_truncated[c]);
+          errors++;
+          expected_fragment_truncated[c] = seen_fragment_truncated[c];
+        end
+
+        // Forced closes have priority over any token
+        if (f != null && chip_reset[c] && cycle - f.header_cycle >= 1) begin
+          if (handshake) begin
+            $error("chip %0d: token taken while chip reset closes the fragment", c);
+            errors++;
+          end
+          close_frag(f, CloseReset);
+          f = null;
+        end else if (f != null && writer_truncate[c] && cycle - f.header_cycle >= 2) begin
+          if (handshake) begin
+            $error("chip %0d: token taken while truncation closes the fragment", c);
+            errors++;
+          end
+          close_frag(f, CloseTruncate);
+          trunc_cycle[c]   = cycle;
+          lone_truncate[c] = 1'b1;
+          for (int other = 0; other < Chips; other++) begin
+            if (other != c && cycle - last_close[other] < 8) lone_truncate[c] = 1'b0;
+          end
+          f = null;
+        end else if (count_pending[c] && chip_reset[c]) begin
+          expected_fragment_truncated[c]++;
+          count_pending[c] = 1'b0;
+        end
+
+        if (handshake) begin
+          case (token[c].kind)
+            TokenHeader: begin
+              automatic Frag next = sent_frags[c].pop_front();
+              if (f != null) close_frag(f, CloseHeader);
+              if (count_pending[c]) begin
+                expected_fragment_truncated[c]++;
+                count_pending[c] = 1'b0;
+              end
+              if (next == null || token[c].entry != EntryW'(next.entry)) begin
+                $error("chip %0d: testbench lost track of its headers", c);
+                errors++;
+              end else begin
+                next.header_cycle = cycle;
+                next.room = 0;
+                open_frag[c] = next;
+                wait_done[c].push_back(next);
+              end
+            end
+            TokenRecord: begin
+              records_taken[c]++;
+              if (f != null) begin
+                automatic int len = record_length(token[c].region.hit_map);
+                f.accepted++;
+                f.accepted_bits += len;
+                if (model_keep(f, len)) f.predicted++;
+                else f.cut = 1'b1;
+              end
+            end
+            default: begin
+              if (f != null) begin
+                close_frag(f, CloseTrailer);
+                trailers++;
+              end else if (count_pending[c]) begin
+                if (!token[c].truncated) expected_fragment_truncated[c]++;
+                count_pending[c] = 1'b0;
+              end
+            end
+          endcase
+        end
+      end
+      if (trailers >= 2) multi_trailer_cycles++;
+      if (trailers == Chips) four_trailer_cycles++;
+      for (int c = 0; c < Chips; c++) begin
+        credit[c] = credit[c] + cfg.credit_rate;
+        if (credit[c] > 512 * longint'(cfg.credit_depth))
+          credit[c] = 512 * longint'(cfg.credit_depth);
+      end
+    end else begin
+      for (int c = 0; c < Chips; c++) begin
+        taken[c]  = 1'b0;
+        credit[c] = 512 * longint'(cfg.credit_depth);
+      end
+    end
+  end
+
+  // Table and scheduler monitor: dones first, so that a read on the done cycle finds its fragment
+  always @(posedge clk) begin
+    if (rst_n && done_valid) begin
+      automatic int  c = done.chip;
+      automatic Frag f;
+      if (wait_done[c].size() == 0) begin
+        $error("done for chip %0d entry %0d with no fragment open", c, done.entry);
+        errors++;
+      end else begin
+        f = wait_done[c].pop_front();
+        f.done_seen = 1'b1;
+        if (done.entry != EntryW'(f.entry)) begin
+          $error("chip %0d: done for entry %0d, expected %0d", c, done.entry, f.entry);
+          errors++;
+        end
+        if (f.close_kind == CloseOpen) begin
+          $error("chip %0d entry %0d: done while the fragment is still open", c, f.entry);
+          errors++;
+        end
+        if (f.close_kind == CloseTruncate) begin
+          automatic int latency = int'(cycle - trunc_cycle[c]);
+          if (latency > max_truncate_latency) max_truncate_latency = latency;
+          if (lone_truncate[c] && latency > max_lone_truncate_latency) begin
+            max_lone_truncate_latency = latency;
+          end
+        end
+        if (trunc_request[c] && trunc_entry[c] == EntryW'(f.entry)) trunc_request[c] = 1'b0;
+        done_pool.push_back(f);
+        frags_done++;
+      end
+    end
+    if (rst_n) begin
+      if (desc_inflight.size() != 0 && desc_due[0] == cycle) begin
+        automatic Frag f = desc_inflight.pop_front();
+        void'(desc_due.pop_front());
+        if (!desc_rsp_valid) begin
+          $error("descriptor response missing two cycles after the request");
+          errors++;
+        end else begin
+          check_descriptor(f, desc_rsp);
+        end
+      end else if (desc_rsp_valid) begin
+        $error("descriptor response with no request two cycles before");
+        errors++;
+      end
+      if (desc_req_valid) begin
+        automatic Frag f = null;
+        foreach (done_pool[i]) begin
+          if (done_pool[i].chip == desc_req.chip && EntryW'(done_pool[i].entry) == desc_req.entry)
+          begin
+            f = done_pool[i];
+            done_pool.delete(i);
+            break;
+          end
+        end
+        if (f == null) begin
+          $error("testbench read a descriptor that is not done");
+          errors++;
+        end else begin
+          desc_inflight.push_back(f);
+          desc_due.push_back(cycle + 2);
+        end
+      end
+    end
+  end
+
+  task automatic check_descriptor(Frag f, gld_desc_t desc);
+    bit expect_truncated;
+    f.kept = desc.regions;
+    if (f.kept > f.accepted) begin
+      $error("frag %0d: %0d regions kept of %0d taken", f.id, f.kept, f.accepted);
+      errors++;
+      f.kept = f.accepted;
+    end
+    if (exact_prediction && f.kept != f.predicted) begin
+      $error("frag %0d chip %0d: %0d regions kept, model keeps %0d of %0d", f.id, f.chip, f.kept,
+             f.predicted, f.accepted);
+      errors++;
+    end
+    f.words = ceil_div(kept_bits(f, f.kept), UpW);
+    f.pages = ceil_div(f.words, PageLanes);
+    f.head  = desc.head_page;
+    if (desc.words != FragWordsW'(f.words)) begin
+      $error("frag %0d: descriptor words %0d, expected %0d", f.id, desc.words, f.words);
+      errors++;
+    end
+    expect_truncated = (f.kept < f.accepted) || (f.close_kind != CloseTrailer)
+        || f.trailer_truncated;
+    if (desc.truncated != expect_truncated) begin
+      $error("frag %0d: truncated %0b, expected %0b (close %s, kept %0d of %0d)", f.id,
+             desc.truncated, expect_truncated, f.close_kind.name(), f.kept, f.accepted);
+      errors++;
+    end
+    if (desc.crc_error != ((f.close_kind == CloseTrailer) && f.trailer_crc)) begin
+      $error("frag %0d: crc_error %0b, expected %0b", f.id, desc.crc_error,
+             (f.close_kind == CloseTrailer) && f.trailer_crc);
+      errors++;
+    end
+    if (f.kept < f.accepted) cut_frags++;
+    records_kept[f.chip] += f.kept;
+    if (f.words == 0) begin
+      zero_word_frags++;
+      if (desc.head_page != '0) begin
+        $error("frag %0d: empty fragment names head page %0d", f.id, desc.head_page);
+        errors++;
+      end
+      release_slot(f);
+    end else begin
+      foreach (read_pool[i]) begin
+        if (read_pool[i].head == f.head) begin
+          $error("frag %0d: head page %0d already heads frag %0d", f.id, f.head, read_pool[i].id);
+          errors++;
+        end
+      end
+      foreach (reading[i]) begin
+        if (reading[i].head == f.head) begin
+          $error("frag %0d: head page %0d is still being read", f.id, f.head);
+          errors++;
+        end
+      end
+      read_pool.push_back(f);
+    end
+  endtask
+
+  function automatic void release_slot(Frag f);
+    slot_busy[f.entry][f.chip] = 1'b0;
+    live_frags[f.chip]--;
+    chip_pages[f.chip] -= f.pages_taken;
+  endfunction
+
+  // Scheduler: descriptor reads in random order, and at once after a done for some
+  always @(negedge clk) begin
+    sched_desc_valid <= 1'b0;
+    fast_desc <= 1'b0;
+    if (rst_n) begin
+      if (done_valid && $urandom_range(99) < fast_desc_percent) begin
+        fast_desc <= 1'b1;
+        fast_desc_reads++;
+      end else if (done_pool.size() != 0 && $urandom_range(99) < 40) begin
+        automatic int pick = $urandom_range(done_pool.size() - 1);
+        sched_desc_valid <= 1'b1;
+        sched_desc <= '{
+            entry: EntryW'(done_pool[pick].entry),
+            chip: ChipW'(done_pool[pick].chip)
+        };
+      end
+    end
+  end
+
+  // Scheduler: read commands and payload checks
+  bit command_taken;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      read_cmd_valid <= 1'b0;
+      read_ready <= 1'b0;
+    end else begin
+      read_ready <= ($urandom_range(99) < read_ready_percent);
+      if (read_cmd_valid && command_taken) read_cmd_valid <= 1'b0;
+      if ((!read_cmd_valid || command_taken) && !hold_reads && read_pool.size() != 0
+          && $urandom_range(
+              99
+          ) < 50) begin
+        automatic int  pick = $urandom_range(read_pool.size() - 1);
+        automatic Frag f = read_pool[pick];
+        read_pool.delete(pick);
+        reading.push_back(f);
+        read_cmd_valid <= 1'b1;
+        read_cmd <= '{head_page: PageW'(f.head), words: FragWordsW'(f.words)};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    command_taken = read_cmd_valid && read_cmd_ready;
+    if (rst_n) begin
+      if (read_cmd_valid && read_cmd_ready) begin
+        automatic Frag f = reading[reading.size()-1];
+        for (int w = 0; w < f.words; w++) begin
+          expected_words.push_back(payload_word(f, w));
+          expected_owner.push_back(f);
+        end
+      end
+      if (read_valid && read_ready) begin
+        if (expected_words.size() == 0) begin
+          $error("read word %08h with no command outstanding", read_data);
+          errors++;
+        end else begin
+          automatic logic [UpW-1:0] expected = expected_words.pop_front();
+          automatic Frag f = expected_owner.pop_front();
+          f.words--;
+          words_checked++;
+          if (read_data !== expected) begin
+            $error("frag %0d chip %0d: read word %08h, expected %08h", f.id, f.chip, read_data,
+                   expected);
+            errors++;
+          end
+          if (f.words == 0) begin
+            foreach (reading[i]) begin
+              if (reading[i] == f) begin
+                reading.delete(i);
+                break;
+              end
+            end
+            release_slot(f);
+          end
+        end
+      end
+    end
+  end
+
+  // Page ownership from the ports, every cycle
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic int held = 0;
+      automatic int upper = Chips;
+      automatic int free_pages = int'(u_dut.u_page_alloc.free_pages);
+      foreach (read_pool[i]) held += read_pool[i].pages;
+      upper += held;
+      foreach (reading[i]) upper += reading[i].pages;
+      foreach (done_pool[i]) upper += ceil_div(done_pool[i].accepted_bits, 512);
+      foreach (desc_inflight[i]) upper += ceil_div(desc_inflight[i].accepted_bits, 512);
+      for (int c = 0; c < Chips; c++) begin
+        foreach (wait_done[c][i]) upper += ceil_div(wait_done[c][i].accepted_bits, 512);
+      end
+      if (int'(used_pages) + free_pages != Pages) begin
+        $error("used pages %0d and free pages %0d do not add up", used_pages, free_pages);
+        errors++;
+      end
+      if (int'(used_pages) < held || int'(used_pages) > upper) begin
+        $error("used pages %0d outside %0d to %0d", used_pages, held, upper);
+        errors++;
+      end
+    end
+  end
+
+  // Debug trace
+  int trace_chip = -1;
+  longint trace_from = 0;
+  longint trace_to = 0;
+  always @(posedge clk) begin
+    if (trace_chip >= 0 && cycle >= trace_from && cycle <= trace_to) begin
+      $display(
+          "%0d: v%0b r%0b kind %0d entry %0d trunc %0b tflag %0b | wt %0b act %0b went %0d st %0d pend %0b cut %0b | ft %0b",
+          cycle, token_valid[trace_chip], token_ready[trace_chip], token[trace_chip].kind,
+          token[trace_chip].entry, token[trace_chip].truncated, token[trace_chip].truncated,
+          writer_truncate[trace_chip], writer_active[trace_chip], writer_entry[trace_chip],
+          u_dut.gen_writer[0].u_writer.state, u_dut.gen_writer[0].u_writer.count_pending,
+          u_dut.gen_writer[0].u_writer.frag_cut, counts[trace_chip].fragment_truncated);
+      $display("   seen %0d expected %0d pend %0b", seen_fragment_truncated[trace_chip],
+               expected_fragment_truncated[trace_chip], count_pending[trace_chip]);
+    end
+  end
+
+  // Chip drivers
+  for (genvar c = 0; c < Chips; c++) begin : gen_driver
+    initial begin
+      gld_token_t items[$];
+      int gaps[$];
+      Frag current = null;
+      bit header_sent = 1'b0;
+      token_valid[c] = 1'b0;
+      token[c] = '0;
+      wait (rst_n);
+      forever begin
+        @(negedge clk);
+        if (token_valid[c] && !taken[c]) continue;
+        if (token_valid[c] && token[c].kind == TokenHeader) header_sent = 1'b1;
+        token_valid[c] = 1'b0;
+
+        // A chip in reset sends nothing, and its fragment is lost
+        if (chip_reset[c]) begin
+          if (current != null && !header_sent) begin
+            void'(sent_frags[c].pop_back());
+            release_slot(current);
+          end else if (current != null && items.size() != 0) begin
+            // The table's deadline closes a fragment whose header made it in
+            trunc_entry[c]   = EntryW'(current.entry);
+            trunc_request[c] = 1'b1;
+          end
+          current = null;
+          items.delete();
+          gaps.delete();
+          continue;
+        end
+
+        if (items.size() == 0) begin
+          automatic int records;
+          automatic int entry;
+          automatic int tries = 0;
+          automatic gld_token_t header = '0;
+          current = null;
+          if (stop_traffic || !chip_enabled[c] || sent_counter[c] >= frags_per_chip) continue;
+          if (live_frags[c] >= live_limit) continue;
+          if (sync_percent != 0 && (sync_wait[c] || $urandom_range(99) < sync_percent)) begin
+            sync_wait[c] = 1'b1;
+            if (!sync_go) continue;
+            records = sync_records;
+          end else begin
+            records = ($urandom_range(99) < zero_percent) ? 0 : $urandom_range(1, max_records);
+          end
+          do begin
+            entry = $urandom_range(Entries - 1);
+            tries++;
+          end while (slot_busy[entry][c] && tries < 200);
+          if (slot_busy[entry][c]) continue;
+          sync_wait[c] = 1'b0;
+          current = build_frag(c, records);
+          current.entry = entry;
+          current.sync = sync_go;
+          slot_busy[entry][c] = 1'b1;
+          live_frags[c]++;
+          sent_frags[c].push_back(current);
+          header_sent  = 1'b0;
+          header.kind  = TokenHeader;
+          header.entry = EntryW'(entry);
+          items.push_back(header);
+          gaps.push_back(0);
+          for (int r = 0; r < records; r++) begin
+            items.push_back(record_token(current, r));
+            gaps.push_back(current.sync ? 0 : (($urandom_range(99) < 70) ? 0 : $urandom_range(
+                           gap_max)));
+          end
+          if (!current.drop_trailer || current.sync) begin
+            automatic gld_token_t trailer = '0;
+            trailer.kind = TokenTrailer;
+            trailer.entry = EntryW'(entry);
+            trailer.truncated = current.trailer_truncated;
+            trailer.crc_error = current.trailer_crc;
+            items.push_back(trailer);
+            gaps.push_back(current.sync ? 0 : $urandom_range(gap_max));
+          end
+          if (current.truncate_plan) begin
+            fork
+              begin
+                automatic Frag target = current;
+                wait (target.header_cycle != 0);
+                repeat (target.truncate_delay) @(negedge clk);
+                if (!target.done_seen) begin
+                  trunc_entry[c]   = EntryW'(target.entry);
+                  trunc_request[c] = 1'b1;
+                end
+              end
+            join_none
+          end
+        end
+
+        if (gaps[0] > 0) begin
+          gaps[0]--;
+          continue;
+        end
+        void'(gaps.pop_front());
+        token[c] = items.pop_front();
+        token_valid[c] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int c = 0; c < Chips; c++) begin
+      if (token_valid[c] && token_ready[c] && token[c].kind == TokenHeader) sent_counter[c]++;
+    end
+  end
+
+  // Synchronized fragments, so that trailers of two or four chips meet
+  initial begin
+    sync_go = 1'b0;
+    sync_records = 0;
+    forever begin
+      @(negedge clk);
+      #1ns;
+      if (sync_go) begin
+        sync_go = 1'b0;
+      end else if ((sync_wait & chip_enabled) != '0) begin
+        automatic int waiting = 0;
+        for (int c = 0; c < Chips; c++) begin
+          if (sync_wait[c]) waiting++;
+        end
+        if (waiting == $countones(chip_enabled) || $urandom_range(99) < 10) begin
+          sync_records = $urandom_range(1, max_records);
+          sync_go = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Chip resets
+  for (genvar c = 0; c < Chips; c++) begin : gen_chip_reset
+    initial begin
+      chip_reset[c] = 1'b0;
+      wait (rst_n);
+      forever begin
+        @(negedge clk);
+        if (reset_period != 0 && !stop_traffic && $urandom_range(reset_period) == 0) begin
+          chip_reset[c] = 1'b1;
+          repeat ($urandom_range(1, 20)) @(negedge clk);
+          chip_reset[c] = 1'b0;
+        end
+      end
+    end
+  end
+
+  task automatic apply_mode();
+    cfg = CfgReset;
+    frags_per_chip = 300;
+    max_records = 30;
+    zero_percent = 15;
+    truncate_percent = 0;
+    drop_trailer_percent = 0;
+    reset_period = 0;
+    read_ready_percent = 70;
+    fast_desc_percent = 50;
+    gap_max = 6;
+    sync_percent = 0;
+    live_limit = 8;
+    exact_prediction = 1'b0;
+    hold_reads = 1'b0;
+    chip_enabled = '1;
+    case (mode)
+      "exact": begin
+        cfg.guarantee_pages = 9'd128;
+        cfg.credit_depth = 16'hFFFF;
+        cfg.credit_rate = 12'hFFF;
+        sync_percent = 30;
+        exact_prediction = 1'b1;
+      end
+      "credit": begin
+        cfg.guarantee_pages = 9'd128;
+        cfg.credit_depth = 16'd600;
+        cfg.credit_rate = 12'd0;
+        frags_per_chip = 150;
+        exact_prediction = 1'b1;
+      end
+      "quota": begin
+        cfg.guarantee_pages = 9'd100;
+        cfg.pool_alpha_log2 = 3'd5;
+        cfg.credit_depth = 16'hFFFF;
+        cfg.credit_rate = 12'hFFF;
+        chip_enabled = 4'b0001;
+        hold_reads = 1'b1;
+        live_limit = 64;
+        frags_per_chip = 60;
+        max_records = 80;
+        zero_percent = 5;
+        exact_prediction = 1'b1;
+      end
+      "random": begin
+        truncate_percent = 15;
+        read_ready_percent = 50;
+        sync_percent = 10;
+        live_limit = 16;
+        max_records = 40;
+      end
+      "reset": begin
+        truncate_percent = 10;
+        drop_trailer_percent = 5;
+        reset_period = 600;
+        read_ready_percent = 60;
+        live_limit = 16;
+      end
+      default: $fatal(1, "unknown mode %s", mode);
+    endcase
+  endtask
+
+  task automatic drain();
+    int quiet = 0;
+    stop_traffic = 1'b1;
+    hold_reads   = 1'b0;
+    while (quiet < 50) begin
+      @(negedge clk);
+      for (int c = 0; c < Chips; c++) begin
+        if (open_frag[c] != null && !token_valid[c] && !trunc_request[c]
+            && cycle - open_frag[c].header_cycle > 100) begin
+          trunc_entry[c]   = EntryW'(open_frag[c].entry);
+          trunc_request[c] = 1'b1;
+        end
+      end
+      if (token_valid == '0 && writer_active == '0 && done_pool.size() == 0
+          && read_pool.size() == 0 && reading.size() == 0 && desc_inflight.size() == 0
+          && !read_cmd_valid && !done_valid)
+        quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  task automatic check_idle(string when);
+    repeat (5) @(negedge clk);
+    if (used_pages != '0 || u_dut.u_page_alloc.free_pages != PageCountW'(Pages)) begin
+      $error("%s: %0d pages used and %0d free at idle", when, used_pages,
+             u_dut.u_page_alloc.free_pages);
+      errors++;
+    end
+    for (int c = 0; c < Chips; c++) begin
+      if (wait_done[c].size() != 0 || sent_frags[c].size() != 0) begin
+        $error("%s: chip %0d has %0d fragments without a done", when, c, wait_done[c].size());
+        errors++;
+      end
+      if (live_frags[c] != 0) begin
+        $error("%s: chip %0d has %0d fragments not read back", when, c, live_frags[c]);
+        errors++;
+      end
+      if (seen_regions_truncated[c] != records_taken[c] - records_kept[c]) begin
+        $error("%s: chip %0d regions truncated %0d, expected %0d (%0d taken, %0d kept)", when, c,
+               seen_regions_truncated[c], records_taken[c] - records_kept[c], records_taken[c],
+               records_kept[c]);
+        errors++;
+      end
+      if (seen_fragment_truncated[c] != expected_fragment_truncated[c]) begin
+        $error("%s: chip %0d fragments truncated %0d, expected %0d", when, c,
+               seen_fragment_truncated[c], expected_fragment_truncated[c]);
+        errors++;
+      end
+    end
+  endtask
+
+  initial begin
+    for (int c = 0; c < Chips; c++) begin
+      trunc_request[c] = 1'b0;
+      trunc_entry[c] = '0;
+      sync_wait[c] = 1'b0;
+    end
+    stop_traffic = 1'b0;
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    if (!$value$plusargs("trace_chip=%d", trace_chip)) trace_chip = -1;
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("trace_to=%d", trace_to));
+    apply_mode();
+    sched_desc_valid = 1'b0;
+    sched_desc = '0;
+    fast_desc = 1'b0;
+    rst_n = 1'b1;
+    #1ns rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Traffic until every chip has sent its fragments
+    wait (sent_counter[0] >= (chip_enabled[0] ? frags_per_chip : 0)
+          && sent_counter[1] >= (chip_enabled[1] ? frags_per_chip : 0)
+          && sent_counter[2] >= (chip_enabled[2] ? frags_per_chip : 0)
+          && sent_counter[3] >= (chip_enabled[3] ? frags_per_chip : 0));
+    if (mode == "quota") begin
+      repeat (20) @(negedge clk);
+      wait (writer_active == '0 && token_valid == '0 && done_pool.size() == 0
+            && desc_inflight.size() == 0);
+      repeat (5) @(negedge clk);
+      $display("quota: %0d pages held by chip 0, model %0d", used_pages, chip_pages[0]);
+      if (int'(used_pages) != chip_pages[0] || chip_pages[0] != quota_limit()) begin
+        $error("quota: %0d pages in use, model %0d, limit %0d", used_pages, chip_pages[0],
+               quota_limit());
+        errors++;
+      end
+    end
+    drain();
+    check_idle("end of traffic");
+
+    $display("mode %s: %0d fragments, %0d words checked, %0d cut, %0d empty", mode, frags_done,
+             words_checked, cut_frags, zero_word_frags);
+    $display("closes: %0d truncation, %0d chip reset, %0d missing trailer", truncate_closes,
+             reset_closes, header_closes);
+    $display("cycles with trailers of two or more chips %0d, of all four %0d",
+             multi_trailer_cycles, four_trailer_cycles);
+    $display("descriptor reads on the done cycle %0d", fast_desc_reads);
+    $display("truncation to done: %0d cycles at most, %0d for a lone writer", max_truncate_latency,
+             max_lone_truncate_latency);
+    for (int c = 0; c < Chips; c++) begin
+      $display("chip %0d: %0d records taken, %0d kept, %0d truncated, %0d fragments truncated", c,
+               records_taken[c], records_kept[c], seen_regions_truncated[c],
+               seen_fragment_truncated[c]);
+    end
+    if (mode == "exact" && multi_trailer_cycles == 0) begin
+      $error("no cycle with trailers of two chips");
+      errors++;
+    end
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

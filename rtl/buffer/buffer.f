@@ -1,0 +1,7 @@
+rtl/buffer/gld_buf_pkg.sv
+rtl/buffer/gld_frag_writer.sv
+rtl/buffer/gld_page_alloc.sv
+rtl/buffer/gld_buf_arbiter.sv
+rtl/buffer/gld_frag_reader.sv
+rtl/buffer/gld_desc_store.sv
+rtl/buffer/gld_frag_buffer.sv

@@ -1,0 +1,56 @@
+// Fragment buffer internal types
+package gld_buf_pkg;
+
+  import gld_pkg::*;
+
+  localparam int unsigned PageBits = WordsPerPage * BufWordW;
+  localparam int unsigned PageRoomW = $clog2(PageBits + 1);
+  localparam int unsigned WordBitW = $clog2(BufWordW);
+  localparam int unsigned WordIndexW = $clog2(WordsPerPage);
+  localparam int unsigned LanesPerWord = BufWordW / UpW;
+  localparam int unsigned LaneW = $clog2(LanesPerWord);
+  localparam int unsigned PageLanes = WordsPerPage * LanesPerWord;
+  localparam int unsigned PageLaneW = $clog2(PageLanes);
+  localparam int unsigned UpShift = $clog2(UpW);
+  localparam int unsigned FragBitsW = FragWordsW + UpShift;
+  localparam int unsigned CreditW = CreditDepthW + 9 + 1;
+
+  // Largest fragment the descriptor can describe
+  localparam logic [FragBitsW-1:0] MaxFragBits = FragBitsW'(((1 << FragWordsW) - 1) * UpW);
+
+  // Page link entry, with the owner kept for the quota release
+  typedef struct packed {
+    logic [ChipW-1:0] owner;
+    logic [PageW-1:0] next;
+  } gld_link_entry_t;
+
+  typedef struct packed {
+    logic [PageW-1:0] page;
+    gld_link_entry_t  entry;
+  } gld_link_write_t;
+
+  typedef struct packed {
+    logic [BufAddrW-1:0] address;
+    logic [BufWordW-1:0] data;
+  } gld_buf_write_t;
+
+  // Page going back to the free store, charged when it was part of a chain
+  typedef struct packed {
+    logic [PageW-1:0] page;
+    logic [ChipW-1:0] owner;
+    logic charged;
+  } gld_page_free_t;
+
+  // Page of a chain waiting to be read, lanes minus one in the page
+  typedef struct packed {
+    logic [PageW-1:0] page;
+    logic [ChipW-1:0] owner;
+    logic [PageLaneW-1:0] last_lane;
+  } gld_read_page_t;
+
+  typedef struct packed {
+    logic [LaneW-1:0] last_lane;
+    logic [BufWordW-1:0] data;
+  } gld_read_word_t;
+
+endpackage

@@ -1,0 +1,541 @@
+// Fragment writer, one per chip
+//
+// Each record is re-encoded with one ToT per hit, checked against the share credit, the page
+// quota and the descriptor's size limit, and packed back to back into 128-bit words that reach
+// the SRAM through a two-word write queue. The chain of a fragment starts at the writer's spare
+// page with the first kept record. At the close we flush the partial word and write the last
+// link entry, and only once both are in their RAMs is the done request raised.
+module gld_frag_writer
+  import gld_pkg::*;
+  import gld_buf_pkg::*;
+#(
+    parameter type token_t = gld_token_t,
+    parameter type desc_t = gld_desc_t,
+    parameter type cfg_t = gld_cfg_t,
+    parameter int unsigned Chip = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input cfg_t cfg_now,
+    input logic chip_reset,
+
+    // Tokens from the filter
+    input  logic   token_valid,
+    output logic   token_ready,
+    input  token_t token,
+
+    // Event table
+    output logic              writer_active,
+    output logic [EntryW-1:0] writer_entry,
+    input  logic              writer_truncate,
+
+    // Spare page and quota
+    output logic             page_request,
+    input  logic             page_grant,
+    input  logic [PageW-1:0] page_granted,
+    input  logic             page_available,
+    input  logic             quota_ok,
+    output logic             page_take,
+    output logic             spare_return_valid,
+    input  logic             spare_return_ready,
+    output logic [PageW-1:0] spare_return_page,
+
+    // Link table
+    output logic            link_write_valid,
+    input  logic            link_write_ready,
+    output gld_link_write_t link_write,
+
+    // Buffer SRAM
+    output logic           buf_write_valid,
+    output logic           buf_write_urgent,
+    input  logic           buf_write_ready,
+    output gld_buf_write_t buf_write,
+
+    // Done request to the descriptor store
+    output logic               done_request_valid,
+    input  logic               done_request_ready,
+    output logic  [EntryW-1:0] done_request_entry,
+    output desc_t              done_request_desc,
+
+    // Counter increments
+    output logic region_truncated,
+    output logic fragment_truncated
+);
+
+  localparam int unsigned WriteQueueDepth = 2;
+  localparam int unsigned QueueCountW = $clog2(WriteQueueDepth + 1);
+  localparam int unsigned TotsW = HitMapW * TotW;
+  localparam int unsigned ShiftW = BufWordW + RecordMaxW;
+  localparam int unsigned CostW = RecordLenW + 4;
+  localparam logic [FragRegionsW-1:0] MaxRegions = '1;
+  localparam logic [ChipW-1:0] ChipIndex = ChipW'(Chip);
+
+  typedef enum logic [1:0] {
+    WriterIdle  = 2'd0,
+    WriterOpen  = 2'd1,
+    WriterClose = 2'd2
+  } gld_writer_state_e;
+
+  // Fragment state
+  gld_writer_state_e state;
+  logic [EntryW-1:0] frag_entry;
+  logic truncate_armed;
+  logic chain_valid;
+  logic [PageW-1:0] head_page;
+  logic [PageW-1:0] current_page;
+  logic [PageRoomW-1:0] page_room;
+  logic [FragBitsW-1:0] frag_bits;
+  logic [FragRegionsW-1:0] frag_regions;
+  logic frag_cut;
+  logic count_pending;
+  logic header_pending;
+  logic [EntryW-1:0] pending_entry;
+  logic flush_due;
+  logic final_link_due;
+  desc_t close_desc;
+  desc_t close_desc_next;
+
+  // Spare page
+  logic spare_valid;
+  logic [PageW-1:0] spare_page;
+
+  // Share credit in sixteenths of a bit
+  logic [CreditW-1:0] credit_balance;
+  logic [CreditW-1:0] credit_limit;
+  logic [CreditW-1:0] credit_now;
+  logic [CreditW-1:0] credit_after;
+  logic [CreditW-1:0] credit_spend;
+  logic credit_ok;
+
+  // Record decode
+  logic is_header;
+  logic is_record;
+  logic is_trailer;
+  logic token_taken;
+  logic [TotsW-1:0] packed_tots;
+  logic [RecordMaxW-1:0] record_bits;
+  logic [RecordLenW-1:0] record_len;
+  logic [CostW-1:0] record_cost;
+  logic [FragBitsW-1:0] frag_bits_after;
+  logic [WordBitW-1:0] word_offset;
+  logic [WordBitW:0] word_fill;
+  logic word_done;
+  logic needs_page;
+  logic page_ok;
+  logic size_ok;
+  logic keep_record;
+  logic cut_record;
+  logic take_page;
+  logic spare_wait;
+
+  // Close decisions
+  logic close_reset;
+  logic close_deadline;
+  logic close_forced;
+  logic close_trailer;
+  logic close_header;
+  logic close_now;
+  logic partial_word;
+  logic flush_issue;
+  logic count_now;
+  logic count_clear;
+  logic count_resolve;
+
+  // Pack stage
+  logic pack_valid;
+  logic pack_flush;
+  logic [RecordMaxW-1:0] pack_record;
+  logic [WordBitW-1:0] pack_offset;
+  logic pack_word_done;
+  logic [BufAddrW-1:0] pack_address;
+  logic [BufWordW-1:0] assembly;
+  logic [ShiftW-1:0] shifted;
+  logic pack_push;
+  gld_buf_write_t pack_write;
+
+  // Write queue
+  logic queue_in_ready;
+  logic [QueueCountW-1:0] queue_count;
+  logic queue_room;
+
+  // Link write
+  logic link_pending;
+  gld_link_write_t link_pending_write;
+  logic link_room;
+  logic link_take_issue;
+  logic link_final_issue;
+
+  logic done_accept;
+
+  assign is_header   = (token.kind == TokenHeader);
+  assign is_record   = (token.kind == TokenRecord);
+  assign is_trailer  = (token.kind == TokenTrailer);
+  assign token_taken = token_valid && token_ready;
+
+  // Compact ToT nibbles
+  always_comb begin
+    int unsigned rank;
+    packed_tots = '0;
+    rank = 0;
+    for (int unsigned pixel = 0; pixel < HitMapW; pixel++) begin
+      if (token.region.hit_map[pixel]) begin
+        packed_tots[rank*TotW+:TotW] = token.region.tot[pixel*TotW+:TotW];
+        rank = rank + 1;
+      end
+    end
+  end
+
+  assign record_bits = {packed_tots, token.region.hit_map, token.region.address};
+  assign record_len = record_length(token.region.hit_map);
+  assign record_cost = {record_len, 4'b0000};
+
+  // Share credit
+  assign credit_limit = CreditW'({cfg_now.credit_depth, 9'b0});
+  assign credit_now = (credit_balance > credit_limit) ? credit_limit : credit_balance;
+  assign credit_ok = (credit_now >= CreditW'(record_cost));
+  assign credit_spend = keep_record ? CreditW'(record_cost) : '0;
+  assign credit_after = credit_now - credit_spend + CreditW'(cfg_now.credit_rate);
+
+  // Queue and link space for one more record or flush
+  assign queue_room = (32'(queue_count) + 32'(pack_push)) < WriteQueueDepth;
+  assign link_room = !link_pending || link_write_ready;
+  assign spare_wait = !spare_valid && !frag_cut && page_available
+      && (page_room < PageRoomW'(RecordMaxW));
+
+  // Closing orders
+  assign close_reset = (state == WriterOpen) && chip_reset;
+  assign close_deadline = (state == WriterOpen) && truncate_armed && writer_truncate && !chip_reset;
+  assign close_forced = close_reset || close_deadline;
+
+  always_comb begin
+    case (state)
+      WriterIdle:  token_ready = 1'b1;
+      WriterOpen:  token_ready = !close_forced && queue_room && link_room && !spare_wait;
+      WriterClose: token_ready = 1'b0;
+      default:     token_ready = 1'b0;
+    endcase
+  end
+
+  assign close_trailer = (state == WriterOpen) && token_taken && is_trailer;
+  assign close_header = (state == WriterOpen) && token_taken && is_header;
+  assign close_now = close_forced || close_trailer || close_header;
+
+  // Record admission
+  assign frag_bits_after = frag_bits + FragBitsW'(record_len);
+  assign needs_page = (PageRoomW'(record_len) > page_room);
+  assign page_ok = !needs_page || (spare_valid && quota_ok);
+  assign size_ok = (frag_bits_after <= MaxFragBits) && (frag_regions != MaxRegions);
+  assign keep_record = (state == WriterOpen) && token_taken && is_record && !frag_cut && credit_ok
+      && page_ok && size_ok;
+  assign cut_record = token_taken && is_record && !keep_record;
+  assign take_page = keep_record && needs_page;
+  assign page_take = take_page;
+
+  assign word_offset = frag_bits[WordBitW-1:0];
+  assign word_fill = {1'b0, word_offset} + (WordBitW + 1)'(record_len);
+  assign word_done = word_fill[WordBitW];
+
+  // Flush of the partial word
+  assign partial_word = (word_offset != '0);
+  assign flush_issue = queue_room && ((close_now && partial_word) || ((state == WriterClose)
+      && flush_due));
+
+  // Fragment counts: at once when no trailer will follow, else when the trailer shows whether
+  // the filter marked the fragment already
+  assign count_now = (close_trailer && frag_cut && !token.truncated) || close_reset || close_header;
+  assign count_clear = count_pending && (chip_reset || ((state == WriterIdle) && token_taken
+      && (is_header || is_trailer)));
+  assign count_resolve = count_clear && !(is_trailer && token.truncated && !chip_reset);
+
+  // Link entries
+  assign link_take_issue = take_page && chain_valid;
+  assign link_final_issue = link_room && chain_valid && (close_now || ((state == WriterClose)
+      && final_link_due));
+
+  // Descriptor of the fragment being closed
+  always_comb begin
+    close_desc_next = '0;
+    close_desc_next.head_page = chain_valid ? head_page : '0;
+    close_desc_next.words = FragWordsW'((frag_bits + FragBitsW'(UpW - 1)) >> UpShift);
+    close_desc_next.regions = frag_regions;
+    close_desc_next.truncated = frag_cut || close_forced || close_header
+        || (close_trailer && token.truncated);
+    close_desc_next.crc_error = close_trailer && token.crc_error;
+  end
+
+  assign done_request_valid = (state == WriterClose) && !flush_due && !final_link_due
+      && !pack_valid && (queue_count == '0) && !link_pending;
+  assign done_accept = done_request_valid && done_request_ready;
+  assign done_request_entry = frag_entry;
+  assign done_request_desc = close_desc;
+
+  assign writer_active = (state != WriterIdle);
+  assign writer_entry = frag_entry;
+
+  // Fragment state machine
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= WriterIdle;
+      frag_entry <= '0;
+      truncate_armed <= 1'b0;
+      chain_valid <= 1'b0;
+      head_page <= '0;
+      current_page <= '0;
+      page_room <= '0;
+      frag_bits <= '0;
+      frag_regions <= '0;
+      frag_cut <= 1'b0;
+      count_pending <= 1'b0;
+      header_pending <= 1'b0;
+      pending_entry <= '0;
+      flush_due <= 1'b0;
+      final_link_due <= 1'b0;
+      close_desc <= '0;
+    end else begin
+      if (state == WriterOpen) begin
+        truncate_armed <= 1'b1;
+      end
+
+      // Kept record
+      if (keep_record) begin
+        frag_bits <= frag_bits_after;
+        frag_regions <= frag_regions + 1'b1;
+        if (take_page) begin
+          chain_valid <= 1'b1;
+          current_page <= spare_page;
+          page_room <= page_room + PageRoomW'(PageBits) - PageRoomW'(record_len);
+          if (!chain_valid) begin
+            head_page <= spare_page;
+          end
+        end else begin
+          page_room <= page_room - PageRoomW'(record_len);
+        end
+      end
+      if (cut_record && (state == WriterOpen)) begin
+        frag_cut <= 1'b1;
+      end
+
+      // Close
+      if (close_now) begin
+        state <= WriterClose;
+        flush_due <= partial_word && !flush_issue;
+        final_link_due <= chain_valid && !link_final_issue;
+        header_pending <= close_header;
+        pending_entry <= token.entry;
+        close_desc <= close_desc_next;
+        if (close_deadline) begin
+          count_pending <= 1'b1;
+        end
+      end
+      if ((state == WriterClose) && flush_issue) begin
+        flush_due <= 1'b0;
+      end
+      if ((state == WriterClose) && link_final_issue) begin
+        final_link_due <= 1'b0;
+      end
+      if (count_clear) begin
+        count_pending <= 1'b0;
+      end
+
+      // Open a fragment, from idle or straight after a close that met the next header
+      if (((state == WriterIdle) && token_taken && is_header) || (done_accept && header_pending)) begin
+        state <= WriterOpen;
+        frag_entry <= (state == WriterIdle) ? token.entry : pending_entry;
+        truncate_armed <= 1'b0;
+        chain_valid <= 1'b0;
+        page_room <= '0;
+        frag_bits <= '0;
+        frag_regions <= '0;
+        frag_cut <= 1'b0;
+        header_pending <= 1'b0;
+      end else if (done_accept) begin
+        state <= WriterIdle;
+      end
+    end
+  end
+
+  // Spare page
+  assign page_request = (state == WriterOpen) && !spare_valid && !frag_cut;
+  assign spare_return_valid = spare_valid && (state != WriterOpen);
+  assign spare_return_page = spare_page;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spare_valid <= 1'b0;
+      spare_page  <= '0;
+    end else begin
+      if (page_grant) begin
+        spare_valid <= 1'b1;
+        spare_page  <= page_granted;
+      end else if (take_page || (spare_return_valid && spare_return_ready)) begin
+        spare_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Credit, reset above any depth so that the clamp fills it to the configured depth
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_balance <= {1'b0, {(CreditW - 1) {1'b1}}};
+    end else begin
+      credit_balance <= (credit_after > credit_limit) ? credit_limit : credit_after;
+    end
+  end
+
+  // Link write
+  assign link_write_valid = link_pending;
+  assign link_write = link_pending_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_pending <= 1'b0;
+      link_pending_write <= '0;
+    end else begin
+      if (link_take_issue) begin
+        link_pending <= 1'b1;
+        link_pending_write <= '{
+            page: current_page,
+            entry: '{owner: ChipIndex, next: spare_page}
+        };
+      end else if (link_final_issue) begin
+        link_pending <= 1'b1;
+        link_pending_write <= '{page: current_page, entry: '{owner: ChipIndex, next: '0}};
+      end else if (link_write_ready) begin
+        link_pending <= 1'b0;
+      end
+    end
+  end
+
+  // Pack stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pack_valid <= 1'b0;
+      pack_flush <= 1'b0;
+      pack_record <= '0;
+      pack_offset <= '0;
+      pack_word_done <= 1'b0;
+      pack_address <= '0;
+    end else begin
+      pack_valid <= keep_record || flush_issue;
+      pack_flush <= flush_issue;
+      pack_record <= record_bits;
+      pack_offset <= word_offset;
+      pack_word_done <= word_done;
+      pack_address <= {current_page, frag_bits[WordBitW+:WordIndexW]};
+    end
+  end
+
+  assign shifted = ShiftW'(pack_record) << pack_offset;
+  assign pack_push = pack_valid && (pack_flush || pack_word_done);
+  assign pack_write.address = pack_address;
+  assign pack_write.data = pack_flush ? assembly : (assembly | shifted[BufWordW-1:0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assembly <= '0;
+    end else if (pack_valid) begin
+      if (pack_flush) begin
+        assembly <= '0;
+      end else if (pack_word_done) begin
+        assembly <= BufWordW'(shifted[ShiftW-1:BufWordW]);
+      end else begin
+        assembly <= assembly | shifted[BufWordW-1:0];
+      end
+    end
+  end
+
+  gld_fifo #(
+      .T    (gld_buf_write_t),
+      .DEPTH(WriteQueueDepth)
+  ) u_write_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pack_push),
+      .in_ready (queue_in_ready),
+      .in_data  (pack_write),
+      .out_valid(buf_write_valid),
+      .out_ready(buf_write_ready),
+      .out_data (buf_write),
+      .count    (queue_count)
+  );
+
+  assign buf_write_urgent = (32'(queue_count) == WriteQueueDepth) || (state == WriterClose);
+
+  // Counter increments
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      region_truncated   <= 1'b0;
+      fragment_truncated <= 1'b0;
+    end else begin
+      region_truncated   <= cut_record;
+      fragment_truncated <= count_now || count_resolve;
+    end
+  end
+
+`ifndef SYNTHESIS
+  cfg_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(cfg_now));
+
+  token_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      token_valid && !token_ready |=> token_valid && $stable(
+      token
+  ));
+
+  done_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_request_valid && !done_request_ready |=> done_request_valid
+      && $stable(
+      done_request_desc
+  ) && $stable(
+      done_request_entry
+  ));
+
+  link_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_write_valid && !link_write_ready |=> link_write_valid && $stable(
+      link_write
+  ));
+
+  spare_return_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spare_return_valid && !spare_return_ready |=> spare_return_valid
+      && $stable(
+      spare_return_page
+  ));
+
+  write_queue_push_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_push |-> queue_in_ready);
+
+  link_not_overwritten_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (link_take_issue || link_final_issue) |-> !link_pending || link_write_ready);
+
+  grant_only_on_request_a :
+  assert property (@(posedge clk) disable iff (!rst_n) page_grant |-> page_request);
+
+  take_needs_spare_a :
+  assert property (@(posedge clk) disable iff (!rst_n) take_page |-> spare_valid && quota_ok);
+
+  // A spare page is never also the page being filled
+  spare_not_in_chain_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spare_valid && chain_valid && (state != WriterIdle) |-> spare_page != current_page);
+
+  count_single_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(count_now && count_resolve));
+
+  truncate_closes_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == WriterOpen) && truncate_armed && writer_truncate |=> state == WriterClose);
+
+  // Every kept word sits in a page of the chain, and the room never exceeds one page
+  page_room_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) page_room <= PageRoomW'(PageBits));
+
+  zero_words_no_chain_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_request_valid |-> (done_request_desc.words == '0) == (done_request_desc.regions == '0));
+`endif
+
+endmodule
