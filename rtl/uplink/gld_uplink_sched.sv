@@ -56,7 +56,7 @@ module gld_uplink_sched
 
   localparam int unsigned JobDepth = 2;
   localparam int unsigned CommandDepth = 4;
-  localparam int unsigned ReadDepth = 4;
+  localparam int unsigned ReadDepth = 8;
   localparam int unsigned JobCountW = $clog2(JobDepth + 1);
   localparam int unsigned CommandCountW = $clog2(CommandDepth + 1);
   localparam int unsigned ReadCountW = $clog2(ReadDepth + 1);

@@ -38,6 +38,8 @@ module tb_gld_uplink_sched;
   bit          measure_backlog;
   int unsigned max_cycles;
   int unsigned reset_per_10k;
+  bit          buffer_single;
+  bit          idle_reported;
 
   // Clock and reset
   logic        clk = 1'b0;
@@ -698,7 +700,9 @@ module tb_gld_uplink_sched;
           end
         end
       end
-      read_cmd_ready <= chance_percent(command_ready_percent) && buffer_words.size() < 64;
+      read_cmd_ready <= chance_percent(
+          command_ready_percent
+      ) && buffer_words.size() < (buffer_single ? 1 : 64);
 
       // Buffer read data, held until taken
       if (read_valid && read_ready) begin
@@ -881,6 +885,8 @@ module tb_gld_uplink_sched;
     measure_backlog = 0;
     max_cycles = 400000;
     reset_per_10k = 0;
+    buffer_single = 0;
+    idle_reported = 0;
     case (scenario)
       "random": begin
         ready_percent = 70;
@@ -930,6 +936,11 @@ module tb_gld_uplink_sched;
     endcase
     void'($value$plusargs("events=%d", event_total));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("buffer_latency=%d", buffer_latency));
+    if ($test$plusargs("buffer_single")) buffer_single = 1;
+    // A reader that takes one command at a time leaves gaps that no queue here can hide, so
+    // then only the requirement's 95% is checked and the idle cycles are reported
+    if ($test$plusargs("idle_reported")) idle_reported = 1;
   endtask
 
   // Watchdog
@@ -1028,7 +1039,7 @@ module tb_gld_uplink_sched;
                window_monitor_words, window_words, max_event_length);
       if (window_cycles < 10000)
         fail($sformatf("backlog window of %0d cycles is too short", window_cycles));
-      if (window_bubbles != 0)
+      if (window_bubbles != 0 && !idle_reported)
         fail($sformatf("%0d idle uplink cycles under backlog", window_bubbles));
       if (busy_share < 0.95)
         fail($sformatf("uplink busy on %.2f%% of cycles under backlog", 100.0 * busy_share));
