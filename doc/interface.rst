@@ -221,8 +221,9 @@ trailer arrives is discarded, and the fragment is marked with a CRC error.
 The trailer's region count is the number of records the chip sent in the fragment, padding
 excluded. Its CRC is zlib's CRC-32 (``crc32(0, buf, len)``) over the 8 payload bytes of the
 header block followed by the 8 payload bytes of every data block of the fragment, in link
-order. The CRC field holds it little-endian. A fragment whose CRC or region count disagrees
-with what was received is marked with a CRC error. Its records are still delivered.
+order. The CRC field holds it little-endian. A fragment whose CRC, region count (modulo
+65,536) or trailer tag disagrees with what was received is marked with a CRC error. Its
+records are still delivered.
 
 Block lock
 ~~~~~~~~~~
@@ -230,10 +231,11 @@ Block lock
 The receiver is locked after 32 valid sync headers in a row at one alignment. While it hunts,
 every invalid sync header makes it slip by one bit and start counting again. Once locked,
 every invalid sync header counts as a bit error, and if 16 invalid headers fall in one window
-of 64 blocks the lock is lost, the lock loss is counted, and the receiver hunts again. Windows
-are counted from the moment of lock. While the receiver is not locked, no block is decoded.
-``link_valid`` may drop at any time; words that are not valid are simply absent from the bit
-stream.
+of 64 blocks the lock is lost, the lock loss is counted, and the receiver hunts again from
+the alignment where lock was lost. Windows are counted from the moment of lock. While the
+receiver is not locked, no block is decoded. The first block decoded is the one after the
+32nd valid header, and a block with an invalid header is never decoded. ``link_valid`` may
+drop at any time, and words that are not valid are simply absent from the bit stream.
 
 
 Fragment reception
@@ -258,6 +260,10 @@ Framing errors
   before the lock loss is added to ``REGIONS_TRUNCATED`` (nothing if negative). Otherwise the
   closed fragment is counted in ``FRAGMENTS_LOST`` and the trailer's region count is added to
   ``REGIONS_DROPPED``, because those regions belong to a fragment whose header was not seen.
+
+Blocks discarded after a lock loss are not counted in ``DATA_OUTSIDE``, and readback blocks
+are delivered in every state. A path reset (``CTRL.CHIP_RESET``) during the discard ends it
+without counting a lost fragment.
 
 Every fragment closed as truncated is counted once in ``FRAGMENTS_TRUNCATED``, whatever the
 cause.
