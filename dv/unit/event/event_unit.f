@@ -1,0 +1,6 @@
+// Event core and its unit test
++incdir+dv/unit/event
+rtl/gld_pkg.sv
+rtl/common/gld_rr_arb.sv
+-f rtl/event/event.f
+dv/unit/event/tb_gld_event_core.sv

@@ -1,0 +1,301 @@
+// Chip health monitor
+//
+// Each chip is normal, suspect, quarantined or resyncing. Health errors open a
+// window of HEALTH.WINDOW cycles, and ERRORS of them in one window, a lock loss
+// lasting LOCK_LOSS_LIMIT cycles, a slip or a forced quarantine take the chip
+// out. A quarantined chip asks for a resync and, once its first header matches
+// exactly one of the 16 most recent triggers by BCID, rejoins with the tag
+// offset learned from that trigger.
+module gld_chip_health
+  import gld_pkg::*;
+#(
+    parameter type trigger_t = gld_trigger_t,
+    parameter type cfg_t     = gld_cfg_t
+) (
+    input logic clk,
+    // The assertions sample the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only the health fields of the configuration are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg_now,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Error sources
+    input gld_link_status_t [NumChips-1:0] link_status,
+    input logic             [NumChips-1:0] crc_error,
+    input logic             [NumChips-1:0] desync,
+    input logic             [NumChips-1:0] duplicate,
+    input logic             [NumChips-1:0] timeout,
+    input logic             [NumChips-1:0] slip,
+
+    // Software control
+    input logic [NumChips-1:0] force_quarantine,
+    input logic [NumChips-1:0] release_request,
+    input logic [NumChips-1:0] chip_reset,
+
+    // Rejoin
+    input logic                 trigger_valid,
+    input trigger_t             trigger,
+    input logic                 header_valid,
+    input logic     [ChipW-1:0] header_chip,
+    input logic     [ TagW-1:0] header_tag,
+    input logic     [BcidW-1:0] header_bcid,
+
+    // State
+    output gld_health_e [NumChips-1:0]           health,
+    output logic        [NumChips-1:0]           chip_excluded,
+    output logic        [NumChips-1:0][TagW-1:0] tag_offset,
+    output logic        [NumChips-1:0]           resync_req,
+    output logic        [NumChips-1:0]           quarantine_count
+);
+
+  localparam int unsigned ErrorSources = 6;
+  localparam int unsigned ErrorW = $clog2(ErrorSources + 1);
+  localparam int unsigned WindowErrorW = 5;
+  localparam int unsigned WindowW = 16;
+  localparam int unsigned LockTimerW = 16;
+  localparam int unsigned History = 16;
+  localparam int unsigned HistoryW = $clog2(History);
+
+  // Per chip
+  gld_health_e [NumChips-1:0] health_q;
+  gld_health_e [NumChips-1:0] health_d;
+  logic [NumChips-1:0] hold_q;
+  logic [NumChips-1:0] hold_d;
+  logic [NumChips-1:0][ErrorW-1:0] errors_q;
+  logic [NumChips-1:0][WindowW-1:0] window_age_q;
+  logic [NumChips-1:0][WindowW-1:0] window_age_d;
+  logic [NumChips-1:0][WindowErrorW-1:0] window_errors_q;
+  logic [NumChips-1:0][WindowErrorW-1:0] window_errors_d;
+  logic [NumChips-1:0][LockTimerW-1:0] lock_timer_q;
+  logic [NumChips-1:0] lock_armed_q;
+  logic [NumChips-1:0] lock_limit_hit;
+  logic [NumChips-1:0][TagW-1:0] tag_offset_q;
+  logic [NumChips-1:0] rejoin;
+  logic [NumChips-1:0] resync_q;
+  logic [NumChips-1:0] quarantine_q;
+
+  // Trigger history, newest in slot 0
+  logic [History-1:0] history_valid_q;
+  logic [History-1:0][TagW-1:0] history_low_q;
+  logic [History-1:0][BcidW-1:0] history_bcid_q;
+  logic [History-1:0] history_match;
+  logic [HistoryW-1:0] history_index;
+  logic history_unique;
+
+  logic [WindowErrorW-1:0] error_limit;
+
+  // Errors per cycle, summed over the sources
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      errors_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumChips; c++) begin
+        errors_q[c] <= ErrorW'(link_status[c].lock_lost) + ErrorW'(link_status[c].bit_error)
+            + ErrorW'(crc_error[c]) + ErrorW'(desync[c]) + ErrorW'(duplicate[c])
+            + ErrorW'(timeout[c]);
+      end
+    end
+  end
+
+  // A limit of zero acts as one
+  assign error_limit = (cfg_now.health_errors == '0) ? WindowErrorW'(1) :
+                                                       WindowErrorW'(cfg_now.health_errors);
+
+  // Lock loss duration
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_armed_q <= '0;
+      lock_timer_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumChips; c++) begin
+        // A path held in reset by software has no lock to lose
+        if (chip_reset[c]) begin
+          lock_armed_q[c] <= 1'b0;
+        end else if (link_status[c].lock_lost) begin
+          lock_armed_q[c] <= 1'b1;
+          lock_timer_q[c] <= '0;
+        end else if (link_status[c].locked || lock_limit_hit[c]) begin
+          lock_armed_q[c] <= 1'b0;
+        end else if (lock_armed_q[c] && (lock_timer_q[c] != '1)) begin
+          lock_timer_q[c] <= lock_timer_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumChips; c++) begin
+      lock_limit_hit[c] = lock_armed_q[c] && (lock_timer_q[c] >= cfg_now.lock_loss_limit);
+    end
+  end
+
+  // Rejoin by BCID against the recent triggers
+  always_comb begin
+    history_index = '0;
+    for (int unsigned i = 0; i < History; i++) begin
+      history_match[i] = history_valid_q[i] && (history_bcid_q[i] == header_bcid);
+    end
+    for (int unsigned i = History; i > 0; i--) begin
+      if (history_match[i-1]) begin
+        history_index = HistoryW'(i - 1);
+      end
+    end
+  end
+
+  assign history_unique = $onehot(history_match);
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumChips; c++) begin
+      rejoin[c] = (health_q[c] == HealthResyncing) && header_valid &&
+          (header_chip == ChipW'(c)) && link_status[c].locked && history_unique;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_valid_q <= '0;
+    end else if (trigger_valid) begin
+      history_valid_q <= {history_valid_q[History-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trigger_valid) begin
+      history_low_q[0]  <= trigger.l1id[TagW-1:0];
+      history_bcid_q[0] <= trigger.bcid;
+      for (int unsigned i = 1; i < History; i++) begin
+        history_low_q[i]  <= history_low_q[i-1];
+        history_bcid_q[i] <= history_bcid_q[i-1];
+      end
+    end
+  end
+
+  // Health state
+  always_comb begin
+    health_d = health_q;
+    hold_d = hold_q;
+    window_age_d = window_age_q;
+    window_errors_d = window_errors_q;
+    for (int unsigned c = 0; c < NumChips; c++) begin
+      logic [WindowErrorW-1:0] total;
+      logic [WindowW-1:0] age;
+      total = window_errors_q[c] + WindowErrorW'(errors_q[c]);
+      if (total < window_errors_q[c]) begin
+        total = '1;
+      end
+      age = window_age_q[c] + 1'b1;
+      case (health_q[c])
+        HealthNormal, HealthSuspect: begin
+          if (force_quarantine[c]) begin
+            health_d[c] = HealthQuarantined;
+            hold_d[c]   = 1'b1;
+          end else if (slip[c] || lock_limit_hit[c]) begin
+            health_d[c] = HealthQuarantined;
+            hold_d[c]   = 1'b0;
+          end else if (health_q[c] == HealthNormal) begin
+            if (errors_q[c] != '0) begin
+              health_d[c] = (WindowErrorW'(errors_q[c]) >= error_limit) ? HealthQuarantined :
+                                                                         HealthSuspect;
+              hold_d[c] = 1'b0;
+              window_age_d[c] = '0;
+              window_errors_d[c] = WindowErrorW'(errors_q[c]);
+            end
+          end else if ((errors_q[c] != '0) && (total >= error_limit)) begin
+            health_d[c] = HealthQuarantined;
+            hold_d[c]   = 1'b0;
+          end else if (age >= cfg_now.health_window) begin
+            // Window closed: a quiet one ends suspicion, otherwise a new one opens
+            health_d[c] = (total == '0) ? HealthNormal : HealthSuspect;
+            window_age_d[c] = '0;
+            window_errors_d[c] = '0;
+          end else begin
+            window_age_d[c] = age;
+            window_errors_d[c] = total;
+          end
+        end
+        HealthQuarantined: begin
+          if (force_quarantine[c]) begin
+            hold_d[c] = 1'b1;
+          end else if (!hold_q[c] || release_request[c]) begin
+            health_d[c] = HealthResyncing;
+            hold_d[c]   = 1'b0;
+          end
+        end
+        HealthResyncing: begin
+          if (force_quarantine[c]) begin
+            health_d[c] = HealthQuarantined;
+            hold_d[c]   = 1'b1;
+          end else if (rejoin[c]) begin
+            health_d[c] = HealthNormal;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned c = 0; c < NumChips; c++) begin
+        health_q[c] <= HealthNormal;
+      end
+      hold_q <= '0;
+      window_age_q <= '0;
+      window_errors_q <= '0;
+      tag_offset_q <= '0;
+      resync_q <= '0;
+      quarantine_q <= '0;
+    end else begin
+      health_q <= health_d;
+      hold_q <= hold_d;
+      window_age_q <= window_age_d;
+      window_errors_q <= window_errors_d;
+      for (int unsigned c = 0; c < NumChips; c++) begin
+        resync_q[c] <= (health_d[c] == HealthResyncing) && (health_q[c] != HealthResyncing);
+        quarantine_q[c] <= (health_d[c] == HealthQuarantined) && (health_q[c] != HealthQuarantined);
+        if (rejoin[c]) begin
+          tag_offset_q[c] <= header_tag - history_low_q[history_index];
+        end
+      end
+    end
+  end
+
+  assign health = health_q;
+  assign tag_offset = tag_offset_q;
+  assign resync_req = resync_q;
+  assign quarantine_count = quarantine_q;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumChips; c++) begin
+      chip_excluded[c] = (health_q[c] == HealthQuarantined) ||
+          (health_q[c] == HealthResyncing) || force_quarantine[c];
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar c = 0; c < NumChips; c++) begin : g_chip_check
+    // A resync request is one cycle long and comes with the resyncing state
+    resync_pulse_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        resync_req[c] |-> (health_q[c] == HealthResyncing) && !$past(
+        resync_req[c]
+    ));
+
+    // A forced chip stays out
+    forced_out_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        force_quarantine[c] |=> health_q[c] == HealthQuarantined);
+
+    // Only a rejoin brings a chip back from resyncing
+    rejoin_only_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (health_q[c] == HealthResyncing) && !force_quarantine[c] && !rejoin[c]
+        |=> health_q[c] == HealthResyncing);
+  end
+`endif
+
+endmodule

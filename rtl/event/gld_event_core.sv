@@ -1,0 +1,238 @@
+// Event core
+//
+// Holds the event table, the matcher that binds fragment headers to its
+// entries, and the chip health monitor. Triggers allocate entries, headers are
+// matched and applied by the table four cycles after they are taken, and
+// complete entries leave in order towards the uplink scheduler.
+module gld_event_core
+  import gld_pkg::*;
+  import gld_event_pkg::*;
+#(
+    parameter type trigger_t  = gld_trigger_t,
+    parameter type bind_req_t = gld_bind_req_t,
+    parameter type bind_rsp_t = gld_bind_rsp_t,
+    parameter type done_t     = gld_done_t,
+    parameter type release_t  = gld_release_t,
+    parameter type cfg_t      = gld_cfg_t,
+    parameter type counts_t   = gld_chip_counts_t
+) (
+    input logic clk,
+    // The assertions sample the reset in their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Configuration
+    input  cfg_t [1:0] cfg_epoch,
+    input  cfg_t       cfg_now,
+    input  logic       commit_request,
+    output logic       epoch,
+    output logic       old_epoch_open,
+
+    // Triggers
+    input trigger_valid,
+    input trigger_t trigger,
+
+    // Fragment headers
+    input  logic      [NumChips-1:0] bind_req_valid,
+    output logic      [NumChips-1:0] bind_req_ready,
+    input  bind_req_t [NumChips-1:0] bind_req,
+    output logic      [NumChips-1:0] bind_rsp_valid,
+    output bind_rsp_t [NumChips-1:0] bind_rsp,
+
+    // Writers
+    input  logic  [NumChips-1:0]             writer_active,
+    input  logic  [NumChips-1:0][EntryW-1:0] writer_entry,
+    output logic  [NumChips-1:0]             writer_truncate,
+    input  logic                             done_valid,
+    input  done_t                            done,
+
+    // Release to the scheduler
+    output logic     release_valid,
+    input  logic     release_ready,
+    output release_t release_event,
+
+    // Chip health
+    input  gld_link_status_t [NumChips-1:0] link_status,
+    input  logic             [NumChips-1:0] crc_error,
+    input  logic             [NumChips-1:0] force_quarantine,
+    input  logic             [NumChips-1:0] release_request,
+    input  logic             [NumChips-1:0] chip_reset,
+    output gld_health_e      [NumChips-1:0] health,
+    output logic             [NumChips-1:0] resync_req,
+
+    // Occupancy and counters
+    output logic    [EntryCountW-1:0] open_entries,
+    output logic                      trigger_accepted,
+    output logic                      trigger_rejected,
+    output counts_t [   NumChips-1:0] counts
+);
+
+  // Table view
+  logic [Entries-1:0] entry_open;
+  logic [Entries-1:0][L1IdW-1:0] entry_l1id;
+  logic [Entries-1:0][BcidW-1:0] entry_bcid;
+  logic [EntryW-1:0] head_entry;
+  logic [EntryW-1:0] tail_entry;
+  logic allocate;
+  logic release_fire;
+  logic [L1IdW-1:0] newest_l1id;
+
+  // Apply
+  logic apply_valid;
+  gld_apply_req_t apply_req;
+  gld_apply_rsp_t apply_rsp;
+
+  // Health
+  logic [NumChips-1:0] chip_excluded;
+  logic [NumChips-1:0][TagW-1:0] tag_offset;
+  logic [NumChips-1:0] slip;
+  logic [NumChips-1:0] timeout;
+  logic [NumChips-1:0] quarantine_count;
+  logic header_valid;
+  logic [ChipW-1:0] header_chip;
+  logic [TagW-1:0] header_tag;
+  logic [BcidW-1:0] header_bcid;
+
+  // Counter increments
+  logic [NumChips-1:0] count_late;
+  logic [NumChips-1:0] count_duplicate;
+  logic [NumChips-1:0] count_unmatched;
+  logic [NumChips-1:0] count_desync;
+  logic [NumChips-1:0] count_quarantined;
+
+  gld_event_table #(
+      .trigger_t  (trigger_t),
+      .done_t     (done_t),
+      .release_t  (release_t),
+      .cfg_t      (cfg_t),
+      .apply_req_t(gld_apply_req_t),
+      .apply_rsp_t(gld_apply_rsp_t)
+  ) u_table (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_epoch       (cfg_epoch),
+      .commit_request  (commit_request),
+      .epoch           (epoch),
+      .old_epoch_open  (old_epoch_open),
+      .trigger_valid   (trigger_valid),
+      .trigger         (trigger),
+      .trigger_accepted(trigger_accepted),
+      .trigger_rejected(trigger_rejected),
+      .open_entries    (open_entries),
+      .entry_open      (entry_open),
+      .entry_l1id      (entry_l1id),
+      .entry_bcid      (entry_bcid),
+      .head_entry      (head_entry),
+      .tail_entry      (tail_entry),
+      .allocate        (allocate),
+      .release_fire    (release_fire),
+      .newest_l1id     (newest_l1id),
+      .apply_valid     (apply_valid),
+      .apply_req       (apply_req),
+      .apply_rsp       (apply_rsp),
+      .chip_excluded   (chip_excluded),
+      .slip            (slip),
+      .timeout         (timeout),
+      .writer_active   (writer_active),
+      .writer_entry    (writer_entry),
+      .writer_truncate (writer_truncate),
+      .done_valid      (done_valid),
+      .done            (done),
+      .release_valid   (release_valid),
+      .release_ready   (release_ready),
+      .release_event   (release_event)
+  );
+
+  gld_event_matcher #(
+      .bind_req_t (bind_req_t),
+      .bind_rsp_t (bind_rsp_t),
+      .apply_req_t(gld_apply_req_t),
+      .apply_rsp_t(gld_apply_rsp_t)
+  ) u_matcher (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .bind_req_valid   (bind_req_valid),
+      .bind_req_ready   (bind_req_ready),
+      .bind_req         (bind_req),
+      .bind_rsp_valid   (bind_rsp_valid),
+      .bind_rsp         (bind_rsp),
+      .tag_offset       (tag_offset),
+      .chip_excluded    (chip_excluded),
+      .header_valid     (header_valid),
+      .header_chip      (header_chip),
+      .header_tag       (header_tag),
+      .header_bcid      (header_bcid),
+      .trigger_bcid     (trigger.bcid),
+      .entry_open       (entry_open),
+      .entry_l1id       (entry_l1id),
+      .entry_bcid       (entry_bcid),
+      .head_entry       (head_entry),
+      .tail_entry       (tail_entry),
+      .allocate         (allocate),
+      .release_fire     (release_fire),
+      .newest_l1id      (newest_l1id),
+      .apply_valid      (apply_valid),
+      .apply_req        (apply_req),
+      .apply_rsp        (apply_rsp),
+      .count_late       (count_late),
+      .count_duplicate  (count_duplicate),
+      .count_unmatched  (count_unmatched),
+      .count_desync     (count_desync),
+      .count_quarantined(count_quarantined)
+  );
+
+  gld_chip_health #(
+      .trigger_t(trigger_t),
+      .cfg_t    (cfg_t)
+  ) u_health (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_now         (cfg_now),
+      .link_status     (link_status),
+      .crc_error       (crc_error),
+      .desync          (count_desync),
+      .duplicate       (count_duplicate),
+      .timeout         (timeout),
+      .slip            (slip),
+      .force_quarantine(force_quarantine),
+      .release_request (release_request),
+      .chip_reset      (chip_reset),
+      .trigger_valid   (trigger_valid),
+      .trigger         (trigger),
+      .header_valid    (header_valid),
+      .header_chip     (header_chip),
+      .header_tag      (header_tag),
+      .header_bcid     (header_bcid),
+      .health          (health),
+      .chip_excluded   (chip_excluded),
+      .tag_offset      (tag_offset),
+      .resync_req      (resync_req),
+      .quarantine_count(quarantine_count)
+  );
+
+  // Counter increments of the event core
+  always_comb begin
+    for (int unsigned c = 0; c < NumChips; c++) begin
+      counts[c] = '0;
+      counts[c].fragment_late = count_late[c];
+      counts[c].fragment_duplicate = count_duplicate[c];
+      counts[c].fragment_unmatched = count_unmatched[c];
+      counts[c].fragment_desync = count_desync[c];
+      counts[c].fragment_quarantined = count_quarantined[c];
+      counts[c].timeout = timeout[c];
+      counts[c].quarantine = quarantine_count[c];
+    end
+  end
+
+`ifndef SYNTHESIS
+  trigger_outcome_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trigger_valid |-> (trigger_accepted ^ trigger_rejected));
+
+  no_outcome_without_trigger_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !trigger_valid |-> !trigger_accepted && !trigger_rejected);
+`endif
+
+endmodule
