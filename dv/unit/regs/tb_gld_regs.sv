@@ -1,0 +1,757 @@
+// Register and counter unit test against a model of the register map
+module tb_gld_regs;
+  import gld_pkg::*;
+
+  localparam int unsigned CountSources = 6;
+  localparam int unsigned CfgRegs = 9;
+
+  // Register map as software sees it
+  localparam logic [11:0] AddrId = 12'h000;
+  localparam logic [11:0] AddrCtrl = 12'h004;
+  localparam logic [11:0] AddrStatus = 12'h008;
+  localparam logic [11:0] AddrOccupancy = 12'h00C;
+  localparam logic [11:0] AddrCfgFirst = 12'h010;
+  localparam logic [11:0] AddrGlobal = 12'h080;
+  localparam logic [11:0] AddrChip = 12'h100;
+
+  localparam logic [31:0] CfgMask[CfgRegs] = '{
+      32'h0000_FFFF,
+      32'h0FFF_000F,
+      32'h0007_01FF,
+      32'hFFFF_0FFF,
+      32'h03FF_03FF,
+      32'h007F_007F,
+      32'h0000_FFFF,
+      32'h000F_FFFF,
+      32'h0000_FFFF
+  };
+  localparam logic [31:0] CfgResetWord[CfgRegs] = '{
+      32'h0000_07D0,
+      32'h00FF_0000,
+      32'h0003_0030,
+      32'h0400_0078,
+      32'h0180_01C0,
+      32'h0030_0038,
+      32'h0000_0000,
+      32'h0004_2000,
+      32'h0000_1000
+  };
+  localparam logic [31:0] CtrlMask = 32'h000F_0F00;
+  localparam logic [11:0] UnmappedAddress[17] = '{
+      12'h001,
+      12'h006,
+      12'h013,
+      12'h034,
+      12'h07C,
+      12'h098,
+      12'h0FC,
+      12'h148,
+      12'h17C,
+      12'h2C8,
+      12'h300,
+      12'h3FC,
+      12'h400,
+      12'h5A4,
+      12'h7FC,
+      12'h800,
+      12'hFFC
+  };
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+  int unsigned max_cycles;
+  int unsigned errors = 0;
+
+  always #6.25ns clk = ~clk;
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= max_cycles) begin
+      $fatal(1, "WATCHDOG: no finish after %0d cycles", max_cycles);
+    end
+  end
+
+  // Device under test
+  logic                                                psel = 1'b0;
+  logic                                                penable = 1'b0;
+  logic                                                pwrite = 1'b0;
+  logic               [            11:0]               paddr = '0;
+  logic               [            31:0]               pwdata = '0;
+  logic               [             3:0]               pstrb = '0;
+  logic               [            31:0]               prdata;
+  logic                                                pready;
+  logic                                                pslverr;
+  gld_cfg_t           [             1:0]               cfg_epoch;
+  gld_cfg_t                                            cfg_now;
+  logic                                                commit_request;
+  logic                                                epoch = 1'b0;
+  logic                                                old_epoch_open = 1'b0;
+  logic               [             1:0]               sched_epoch_busy = '0;
+  logic               [    NumChips-1:0]               chip_reset;
+  logic               [    NumChips-1:0]               force_quarantine;
+  logic               [    NumChips-1:0]               release_request;
+  logic                                                busy = 1'b1;
+  logic               [    NumChips-1:0]               link_locked = '0;
+  gld_health_e        [    NumChips-1:0]               health;
+  logic               [ EntryCountW-1:0]               open_entries = '0;
+  logic               [  PageCountW-1:0]               used_pages = '0;
+  gld_chip_counts_t   [CountSources-1:0][NumChips-1:0] chip_counts = '0;
+  gld_global_counts_t                                  global_counts = '0;
+
+  gld_regs #(
+      .cfg_t          (gld_cfg_t),
+      .counts_t       (gld_chip_counts_t),
+      .global_counts_t(gld_global_counts_t),
+      .CountSources   (CountSources)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .cfg_epoch       (cfg_epoch),
+      .cfg_now         (cfg_now),
+      .commit_request  (commit_request),
+      .epoch           (epoch),
+      .old_epoch_open  (old_epoch_open),
+      .sched_epoch_busy(sched_epoch_busy),
+      .chip_reset      (chip_reset),
+      .force_quarantine(force_quarantine),
+      .release_request (release_request),
+      .busy            (busy),
+      .link_locked     (link_locked),
+      .health          (health),
+      .open_entries    (open_entries),
+      .used_pages      (used_pages),
+      .chip_counts     (chip_counts),
+      .global_counts   (global_counts)
+  );
+
+  // Model state
+  logic [31:0] cfg_word[CfgRegs];
+  logic [31:0] ctrl_rw;
+  logic [31:0] bank_word[2][CfgRegs];
+  logic [31:0] now_word[CfgRegs];
+  logic pending;
+  logic pending_epoch;
+  logic drained_last;
+  logic clear_step;
+  logic [31:0] chip_model[NumChips][ChipCounters];
+  logic [31:0] global_model[GlobalCounters];
+  longint unsigned chip_step[NumChips][ChipCounters];
+  longint unsigned global_step[GlobalCounters];
+  logic [NumChips-1:0] release_expected;
+
+  // Statistics of what ran
+  int unsigned accesses = 0;
+  int unsigned slave_errors = 0;
+  int unsigned illegal_writes = 0;
+  int unsigned commits = 0;
+  int unsigned commits_refused = 0;
+  int unsigned clears = 0;
+  int unsigned counter_reads = 0;
+  int unsigned pending_clears = 0;
+  int unsigned first_cycle_accesses = 0;
+  int unsigned counter_wraps = 0;
+
+  function automatic int cfg_index(logic [11:0] address);
+    if (address[1:0] == 2'b00 && address >= AddrCfgFirst &&
+        address < AddrCfgFirst + 12'(4 * CfgRegs)) begin
+      return int'((address - AddrCfgFirst) >> 2);
+    end
+    return -1;
+  endfunction
+
+  function automatic logic cfg_word_legal(int index, logic [31:0] word);
+    case (index)
+      0: return word[15:0] != 0;
+      2: return (4 * word[8:0] <= 512) && (word[18:16] != 3'd7);
+      4: return word[25:16] <= word[9:0];
+      5: return word[22:16] <= word[6:0];
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  function automatic gld_cfg_t words_to_cfg(logic [31:0] words[CfgRegs]);
+    gld_cfg_t cfg;
+    cfg.timeout = words[0][15:0];
+    cfg.tot_threshold = words[1][3:0];
+    cfg.region_cap = words[1][27:16];
+    cfg.guarantee_pages = words[2][8:0];
+    cfg.pool_alpha_log2 = words[2][18:16];
+    cfg.credit_rate = words[3][11:0];
+    cfg.credit_depth = words[3][31:16];
+    cfg.busy_pages_high = words[4][9:0];
+    cfg.busy_pages_low = words[4][25:16];
+    cfg.busy_entries_high = words[5][6:0];
+    cfg.busy_entries_low = words[5][22:16];
+    cfg.status_period = words[6][15:0];
+    cfg.health_window = words[7][15:0];
+    cfg.health_errors = words[7][19:16];
+    cfg.lock_loss_limit = words[8][15:0];
+    return cfg;
+  endfunction
+
+  function automatic logic [15:0] chip_field(gld_chip_counts_t counts, int unsigned counter);
+    case (counter)
+      0: return 16'(counts.lock_loss);
+      1: return 16'(counts.bit_error);
+      2: return 16'(counts.crc_error);
+      3: return 16'(counts.region_received);
+      4: return 16'(counts.regions_masked);
+      5: return counts.regions_truncated;
+      6: return counts.regions_dropped;
+      7: return 16'(counts.fragment_late);
+      8: return 16'(counts.fragment_duplicate);
+      9: return 16'(counts.fragment_unmatched);
+      10: return 16'(counts.fragment_desync);
+      11: return 16'(counts.fragment_quarantined);
+      12: return 16'(counts.fragment_truncated);
+      13: return 16'(counts.fragment_lost);
+      14: return 16'(counts.data_outside);
+      15: return 16'(counts.timeout);
+      16: return 16'(counts.quarantine);
+      default: return 16'(counts.readback_overflow);
+    endcase
+  endfunction
+
+  function automatic logic global_field(gld_global_counts_t counts, int unsigned counter);
+    case (counter)
+      0: return counts.trigger_accepted;
+      1: return counts.trigger_rejected;
+      2: return counts.event_sent;
+      3: return counts.uplink_word;
+      4: return counts.busy_cycle;
+      default: return counts.monitor_packet;
+    endcase
+  endfunction
+
+  // Expected result of an access at this edge, from the model before the edge
+  function automatic void expect_access(output logic [31:0] read_value, output logic error,
+                                        output logic read_only);
+    int index = cfg_index(paddr);
+    logic [31:0] mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+    read_value = '0;
+    error = 1'b0;
+    read_only = 1'b1;
+    if (paddr[1:0] != 2'b00) begin
+      error = 1'b1;
+    end else if (paddr == AddrId) begin
+      read_value = 32'h474C_4401;
+    end else if (paddr == AddrCtrl) begin
+      read_only  = 1'b0;
+      read_value = ctrl_rw;
+      if (pwrite && pstrb[0] && pwdata[0] && pending) begin
+        error = 1'b1;
+      end
+    end else if (paddr == AddrStatus) begin
+      read_value = {8'h00, health, 4'h0, link_locked, 5'h00, epoch, busy, pending};
+    end else if (paddr == AddrOccupancy) begin
+      read_value = {6'h00, used_pages, 9'h000, open_entries};
+    end else if (index >= 0) begin
+      read_only  = 1'b0;
+      read_value = cfg_word[index];
+      if (pwrite && !cfg_word_legal(index, (cfg_word[index] & ~mask) | (pwdata & mask))) begin
+        error = 1'b1;
+      end
+    end else if (paddr >= AddrGlobal && paddr < AddrGlobal + 12'(4 * GlobalCounters)) begin
+      read_value = global_model[(paddr-AddrGlobal)>>2];
+    end else if (paddr >= AddrChip && paddr < 12'h300 && paddr[6:2] < 5'(ChipCounters)) begin
+      read_value = chip_model[(paddr-AddrChip)>>7][paddr[6:2]];
+      counter_reads++;
+    end else begin
+      error = 1'b1;
+    end
+    if (pwrite && read_only) begin
+      error = 1'b1;
+    end
+    if (error || pwrite) begin
+      read_value = '0;
+    end
+  endfunction
+
+  // Model, stepped on every edge
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (cfg_word[i]) begin
+        cfg_word[i] = CfgResetWord[i];
+        now_word[i] = CfgResetWord[i];
+        bank_word[0][i] = CfgResetWord[i];
+        bank_word[1][i] = CfgResetWord[i];
+      end
+      ctrl_rw = '0;
+      pending = 1'b0;
+      pending_epoch = 1'b0;
+      drained_last = 1'b0;
+      clear_step = 1'b0;
+      release_expected = '0;
+      foreach (chip_model[c, n]) begin
+        chip_model[c][n] = '0;
+        chip_step[c][n]  = 0;
+      end
+      foreach (global_model[n]) begin
+        global_model[n] = '0;
+        global_step[n]  = 0;
+      end
+    end else begin
+      logic [31:0] read_value;
+      logic error;
+      logic read_only;
+      logic drained;
+      automatic logic clear_now = 1'b0;
+      automatic logic [31:0] mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+      automatic logic commit_now = 1'b0;
+
+      // Pending commit: cleared on the second drained cycle in a row
+      drained = pending && (epoch != pending_epoch) && !old_epoch_open &&
+          !sched_epoch_busy[pending_epoch];
+
+      // Outputs before this edge
+      if (chip_reset !== ctrl_rw[11:8] || force_quarantine !== ctrl_rw[19:16]) begin
+        $error("cycle %0d: chip_reset %b force_quarantine %b, expected %b %b", cycle, chip_reset,
+               force_quarantine, ctrl_rw[11:8], ctrl_rw[19:16]);
+        errors++;
+      end
+      if (release_request !== release_expected) begin
+        $error("cycle %0d: release_request %b, expected %b", cycle, release_request,
+               release_expected);
+        errors++;
+      end
+      if (cfg_now !== words_to_cfg(
+              now_word
+          ) || cfg_epoch[0] !== words_to_cfg(
+              bank_word[0]
+          ) || cfg_epoch[1] !== words_to_cfg(
+              bank_word[1]
+          )) begin
+        $error("cycle %0d: configuration banks differ from the model", cycle);
+        errors++;
+      end
+      release_expected = '0;
+
+      // Access completing on this edge
+      if (psel && penable) begin
+        accesses++;
+        if (!pready) begin
+          $error("cycle %0d: pready low in an access phase", cycle);
+          errors++;
+        end
+        expect_access(read_value, error, read_only);
+        if (prdata !== read_value || pslverr !== error) begin
+          $error("cycle %0d: %s 0x%03h data %h strobes %b: prdata %h pslverr %b, expected %h %b",
+                 cycle, pwrite ? "write" : "read", paddr, pwdata, pstrb, prdata, pslverr,
+                 read_value, error);
+          errors++;
+        end
+        slave_errors += error;
+        if (error && pwrite && !read_only && paddr[1:0] == 2'b00) begin
+          if (paddr == AddrCtrl) begin
+            commits_refused++;
+          end else begin
+            illegal_writes++;
+          end
+        end
+        if (pwrite && !error) begin
+          automatic int index = cfg_index(paddr);
+          if (index >= 0) begin
+            cfg_word[index] = ((cfg_word[index] & ~mask) | (pwdata & mask)) & CfgMask[index];
+          end else if (paddr == AddrCtrl) begin
+            automatic logic [31:0] word = (ctrl_rw & ~mask) | (pwdata & mask);
+            ctrl_rw = word & CtrlMask;
+            release_expected = word[23:20];
+            clear_now = word[1];
+            clears += word[1];
+            if (word[0]) begin
+              foreach (cfg_word[i]) begin
+                now_word[i] = cfg_word[i];
+                bank_word[!epoch][i] = cfg_word[i];
+              end
+              commit_now = 1'b1;
+              commits++;
+            end
+          end
+        end
+      end else if (pslverr !== 1'b0 || prdata !== '0) begin
+        $error("cycle %0d: pslverr or prdata outside an access", cycle);
+        errors++;
+      end
+
+      if (commit_now) begin
+        pending = 1'b1;
+        pending_epoch = epoch;
+      end else if (drained && drained_last) begin
+        pending = 1'b0;
+        pending_clears++;
+      end
+      drained_last = drained;
+
+      // Counters move one edge after their sources, and the clear drops that cycle's steps
+      foreach (chip_model[c, n]) begin
+        automatic logic [31:0] previous = chip_model[c][n];
+        chip_model[c][n] = clear_step ? '0 : chip_model[c][n] + 32'(chip_step[c][n]);
+        counter_wraps += (!clear_step && chip_model[c][n] < previous);
+        chip_step[c][n] = 0;
+        for (int unsigned s = 0; s < CountSources; s++) begin
+          chip_step[c][n] += chip_field(chip_counts[s][c], n);
+        end
+      end
+      foreach (global_model[n]) begin
+        global_model[n] = clear_step ? '0 : global_model[n] + 32'(global_step[n]);
+        global_step[n]  = global_field(global_counts, n);
+      end
+      clear_step = clear_now;
+    end
+  end
+
+  // Event core: takes a commit some cycles after the request, then drains the old epoch
+  int unsigned take_delay = 0;
+  bit take_waiting = 1'b0;
+  int unsigned open_left = 0;
+  int unsigned sched_start = 0;
+  int unsigned sched_left = 0;
+  bit old_epoch;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      epoch = 1'b0;
+      old_epoch_open = 1'b0;
+      sched_epoch_busy = '0;
+      take_waiting = 1'b0;
+      open_left = 0;
+      sched_left = 0;
+      sched_start = 0;
+    end else begin
+      if (commit_request) begin
+        take_waiting = 1'b1;
+        take_delay   = $urandom_range(3) == 0 ? 1 : $urandom_range(12, 1);
+      end
+      if (take_waiting) begin
+        if (take_delay == 0) begin
+          take_waiting = 1'b0;
+          old_epoch = epoch;
+          epoch = !epoch;
+          open_left = $urandom_range(2) == 0 ? 0 : $urandom_range(20);
+          sched_start = $urandom_range(open_left + 1);
+          sched_left = $urandom_range(2) == 0 ? 0 : $urandom_range(15);
+        end else begin
+          take_delay--;
+        end
+      end
+      // The old epoch's entries leave the table, then its events leave the scheduler. A gap
+      // of one cycle between the two tests that a single drained cycle is not enough.
+      old_epoch_open = (open_left != 0);
+      if (open_left != 0) begin
+        open_left--;
+      end
+      if (sched_start != 0) begin
+        sched_start--;
+        sched_epoch_busy[old_epoch] = 1'b0;
+      end else if (sched_left != 0) begin
+        sched_left--;
+        sched_epoch_busy[old_epoch] = 1'b1;
+      end else begin
+        sched_epoch_busy[old_epoch] = 1'b0;
+      end
+      // Events of the new epoch come and go at random
+      sched_epoch_busy[epoch] = ($urandom_range(1) == 0);
+    end
+  end
+
+  // Status inputs and counter sources
+  bit count_traffic = 1'b0;
+  bit big_steps = 1'b0;
+  bit every_source = 1'b0;
+
+  always @(negedge clk) begin
+    busy = $urandom_range(1);
+    link_locked = NumChips'($urandom());
+    for (int unsigned c = 0; c < NumChips; c++) begin
+      health[c] = gld_health_e'($urandom_range(3));
+    end
+    open_entries = EntryCountW'($urandom());
+    used_pages = PageCountW'($urandom());
+    chip_counts = '0;
+    global_counts = '0;
+    if (count_traffic) begin
+      for (int unsigned s = 0; s < CountSources; s++) begin
+        for (int unsigned c = 0; c < NumChips; c++) begin
+          if (every_source || $urandom_range(3) == 0) begin
+            chip_counts[s][c] = random_counts(big_steps);
+          end
+        end
+      end
+      global_counts = 6'($urandom());
+      if (every_source) begin
+        global_counts = '1;
+      end
+    end
+  end
+
+  function automatic gld_chip_counts_t random_counts(bit big);
+    gld_chip_counts_t counts;
+    logic [31:0] bits = $urandom();
+    counts.lock_loss = bits[0];
+    counts.bit_error = bits[1];
+    counts.crc_error = bits[2];
+    counts.region_received = bits[3];
+    counts.regions_masked = bits[7:4];
+    counts.fragment_late = bits[8];
+    counts.fragment_duplicate = bits[9];
+    counts.fragment_unmatched = bits[10];
+    counts.fragment_desync = bits[11];
+    counts.fragment_quarantined = bits[12];
+    counts.fragment_truncated = bits[13];
+    counts.fragment_lost = bits[14];
+    counts.data_outside = bits[15];
+    counts.timeout = bits[16];
+    counts.quarantine = bits[17];
+    counts.readback_overflow = bits[18];
+    counts.regions_truncated = big ? 16'($urandom_range(65535, 49152)) : 16'($urandom_range(3));
+    counts.regions_dropped = big ? 16'($urandom_range(65535, 49152)) : 16'($urandom_range(3));
+    return counts;
+  endfunction
+
+  // Bus functional model
+  task automatic apb(input bit write, input logic [11:0] address, input logic [31:0] data,
+                     input logic [3:0] strobes);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = address;
+    pwdata = data;
+    pstrb = write ? strobes : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic write_reg(input logic [11:0] address, input logic [31:0] data);
+    apb(1'b1, address, data, 4'hF);
+  endtask
+
+  task automatic read_reg(input logic [11:0] address);
+    apb(1'b0, address, '0, 4'h0);
+  endtask
+
+  function automatic logic [11:0] random_address();
+    case ($urandom_range(
+        9
+    ))
+      0: return AddrId + 12'(4 * $urandom_range(3));
+      1, 2: return AddrCtrl;
+      3, 4, 5: return AddrCfgFirst + 12'(4 * $urandom_range(CfgRegs - 1));
+      6: return AddrGlobal + 12'(4 * $urandom_range(7));
+      7: return AddrChip + 12'(128 * $urandom_range(3)) + 12'(4 * $urandom_range(31));
+      8: return 12'(4 * $urandom_range(1023));
+      default: return 12'($urandom());
+    endcase
+  endfunction
+
+  function automatic logic [31:0] random_data(logic [11:0] address);
+    logic [31:0] data = $urandom();
+    if (address == AddrCtrl) begin
+      // Commit and clear now and then, so that most commits find the epoch idle
+      data[0] = ($urandom_range(7) == 0);
+      data[1] = ($urandom_range(7) == 0);
+    end else if ($urandom_range(1) == 0) begin
+      data = data & 32'h0000_03FF;
+    end
+    return data;
+  endfunction
+
+  task automatic random_accesses(int unsigned count);
+    repeat (count) begin
+      logic [11:0] address = random_address();
+      bit write = $urandom_range(1);
+      apb(write, address, random_data(address), 4'($urandom()));
+    end
+  endtask
+
+  // Every reset value through the bus
+  task automatic read_every_register();
+    read_reg(AddrId);
+    read_reg(AddrCtrl);
+    read_reg(AddrStatus);
+    read_reg(AddrOccupancy);
+    for (int unsigned i = 0; i < CfgRegs; i++) begin
+      read_reg(AddrCfgFirst + 12'(4 * i));
+    end
+    for (int unsigned i = 0; i < GlobalCounters; i++) begin
+      read_reg(AddrGlobal + 12'(4 * i));
+    end
+    for (int unsigned c = 0; c < NumChips; c++) begin
+      for (int unsigned n = 0; n < ChipCounters; n++) begin
+        read_reg(AddrChip + 12'(128 * c + 4 * n));
+      end
+    end
+  endtask
+
+  task automatic directed_accesses();
+    // Read-only registers refuse writes
+    write_reg(AddrId, 32'h0);
+    write_reg(AddrStatus, 32'hFFFF_FFFF);
+    write_reg(AddrOccupancy, 32'h1);
+    write_reg(AddrGlobal, 32'h5);
+    write_reg(AddrChip + 12'h084, 32'h5);
+    // Illegal values, also made by strobes
+    write_reg(AddrCfgFirst, 32'h0000_0000);
+    write_reg(AddrCfgFirst, 32'hFFFF_0000);
+    apb(1'b1, AddrCfgFirst, 32'h0000_0000, 4'b0001);
+    apb(1'b1, AddrCfgFirst, 32'h0000_0000, 4'b0011);
+    apb(1'b1, AddrCfgFirst, 32'h0000_0001, 4'b0001);
+    write_reg(AddrCfgFirst + 12'h008, 32'h0007_0010);
+    write_reg(AddrCfgFirst + 12'h008, 32'h0006_0081);
+    write_reg(AddrCfgFirst + 12'h008, 32'h0006_0080);
+    write_reg(AddrCfgFirst + 12'h010, 32'h0100_00FF);
+    write_reg(AddrCfgFirst + 12'h010, 32'h0100_0100);
+    apb(1'b1, AddrCfgFirst + 12'h010, 32'h0300_0000, 4'b1000);
+    write_reg(AddrCfgFirst + 12'h014, 32'h0011_0010);
+    write_reg(AddrCfgFirst + 12'h014, 32'h0010_0010);
+    apb(1'b1, AddrCfgFirst + 12'h014, 32'h0000_0000, 4'b0000);
+    // Misaligned, unmapped and CAM addresses
+    foreach (UnmappedAddress[i]) begin
+      read_reg(UnmappedAddress[i]);
+      write_reg(UnmappedAddress[i], 32'h8001_0203);
+    end
+    // Control bits, release pulses and strobes on CTRL
+    write_reg(AddrCtrl, 32'h00F5_0300);
+    read_reg(AddrCtrl);
+    apb(1'b1, AddrCtrl, 32'h0000_0000, 4'b0010);
+    apb(1'b1, AddrCtrl, 32'h0000_0000, 4'b0100);
+    apb(1'b1, AddrCtrl, 32'h0000_0003, 4'b0000);
+    read_reg(AddrCtrl);
+  endtask
+
+  // A commit that the core takes, a refused second commit, then the drain
+  task automatic commit_sequence();
+    write_reg(AddrCfgFirst + 12'h004, 32'($urandom()) & 32'h0FFF_000F);
+    write_reg(AddrCtrl, 32'h0000_0001);
+    read_reg(AddrStatus);
+    write_reg(AddrCtrl, 32'h0000_0001);
+    write_reg(AddrCfgFirst, 32'h0000_0100 + 32'($urandom_range(255)));
+    repeat (50) begin
+      read_reg(AddrStatus);
+    end
+    write_reg(AddrCtrl, 32'h0000_0001);
+  endtask
+
+  // An increment in the cycle of a clear write, from every source
+  task automatic clear_with_increments();
+    every_source = 1'b1;
+    write_reg(AddrCtrl, 32'h0000_0002);
+    every_source = 1'b0;
+    for (int unsigned n = 0; n < ChipCounters; n++) begin
+      read_reg(AddrChip + 12'(4 * n));
+    end
+    for (int unsigned n = 0; n < GlobalCounters; n++) begin
+      read_reg(AddrGlobal + 12'(4 * n));
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
+      max_cycles = 200000;
+    end
+    for (int unsigned c = 0; c < NumChips; c++) begin
+      health[c] = HealthNormal;
+    end
+
+    // An access held through reset completes on the first edge after it
+    #1ns rst_n = 1'b0;
+    @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = AddrCfgFirst;
+    pwdata = 32'h0000_1234;
+    pstrb  = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (3) @(negedge clk);
+    if (pready !== 1'b0 || pslverr !== 1'b0 || prdata !== '0) begin
+      $error("APB outputs active in reset");
+      errors++;
+    end
+    rst_n = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    first_cycle_accesses++;
+    read_reg(AddrCfgFirst);
+
+    // Reset values, access types and illegal values
+    read_every_register();
+    directed_accesses();
+
+    // Reset in mid-access, then every reset value again
+    @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = AddrCfgFirst + 12'h004;
+    pwdata = 32'h0123_0005;
+    pstrb  = 4'hF;
+    @(negedge clk);
+    rst_n   = 1'b0;
+    penable = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    read_every_register();
+
+    // Commits against the core's epoch
+    repeat (12) begin
+      commit_sequence();
+    end
+
+    // Counters with reads between increments from every source
+    count_traffic = 1'b1;
+    random_accesses(300);
+    repeat (4) begin
+      clear_with_increments();
+      random_accesses(100);
+    end
+
+    // Large steps wrap the 32-bit counters
+    big_steps = 1'b1;
+    every_source = 1'b1;
+    repeat (5000) begin
+      read_reg(AddrChip + 12'(128 * $urandom_range(3) + 4 * $urandom_range(4, 7)));
+    end
+    big_steps = 1'b0;
+    every_source = 1'b0;
+    clear_with_increments();
+
+    // Everything at random
+    random_accesses(3000);
+    count_traffic = 1'b0;
+    repeat (4) @(negedge clk);
+
+    $display("accesses %0d, errors %0d, illegal writes %0d, commits %0d refused %0d drained %0d",
+             accesses, slave_errors, illegal_writes, commits, commits_refused, pending_clears);
+    $display("clears %0d, counter reads %0d, counter wraps %0d", clears, counter_reads,
+             counter_wraps);
+    if (illegal_writes < 8 || commits < 12 || commits_refused < 8 || pending_clears < 10 ||
+        clears < 5 || counter_reads < 1000 || counter_wraps == 0 || first_cycle_accesses == 0) begin
+      $error("a planned case never ran");
+      errors++;
+    end
+    if (errors != 0) begin
+      $fatal(1, "%0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,48 @@
+// Trigger throttle
+//
+// busy rises on the edge after the used pages or the open entries reach their high mark, and
+// falls on the edge after both are at or below their low marks. Reaching a high mark wins
+// when both hold, which can only happen with a low mark equal to its high mark.
+module gld_trigger_throttle
+  import gld_pkg::*;
+#(
+    parameter type cfg_t = gld_pkg::gld_cfg_t
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
+    // Only the busy marks are read
+    // verilator lint_off UNUSEDSIGNAL
+    input  cfg_t                   cfg_now,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic [ PageCountW-1:0] used_pages,
+    input  logic [EntryCountW-1:0] open_entries,
+    output logic                   busy
+);
+
+  logic reach_high;
+  logic below_low;
+
+  assign reach_high = (used_pages >= cfg_now.busy_pages_high)
+      || (open_entries >= cfg_now.busy_entries_high);
+  assign below_low = (used_pages <= cfg_now.busy_pages_low)
+      && (open_entries <= cfg_now.busy_entries_low);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= 1'b1;
+    end else if (reach_high) begin
+      busy <= 1'b1;
+    end else if (below_low) begin
+      busy <= 1'b0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  rise_at_high_a :
+  assert property (@(posedge clk) disable iff (!rst_n) reach_high |=> busy);
+
+  fall_only_below_low_a :
+  assert property (@(posedge clk) disable iff (!rst_n) busy ##1 !busy |-> $past(below_low));
+`endif
+
+endmodule

@@ -1,0 +1,364 @@
+// Registers and counters
+//
+// An APB4 slave with no wait state. Configuration writes land in a shadow copy, and a commit
+// copies the shadow into the epoch bank not in use and into cfg_now. The commit then stays
+// pending until the event core has switched epochs and no event of the old epoch is left in
+// the table or the uplink scheduler. The CAM registers answer with an error, as no CAM is built.
+module gld_regs
+  import gld_pkg::*;
+#(
+    parameter type cfg_t = gld_pkg::gld_cfg_t,
+    parameter type counts_t = gld_pkg::gld_chip_counts_t,
+    parameter type global_counts_t = gld_pkg::gld_global_counts_t,
+    parameter int unsigned CountSources = 6
+) (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            psel,
+    input  logic                                            penable,
+    input  logic                                            pwrite,
+    input  logic           [    ApbAddrW-1:0]               paddr,
+    input  logic           [    ApbDataW-1:0]               pwdata,
+    input  logic           [  ApbDataW/8-1:0]               pstrb,
+    output logic           [    ApbDataW-1:0]               prdata,
+    output logic                                            pready,
+    output logic                                            pslverr,
+    output cfg_t           [             1:0]               cfg_epoch,
+    output cfg_t                                            cfg_now,
+    output logic                                            commit_request,
+    input  logic                                            epoch,
+    input  logic                                            old_epoch_open,
+    input  logic           [             1:0]               sched_epoch_busy,
+    output logic           [    NumChips-1:0]               chip_reset,
+    output logic           [    NumChips-1:0]               force_quarantine,
+    output logic           [    NumChips-1:0]               release_request,
+    input  logic                                            busy,
+    input  logic           [    NumChips-1:0]               link_locked,
+    input  gld_health_e    [    NumChips-1:0]               health,
+    input  logic           [ EntryCountW-1:0]               open_entries,
+    input  logic           [  PageCountW-1:0]               used_pages,
+    input  counts_t        [CountSources-1:0][NumChips-1:0] chip_counts,
+    input  global_counts_t                                  global_counts
+);
+
+  // Register map
+  localparam logic [ApbAddrW-1:0] AddrId = 12'h000;
+  localparam logic [ApbAddrW-1:0] AddrCtrl = 12'h004;
+  localparam logic [ApbAddrW-1:0] AddrStatus = 12'h008;
+  localparam logic [ApbAddrW-1:0] AddrOccupancy = 12'h00C;
+  localparam logic [ApbAddrW-1:0] AddrTimeout = 12'h010;
+  localparam logic [ApbAddrW-1:0] AddrFilter = 12'h014;
+  localparam logic [ApbAddrW-1:0] AddrQuota = 12'h018;
+  localparam logic [ApbAddrW-1:0] AddrCredit = 12'h01C;
+  localparam logic [ApbAddrW-1:0] AddrBusyPages = 12'h020;
+  localparam logic [ApbAddrW-1:0] AddrBusyEntries = 12'h024;
+  localparam logic [ApbAddrW-1:0] AddrStatusPeriod = 12'h028;
+  localparam logic [ApbAddrW-1:0] AddrHealth = 12'h02C;
+  localparam logic [ApbAddrW-1:0] AddrLockLossLimit = 12'h030;
+  localparam logic [ApbAddrW-1:0] AddrGlobalCounters = 12'h080;
+  localparam logic [ApbAddrW-1:0] AddrChipCounters = 12'h100;
+  localparam logic [ApbAddrW-1:0] AddrChipCountersEnd = 12'h300;
+  localparam logic [ApbDataW-1:0] BlockId = 32'h474C_4401;
+  localparam int unsigned MaxGuarantee = Pages / NumChips;
+  localparam logic [2:0] IllegalPoolAlpha = 3'd7;
+
+  // CTRL fields
+  localparam int unsigned CtrlCommit = 0;
+  localparam int unsigned CtrlCounterClear = 1;
+  localparam int unsigned CtrlChipResetLsb = 8;
+  localparam int unsigned CtrlForceQuarantineLsb = 16;
+  localparam int unsigned CtrlReleaseLsb = 20;
+
+  // Configuration register layouts
+  function automatic logic [ApbDataW-1:0] cfg_word(input cfg_t cfg,
+                                                   input logic [ApbAddrW-1:0] address);
+    logic [ApbDataW-1:0] word;
+    word = '0;
+    case (address)
+      AddrTimeout: word[15:0] = cfg.timeout;
+      AddrFilter: begin
+        word[3:0]   = cfg.tot_threshold;
+        word[27:16] = cfg.region_cap;
+      end
+      AddrQuota: begin
+        word[8:0]   = cfg.guarantee_pages;
+        word[18:16] = cfg.pool_alpha_log2;
+      end
+      AddrCredit: begin
+        word[11:0]  = cfg.credit_rate;
+        word[31:16] = cfg.credit_depth;
+      end
+      AddrBusyPages: begin
+        word[9:0]   = cfg.busy_pages_high;
+        word[25:16] = cfg.busy_pages_low;
+      end
+      AddrBusyEntries: begin
+        word[6:0]   = cfg.busy_entries_high;
+        word[22:16] = cfg.busy_entries_low;
+      end
+      AddrStatusPeriod: word[15:0] = cfg.status_period;
+      AddrHealth: begin
+        word[15:0]  = cfg.health_window;
+        word[19:16] = cfg.health_errors;
+      end
+      AddrLockLossLimit: word[15:0] = cfg.lock_loss_limit;
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  function automatic cfg_t cfg_written(input cfg_t cfg, input logic [ApbAddrW-1:0] address,
+                                       input logic [ApbDataW-1:0] word);
+    cfg_t result;
+    result = cfg;
+    case (address)
+      AddrTimeout: result.timeout = word[15:0];
+      AddrFilter: begin
+        result.tot_threshold = word[3:0];
+        result.region_cap = word[27:16];
+      end
+      AddrQuota: begin
+        result.guarantee_pages = word[8:0];
+        result.pool_alpha_log2 = word[18:16];
+      end
+      AddrCredit: begin
+        result.credit_rate  = word[11:0];
+        result.credit_depth = word[31:16];
+      end
+      AddrBusyPages: begin
+        result.busy_pages_high = word[9:0];
+        result.busy_pages_low  = word[25:16];
+      end
+      AddrBusyEntries: begin
+        result.busy_entries_high = word[6:0];
+        result.busy_entries_low  = word[22:16];
+      end
+      AddrStatusPeriod: result.status_period = word[15:0];
+      AddrHealth: begin
+        result.health_window = word[15:0];
+        result.health_errors = word[19:16];
+      end
+      AddrLockLossLimit: result.lock_loss_limit = word[15:0];
+      default: result = cfg;
+    endcase
+    return result;
+  endfunction
+
+  // The shadow is always legal, so checking the whole candidate checks the written register
+  // Only the fields that have illegal values are read
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic cfg_legal(input cfg_t cfg);
+    return (cfg.timeout != '0) && (cfg.guarantee_pages <= PageW'(MaxGuarantee))
+        && (cfg.pool_alpha_log2 != IllegalPoolAlpha) && (cfg.busy_pages_low <= cfg.busy_pages_high)
+        && (cfg.busy_entries_low <= cfg.busy_entries_high);
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Access decode
+  logic                access;
+  logic                aligned;
+  logic                is_id;
+  logic                is_ctrl;
+  logic                is_status;
+  logic                is_occupancy;
+  logic                is_cfg;
+  logic                is_global_counter;
+  logic                is_chip_counter;
+  logic                mapped;
+  logic                read_only;
+  logic [   ChipW-1:0] counter_chip;
+  logic [         4:0] counter_index;
+  logic [         2:0] global_index;
+  logic [ApbDataW-1:0] strobe_mask;
+  logic [ApbDataW-1:0] ctrl_word;
+  logic [ApbDataW-1:0] written_word;
+  logic                commit_bit;
+  logic [ApbDataW-1:0] current_word;
+  logic                illegal;
+  logic                error;
+  logic                write_ok;
+
+  assign pready = rst_n;
+  assign access = psel && penable && rst_n;
+  assign aligned = paddr[1:0] == 2'b00;
+  assign is_id = paddr == AddrId;
+  assign is_ctrl = paddr == AddrCtrl;
+  assign is_status = paddr == AddrStatus;
+  assign is_occupancy = paddr == AddrOccupancy;
+  assign is_cfg = aligned && (paddr >= AddrTimeout) && (paddr <= AddrLockLossLimit);
+  assign global_index = paddr[4:2];
+  assign is_global_counter = aligned && (paddr[ApbAddrW-1:5] == AddrGlobalCounters[ApbAddrW-1:5])
+      && (global_index < 3'(GlobalCounters));
+  assign counter_chip = ChipW'(paddr[9:7] - 3'd2);
+  assign counter_index = paddr[6:2];
+  assign is_chip_counter = aligned && (paddr >= AddrChipCounters) && (paddr < AddrChipCountersEnd)
+      && (counter_index < 5'(ChipCounters));
+  assign mapped = is_id || is_ctrl || is_status || is_occupancy || is_cfg || is_global_counter
+      || is_chip_counter;
+  assign read_only = is_id || is_status || is_occupancy || is_global_counter || is_chip_counter;
+
+  always_comb begin
+    for (int unsigned byte_index = 0; byte_index < ApbDataW / 8; byte_index++) begin
+      strobe_mask[byte_index*8+:8] = {8{pstrb[byte_index]}};
+    end
+  end
+
+  // Configuration shadow and epochs
+  cfg_t shadow;
+  cfg_t candidate;
+  logic commit;
+  logic commit_pending;
+  logic commit_epoch;
+  logic drained;
+  logic drained_last;
+
+  // Control bits
+  logic counter_clear;
+
+  always_comb begin
+    ctrl_word = '0;
+    ctrl_word[CtrlChipResetLsb+:NumChips] = chip_reset;
+    ctrl_word[CtrlForceQuarantineLsb+:NumChips] = force_quarantine;
+  end
+
+  assign current_word = is_ctrl ? ctrl_word : cfg_word(shadow, paddr);
+  assign written_word = (current_word & ~strobe_mask) | (pwdata & strobe_mask);
+  assign candidate = cfg_written(shadow, paddr, written_word);
+  assign commit_bit = is_ctrl && written_word[CtrlCommit];
+  assign illegal = is_cfg && !cfg_legal(candidate);
+  assign error = !mapped || (pwrite && (read_only || illegal || (commit_bit && commit_pending)));
+  assign write_ok = access && pwrite && !error;
+  assign commit = write_ok && commit_bit;
+
+  // Control register and pulses
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chip_reset <= '0;
+      force_quarantine <= '0;
+      release_request <= '0;
+      counter_clear <= 1'b0;
+      commit_request <= 1'b0;
+    end else begin
+      if (write_ok && is_ctrl) begin
+        chip_reset <= written_word[CtrlChipResetLsb+:NumChips];
+        force_quarantine <= written_word[CtrlForceQuarantineLsb+:NumChips];
+      end
+      release_request <= (write_ok && is_ctrl) ? written_word[CtrlReleaseLsb+:NumChips] : '0;
+      counter_clear   <= write_ok && is_ctrl && written_word[CtrlCounterClear];
+      commit_request  <= commit;
+    end
+  end
+
+  // Shadow, banks and the commit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow <= cfg_t'(CfgReset);
+      cfg_now <= cfg_t'(CfgReset);
+      cfg_epoch <= {cfg_t'(CfgReset), cfg_t'(CfgReset)};
+    end else begin
+      if (write_ok && is_cfg) begin
+        shadow <= cfg_written(shadow, paddr, written_word);
+      end
+      if (commit) begin
+        cfg_now <= shadow;
+        cfg_epoch[!epoch] <= shadow;
+      end
+    end
+  end
+
+  // The old epoch must stay drained for two cycles, so that an event passing from the table
+  // to the scheduler is never missed between the two busy signals.
+  assign drained = commit_pending && (epoch != commit_epoch) && !old_epoch_open
+      && !sched_epoch_busy[commit_epoch];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_pending <= 1'b0;
+      commit_epoch   <= 1'b0;
+      drained_last   <= 1'b0;
+    end else begin
+      drained_last <= drained;
+      if (commit) begin
+        commit_pending <= 1'b1;
+        commit_epoch   <= epoch;
+      end else if (drained && drained_last) begin
+        commit_pending <= 1'b0;
+      end
+    end
+  end
+
+  // Counters
+  logic [NumChips-1:0][ChipCounters-1:0][CounterW-1:0] chip_value;
+  logic [GlobalCounters-1:0][CounterW-1:0] global_value;
+
+  gld_regs_counters #(
+      .counts_t       (counts_t),
+      .global_counts_t(global_counts_t),
+      .CountSources   (CountSources)
+  ) u_counters (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .chip_counts  (chip_counts),
+      .global_counts(global_counts),
+      .clear        (counter_clear),
+      .chip_value   (chip_value),
+      .global_value (global_value)
+  );
+
+  // Read data
+  logic [ApbDataW-1:0] read_word;
+
+  always_comb begin
+    read_word = '0;
+    if (is_id) begin
+      read_word = BlockId;
+    end else if (is_ctrl) begin
+      read_word = ctrl_word;
+    end else if (is_status) begin
+      read_word[0] = commit_pending;
+      read_word[1] = busy;
+      read_word[2] = epoch;
+      read_word[11:8] = link_locked;
+      for (int unsigned chip = 0; chip < NumChips; chip++) begin
+        read_word[16+2*chip+:2] = health[chip];
+      end
+    end else if (is_occupancy) begin
+      read_word[EntryCountW-1:0] = open_entries;
+      read_word[16+:PageCountW]  = used_pages;
+    end else if (is_cfg) begin
+      read_word = cfg_word(shadow, paddr);
+    end else if (is_global_counter) begin
+      read_word = global_value[global_index];
+    end else if (is_chip_counter) begin
+      read_word = chip_value[counter_chip][counter_index];
+    end
+  end
+
+  assign prdata  = (access && !pwrite && !error) ? read_word : '0;
+  assign pslverr = access && error;
+
+`ifndef SYNTHESIS
+  apb_enable_with_select_a :
+  assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
+
+  pslverr_only_in_access_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
+
+  commit_only_when_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !commit_pending);
+
+  commit_request_pulse_a :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_request |=> !commit_request);
+
+  release_pulse_a :
+  assert property (@(posedge clk) disable iff (!rst_n) release_request != '0 |=> release_request == '0);
+
+  shadow_legal_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_legal(shadow) && cfg_legal(cfg_now));
+
+  // The event core switches epochs only to take a commit
+  epoch_stable_without_commit_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !commit_pending |=> $stable(epoch));
+`endif
+
+endmodule

@@ -1,0 +1,116 @@
+// Per-chip and global event counters
+//
+// Every unit reports its increments each cycle. We add the sources of each counter into a
+// registered step and add that step to the 32-bit counter on the next edge, so a counter moves
+// one edge after its sources report. The clear is taken on that same edge, which drops exactly
+// the increments reported in the cycle of the clear write.
+module gld_regs_counters
+  import gld_pkg::*;
+#(
+    parameter type counts_t = gld_pkg::gld_chip_counts_t,
+    parameter type global_counts_t = gld_pkg::gld_global_counts_t,
+    parameter int unsigned CountSources = 6
+) (
+    input  logic                                                                clk,
+    input  logic                                                                rst_n,
+    input  counts_t        [  CountSources-1:0][    NumChips-1:0]               chip_counts,
+    input  global_counts_t                                                      global_counts,
+    input  logic                                                                clear,
+    output logic           [      NumChips-1:0][ChipCounters-1:0][CounterW-1:0] chip_value,
+    output logic           [GlobalCounters-1:0][    CounterW-1:0]               global_value
+);
+
+  localparam int unsigned SourceW = $clog2(CountSources);
+  localparam int unsigned StepW = TrailerCountW + SourceW;
+
+  typedef logic [ChipCounters-1:0][TrailerCountW-1:0] chip_steps_t;
+
+  // One step per counter from one source
+  function automatic chip_steps_t source_steps(input counts_t counts);
+    chip_steps_t steps;
+    steps = '0;
+    steps[CntLockLosses] = TrailerCountW'(counts.lock_loss);
+    steps[CntBitErrors] = TrailerCountW'(counts.bit_error);
+    steps[CntCrcErrors] = TrailerCountW'(counts.crc_error);
+    steps[CntRegionsReceived] = TrailerCountW'(counts.region_received);
+    steps[CntRegionsMasked] = TrailerCountW'(counts.regions_masked);
+    steps[CntRegionsTruncated] = counts.regions_truncated;
+    steps[CntRegionsDropped] = counts.regions_dropped;
+    steps[CntFragmentsLate] = TrailerCountW'(counts.fragment_late);
+    steps[CntFragmentsDuplicate] = TrailerCountW'(counts.fragment_duplicate);
+    steps[CntFragmentsUnmatched] = TrailerCountW'(counts.fragment_unmatched);
+    steps[CntFragmentsDesync] = TrailerCountW'(counts.fragment_desync);
+    steps[CntFragmentsQuarant] = TrailerCountW'(counts.fragment_quarantined);
+    steps[CntFragmentsTruncated] = TrailerCountW'(counts.fragment_truncated);
+    steps[CntFragmentsLost] = TrailerCountW'(counts.fragment_lost);
+    steps[CntDataOutside] = TrailerCountW'(counts.data_outside);
+    steps[CntTimeouts] = TrailerCountW'(counts.timeout);
+    steps[CntQuarantines] = TrailerCountW'(counts.quarantine);
+    steps[CntReadbackOverflows] = TrailerCountW'(counts.readback_overflow);
+    return steps;
+  endfunction
+
+  // Steps summed over the sources
+  logic [NumChips-1:0][ChipCounters-1:0][StepW-1:0] chip_step_sum;
+  logic [NumChips-1:0][ChipCounters-1:0][StepW-1:0] chip_step;
+  logic [GlobalCounters-1:0] global_step;
+
+  always_comb begin
+    chip_steps_t steps;
+    chip_step_sum = '0;
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      for (int unsigned source = 0; source < CountSources; source++) begin
+        steps = source_steps(chip_counts[source][chip]);
+        for (int unsigned counter = 0; counter < ChipCounters; counter++) begin
+          chip_step_sum[chip][counter] += StepW'(steps[counter]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chip_step   <= '0;
+      global_step <= '0;
+    end else begin
+      chip_step <= chip_step_sum;
+      global_step <= {
+        global_counts.monitor_packet,
+        global_counts.busy_cycle,
+        global_counts.uplink_word,
+        global_counts.event_sent,
+        global_counts.trigger_rejected,
+        global_counts.trigger_accepted
+      };
+    end
+  end
+
+  // Counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chip_value   <= '0;
+      global_value <= '0;
+    end else if (clear) begin
+      chip_value   <= '0;
+      global_value <= '0;
+    end else begin
+      for (int unsigned chip = 0; chip < NumChips; chip++) begin
+        for (int unsigned counter = 0; counter < ChipCounters; counter++) begin
+          chip_value[chip][counter] <= chip_value[chip][counter]
+              + CounterW'(chip_step[chip][counter]);
+        end
+      end
+      for (int unsigned counter = 0; counter < GlobalCounters; counter++) begin
+        global_value[counter] <= global_value[counter] + CounterW'(global_step[counter]);
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  clear_zeroes_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear |=> (chip_value == '0) && (global_value == '0));
+
+`endif
+
+endmodule
