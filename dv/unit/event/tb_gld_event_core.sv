@@ -208,6 +208,8 @@ module tb_gld_event_core;
   bit writer_done_wait[NumChips];
   int done_rotate;
   int release_permille;
+  longint release_at;
+  longint stall_until;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -853,7 +855,8 @@ module tb_gld_event_core;
 
   // Uplink side
   always @(negedge clk) begin
-    release_ready <= ($urandom_range(999, 0) < release_permille);
+    release_ready <= ((edge_count + 1 == release_at) ||
+                      (($urandom_range(999, 0) < release_permille) && (edge_count >= stall_until)));
   end
 
   // ---------------------------------------------------------------------------
@@ -908,6 +911,7 @@ module tb_gld_event_core;
     int waited;
     waited = 0;
     release_permille = 1000;
+    stall_until = 0;
     while ((m_count > 0) || (m_pipe.size() > 0) || busy_chips()) begin
       @(negedge clk);
       waited++;
@@ -967,6 +971,8 @@ module tb_gld_event_core;
     done = '0;
     release_ready = 1'b0;
     release_permille = 1000;
+    release_at = -1;
+    stall_until = 0;
     for (int c = 0; c < NumChips; c++) begin
       link_status[c] = '{locked: 1'b1, lock_lost: 1'b0, bit_error: 1'b0};
       auto_chip[c] = 1'b0;

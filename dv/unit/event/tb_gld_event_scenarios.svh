@@ -269,6 +269,9 @@ task automatic scenario_wrap();
     release_permille = 800;
     drain();
     expect_order(first);
+    // With the table empty, a header from before the L1 ID wrap is older than the head
+    send(0, 8'hF0, bcid_of(32'hFFFF_FFF0), 0, (s == 1) ? int'(BindLate) : int'(NoExpect));
+    drain();
   end
   for (int c = 0; c < NumChips; c++) begin
     expect_true(result_count(c, BindBound) == 3 * 64, $sformatf(
@@ -334,6 +337,50 @@ task automatic scenario_classify();
   end
   idle(400);
   drain();
+
+  // The matched entry leaves after the compare and its slot is taken by a new trigger
+  for (int delay = 1; delay <= 2; delay++) begin
+    longint grant_edge;
+    logic [L1IdW-1:0] base;
+    base = 32'h5400 + 32'h100 * delay;
+    release_permille = 0;
+    fire_series(base, 64);
+    for (int c = 0; c < NumChips; c++) begin
+      for (int i = 0; i < 64; i++) send(c, TagW'(base + i), bcid_of(base + i), 0, BindBound);
+    end
+    idle(500);
+    expect_true(open_entries == 7'd64 && release_valid, "full table with a complete head");
+    grant_edge = edge_count + 10;
+    send(1, TagW'(base), bcid_of(base), grant_edge, BindLate);
+    release_at = grant_edge + delay;
+    wait_edge(grant_edge + delay - 1);
+    fire(base + 64, bcid_of(base), alloc_edge);
+    expect_true(alloc_edge == grant_edge + delay + 1, "trigger not taken right after release");
+    for (int c = 0; c < NumChips; c++) send(c, TagW'(base + 64), bcid_of(base), 0, BindBound);
+    release_at = -1;
+    drain();
+  end
+
+  // Slip check against a trigger allocated while the header is in the matcher
+  begin
+    longint grant_edge;
+    fire(32'h5700, bcid_of(32'h5700), alloc_edge);
+    for (int c = 1; c < NumChips; c++) send(c, 8'h00, bcid_of(32'h5700), 0, BindBound);
+    idle(50);
+    grant_edge = edge_count + 10;
+    send(0, 8'h00, bcid_of(32'h5701), grant_edge, BindSlip);
+    wait_edge(grant_edge);
+    fire(32'h5701, bcid_of(32'h5701), alloc_edge);
+    expect_true(alloc_edge == grant_edge + 2, "trigger not taken in the compare cycle");
+    for (int c = 1; c < NumChips; c++) send(c, 8'h01, bcid_of(32'h5701), 0, BindBound);
+    drain();
+    fire(32'h5702, bcid_of(32'h5702), alloc_edge);
+    for (int c = 0; c < NumChips; c++) begin
+      send(c, 8'h02, bcid_of(32'h5702), 0, (c == 0) ? int'(BindQuarantined) : int'(BindBound));
+    end
+    drain();
+    expect_true(health[0] == HealthNormal, "chip did not rejoin after the slip");
+  end
 
   // A chip that misses a trigger slips, is quarantined, resyncs and rejoins
   fire(32'h5200, bcid_of(32'h5200), alloc_edge);
@@ -481,11 +528,11 @@ task automatic scenario_random();
     idle($urandom_range(60, 0));
     dice = $urandom_range(999, 0);
     if (dice < 4) begin
-      // Uplink stall
-      release_permille = 0;
-      idle($urandom_range(3000, 500));
-      release_permille = 700;
-    end else if (dice < 8) begin
+      stall_until = edge_count + $urandom_range(6000, 500);
+    end else if (dice < 6) begin
+      // A chip falls behind by more than the deadline
+      auto_last_grant[0] = edge_count + 2100;
+    end else if (dice < 9) begin
       auto_chip[3] = !auto_chip[3];
     end else if (dice < 10) begin
       force_quarantine[3] <= 1'b1;
