@@ -328,9 +328,17 @@ module gld_regs
     end else if (is_cfg) begin
       read_word = cfg_word(shadow, paddr);
     end else if (is_global_counter) begin
-      read_word = global_value[global_index];
+      for (int unsigned counter = 0; counter < GlobalCounters; counter++) begin
+        if (global_index == 3'(counter)) begin
+          read_word = global_value[counter];
+        end
+      end
     end else if (is_chip_counter) begin
-      read_word = chip_value[counter_chip][counter_index];
+      for (int unsigned counter = 0; counter < ChipCounters; counter++) begin
+        if (counter_index == 5'(counter)) begin
+          read_word = chip_value[counter_chip][counter];
+        end
+      end
     end
   end
 
