@@ -167,6 +167,7 @@ typedef struct {
   int crc_error;
   int incomplete;
   int decided;
+  int closed_early;
 } fragment_t;
 
 static fragment_t *fragments;
@@ -564,16 +565,28 @@ static void check_crc(fragment_t *f) {
   f->crc_error = f->incomplete || crc != f->trailer_crc || f->trailer_count != f->record_count;
 }
 
+/* The fragment closes at its lock loss; the blocks given so far were received */
+void gm_fragment_lockloss(int handle, long long cycle) {
+  fragment_t *f = &fragments[handle];
+  f->lockloss = LOCKLOSS_NEXT_HEADER;
+  f->trailer_cycle = cycle;
+  parse_fragment(f);
+  f->incomplete = 0;
+  f->crc_error = 0;
+  f->closed_early = 1;
+}
+
 /* mode: LOCKLOSS_* ; the blocks given so far are those received before the loss */
 void gm_fragment_trailer(int handle, long long cycle, long long payload, int lockloss) {
   fragment_t *f = &fragments[handle];
   uint64_t p = (uint64_t)payload;
-  f->trailer_cycle = cycle;
+  if (!f->closed_early) f->trailer_cycle = cycle;
   f->has_trailer = 1;
   f->trailer_count = (uint16_t)((p >> 8) & 0xFFFF);
   f->trailer_tag = (uint8_t)((p >> 24) & 0xFF);
   f->trailer_crc = (uint32_t)(p >> 32);
   f->lockloss = lockloss;
+  free(f->records);
   parse_fragment(f);
   if (lockloss != LOCKLOSS_NONE) {
     /* A record cut by the loss was never unpacked */
@@ -982,7 +995,9 @@ int gm_check_chip_counters(int chip, const svOpenArrayHandle values_handle) {
   int before = errors_total;
 
   /* Received regions are known exactly */
+  /* A chip held in reset or hunting misses what it was sent */
   range_t exact = {received[chip], received[chip]};
+  if (loose_counters[chip]) exact.low = 0;
   errors += range_check("REGIONS_RECEIVED", chip, seen[C_REGIONS_RECEIVED], exact);
 
   /* Every received region ends once as kept, masked, truncated or dropped */

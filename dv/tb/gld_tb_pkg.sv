@@ -40,6 +40,7 @@ package gld_tb_pkg;
                                                        input int hitmap, input int tots);
   import "DPI-C" function int gm_fragment_crc_error(input int handle);
   import "DPI-C" function int gm_fragment_records(input int handle);
+  import "DPI-C" function void gm_fragment_lockloss(input int handle, input longint cycle);
 
   localparam int NumChips = 4;
   localparam int EventTime = 80;
@@ -199,6 +200,7 @@ package gld_tb_pkg;
 
     gld_fragment pending[$];
     gld_fragment sent[$];
+    gld_fragment last_built;
     block_t      blocks[$];
     bit [57:0]   scrambler;
     bit [191:0]  bits;
@@ -318,6 +320,11 @@ package gld_tb_pkg;
       pending.delete();
       blocks.delete();
       marks.delete();
+      marks_pending.delete();
+      trailers_pending.delete();
+      lost_pending.delete();
+      corrupting = 0;
+      corrupt_next_header = 0;
       bit_count = 0;
       bits = '0;
       bits_out = 0;
@@ -404,6 +411,8 @@ package gld_tb_pkg;
       if (open) data.push_back(current);
     endfunction
 
+    longint cycle_now;
+
     function void build_fragment(gld_fragment f);
       bit [63:0] header = '0;
       bit [63:0] trailer = '0;
@@ -432,6 +441,7 @@ package gld_tb_pkg;
       received_blocks = f.lockloss_after >= 0 && f.lockloss_after < data.size() ? f.lockloss_after
                                                                                 : data.size();
       if (!f.header_lost) foreach (data[b]) if (b < received_blocks) gm_fragment_block(handle, data[b]);
+      if (f.lockloss_after >= 0 && f.lockloss_mode != LocklossNone) gm_fragment_lockloss(handle, cycle_now);
 
       // An idle with an invalid sync header, a bit error while locked
       if (f.bit_error_before) begin
@@ -493,12 +503,14 @@ package gld_tb_pkg;
 
     // Next block for the link
     function block_t next_block(longint cycle);
+      cycle_now = cycle;
       if (blocks.size() == 0) begin
         if (pending.size() > 0 && pending[0].ready <= cycle) begin
           gld_fragment f = pending.pop_front();
           if (f.silent) return idle_block();
           build_fragment(f);
           sent.push_back(f);
+          last_built = f;
           fragments_sent++;
           regions_sent += f.records.size();
           if (f.send_twice) begin
@@ -841,6 +853,7 @@ package gld_tb_pkg;
     longint event_first_cycle[int unsigned];
     longint event_done_cycle[int unsigned];
     int unsigned event_ids[$];
+    bit event_all_present[int unsigned];
     int unsigned expected[16384];
     longint transfer_cycles;
     bit enabled = 1;
@@ -924,11 +937,12 @@ package gld_tb_pkg;
       event_ids.push_back(words[1]);
       event_first_cycle[words[1]] = packet_first_cycle;
       event_done_cycle[words[1]] = cycle;
+      event_all_present[words[1]] = words[2][12] && words[2][17] && words[2][22] && words[2][27];
       if (expected_length == 0) begin
         tb_error($sformatf("cycle %0d: event 0x%08h not predicted", cycle, words[1]));
         return;
       end
-      if (have_event && words[1] <= last_event_id)
+      if (have_event && int'(words[1] - last_event_id) <= 0)
         tb_error($sformatf("cycle %0d: event 0x%08h after 0x%08h, out of L1 ID order", cycle, words[1],
                            last_event_id));
       last_event_id = words[1];

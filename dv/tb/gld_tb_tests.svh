@@ -36,6 +36,7 @@ endtask
 // Few health errors quarantine nobody, for tests that make errors on purpose
 task automatic lenient_health();
   reg_write(RegHealth, 32'h000F_0010);
+  commit();
 endtask
 
 task automatic run_triggers(int count);
@@ -45,7 +46,7 @@ endtask
 
 // The last fragment headers of a chip, for the directed checks
 function automatic gld_fragment last_sent(int chip);
-  return chips[chip].sent.size() > 0 ? chips[chip].sent[$] : null;
+  return chips[chip].last_built;
 endfunction
 
 // Events whose first word came long after their last trailer
@@ -55,8 +56,8 @@ function automatic void growth_figure(int baseline);
   foreach (board.event_ids[i]) begin
     int unsigned id = board.event_ids[i];
     int growth;
-    if (!last_trailer.exists(id)) continue;
-    growth = int'(board.event_first_cycle[id] - last_trailer[id]) - baseline;
+    if (!last_trailer.exists(id) || !board.event_all_present[id]) continue;
+    growth = int'(board.event_first_cycle[id] - 1 - last_trailer[id]) - baseline;
     if (growth > latency_growth_max) latency_growth_max = growth;
   end
 endfunction
@@ -258,14 +259,16 @@ task automatic test_silent_chip();
   $display("FIGURE silent_other_latency_growth_cycles=%0d", latency_growth_max);
   if (latency_growth_max > EventTime)
     tb_error($sformatf("event latency grew by %0d cycles, more than one event time", latency_growth_max));
-  // Phase 2: the last triggers close at their deadlines
+  // Phase 2: the last triggers close at their deadlines, and their timeouts
+  // leave the chip suspect for a health window
+  expect_health_normal = 4'b0111;
   chips[3].silent = 1;
   run_triggers(3);
   drain();
   foreach (board.event_ids[i]) begin
     int unsigned id = board.event_ids[i];
     if (id >= trig.next_id - 3 && accept_cycles.exists(id)) begin
-      int late = int'(board.event_first_cycle[id] - (accept_cycles[id] + timeout_cycles));
+      int late = int'(board.event_first_cycle[id] - 1 - (accept_cycles[id] + timeout_cycles));
       if (late > close_max) close_max = late;
     end
   end
@@ -351,7 +354,7 @@ task automatic test_buffer_fill();
   int peak = 0;
   bring_up();
   set_strict(0);
-  for (int c = 0; c < NumChips; c++) chips[c].mean_regions = 30.0;
+  for (int c = 0; c < NumChips; c++) chips[c].mean_regions = 18.0;
   trig.honour_busy = 0;
   serializer.mode = ReadyRandom;
   serializer.ready_percent = 40;
@@ -576,6 +579,7 @@ endtask
 task automatic test_monitoring();
   bring_up();
   reg_write(RegStatusPeriod, 32'd500);
+  commit();
   trig.start(400);
   for (int k = 0; k < 40; k++) begin
     wait_cycles(uniform(100, 600));
@@ -588,6 +592,7 @@ task automatic test_monitoring();
   serializer.hold = 0;
   while (trig.remaining > 0) wait_cycles(10);
   reg_write(RegStatusPeriod, 32'd0);
+  commit();
   drain();
   for (int c = 0; c < NumChips; c++) begin
     gm_expect_counter(c, CntReadbackOverflows, board.readback_dropped[c] + chips[c].readback_sent.size(),

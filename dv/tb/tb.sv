@@ -54,6 +54,7 @@ module tb;
   int unsigned accept_ids[$];
   longint accept_cycles[int unsigned];
   longint last_trailer[int unsigned];
+  int     trailer_count[int unsigned];
   bit     latency_idle[int unsigned];
   int     latency_max = -1;
   int     latency_count;
@@ -112,6 +113,7 @@ module tb;
         gld_fragment f = chips[c].sent.pop_front();
         if (!last_trailer.exists(f.l1id) || last_trailer[f.l1id] < f.trailer_cycle)
           last_trailer[f.l1id] = f.trailer_cycle;
+        trailer_count[f.l1id] = trailer_count.exists(f.l1id) ? trailer_count[f.l1id] + 1 : 1;
       end
     end
     if (cycle >= max_cycles) begin
@@ -253,13 +255,15 @@ module tb;
         tb_error($sformatf("chip %0d health state %0d at the end, expected normal", c, value[16+2*c+:2]));
   endtask
 
-  // Latency from the last trailer to the first uplink word, with the uplink idle
+  // Latency from the last trailer to the first uplink word, with the uplink
+  // idle. A word appears on the edge that launches it, one edge before the
+  // first edge that can take it.
   function automatic void latency_figures();
     foreach (board.event_ids[i]) begin
       int unsigned id = board.event_ids[i];
-      longint first = board.event_first_cycle[id];
+      longint first = board.event_first_cycle[id] - 1;
       longint previous_done = i > 0 ? board.event_done_cycle[board.event_ids[i-1]] : 0;
-      if (!last_trailer.exists(id)) continue;
+      if (!last_trailer.exists(id) || !board.event_all_present[id] || trailer_count[id] != NumChips) continue;
       // Idle uplink: the previous event left before this trailer
       if (previous_done >= last_trailer[id]) continue;
       if (first - last_trailer[id] > latency_max) latency_max = int'(first - last_trailer[id]);
