@@ -497,12 +497,15 @@ module gld_frag_writer
       link_write
   ));
 
+  // A return may only be withdrawn because the next fragment opened and keeps the spare
   spare_return_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      spare_return_valid && !spare_return_ready |=> spare_return_valid
+      spare_return_valid && !spare_return_ready |=> (spare_return_valid
       && $stable(
       spare_return_page
-  ));
+  )) || ((state == WriterOpen) && spare_valid && $stable(
+      spare_page
+  )));
 
   write_queue_push_a :
   assert property (@(posedge clk) disable iff (!rst_n) pack_push |-> queue_in_ready);

@@ -130,6 +130,7 @@ module tb_gld_frag_buffer;
   string mode;
   int frags_per_chip;
   int max_records;
+  int min_records;
   int zero_percent;
   int truncate_percent;
   int drop_trailer_percent;
@@ -186,6 +187,7 @@ module tb_gld_frag_buffer;
 
   // Per-chip driver state
   bit taken[Chips];
+  Frag truncate_plans[Chips][$];
   int sent_counter[Chips];
   bit [Chips-1:0] sync_wait;
   bit sync_go;
@@ -724,6 +726,9 @@ module tb_gld_frag_buffer;
         if (chip_reset[c]) begin
           if (current != null && !header_sent) begin
             void'(sent_frags[c].pop_back());
+            if (truncate_plans[c].size() != 0 && truncate_plans[c][$] == current) begin
+              void'(truncate_plans[c].pop_back());
+            end
             release_slot(current);
           end else if (current != null && items.size() != 0) begin
             // The table's deadline closes a fragment whose header made it in
@@ -749,7 +754,8 @@ module tb_gld_frag_buffer;
             if (!sync_go) continue;
             records = sync_records;
           end else begin
-            records = ($urandom_range(99) < zero_percent) ? 0 : $urandom_range(1, max_records);
+            records = ($urandom_range(99) < zero_percent) ? 0 :
+                $urandom_range(min_records, max_records);
           end
           do begin
             entry = $urandom_range(Entries - 1);
@@ -782,19 +788,7 @@ module tb_gld_frag_buffer;
             items.push_back(trailer);
             gaps.push_back(current.sync ? 0 : $urandom_range(gap_max));
           end
-          if (current.truncate_plan) begin
-            fork
-              begin
-                automatic Frag target = current;
-                wait (target.header_cycle != 0);
-                repeat (target.truncate_delay) @(negedge clk);
-                if (!target.done_seen) begin
-                  trunc_entry[c]   = EntryW'(target.entry);
-                  trunc_request[c] = 1'b1;
-                end
-              end
-            join_none
-          end
+          if (current.truncate_plan) truncate_plans[c].push_back(current);
         end
 
         if (gaps[0] > 0) begin
@@ -811,6 +805,24 @@ module tb_gld_frag_buffer;
   always @(posedge clk) begin
     for (int c = 0; c < Chips; c++) begin
       if (token_valid[c] && token_ready[c] && token[c].kind == TokenHeader) sent_counter[c]++;
+    end
+  end
+
+  // Truncation orders, as the table gives them at a deadline some cycles after the bind
+
+  always @(negedge clk) begin
+    for (int c = 0; c < Chips; c++) begin
+      if (truncate_plans[c].size() != 0) begin
+        automatic Frag target = truncate_plans[c][0];
+        if (target.done_seen) begin
+          void'(truncate_plans[c].pop_front());
+        end else if (target.header_cycle != 0
+            && cycle >= target.header_cycle + target.truncate_delay) begin
+          trunc_entry[c]   = EntryW'(target.entry);
+          trunc_request[c] = 1'b1;
+          void'(truncate_plans[c].pop_front());
+        end
+      end
     end
   end
 
@@ -856,6 +868,7 @@ module tb_gld_frag_buffer;
     cfg = CfgReset;
     frags_per_chip = 300;
     max_records = 30;
+    min_records = 1;
     zero_percent = 15;
     truncate_percent = 0;
     drop_trailer_percent = 0;
@@ -892,7 +905,8 @@ module tb_gld_frag_buffer;
         hold_reads = 1'b1;
         live_limit = 64;
         frags_per_chip = 60;
-        max_records = 80;
+        min_records = 40;
+        max_records = 100;
         zero_percent = 5;
         exact_prediction = 1'b1;
       end
