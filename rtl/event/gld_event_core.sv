@@ -30,7 +30,7 @@ module gld_event_core
     output logic       old_epoch_open,
 
     // Triggers
-    input trigger_valid,
+    input logic trigger_valid,
     input trigger_t trigger,
 
     // Fragment headers
