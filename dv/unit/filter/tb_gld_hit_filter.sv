@@ -106,6 +106,9 @@ module tb_gld_hit_filter;
   longint unsigned exact_marks = 0;
   int unsigned resets_seen = 0;
   int unsigned fragments_closed = 0;
+  int unsigned headers_pushed = 0;
+  int unsigned answers_given = 0;
+  int unsigned answers_early = 0;
   int unsigned cuts_seen = 0;
   int unsigned masks_seen = 0;
   int unsigned epoch_switches = 0;
@@ -372,21 +375,21 @@ module tb_gld_hit_filter;
 
   // The parser closes its open fragment with a truncated trailer and sends nothing more of it
   function automatic void close_by_reset();
-    gld_token_t trailer = push_queue[push_queue.size()-1];
+    gld_token_t header = push_frag.tokens[0];
+    gld_token_t trailer = push_frag.tokens[push_frag.tokens.size()-1];
     if (push_frag.closed) begin
       return;
     end
-    push_frag.closed = 1'b1;
-    if (push_queue[0].kind == TokenTrailer) begin
-      push_queue[0].truncated = 1'b1;
-    end else begin
-      push_queue.delete();
-      trailer.truncated = 1'b1;
-      push_queue.push_back(trailer);
-    end
-    push_frag.tokens = push_frag.tokens[0:push_frag.records_pushed];
-    push_frag.tokens.push_back(push_queue[0]);
+    push_frag.closed  = 1'b1;
+    trailer.truncated = 1'b1;
+    push_frag.tokens  = push_frag.tokens[0:push_frag.records_pushed];
+    push_frag.tokens.push_back(trailer);
     push_frag.records = push_frag.records_pushed;
+    if (push_queue[0].kind == TokenHeader) begin
+      push_queue = '{header, trailer};
+    end else begin
+      push_queue = '{trailer};
+    end
     predict(push_frag, cfg_epoch[push_frag.answer.epoch]);
     repeat (push_frag.observed) void'(push_frag.expected.pop_front());
     fragments_closed++;
@@ -403,9 +406,10 @@ module tb_gld_hit_filter;
         chip_reset = 1'b1;
       end
 
-      // Parser tokens
+      // Parser tokens. The bind request leaves the parser ahead of the header token, so an
+      // answer can come before its header.
       in_valid = 1'b0;
-      if (chip_reset && push_queue.size() != 0 && push_queue[0].kind != TokenHeader) begin
+      if (chip_reset && push_queue.size() != 0) begin
         close_by_reset();
       end
       if (gap_left != 0) begin
@@ -413,6 +417,8 @@ module tb_gld_hit_filter;
       end else begin
         if (push_queue.size() == 0 && fragments_made < fragments_wanted && !chip_reset) begin
           int unsigned records;
+          int unsigned header_gap;
+          pending_answer_t pending;
           maybe_switch_epoch();
           if (mode == ModeLong) begin
             records = long_records;
@@ -432,27 +438,31 @@ module tb_gld_hit_filter;
             push_queue.push_back(push_frag.tokens[i]);
           end
           fragments_made++;
+          frags.push_back(push_frag);
+          if (push_frag.bound) begin
+            inflight[push_frag.answer.epoch]++;
+          end
+          header_gap  = (mode == ModeLink) ? $urandom_range(3) : 0;
+          pending.due = cycle + 1 + header_gap + answer_delay();
+          if (mode == ModeLink && $urandom_range(3) == 0) begin
+            pending.due -= $urandom_range(header_gap + 1);
+          end
+          if (pending.due <= last_due) begin
+            pending.due = last_due + 1;
+          end
+          last_due = pending.due;
+          pending.answer = push_frag.answer;
+          answers.push_back(pending);
+          gap_left = header_gap;
         end
-        if (push_queue.size() != 0) begin
+        if (gap_left == 0 && push_queue.size() != 0) begin
           in_token = push_queue.pop_front();
           in_valid = 1'b1;
-          if (in_token.kind == TokenHeader) begin
-            pending_answer_t pending;
-            frags.push_back(push_frag);
-            if (push_frag.bound) begin
-              inflight[push_frag.answer.epoch]++;
-            end
-            pending.due = cycle + 1 + answer_delay();
-            if (pending.due <= last_due) begin
-              pending.due = last_due + 1;
-            end
-            last_due = pending.due;
-            pending.answer = push_frag.answer;
-            answers.push_back(pending);
-          end else if (in_token.kind == TokenRecord) begin
+          if (in_token.kind == TokenRecord) begin
             push_frag.records_pushed++;
             pushed_records++;
           end
+          headers_pushed += (in_token.kind == TokenHeader);
           gap_left = token_gap(in_token);
         end
       end
@@ -463,6 +473,8 @@ module tb_gld_hit_filter;
         bind_rsp_valid = 1'b1;
         bind_rsp = answers[0].answer;
         void'(answers.pop_front());
+        answers_given++;
+        answers_early += (answers_given > headers_pushed);
       end
 
       // Writer backpressure
@@ -589,7 +601,9 @@ module tb_gld_hit_filter;
     $display(
         "chip resets %0d, fragments closed %0d, epoch switches %0d, fragments cut %0d, masked %0d",
         resets_seen, fragments_closed, epoch_switches, cuts_seen, masks_seen);
+    $display("answers before their header %0d", answers_early);
     if (resets_seen == 0 || fragments_closed == 0 || epoch_switches < 4 || cuts_seen == 0 ||
+        answers_early == 0 ||
         masks_seen == 0) begin
       $error("a planned case never ran");
       errors++;
