@@ -194,12 +194,16 @@ typedef struct {
   cycle_t chip_reset_since;
   window_t chip_reset_window[MAX_QUARANTINES];
   int chip_reset_count;
+  cycle_t release[MAX_QUARANTINES];
+  int release_count;
 } health_t;
 
 /* After CHIP_RESET clears, the path hunts for lock again */
 #define RELOCK_CYCLES 2500
 
 static health_t health[NUM_CHIPS];
+static int health_quarantine_allowed[NUM_CHIPS];
+void gm_expect_quarantine(int chip, long long low, long long high);
 static int errors_total;
 static int strict_truncation[NUM_CHIPS];
 static cycle_t reset_cycle;
@@ -249,6 +253,7 @@ void gm_reset(long long cycle) {
   memset(lockloss_trailer_regions_high, 0, sizeof lockloss_trailer_regions_high);
   memset(loose_counters, 0, sizeof loose_counters);
   memset(health, 0, sizeof health);
+  memset(health_quarantine_allowed, 0, sizeof health_quarantine_allowed);
   accept_count = 0;
   accept_seen_next = 0;
   fragment_counter_start = 0;
@@ -315,8 +320,15 @@ static int commit_pending_possible(void) {
   return 0;
 }
 
-/* Returns the expected pslverr: 0, 1, or 2 where either is correct */
-int gm_apb_write(long long cycle, int address, int data, int strobe) {
+static int uplink_held;
+
+/* The testbench holds up_ready low, so no event can leave */
+void gm_uplink_held(int held) { uplink_held = held; }
+
+/* Returns the expected pslverr: 0, 1, or 2 where either is correct. The
+   write changes the model only where the block took it, so that one refused
+   write is reported once and not again in every later event. */
+int gm_apb_write(long long cycle, int address, int data, int strobe, int actual_error) {
   uint32_t a = (uint32_t)address, d = (uint32_t)data;
   if (a & 3) return 1;
   if (a == REG_ID || a == REG_STATUS || a == REG_OCCUPANCY || (a >= 0x080 && a <= 0x094) ||
@@ -326,18 +338,19 @@ int gm_apb_write(long long cycle, int address, int data, int strobe) {
     int chip = (a - 0x400) >> 8, entry = ((a - 0x400) & 0xFF) >> 2;
     if (entry >= CAM_ENTRIES) return 1;
     if (shadow.cam_staged >= 8) return 1;
-    shadow.cam[chip][entry] = strobe_merge(shadow.cam[chip][entry], d, strobe) & 0x80FF7FFF;
-    shadow.cam_staged++;
+    if (!actual_error) {
+      shadow.cam[chip][entry] = strobe_merge(shadow.cam[chip][entry], d, strobe) & 0x80FF7FFF;
+      shadow.cam_staged++;
+    }
     return 0;
   }
   if (a == REG_CTRL) {
     uint32_t value = strobe_merge(shadow.ctrl_rw, d, strobe);
     int commit = (value & 1) != 0;
+    int expected = 0;
+    if (commit && commit_pending_possible()) expected = uplink_held ? 1 : 2;
+    if (actual_error) return expected;
     if (commit) {
-      if (commit_pending_possible()) {
-        /* Either answer is right only while the last old event is leaving */
-        return 2;
-      }
       /* New epoch: taken at the next accept */
       epoch_config_t *next = &epochs[epoch_count];
       next->timeout = shadow.timeout & 0xFFFF;
@@ -375,17 +388,21 @@ int gm_apb_write(long long cycle, int address, int data, int strobe) {
         }
         loose_counters[c] = 1;
       }
-      if ((value >> (20 + c)) & 1) loose_counters[c] = 1;
+      if ((value >> (20 + c)) & 1) {
+        health_t *h = &health[c];
+        loose_counters[c] = 1;
+        if (h->release_count < MAX_QUARANTINES) h->release[h->release_count++] = cycle;
+      }
     }
     shadow.ctrl_rw = rw;
-    return 0;
+    return expected;
   }
   int index = config_index(a);
   if (index < 0) return 1;
   uint32_t *slot = config_slot(index);
   uint32_t value = strobe_merge(*slot, d, strobe) & config_fields[index];
   if (!config_legal(index, value)) return 1;
-  *slot = value;
+  if (!actual_error) *slot = value;
   return 0;
 }
 
@@ -698,10 +715,8 @@ static void predict_chip(int accept_index, int chip, chip_prediction_t *p) {
   p->fragment = -1;
   int near = 0;
   int quarantined_at_allocation = chip_quarantine_state(chip, a->cycle, &near);
-  if (quarantined_at_allocation) {
-    p->allowed = OUT_QUARANTINED;
-    if (near) p->allowed |= OUT_MISSING | OUT_BOUND | OUT_BOUND_TRUNCATED;
-  }
+  if (quarantined_at_allocation || near) p->allowed = OUT_QUARANTINED;
+  if (near) p->allowed |= OUT_MISSING | OUT_BOUND | OUT_BOUND_TRUNCATED;
 
   /* First header of this chip that extends to this entry */
   int first = -1, later_bind = -1;
@@ -724,6 +739,8 @@ static void predict_chip(int accept_index, int chip, chip_prediction_t *p) {
     else normal |= OUT_BOUND | OUT_MISSING;
     if (later_bind >= 0 && fragments[later_bind].header_cycle < h) normal = OUT_MISSING;
     if (normal & OUT_BOUND) {
+      /* Deadline or quarantine cut the fragment before its trailer */
+      if (!f->records) parse_fragment(f);
       if (f->trailer_cycle < 0 || f->trailer_cycle + TRAILER_SETTLE >= a->deadline)
         p->prefix_allowed = 1;
       p->survivors = (record_t *)calloc(f->record_count + 1, sizeof(record_t));
@@ -892,6 +909,11 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
     actual_position += 1 + actual_words;
 
     int present = actual_flags & 1, truncated = (actual_flags >> 2) & 1, quarantined = (actual_flags >> 4) & 1;
+    if (getenv("GLD_MODEL_DEBUG"))
+      fprintf(stdout, "model: L1 ID 0x%08x chip %d accept %lld allowed %d fragment %d (header %lld) survivors %d prefix %d quarantines %d\n",
+              a->id, chip, (long long)a->cycle, p.allowed, p.fragment,
+              p.fragment >= 0 ? (long long)fragments[p.fragment].header_cycle : -1LL, p.survivor_count,
+              p.prefix_allowed, health[chip].count);
     int outcome;
     if (present && (p.allowed & (OUT_BOUND | OUT_BOUND_TRUNCATED)) && p.survivors)
       outcome = truncated && !(p.cap_truncated || p.lockloss_truncated) ? OUT_BOUND_TRUNCATED : OUT_BOUND;
@@ -1127,11 +1149,24 @@ void gm_expect_rejoin(int chip, long long low, long long high, int offset) {
 
 int gm_chip_offset(int chip) { return health[chip].offset; }
 
+void gm_allow_health_quarantine(int chip) {
+  health_quarantine_allowed[chip] = 1;
+  loose_counters[chip] = 1;
+}
+
 /* Resync pulses must follow a predicted quarantine */
 int gm_resync_pulse(int chip, long long cycle) {
   health_t *h = &health[chip];
   for (int q = 0; q < h->count; q++)
     if (cycle >= h->quarantine[q].low && cycle <= h->quarantine[q].high + QUARANTINE_SETTLE) return 0;
+  /* A released chip may be asked to resync when it leaves quarantine */
+  for (int r = 0; r < h->release_count; r++)
+    if (cycle >= h->release[r] && cycle <= h->release[r] + QUARANTINE_SETTLE) return 0;
+  /* A chip that the test lets collect health errors may be quarantined by them */
+  if (health_quarantine_allowed[chip]) {
+    gm_expect_quarantine(chip, cycle - QUARANTINE_SETTLE, cycle);
+    return 0;
+  }
   char text[120];
   snprintf(text, sizeof text, "chip %d resync_req at cycle %lld with no quarantine predicted", chip, (long long)cycle);
   model_error(text, NULL);

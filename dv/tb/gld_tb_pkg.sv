@@ -6,7 +6,9 @@ package gld_tb_pkg;
   import "DPI-C" function void gm_strict_truncation(input int chip, input int strict);
   import "DPI-C" function int gm_errors();
   import "DPI-C" function int gm_apb_write(input longint cycle, input int address, input int data,
-                                           input int strobe);
+                                           input int strobe, input int actual_error);
+  import "DPI-C" function void gm_uplink_held(input int held);
+  import "DPI-C" function void gm_allow_health_quarantine(input int chip);
   import "DPI-C" function int gm_apb_read(input int address, output int value, output int error);
   import "DPI-C" function void gm_accept(input longint cycle, input int id, input int bcid,
                                          input int outstanding);
@@ -782,7 +784,7 @@ package gld_tb_pkg;
         return;
       end
       if (current.write) begin
-        int expected = gm_apb_write(cycle, current.address, current.data, current.strobe);
+        int expected = gm_apb_write(cycle, current.address, current.data, current.strobe, int'(vif.pslverr === 1'b1));
         if (expected != 2 && vif.pslverr !== expected[0])
           tb_error($sformatf("cycle %0d: APB write 0x%03h = 0x%08h strobe %b: pslverr %b, expected %0d",
                              cycle, current.address, current.data, current.strobe[3:0], vif.pslverr,
@@ -897,7 +899,7 @@ package gld_tb_pkg;
         if (data[27:16] != 0) tb_error($sformatf("cycle %0d: packet word 0 0x%08h has reserved bits set", cycle, data));
         if (!(data[31:28] inside {4'd1, 4'd2, 4'd3}))
           tb_error($sformatf("cycle %0d: packet word 0 0x%08h has an unknown type", cycle, data));
-        if (packet_length < 5 && data[31:28] != 4'd1 || packet_length < 9)
+        if (data[31:28] == 4'd1 ? packet_length < 9 : packet_length < 5)
           tb_error($sformatf("cycle %0d: packet word 0 0x%08h is too short", cycle, data));
         if (packet_length < 5) packet_length = 5;
       end

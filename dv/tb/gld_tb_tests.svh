@@ -288,13 +288,16 @@ task automatic test_skip_trigger();
   // Its next header carries the skipped tag with the next BCID
   fork
     begin
+      int unsigned target = trig.next_id;
       gld_fragment f;
       longint start = cycle;
       do begin
         wait_cycles(1);
         f = last_sent(1);
-      end while ((f == null || f.l1id != trig.next_id || f.header_cycle < 0) && cycle - start < 3000);
+      end while ((f == null || f.l1id != target || f.header_cycle < 0) && cycle - start < 3000);
+      if (f == null || f.header_cycle < 0) tb_error("skip_trigger: no header after the skipped accept");
       if (f != null && f.header_cycle >= 0) begin
+        $display("skip_trigger: header of L1 ID 0x%08h with tag 0x%02h at cycle %0d", f.l1id, f.tag, f.header_cycle);
         gm_expect_quarantine(1, f.header_cycle + 4, f.header_cycle + 16 + 8);
         chips[1].rejoin_armed = 1;
         chips[1].rejoin_armed_at = f.header_cycle + 16;
@@ -492,7 +495,7 @@ task automatic babble_test(int count);
   chips[0].latency_min = 2;
   chips[0].latency_max = 2;
   gm_strict_truncation(0, 0);
-  gm_loose_counters(0);
+  gm_allow_health_quarantine(0);
   expect_health_normal = 4'b1110;
   run_triggers(count);
   drain();
@@ -552,14 +555,23 @@ task automatic test_registers();
   for (int i = 0; i < 9; i++) reg_read(RegCam + 'h300 + 4 * i, value);
   reg_write(RegTimeout, 32'h0000_07D0);
   reg_write(RegFilter, 32'h00FF_0000);
+  reg_write(RegBusyEntries, 32'h0030_0038);
+  reg_write(RegQuota, 32'h0003_0030);
+  reg_write(RegCredit, 32'h0400_0078);
   commit();
   reg_write(RegCam + 'h300 + 4 * 8, 32'h8022_0008);
   reg_read(RegCam + 'h300 + 4 * 8, value);
   commit();
-  // Commit while the previous epoch is pending
+  // Commit while the previous epoch is pending, with the uplink held so that
+  // no event can leave
+  serializer.hold = 1;
+  gm_uplink_held(1);
   run_triggers(20);
+  wait_cycles(200);
   reg_write(RegCtrl, 32'h1);
   reg_write(RegCtrl, 32'h1);
+  gm_uplink_held(0);
+  serializer.hold = 0;
   drain();
   // Counter clear at idle
   reg_write(RegCtrl, 32'h2);

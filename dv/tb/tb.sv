@@ -103,7 +103,12 @@ module tb;
         if (vif.resync_req[c] === 1'b1) begin
           resync_seen[c].push_back(cycle);
           void'(gm_resync_pulse(c, cycle));
-          if (chips_follow_resync) chips[c].resync($urandom);
+          if (chips_follow_resync) begin
+            // The chip counts anew, and its next header is the one to rejoin with
+            chips[c].resync($urandom);
+            chips[c].rejoin_armed = 1;
+            chips[c].rejoin_armed_at = cycle;
+          end
         end
       end
     end
