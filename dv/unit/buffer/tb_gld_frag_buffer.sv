@@ -1,14 +1,4 @@
-// Fragment buffer unit test: four random writers, the table and the scheduler around the DUT
-//
-// The testbench packs every fragment's records itself and checks each payload word, each
-// descriptor and each done against that model. It follows page ownership from the ports
-// (descriptors, read commands and used_pages) and looks into the DUT only for the free count.
-// The mode plusarg picks the configuration and the traffic:
-//   exact   plenty of pages and credit, so every accepted record must be kept
-//   credit  no credit refill, so the kept prefix of every fragment is predicted exactly
-//   quota   one chip fills the buffer with reads held, so the quota cut is predicted exactly
-//   random  reset configuration, truncation orders and tight reads, prefix and count checks
-//   reset   as random, plus chip resets and missing trailers
+// Fragment buffer unit test against the testbench's own packing, table and scheduler
 module tb_gld_frag_buffer;
 
   import gld_pkg::*;
@@ -144,6 +134,9 @@ module tb_gld_frag_buffer;
   bit hold_reads;
   bit [Chips-1:0] chip_enabled;
   bit stop_traffic;
+  bit driver_flush;
+  longint midreset_cycle;
+  int first_edge_headers;
   int errors = 0;
 
   // Scoreboard state
@@ -190,6 +183,11 @@ module tb_gld_frag_buffer;
   Frag truncate_plans[Chips][$];
   int sent_counter[Chips];
   bit [Chips-1:0] sync_wait;
+  bit [Chips-1:0] sync_member;
+  bit [Chips-1:0] at_barrier;
+  bit barrier_go;
+  int sync_age;
+  int barrier_age;
   bit sync_go;
   int sync_records;
   bit trunc_request[Chips];
@@ -331,8 +329,11 @@ module tb_gld_frag_buffer;
     f.close_cycle = cycle;
     last_close[f.chip] = cycle;
     case (kind)
+      // Where the model's cut is not exact, the descriptor tells whether a record was cut
       CloseTrailer: begin
-        if (f.cut && !f.trailer_truncated) expected_fragment_truncated[f.chip]++;
+        if (exact_prediction && f.cut && !f.trailer_truncated) begin
+          expected_fragment_truncated[f.chip]++;
+        end
       end
       CloseTruncate: begin
         count_pending[f.chip] = 1'b1;
@@ -353,6 +354,12 @@ module tb_gld_frag_buffer;
   // Monitor of the writer ports, one pass a cycle before any DUT flop moves
   always @(posedge clk) begin
     automatic int trailers = 0;
+    if (rst_n && midreset_cycle != 0 && cycle == midreset_cycle) begin
+      first_edge_headers = 0;
+      for (int c = 0; c < Chips; c++) begin
+        if (token_valid[c] && token_ready[c] && token[c].kind == TokenHeader) first_edge_headers++;
+      end
+    end
     if (rst_n) begin
       for (int c = 0; c < Chips; c++) begin
         automatic Frag f = open_frag[c];
@@ -364,7 +371,7 @@ module tb_gld_frag_buffer;
         end
         seen_regions_truncated[c] += counts[c].regions_truncated;
         seen_fragment_truncated[c] += counts[c].fragment_truncated;
-        if (seen_fragment_truncated[c] != expected_fragment_truncated[c]) begin
+        if (exact_prediction && seen_fragment_truncated[c] != expected_fragment_truncated[c]) begin
           $error("chip %0d: fragments truncated %0d at cycle %0d, expected %0d", c,
                  seen_fragment_truncated[c], cycle, expected_fragment_truncated[c]);
           errors++;
@@ -437,8 +444,8 @@ module tb_gld_frag_buffer;
           endcase
         end
       end
-      if (trailers >= 2) multi_trailer_cycles++;
-      if (trailers == Chips) four_trailer_cycles++;
+      if (trailers >= 2 && (read_valid || reading.size() != 0)) multi_trailer_cycles++;
+      if (trailers == Chips && (read_valid || reading.size() != 0)) four_trailer_cycles++;
       for (int c = 0; c < Chips; c++) begin
         credit[c] = credit[c] + cfg.credit_rate;
         if (credit[c] > 512 * longint'(cfg.credit_depth))
@@ -551,6 +558,10 @@ module tb_gld_frag_buffer;
       errors++;
     end
     if (f.kept < f.accepted) cut_frags++;
+    if (!exact_prediction && f.close_kind == CloseTrailer && f.kept < f.accepted
+        && !f.trailer_truncated) begin
+      expected_fragment_truncated[f.chip]++;
+    end
     records_kept[f.chip] += f.kept;
     if (f.words == 0) begin
       zero_word_frags++;
@@ -718,6 +729,13 @@ module tb_gld_frag_buffer;
       wait (rst_n);
       forever begin
         @(negedge clk);
+        if (!rst_n || driver_flush) begin
+          token_valid[c] = 1'b0;
+          current = null;
+          items.delete();
+          gaps.delete();
+          continue;
+        end
         if (token_valid[c] && !taken[c]) continue;
         if (token_valid[c] && token[c].kind == TokenHeader) header_sent = 1'b1;
         token_valid[c] = 1'b0;
@@ -738,6 +756,8 @@ module tb_gld_frag_buffer;
           current = null;
           items.delete();
           gaps.delete();
+          at_barrier[c]  = 1'b0;
+          sync_member[c] = 1'b0;
           continue;
         end
 
@@ -766,6 +786,7 @@ module tb_gld_frag_buffer;
           current = build_frag(c, records);
           current.entry = entry;
           current.sync = sync_go;
+          sync_member[c] = sync_go;
           slot_busy[entry][c] = 1'b1;
           live_frags[c]++;
           sent_frags[c].push_back(current);
@@ -786,11 +807,19 @@ module tb_gld_frag_buffer;
             trailer.truncated = current.trailer_truncated;
             trailer.crc_error = current.trailer_crc;
             items.push_back(trailer);
-            gaps.push_back(current.sync ? 0 : $urandom_range(gap_max));
+            gaps.push_back(current.sync ? -1 : $urandom_range(gap_max));
           end
           if (current.truncate_plan) truncate_plans[c].push_back(current);
         end
 
+        // Synchronized trailers wait until every member of the group is ready
+        if (gaps[0] < 0) begin
+          at_barrier[c] = 1'b1;
+          if (!barrier_go) continue;
+          at_barrier[c] = 1'b0;
+          sync_member[c] = 1'b0;
+          gaps[0] = 0;
+        end
         if (gaps[0] > 0) begin
           gaps[0]--;
           continue;
@@ -829,10 +858,25 @@ module tb_gld_frag_buffer;
   // Synchronized fragments, so that trailers of two or four chips meet
   initial begin
     sync_go = 1'b0;
+    barrier_go = 1'b0;
+    sync_member = '0;
+    at_barrier = '0;
     sync_records = 0;
+    sync_age = 0;
+    barrier_age = 0;
     forever begin
       @(negedge clk);
       #1ns;
+      if (barrier_go) begin
+        barrier_go = 1'b0;
+      end else if (sync_member != '0 && (at_barrier & sync_member) == sync_member) begin
+        // A few idle cycles let the write queues drain, so every trailer is taken at once
+        barrier_age++;
+        if (barrier_age > 4) begin
+          barrier_go  = 1'b1;
+          barrier_age = 0;
+        end
+      end
       if (sync_go) begin
         sync_go = 1'b0;
       end else if ((sync_wait & chip_enabled) != '0) begin
@@ -840,7 +884,9 @@ module tb_gld_frag_buffer;
         for (int c = 0; c < Chips; c++) begin
           if (sync_wait[c]) waiting++;
         end
-        if (waiting == $countones(chip_enabled) || $urandom_range(99) < 10) begin
+        sync_age++;
+        if (waiting == $countones(chip_enabled) || sync_age > 80) begin
+          sync_age = 0;
           sync_records = $urandom_range(1, max_records);
           sync_go = 1'b1;
         end
@@ -881,6 +927,7 @@ module tb_gld_frag_buffer;
     exact_prediction = 1'b0;
     hold_reads = 1'b0;
     chip_enabled = '1;
+    // Exact modes predict every kept prefix, the others check prefixes and counts only
     case (mode)
       "exact": begin
         cfg.guarantee_pages = 9'd128;
@@ -889,6 +936,7 @@ module tb_gld_frag_buffer;
         sync_percent = 30;
         exact_prediction = 1'b1;
       end
+      // No refill, so credit alone decides the cut
       "credit": begin
         cfg.guarantee_pages = 9'd128;
         cfg.credit_depth = 16'd600;
@@ -896,6 +944,7 @@ module tb_gld_frag_buffer;
         frags_per_chip = 150;
         exact_prediction = 1'b1;
       end
+      // One chip fills its guarantee and its pool share with reads held
       "quota": begin
         cfg.guarantee_pages = 9'd100;
         cfg.pool_alpha_log2 = 3'd5;
@@ -917,6 +966,25 @@ module tb_gld_frag_buffer;
         live_limit = 16;
         max_records = 40;
       end
+      // All chips against a small guarantee, little credit and slow reads
+      "pressure": begin
+        cfg.guarantee_pages = 9'd16;
+        cfg.pool_alpha_log2 = 3'd2;
+        cfg.credit_rate = 12'd60;
+        cfg.credit_depth = 16'd200;
+        truncate_percent = 5;
+        read_ready_percent = 25;
+        live_limit = 40;
+        max_records = 60;
+        sync_percent = 10;
+      end
+      // Block reset in mid-traffic, then tokens on the first edge after it
+      "midreset": begin
+        truncate_percent = 10;
+        read_ready_percent = 60;
+        live_limit = 16;
+      end
+      // Chip resets and missing trailers
       "reset": begin
         truncate_percent = 10;
         drop_trailer_percent = 5;
@@ -926,6 +994,52 @@ module tb_gld_frag_buffer;
       end
       default: $fatal(1, "unknown mode %s", mode);
     endcase
+  endtask
+
+  // Block reset in mid-traffic: the testbench forgets everything in flight, as the DUT does
+  task automatic block_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    driver_flush = 1'b1;
+    repeat (2) @(negedge clk);
+    for (int c = 0; c < Chips; c++) begin
+      open_frag[c] = null;
+      sent_frags[c].delete();
+      wait_done[c].delete();
+      truncate_plans[c].delete();
+      count_pending[c] = 1'b0;
+      chip_pages[c] = 0;
+      live_frags[c] = 0;
+      trunc_request[c] = 1'b0;
+      records_taken[c] = 0;
+      records_kept[c] = 0;
+      expected_fragment_truncated[c] = 0;
+      seen_regions_truncated[c] = 0;
+      seen_fragment_truncated[c] = 0;
+      sent_counter[c] = 0;
+      for (int e = 0; e < Entries; e++) slot_busy[e][c] = 1'b0;
+    end
+    done_pool.delete();
+    read_pool.delete();
+    reading.delete();
+    desc_inflight.delete();
+    desc_due.delete();
+    expected_words.delete();
+    expected_owner.delete();
+    sync_wait = '0;
+    sync_member = '0;
+    at_barrier = '0;
+    driver_flush = 1'b0;
+    if (used_pages != '0 || u_dut.u_page_alloc.free_pages != PageCountW'(Pages)) begin
+      $error("in reset: %0d pages used, %0d free", used_pages, u_dut.u_page_alloc.free_pages);
+      errors++;
+    end
+
+    // Release just after an edge, so the drivers' first tokens meet the first edge out of reset
+    @(posedge clk);
+    #1ns rst_n = 1'b1;
+    midreset_cycle = cycle;
   endtask
 
   task automatic drain();
@@ -986,6 +1100,9 @@ module tb_gld_frag_buffer;
       sync_wait[c] = 1'b0;
     end
     stop_traffic = 1'b0;
+    driver_flush = 1'b0;
+    midreset_cycle = 0;
+    first_edge_headers = 0;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     if (!$value$plusargs("trace_chip=%d", trace_chip)) trace_chip = -1;
@@ -1000,6 +1117,17 @@ module tb_gld_frag_buffer;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
+
+    if (mode == "midreset") begin
+      repeat ($urandom_range(3000, 8000)) @(negedge clk);
+      block_reset();
+      repeat (3) @(negedge clk);
+      if (first_edge_headers != Chips) begin
+        $error("%0d headers taken on the first edge after reset, expected %0d", first_edge_headers,
+               Chips);
+        errors++;
+      end
+    end
 
     // Traffic until every chip has sent its fragments
     wait (sent_counter[0] >= (chip_enabled[0] ? frags_per_chip : 0)
@@ -1025,7 +1153,7 @@ module tb_gld_frag_buffer;
              words_checked, cut_frags, zero_word_frags);
     $display("closes: %0d truncation, %0d chip reset, %0d missing trailer", truncate_closes,
              reset_closes, header_closes);
-    $display("cycles with trailers of two or more chips %0d, of all four %0d",
+    $display("cycles with trailers of two or more chips while reading %0d, of all four %0d",
              multi_trailer_cycles, four_trailer_cycles);
     $display("descriptor reads on the done cycle %0d", fast_desc_reads);
     $display("truncation to done: %0d cycles at most, %0d for a lone writer", max_truncate_latency,
@@ -1035,8 +1163,13 @@ module tb_gld_frag_buffer;
                records_taken[c], records_kept[c], seen_regions_truncated[c],
                seen_fragment_truncated[c]);
     end
-    if (mode == "exact" && multi_trailer_cycles == 0) begin
-      $error("no cycle with trailers of two chips");
+    if (mode == "exact" && (multi_trailer_cycles == 0 || four_trailer_cycles == 0)) begin
+      $error("too few cycles with trailers of two (%0d) and four (%0d) chips while reading",
+             multi_trailer_cycles, four_trailer_cycles);
+      errors++;
+    end
+    if (max_lone_truncate_latency > 5) begin
+      $error("a lone writer took %0d cycles from truncation to done", max_lone_truncate_latency);
       errors++;
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);
