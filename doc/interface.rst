@@ -321,8 +321,9 @@ Event table
 
 Every L1 accept on an edge where the block is out of reset allocates one entry in a ring of 64,
 in accept order. An accept that finds 64 entries open is rejected: it is counted in
-``TRIGGERS_REJECTED``, and no event is built for it. Accepts at least two cycles apart are
-required (one bunch crossing). ``busy`` does not change what the table does; the timing
+``TRIGGERS_REJECTED``, and no event is built for it. An accept on the edge where the oldest
+entry of a full table is released is still rejected, because the slot is free only after that
+edge. Accepts at least two cycles apart are required (one bunch crossing). ``busy`` does not change what the table does; the timing
 system is expected to hold accepts while it is high.
 
 An entry holds the L1 ID, the BCID, the deadline, the configuration epoch, and for every chip
@@ -363,8 +364,10 @@ Matching
 Each fragment header is matched to an entry. Its tag minus the chip's tag offset is extended
 to a full L1 ID against the newest L1 accept received, rejected ones included: the result is
 the newest L1 ID whose low byte equals the tag and that is not newer than that accept. This
-is right as long as the chip lags the timing system by fewer than 256 accepts. The head below
-is the oldest open entry, or when no entry is open, the L1 ID after the newest accept.
+is right as long as the chip lags the timing system by fewer than 256 accepts. After reset
+the newest accept counts as L1 ID ``0xFFFFFFFF``. The head below is the oldest open entry, or
+when no entry is open, the L1 ID after the newest accept. L1 IDs are compared on all 32 bits,
+so entries that span more than 65,536 IDs after a long stall cannot alias.
 
 The header is then classified by the first rule that applies:
 
@@ -407,7 +410,12 @@ order and that fragment will not come. All other outcomes drop the fragment, and
 are counted in ``REGIONS_DROPPED``.
 
 A desync whose BCID equals the BCID of the next newer open entry means that the chip has
-missed an accept. The chip is quarantined at once and a resync is requested.
+missed an accept. It is counted as a desync, the chip is quarantined on the same edge (so
+every entry still waiting for it marks it quarantined), and a resync is requested. A chip
+counts as quarantined in rule 1 while it is quarantined or resyncing and while
+``FORCE_QUARANTINE`` is set, so the header that lets a resyncing chip rejoin is itself
+dropped while quarantined. A header whose entry is released while it is being matched is
+late.
 
 The table is the only place that changes entry state. When requests meet on one entry and
 chip in one cycle, they are applied in this order, the first winning: deadline, quarantine,
@@ -525,15 +533,18 @@ Monitoring packets
 
 A register readback packet is 5 words: word 0, then bits 17:16 the chip and bits 15:0 the
 register address, then the register data, then the trailer. Each chip's readbacks wait in a
-queue of four. A readback that finds its chip's queue full is dropped and counted in
-``READBACK_OVERFLOWS``. The queues are served by round robin.
+queue of four, and a readback stops taking a place once its packet has started on the
+uplink. A readback that finds its chip's queue full is dropped and counted in
+``READBACK_OVERFLOWS``. The four queues and the status packet are served by round robin.
 
 A status packet is 6 words, sent every ``STATUS_PERIOD`` cycles when that register is not
 zero. Word 1 holds the four chips' health states at bits ``2c+1:2c`` (0 normal, 1 suspect, 2
 quarantined, 3 resyncing), their lock status at bits 11:8 and ``busy`` at bit 12. Word 2
 holds the used pages at bits 9:0 and the open entries at bits 22:16. Word 3 is the number of
-events sent so far. A status packet that is still waiting when the next period ends is not
-repeated.
+events sent so far. A status packet is due ``STATUS_PERIOD`` cycles after reset or after
+the register becomes non-zero, and every period after that. It holds the values of the cycle
+in which it became due. A status packet that is still waiting when the next period ends is not
+repeated, and its contents are refreshed instead.
 
 Sharing the uplink
 ~~~~~~~~~~~~~~~~~~
@@ -552,22 +563,27 @@ Chip health
 -----------
 
 Each chip is normal, suspect, quarantined or resyncing. A lock loss, a bit error, a CRC error,
-a desync, a duplicate and a timeout are health errors. The first moves a normal chip to
-suspect. ``HEALTH.ERRORS`` health errors within ``HEALTH.WINDOW`` cycles, a lock loss that
-lasts ``LOCK_LOSS_LIMIT`` cycles, a missed accept (see Matching) or ``CTRL.FORCE_QUARANTINE``
-quarantine the chip. A suspect chip with no health error for a whole window returns to
-normal.
+a desync, a duplicate and a timeout are health errors, and each source counts separately
+when several come in one cycle. The first error moves a normal chip to suspect and opens a
+window of ``HEALTH.WINDOW`` cycles. ``HEALTH.ERRORS`` errors within one window quarantine the
+chip (an ERRORS value of 0 acts as 1). A window that ends with no error in it returns the chip
+to normal, and otherwise a new window opens. A lock loss quarantines the chip when the link
+is still unlocked on the ``LOCK_LOSS_LIMIT + 1``-th edge after it. A missed accept (see
+Matching) and ``CTRL.FORCE_QUARANTINE`` also quarantine the chip. ``QUARANTINES`` counts every
+move into the quarantined state.
 
 When a chip is quarantined, every open entry still waiting for it marks it quarantined, its
 bound fragment is truncated, and every later header is dropped while quarantined. The block
-pulses ``resync_req[c]`` for one cycle and the chip becomes resyncing. Once the link is
-locked again, the first header from the chip is compared by BCID with the 16 most recent L1
-accepts, whether their entries are still open or not. A unique match sets the chip's tag
+pulses ``resync_req[c]`` for one cycle and the chip becomes resyncing on the next edge. Once
+the link is locked again, the first header from the chip is compared by BCID with the 16 most
+recent L1 accepts, rejected ones included, whether their entries are still open or not. A unique match sets the chip's tag
 offset and the chip returns to normal for every entry allocated after that moment. Entries
 allocated before still hold it quarantined, so the chip's older fragments are dropped while
 quarantined and cause no health error. Without a unique match the chip stays resyncing and
-tries again with its next header. Writing ``CTRL.RELEASE[c]`` moves a quarantined chip to
-resyncing at once; ``FORCE_QUARANTINE`` holds it quarantined while set.
+tries again with its next header. A chip quarantined by ``FORCE_QUARANTINE`` stays quarantined
+while the bit is set and after it is cleared, until software writes ``CTRL.RELEASE[c]``, which
+moves it to resyncing and pulses ``resync_req[c]``. A release while the bit is still set is
+ignored.
 
 
 Trigger throttle
@@ -583,8 +599,9 @@ Registers
 
 The APB port addresses 32-bit registers at word-aligned byte addresses. A transfer to an
 address not listed, a misaligned address, a write to a read-only register, or a write of a
-value the table calls illegal completes with ``pslverr`` high and changes nothing. Reads of
-such addresses return zero. Byte strobes apply to writes; unstrobed bytes keep their value,
+value the table calls illegal completes with ``pslverr`` high and changes nothing (a refused
+``CTRL`` write changes none of its fields). Reads of such addresses return zero. Reserved bits
+read as zero and are ignored on writes. Byte strobes apply to writes; unstrobed bytes keep their value,
 and the legality check applies to the resulting value.
 
 Configuration and epochs
