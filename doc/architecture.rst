@@ -67,7 +67,8 @@ filter never learns of a bind that the table did not apply.
 
 Rejected triggers leave gaps in the L1 IDs of the open entries, so the 8-bit tag alone is not
 unique. The matcher turns the tag back into a full L1 ID against the newest accept it has
-seen, rejected ones included, and compares it with all open entries in parallel. Extending
+seen, rejected ones included, and compares it with all open entries in parallel on all 32
+bits. Extending
 against the newest accept rather than the chip's last bind matters after a long uplink stall:
 with 300 rejected triggers and no binds in between, a reference that stayed at the last bind
 would put every later tag 256 IDs too low, and healthy chips would never bind again.
@@ -81,9 +82,12 @@ chips only, and tell a bound chip's writer to stop. This keeps every page chain 
 exactly one live entry: an entry can never be released while one of its fragments is still
 being written.
 
-The deadline is compared exactly where it matters (the head entry, the entry of a bind, and
-the entry each writer is filling). A sweep over all entries keeps a sticky expired bit, so an
-uplink stall longer than the time counter's range cannot make an old deadline look fresh.
+Every open entry compares its 17-bit deadline with a free-running time counter on every
+cycle and sets a sticky expired bit on exactly its deadline edge. An uplink stall longer than
+the counter's range therefore cannot make an old deadline look fresh. We first planned a
+sweep that visits one entry a cycle, but a swept entry past its deadline could be marked
+skipped or quarantined before the sweep reached it, and its timeout would be lost. Sixty-four
+equality compares of 17 bits cost less than the bookkeeping that would avoid that.
 
 
 Fragment buffer
