@@ -103,8 +103,10 @@ module gld_frag_writer
   logic [CreditW-1:0] credit_balance;
   logic [CreditW-1:0] credit_limit;
   logic [CreditW-1:0] credit_now;
-  logic [CreditW-1:0] credit_after;
-  logic [CreditW-1:0] credit_spend;
+  logic [CreditW-1:0] credit_refill;
+  logic [CreditW-1:0] credit_spent;
+  logic [CreditW-1:0] credit_kept;
+  logic [CreditW-1:0] credit_skipped;
   logic credit_ok;
 
   // Record decode
@@ -193,8 +195,12 @@ module gld_frag_writer
   assign credit_limit = CreditW'({cfg_now.credit_depth, 9'b0});
   assign credit_now = (credit_balance > credit_limit) ? credit_limit : credit_balance;
   assign credit_ok = (credit_now >= CreditW'(record_cost));
-  assign credit_spend = keep_record ? CreditW'(record_cost) : '0;
-  assign credit_after = credit_now - credit_spend + CreditW'(cfg_now.credit_rate);
+
+  // Both outcomes in parallel, so the keep decision only selects
+  assign credit_refill = credit_now + CreditW'(cfg_now.credit_rate);
+  assign credit_spent = credit_refill - CreditW'(record_cost);
+  assign credit_kept = (credit_spent > credit_limit) ? credit_limit : credit_spent;
+  assign credit_skipped = (credit_refill > credit_limit) ? credit_limit : credit_refill;
 
   // Queue and link space for one more record or flush
   assign queue_room = (32'(queue_count) + 32'(pack_push)) < WriteQueueDepth;
@@ -378,7 +384,7 @@ module gld_frag_writer
     if (!rst_n) begin
       credit_balance <= {1'b0, {(CreditW - 1) {1'b1}}};
     end else begin
-      credit_balance <= (credit_after > credit_limit) ? credit_limit : credit_after;
+      credit_balance <= keep_record ? credit_kept : credit_skipped;
     end
   end
 

@@ -5,6 +5,7 @@ module tb_gld_frag_buffer;
 
   localparam int unsigned Chips = NumChips;
   localparam int unsigned PageLanes = 16;
+  localparam int unsigned FirstWordLatency = 4;
 
   typedef enum int {
     CloseOpen     = 0,
@@ -150,6 +151,11 @@ module tb_gld_frag_buffer;
   longint desc_due[$];
   logic [UpW-1:0] expected_words[$];
   Frag expected_owner[$];
+  longint expected_since[$];
+  longint read_bubbles = 0;
+  longint read_cycles = 0;
+  longint first_word_from = 0;
+  int max_first_word_latency = 0;
   bit slot_busy[Entries][Chips];
   int live_frags[Chips];
   int next_id = 0;
@@ -639,12 +645,27 @@ module tb_gld_frag_buffer;
   always @(posedge clk) begin
     command_taken = read_cmd_valid && read_cmd_ready;
     if (rst_n) begin
+      if (read_cmd_valid && read_cmd_ready && expected_words.size() == 0 && !read_valid) begin
+        first_word_from = cycle;
+      end
       if (read_cmd_valid && read_cmd_ready) begin
         automatic Frag f = reading[reading.size()-1];
         for (int w = 0; w < f.words; w++) begin
           expected_words.push_back(payload_word(f, w));
           expected_owner.push_back(f);
+          expected_since.push_back(cycle);
         end
+      end
+      // A word owed for longer than the first-word latency and not offered is a bubble
+      if (read_ready && expected_since.size() != 0 && cycle - expected_since[0] > FirstWordLatency)
+      begin
+        read_cycles++;
+        if (!read_valid) read_bubbles++;
+      end
+      if (first_word_from != 0 && read_valid) begin
+        automatic int latency = int'(cycle - first_word_from);
+        if (latency > max_first_word_latency) max_first_word_latency = latency;
+        first_word_from = 0;
       end
       if (read_valid && read_ready) begin
         if (expected_words.size() == 0) begin
@@ -653,6 +674,7 @@ module tb_gld_frag_buffer;
         end else begin
           automatic logic [UpW-1:0] expected = expected_words.pop_front();
           automatic Frag f = expected_owner.pop_front();
+          void'(expected_since.pop_front());
           f.words--;
           words_checked++;
           if (read_data !== expected) begin
@@ -1109,6 +1131,7 @@ module tb_gld_frag_buffer;
     void'($value$plusargs("trace_from=%d", trace_from));
     void'($value$plusargs("trace_to=%d", trace_to));
     apply_mode();
+    void'($value$plusargs("read_ready_percent=%d", read_ready_percent));
     sched_desc_valid = 1'b0;
     sched_desc = '0;
     fast_desc = 1'b0;
@@ -1156,6 +1179,10 @@ module tb_gld_frag_buffer;
     $display("cycles with trailers of two or more chips while reading %0d, of all four %0d",
              multi_trailer_cycles, four_trailer_cycles);
     $display("descriptor reads on the done cycle %0d", fast_desc_reads);
+    $display("read command to first word on an idle reader: %0d cycles at most",
+             max_first_word_latency);
+    $display("reader bubbles %0d in %0d cycles with words owed past the first-word latency",
+             read_bubbles, read_cycles);
     $display("truncation to done: %0d cycles at most, %0d for a lone writer", max_truncate_latency,
              max_lone_truncate_latency);
     for (int c = 0; c < Chips; c++) begin
