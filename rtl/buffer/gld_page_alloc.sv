@@ -128,7 +128,7 @@ module gld_page_alloc
   always_comb begin
     released = release_page;
     if (source_index != '0) begin
-      released.page = spare_return_page[source_index-1'b1];
+      released.page = spare_return_page[ChipW'(source_index-1'b1)];
       released.owner = '0;
       released.charged = 1'b0;
     end
