@@ -856,6 +856,8 @@ package gld_tb_pkg;
     longint event_done_cycle[int unsigned];
     int unsigned event_ids[$];
     bit event_all_present[int unsigned];
+    bit [6:0] cover_flags[$];
+    int cover_types[$];
     int unsigned expected[16384];
     longint transfer_cycles;
     bit enabled = 1;
@@ -923,6 +925,7 @@ package gld_tb_pkg;
       crc = gm_crc32_words(words, length - 1);
       if (words[length-1] != crc)
         tb_error($sformatf("cycle %0d: packet CRC 0x%08h, computed 0x%08h", cycle, words[length-1], crc));
+      cover_types.push_back(words[0][31:28]);
       case (words[0][31:28])
         4'd1: check_event(length, cycle);
         4'd2: check_readback(length, cycle);
@@ -940,6 +943,7 @@ package gld_tb_pkg;
       event_first_cycle[words[1]] = packet_first_cycle;
       event_done_cycle[words[1]] = cycle;
       event_all_present[words[1]] = words[2][12] && words[2][17] && words[2][22] && words[2][27];
+      for (int c = 0; c < NumChips; c++) cover_flags.push_back({c[1:0], words[2][12+5*c+:5]});
       if (expected_length == 0) begin
         tb_error($sformatf("cycle %0d: event 0x%08h not predicted", cycle, words[1]));
         return;

@@ -159,6 +159,7 @@ endtask
 // All four trailers on one edge
 task automatic test_same_cycle_trailers();
   int same = 0;
+  longint counted = -1;
   bring_up();
   for (int c = 0; c < NumChips; c++) begin
     chips[c].latency_min = 40;
@@ -173,8 +174,11 @@ task automatic test_same_cycle_trailers();
     gld_fragment f[NumChips];
     for (int c = 0; c < NumChips; c++) f[c] = last_sent(c);
     if (f[0] != null && f[3] != null && f[0].trailer_cycle > 0 && f[0].trailer_cycle == f[1].trailer_cycle &&
-        f[0].trailer_cycle == f[2].trailer_cycle && f[0].trailer_cycle == f[3].trailer_cycle)
+        f[0].trailer_cycle == f[2].trailer_cycle && f[0].trailer_cycle == f[3].trailer_cycle &&
+        f[0].trailer_cycle != counted) begin
       same++;
+      counted = f[0].trailer_cycle;
+    end
     wait_cycles(1);
   end
   drain();
@@ -265,13 +269,16 @@ task automatic test_silent_chip();
   chips[3].silent = 1;
   run_triggers(3);
   drain();
+  // Only where the uplink was idle at the deadline
   foreach (board.event_ids[i]) begin
     int unsigned id = board.event_ids[i];
-    if (id >= trig.next_id - 3 && accept_cycles.exists(id)) begin
-      int late = int'(board.event_first_cycle[id] - 1 - (accept_cycles[id] + timeout_cycles));
-      if (late > close_max) close_max = late;
+    if (i > 0 && id >= trig.next_id - 3 && accept_cycles.exists(id)) begin
+      longint deadline = accept_cycles[id] + timeout_cycles;
+      int late = int'(board.event_first_cycle[id] - 1 - deadline);
+      if (board.event_done_cycle[board.event_ids[i-1]] < deadline && late > close_max) close_max = late;
     end
   end
+  if (close_max < 0) tb_error("no silent-chip event closed with the uplink idle");
   $display("FIGURE silent_close_after_deadline_cycles=%0d", close_max);
   if (close_max > 16) tb_error($sformatf("silent-chip event closed %0d cycles after its deadline", close_max));
   check_counters();

@@ -61,6 +61,54 @@ module tb;
   bit     measure_latency = 1;
   int     unsigned expect_health_normal = 4'hF;
 
+  // Cover points
+  int cover_chip;
+  int cover_flag_set;
+  int cover_packet_type;
+  bit cover_stalled;
+  bit cover_busy;
+
+  covergroup event_chip_cg;
+    chip: coverpoint cover_chip {bins chip[] = {[0:3]};}
+    outcome: coverpoint cover_flag_set {
+      bins present = {5'b00001};
+      bins present_truncated = {5'b00101};
+      bins present_crc_error = {5'b01001};
+      bins missing = {5'b00010};
+      bins missing_quarantined = {5'b10010};
+    }
+    chip_outcome: cross chip, outcome;
+  endgroup
+
+  covergroup packet_cg;
+    packet_type: coverpoint cover_packet_type {bins event_packet = {1}; bins readback = {2}; bins status = {3};}
+  endgroup
+
+  covergroup port_cg;
+    stalled: coverpoint cover_stalled {bins held = {1};}
+    busy: coverpoint cover_busy {bins high = {1};}
+  endgroup
+
+  event_chip_cg event_chip_cover = new();
+  packet_cg packet_cover = new();
+  port_cg port_cover = new();
+
+  function automatic void sample_cover();
+    while (board.cover_flags.size() > 0) begin
+      bit [6:0] entry = board.cover_flags.pop_front();
+      cover_chip = entry[6:5];
+      cover_flag_set = entry[4:0];
+      event_chip_cover.sample();
+    end
+    while (board.cover_types.size() > 0) begin
+      cover_packet_type = board.cover_types.pop_front();
+      packet_cover.sample();
+    end
+    cover_stalled = vif.up_valid === 1'b1 && !vif.up_ready;
+    cover_busy = vif.busy === 1'b1 && ports_working();
+    port_cover.sample();
+  endfunction
+
   // Cycle loop: drive for the coming edge, then sample just before it
   function automatic bit ports_working();
     return !reset_low && cycle >= working_from;
@@ -90,6 +138,7 @@ module tb;
   function automatic void sample_all();
     bit working = ports_working();
     board.sample(cycle, working);
+    sample_cover();
     apb.sample(cycle);
     trig.sample_busy(vif.busy === 1'b1);
     if (!working && cycle > 2) begin
@@ -289,7 +338,7 @@ module tb;
       end
     end
     report();
-    $display("test %s seed %0d: %0d cycles, %0d accepts, %0d events, %0d monitoring packets",
+    $display("test %s (seed plusarg %0d): %0d cycles, %0d accepts, %0d events, %0d monitoring packets",
              test_name, seed, cycle, trig.accepts_sent, board.events_seen, board.monitor_packets);
     if (error_count == 0) begin
       $display("TEST PASSED");
@@ -310,9 +359,10 @@ module tb;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "single_event";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    // The simulator's own seed drives $urandom unless +seed is given
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    else seed = -1;
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    void'($urandom(seed));
     for (int c = 0; c < NumChips; c++) chips[c] = new(vif, c);
     trig = new(vif);
     serializer = new(vif);

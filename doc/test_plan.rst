@@ -1,0 +1,317 @@
+Gilding-EVB top-level test plan
+===============================
+
+The top-level testbench drives ``gld_top`` through its ports only and checks it against a
+transaction-level reference model in C, written from the Gilding-EVB interface specification.
+It uses plain SystemVerilog classes (no UVM), runs in the simulator and also builds under
+Verilator with ``--binary --timing --assert`` for coverage. Every run uses a fixed seed, and
+``$urandom`` is the only source of randomness.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Part
+     - Role
+   * - ``dv/tb/tb.sv``
+     - the top: clock, ``gld_top``, the cycle loop, reset, drain, counter checks, figures and
+       cover points
+   * - ``dv/tb/gld_tb_pkg.sv``
+     - chip, timing, serializer and APB models and the scoreboard
+   * - ``dv/tb/gld_tb_tests.svh``
+     - the tests, chosen with ``+test=NAME``
+   * - ``dv/model/gld_model.c``
+     - the reference model over DPI, with zlib's ``crc32`` for both CRCs
+
+One loop drives every input half a cycle before an edge and samples every output just before
+that edge, so a handshake is seen exactly as the block sees it. Edges are numbered from the
+start of simulation, and every time below (accept ``a``, header ``h``, trailer, first uplink
+word) is such an edge number.
+
+Chip model
+~~~~~~~~~~
+
+Each chip keeps its own trigger counter and tags each fragment with ``(counter + offset) mod
+256``, so a chip that misses an accept carries the wrong tag from then on, as a real chip would.
+Its fragments come from a hit model, are packed, framed and scrambled exactly as the
+specification's Chip link section says, and are sent at 16 bits a cycle with idle blocks
+between fragments.
+
+* Nominal occupancy: a Poisson number of regions per fragment with mean 4, a random 15-bit
+  address, a random non-zero hit map and a random ToT of 0 to 15 per hit. That is about 160
+  bits, or three data blocks, per fragment, and about 29 uplink words per event with all four
+  chips, against the 80 words an event time the uplink carries.
+* Packing: records run across data blocks, a record starts only where 23 bits remain, and
+  with a 10% chance a padding record (zero hit map) ends a block early. The last block is
+  padded with zeros.
+* Link: sync headers ``01`` (data) and ``10`` (control) in arrival order, the x^58 + x^39 + 1
+  scrambler started with all ones, bit 0 of a word earliest.
+* Readout latency: uniform 20 to 60 cycles after the accept, never before the chip's previous
+  fragment.
+* Error knobs: a wrong CRC, a skipped accept, a silent fragment, a duplicated fragment with an
+  invalid sync header on an idle block before the copy, a babbling chip (17 records of eight
+  hits per accept, about 90% of the link at 1 MHz), a lock loss inside a fragment (31 blocks
+  with invalid sync headers, then 400 idle blocks for the path to relock), a lock loss whose
+  trailer never comes, one whose trailer survives, and one that runs into the next fragment
+  so that a trailer with another tag ends the discard, a late fragment (latency set against
+  the deadline), register readback blocks, and ``link_valid`` gaps.
+* On ``resync_req`` the chip drops the fragments it has not started and counts from a new
+  random value, so its tag offset must be learned again.
+
+The model is told, for each fragment, the data blocks the receiver will see, the header and
+trailer edges, and the lock-loss kind. It unpacks the blocks by the specification's rules and
+checks them against the records the chip meant to send (a testbench self-check), and it
+computes the fragment CRC with zlib over the received payload bytes.
+
+Timing model
+~~~~~~~~~~~~
+
+L1 accepts come at a 1 MHz average: exponential gaps with a mean of 80 cycles, never closer
+than 2 cycles. The L1 ID increments by one for every accept, rejected or not, from
+``0x00001000`` (``0xFFFFFF40`` in the tag wrap test, so the 32-bit ID wraps too). The BCID is
+the edge number divided by 2, modulo 3,564, so two accepts never share a BCID within an orbit.
+The timing system honours ``busy`` with a latency of 2 cycles: an accept is held while
+``busy`` was high on either of the two previous edges. Tests that must overfill the table turn
+this off. Every accept goes to all four chip models, and to the reference model when the
+block is out of reset.
+
+Serializer and APB
+~~~~~~~~~~~~~~~~~~
+
+``up_ready`` is always high, random (60% or another set share), long stalls (runs of 100 to
+1,500 ready cycles between stalls of 200 to 2,000), or held low by the test. The APB driver
+runs APB4 transfers with byte strobes and no idle cycle between them. Every write's
+``pslverr`` is predicted by the model, every configuration and CAM read is predicted exactly,
+and status and counter reads are checked for their response.
+
+Reference model and scoreboard
+------------------------------
+
+The scoreboard cuts the uplink stream into packets by word 0, checks the trailer length and
+the zlib CRC of every packet, and hands each event packet to the model. The model predicts
+the whole packet: L1 ID, BCID, the five flags of each chip, each chip's fragment header, the
+kept records after the CAM, ToT threshold and region cap of the event's configuration epoch,
+re-packed back to back, the length and the trailer CRC. The scoreboard then compares every
+word. Readback packets are matched to the readback blocks the chips sent, in order, and
+status packets are checked for length and plausible fields.
+
+Where the specification lets the outcome depend on timing, the model accepts either outcome
+but checks it is self-consistent:
+
+* A header with ``h + 16 < D`` is bound if its chip is waiting, one with ``h + 4 >= D`` is
+  late, and in between either is accepted.
+* Buffer space and share credit may cut a fragment in every test that sets it non-strict.
+  The kept records must then be a prefix of the surviving records and the fragment must be
+  flagged truncated. Tests at nominal occupancy are strict and accept no such cut.
+* A fragment still open within 40 cycles of its deadline, or when its chip is quarantined,
+  may be cut to a prefix.
+* A trigger with no event is accepted as rejected only if at least 64 triggers were
+  outstanding (accepted by the timing system less events fully sent) at its accept.
+* Around a quarantine (24 cycles after the cause), a rejoin (4 to 16 cycles after the header)
+  and a ``CHIP_RESET`` window (up to 2,500 cycles after release for the path to relock), an
+  entry's chip may be quarantined, missing or bound.
+
+Invariants
+~~~~~~~~~~
+
+* Every accepted trigger yields exactly one event packet, in L1 ID order, and no event comes
+  for a trigger that was not accepted.
+* Every region a chip sends is received and then kept, masked, truncated or dropped, once. At
+  the end of each test the model reads all counters over APB, checks ``REGIONS_RECEIVED``
+  exactly, and checks that kept (counted on the uplink) plus ``REGIONS_MASKED``,
+  ``REGIONS_TRUNCATED`` and ``REGIONS_DROPPED`` equals it plus the regions that a lock-loss
+  trailer added without their being received.
+* Every header that was not bound is counted once as late, duplicate, unmatched, desync or
+  quarantined, and the other chip counters fall in the ranges the model works out.
+* ``TRIGGERS_ACCEPTED``, ``TRIGGERS_REJECTED``, ``EVENTS_SENT``, ``UPLINK_WORDS`` and
+  ``MONITOR_PACKETS`` match what the scoreboard saw.
+* After every test the block drains to no open entry and no used page (``OCCUPANCY`` is zero),
+  which also shows that every page came back to the free list.
+* A word offered on the uplink holds until taken. During reset ``busy`` is high and
+  ``pready`` and ``up_valid`` are low. Out of reset no control output is unknown.
+* Chips that should stay healthy are in the normal state at the end.
+
+For a chip whose counters cannot be predicted (a chip held in ``CHIP_RESET``, quarantined, or
+babbling) the fragment counters and ``REGIONS_RECEIVED`` are not checked, but its events, the
+region accounting and ``REGIONS_MASKED`` still are.
+
+Tests
+-----
+
+Each test is a line in ``dv/tests.txt`` (``gld_top_NAME``) and runs with ``make test``. The
+100,000-trigger run is in ``dv/tests_long.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - Stimulus
+     - Covers
+   * - ``single_event``
+     - one trigger, nominal hits
+     - first bring-up
+   * - ``chip_alone``
+     - 25 triggers with hits on each chip in turn, empty fragments on the others
+     - chip order, empty fragments
+   * - ``random_traffic``
+     - 1,500 triggers at 1 MHz, random ``up_ready`` (60%)
+     - invariants, target (a)
+   * - ``stall_backpressure``
+     - 1,200 triggers, long uplink stalls, ``busy`` honoured
+     - backpressure, throttle
+   * - ``tag_wrap``
+     - 700 triggers from ``0xFFFFFF40``, uplink held until 64 entries are open, then trickling
+     - 64 outstanding, tag and L1 ID wrap
+   * - ``empty_masked``
+     - CAM masks all of chip 0's regions and half the pixels of chip 2's, ToT threshold 8, cap
+       5, empty fragments on chip 1, then cap 0
+     - R4, filter
+   * - ``same_cycle_trailers``
+     - four chips with identical fragments and latency, random backpressure
+     - R2
+   * - ``stall_reject``
+     - uplink held, ``busy`` ignored, 364 triggers (at least 256 rejected) with chips sending,
+       then release and 300 more triggers
+     - R5, second review (1), target (b)
+   * - ``late_fragment``
+     - ``TIMEOUT`` 300, chip 2's header landing from 30 cycles before to 40 after the deadline
+     - R7, R1 (headers at D-1, D, D+1)
+   * - ``silent_chip``
+     - chip 3 silent for 8 single triggers among 20, then silent for the last 3
+     - target (c), latency growth
+   * - ``skip_trigger``
+     - chip 1 misses one accept
+     - R10, desync, resync and rejoin
+   * - ``lockloss_lost``
+     - lock loss after the first data block of chip 0, trailer never sent
+     - R8
+   * - ``lockloss_survives``
+     - the same, with the rest of the fragment and its trailer after relock
+     - R8
+   * - ``lockloss_relock``
+     - lock loss running into the next fragment, relock inside it, its trailer (other tag) ends
+       the discard
+     - R8, second review (4)
+   * - ``duplicate_header``
+     - chip 2 sends a fragment with a bad CRC, then an invalid sync header and the same
+       fragment again, while the other chips hold the entry open
+     - duplicate after a bit error
+   * - ``buffer_fill``
+     - mean 18 regions per chip, uplink ready 40%, ``busy`` ignored, non-strict truncation
+     - buffer filling as fragments land, accounting
+   * - ``reset_midtraffic``
+     - reset during traffic, then an APB read completing, an L1 accept and a link word on the
+       first working edge, then 200 triggers
+     - reset, first edge after reset
+   * - ``chip_reset``
+     - ``CTRL.CHIP_RESET[1]`` for ten triggers in mid-traffic, ``TIMEOUT`` 600
+     - per-chip reset
+   * - ``commit_midtraffic``
+     - six commits of ``FILTER``, ``TIMEOUT`` and a CAM entry during 1,200 triggers
+     - R3, epochs
+   * - ``burst_24``
+     - 24 triggers 41 cycles apart, 12 records of four hits (15 words) on every chip, reset
+       credit settings, strict
+     - second review (3)
+   * - ``quarantine_all``
+     - ``FORCE_QUARANTINE`` on all four chips for 30 triggers, then release
+     - second review (2), R1
+   * - ``babble_short``
+     - chip 0 babbling, three chips at nominal occupancy, 2,000 triggers
+     - R9, target (d) for CI
+   * - ``babble_long``
+     - the same, 100,000 triggers (``dv/tests_long.txt``)
+     - target (d)
+   * - ``registers``
+     - reset values, strobes, illegal values, read-only, misaligned and unlisted addresses, CAM
+       staging and the ninth write, commit while pending, counter clear
+     - register rules
+   * - ``monitoring``
+     - status packets every 500 cycles and readbacks from all chips during traffic, a burst of
+       ten readbacks with the uplink held
+     - monitoring class, readback overflow
+
+The start from a random initial state (``gld_top`` with two-state random values) has no line
+yet, because the runner has no way to give a test line a simulator option. It needs the
+runner's support first.
+
+Review findings
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Finding
+     - Test
+   * - R1
+     - ``quarantine_all`` (forced quarantine with fragments bound), ``late_fragment`` (headers
+       at D-1, D and D+1), and the drain check of every test (no used page at the end)
+   * - R2
+     - ``same_cycle_trailers``
+   * - R3
+     - ``commit_midtraffic``
+   * - R4
+     - ``empty_masked``, ``late_fragment`` (deadline just after a bind)
+   * - R5
+     - ``stall_reject``
+   * - R6
+     - ``skip_trigger`` and ``quarantine_all`` check that a rejoined chip stays normal. The chip
+       latency there is 20 to 60 cycles, not a dozen triggers, so the backlog case is not yet
+       covered.
+   * - R7
+     - ``late_fragment``
+   * - R8
+     - ``lockloss_lost``, ``lockloss_survives``, ``lockloss_relock``
+   * - R9
+     - ``babble_short``, ``babble_long``
+   * - R10
+     - ``skip_trigger``
+
+Second review: case (1) is ``stall_reject``, case (2) ``quarantine_all``, case (3)
+``burst_24`` and case (4) ``lockloss_relock``.
+
+Targets
+-------
+
+Each measuring test prints one ``FIGURE name=value`` line and fails if its target is missed.
+A word appears on the edge that launches it, which is one edge before the first edge on which
+it can be taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Figure
+     - Target
+     - Tests
+   * - ``latency_max_cycles``
+     - at most 32, (a)
+     - every test, over events with all four chips present and the uplink idle
+   * - ``backlog_uplink_busy_percent``
+     - at least 95, (b)
+     - ``stall_reject``
+   * - ``silent_close_after_deadline_cycles``
+     - at most 16, (c)
+     - ``silent_chip``
+   * - ``silent_other_latency_growth_cycles``, ``skip_latency_growth_cycles``
+     - at most 80 (one event time), (c)
+     - ``silent_chip``, ``skip_trigger``
+   * - ``babble_good_chip_regions_lost``
+     - 0, (d)
+     - ``babble_short``, ``babble_long``
+
+Cover points
+------------
+
+The testbench's covergroups sample every event chip outcome (present, present and truncated,
+present with a CRC error, missing, missing and quarantined) crossed with the chip number,
+every packet type (event, readback, status), an uplink word held by ``up_ready``, and ``busy``
+high out of reset. The figures above also record that 64 entries were open at once
+(``tag_wrap_peak_entries``), that four trailers met on one edge
+(``same_cycle_trailer_cycles``), the peak of used pages (``buffer_peak_pages``) and readback
+overflows (``monitoring``).
