@@ -21,7 +21,9 @@ ELAB_BLACKBOX = $(foreach m,$(MACRO_MODELS),--blackbox $(basename $(notdir $(m))
 # Tools that must be on PATH for lint, test and elab
 TOOLS_REQUIRED := poppy gatesyn verilator slang
 
+# Synthesis: tools/synth.sh OUTDIR TOP FILELIST SDC [lib|lef|dont_use|blackbox FILE ...]
+SYNTH_CMD := tools/synth.sh
+
 # Steps not set up yet
-SYNTH_CMD :=
 PNR_CMD :=
 EQUIV_CMD :=
