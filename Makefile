@@ -17,14 +17,29 @@ BUILD := build
 JOBS ?= $(shell nproc)
 SEED ?=
 
+# SG13G2 views for synthesis and layout, slow corner first
+PDK_ROOT ?= $(error PDK_ROOT must name the folder that holds ihp-sg13g2)
+SG13G2 = $(PDK_ROOT)/ihp-sg13g2/libs.ref
+SRAM_MACROS := RM_IHPSG13_1P_2048x64_c2_bm_bist RM_IHPSG13_2P_512x16_c2_bm_bist \
+  RM_IHPSG13_2P_256x32_c2_bm_bist RM_IHPSG13_2P_256x16_c2_bm_bist
+SLOW_LIBS = $(SG13G2)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+  $(foreach m,$(SRAM_MACROS),$(SG13G2)/sg13g2_sram/lib/$(m)_slow_1p08V_125C.lib)
+TECH_LEF = $(SG13G2)/sg13g2_stdcell/lef/sg13g2_tech.lef
+CELL_LEF = $(SG13G2)/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+# Cells that the kit's layout flow keeps out of designs
+DONT_USE_CELLS := sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
+SDC := syn/$(TOP).sdc
+SYNTH_ARGS = $(foreach f,$(SLOW_LIBS),lib $(f)) lef $(TECH_LEF) lef $(CELL_LEF) \
+  $(foreach c,$(DONT_USE_CELLS),dont_use $(c))
+
 include tools/tools.mk
 
 .PHONY: help lint test elab model verilate-test coverage formal mutants mutants-ci synth pnr \
   clean check-tools check-filelists
 
 help:
-	@echo "targets: lint test elab model verilate-test T=NAME [SEED=N] mutants-ci clean"
-	@echo "not yet set up: coverage formal mutants synth pnr"
+	@echo "targets: lint test elab model verilate-test T=NAME [SEED=N] mutants-ci synth clean"
+	@echo "not yet set up: coverage formal mutants pnr"
 
 check-tools:
 	@for tool in $(TOOLS_REQUIRED); do \
@@ -98,7 +113,12 @@ model:
 mutants-ci: check-tools | $(BUILD)
 	bash dv/mutants/ci.sh
 
-coverage formal mutants synth pnr:
+# Full-size synthesis at the slow corner; fails on negative setup slack
+synth: check-tools check-filelists | $(BUILD)
+	@echo "synth: $(TOP) at the slow corner, 1.08 V"
+	$(SYNTH_CMD) $(BUILD)/syn/$(TOP) $(TOP) $(RTL_FILES) $(SDC) $(SYNTH_ARGS)
+
+coverage formal mutants pnr:
 	@echo "ERROR: make $@ is not yet set up"; exit 1
 
 clean:
