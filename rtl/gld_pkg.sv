@@ -37,6 +37,7 @@ package gld_pkg;
   localparam int unsigned ApbDataW = 32;
   localparam int unsigned CamEntries = 64;
   localparam int unsigned CamIndexW = 6;
+  localparam int unsigned CamStaged = 8;
   localparam int unsigned ReadbackAddrW = 16;
   localparam int unsigned ReadbackDataW = 32;
   localparam int unsigned CreditRateW = 12;
@@ -149,6 +150,27 @@ package gld_pkg;
     health_errors: 4'd4,
     lock_loss_limit: 16'd4096
   };
+
+  // Hot-pixel CAM entry
+  typedef struct packed {
+    logic valid;
+    logic [HitMapW-1:0] mask;
+    logic [RegionAddrW-1:0] address;
+  } gld_cam_entry_t;
+
+  // One staged CAM write, slot 0 the oldest
+  typedef struct packed {
+    logic valid;
+    logic [ChipW-1:0] chip;
+    logic [CamIndexW-1:0] index;
+    gld_cam_entry_t entry;
+  } gld_cam_write_t;
+
+  // Registers to filters at a commit, with the epoch that the writes belong to
+  typedef struct packed {
+    logic epoch;
+    gld_cam_write_t [CamStaged-1:0] writes;
+  } gld_cam_load_t;
 
   // Front end to parser
   typedef struct packed {

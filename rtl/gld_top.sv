@@ -53,6 +53,13 @@ module gld_top
   logic [NumChips-1:0] force_quarantine;
   logic [NumChips-1:0] release_request;
 
+  // Hot-pixel CAMs
+  logic commit_pending;
+  logic [CamIndexW-1:0] cam_read_index;
+  gld_cam_entry_t [NumChips-1:0] cam_read_entry;
+  logic cam_load_valid;
+  gld_cam_load_t cam_load;
+
   // Receive paths
   logic [NumChips-1:0] block_valid;
   gld_block_t [NumChips-1:0] block;
@@ -165,12 +172,20 @@ module gld_top
       .token_t   (gld_token_t),
       .bind_rsp_t(gld_bind_rsp_t),
       .cfg_t     (gld_cfg_t),
-      .counts_t  (gld_chip_counts_t)
+      .counts_t  (gld_chip_counts_t),
+      .cam_entry_t(gld_cam_entry_t),
+      .cam_load_t (gld_cam_load_t),
+      .Chip       (chip)
     ) u_filter (
       .clk           (clk),
       .rst_n         (core_rst_n),
       .chip_reset    (chip_reset[chip]),
       .cfg_epoch     (cfg_epoch),
+      .cam_load_valid(cam_load_valid),
+      .cam_load      (cam_load),
+      .commit_pending(commit_pending),
+      .cam_read_index(cam_read_index),
+      .cam_read_entry(cam_read_entry[chip]),
       .in_valid      (parse_token_valid[chip]),
       .in_token      (parse_token[chip]),
       .bind_rsp_valid(bind_rsp_valid[chip]),
@@ -342,6 +357,8 @@ module gld_top
     .cfg_t          (gld_cfg_t),
     .counts_t       (gld_chip_counts_t),
     .global_counts_t(gld_global_counts_t),
+    .cam_entry_t    (gld_cam_entry_t),
+    .cam_load_t     (gld_cam_load_t),
     .CountSources   (CountSources)
   ) u_regs (
     .clk             (clk),
@@ -358,6 +375,11 @@ module gld_top
     .cfg_epoch       (cfg_epoch),
     .cfg_now         (cfg_now),
     .commit_request  (commit_request),
+    .commit_pending  (commit_pending),
+    .cam_read_index  (cam_read_index),
+    .cam_read_entry  (cam_read_entry),
+    .cam_load_valid  (cam_load_valid),
+    .cam_load        (cam_load),
     .epoch           (epoch),
     .old_epoch_open  (old_epoch_open),
     .sched_epoch_busy(sched_epoch_busy),

@@ -1,1 +1,2 @@
 rtl/filter/gld_hit_filter.sv
+rtl/filter/gld_hot_pixel_cam.sv

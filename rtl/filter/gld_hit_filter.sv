@@ -1,34 +1,42 @@
 // Hit filter of one chip
 //
 // Parser tokens queue in a FIFO, and a header at its head waits there for its bind answer.
-// Tokens of a bound fragment pass the hot-pixel mask stage, then the ToT threshold and the
-// region cap, which marks the trailer truncated when it cut records. Tokens of an unbound
-// fragment are dropped and counted. The filter sustains one token a cycle.
+// Tokens of a bound fragment pass the hot-pixel CAM compare, then the mask, the ToT threshold
+// and the region cap, which marks the trailer truncated when it cut records. Tokens of an
+// unbound fragment are dropped and counted. The filter sustains one token a cycle.
 module gld_hit_filter
   import gld_pkg::*;
 #(
     parameter type token_t = gld_pkg::gld_token_t,
     parameter type bind_rsp_t = gld_pkg::gld_bind_rsp_t,
     parameter type cfg_t = gld_pkg::gld_cfg_t,
-    parameter type counts_t = gld_pkg::gld_chip_counts_t
+    parameter type counts_t = gld_pkg::gld_chip_counts_t,
+    parameter type cam_entry_t = gld_pkg::gld_cam_entry_t,
+    parameter type cam_load_t = gld_pkg::gld_cam_load_t,
+    parameter int unsigned Chip = 0
 ) (
-    input  logic            clk,
-    input  logic            rst_n,
+    input  logic                       clk,
+    input  logic                       rst_n,
     // A chip reset needs nothing here. The parser keeps its bind requests and closes its
     // open fragment with a trailer, and the writer closes the fragment it holds, so tokens
     // keep flowing and every bound header still reaches the writer.
     // verilator lint_off UNUSEDSIGNAL
-    input  logic            chip_reset,
+    input  logic                       chip_reset,
     // verilator lint_on UNUSEDSIGNAL
-    input  cfg_t      [1:0] cfg_epoch,
-    input  logic            in_valid,
-    input  token_t          in_token,
-    input  logic            bind_rsp_valid,
-    input  bind_rsp_t       bind_rsp,
-    output logic            out_valid,
-    input  logic            out_ready,
-    output token_t          out_token,
-    output counts_t         counts
+    input  cfg_t       [          1:0] cfg_epoch,
+    input  logic                       cam_load_valid,
+    input  cam_load_t                  cam_load,
+    input  logic                       commit_pending,
+    input  logic       [CamIndexW-1:0] cam_read_index,
+    output cam_entry_t                 cam_read_entry,
+    input  logic                       in_valid,
+    input  token_t                     in_token,
+    input  logic                       bind_rsp_valid,
+    input  bind_rsp_t                  bind_rsp,
+    output logic                       out_valid,
+    input  logic                       out_ready,
+    output token_t                     out_token,
+    output counts_t                    counts
 );
 
   // The link brings at most one record every 1.7 cycles, so 16 tokens cover a header that
@@ -157,10 +165,36 @@ module gld_hit_filter
     end
   end
 
-  // Hot-pixel mask stage
-  //
-  // The CAM compare belongs between this stage and the next. No CAM is built, so records
-  // pass unmasked.
+  // Hot-pixel CAM compare
+  logic [HitMapW-1:0] cam_mask;
+  logic [HitMapW-1:0] s2_cam_mask;
+  logic               s1_record;
+  logic               s1_boundary;
+
+  assign s1_record   = s1_valid && (s1_token.kind == TokenRecord);
+  assign s1_boundary = s1_valid && (s1_token.kind == TokenHeader) && s2_ready;
+
+  gld_hot_pixel_cam #(
+      .cam_entry_t(cam_entry_t),
+      .cam_load_t (cam_load_t),
+      .Chip       (Chip)
+  ) u_cam (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .lookup_valid  (s1_record),
+      .lookup_epoch  (s1_token.epoch),
+      .lookup_address(s1_token.region.address),
+      .lookup_mask   (cam_mask),
+      .load_valid    (cam_load_valid),
+      .load          (cam_load),
+      .boundary_valid(s1_boundary),
+      .boundary_epoch(s1_token.epoch),
+      .commit_pending(commit_pending),
+      .read_index    (cam_read_index),
+      .read_entry    (cam_read_entry)
+  );
+
+  // The compare result is registered here and applied in the next stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_valid <= 1'b0;
@@ -172,10 +206,11 @@ module gld_hit_filter
   always_ff @(posedge clk) begin
     if (s2_ready && s1_valid) begin
       s2_token <= s1_token;
+      s2_cam_mask <= cam_mask;
     end
   end
 
-  // Threshold and cap stage
+  // Mask, threshold and cap stage
   logic   [        TotW-1:0] frag_threshold;
   logic   [FragRegionsW-1:0] frag_cap;
   logic   [FragRegionsW-1:0] frag_kept;
@@ -199,7 +234,7 @@ module gld_hit_filter
 
   always_comb begin
     for (int unsigned pixel = 0; pixel < HitMapW; pixel++) begin
-      kept_pixels[pixel] = s2_token.region.hit_map[pixel]
+      kept_pixels[pixel] = s2_token.region.hit_map[pixel] && !s2_cam_mask[pixel]
           && (s2_token.region.tot[pixel*TotW+:TotW] >= frag_threshold);
     end
   end

@@ -3,13 +3,17 @@
 // An APB4 slave with no wait state. Configuration writes land in a shadow copy, and a commit
 // copies the shadow into the epoch bank not in use and into cfg_now. The commit then stays
 // pending until the event core has switched epochs and no event of the old epoch is left in
-// the table or the uplink scheduler. The CAM registers answer with an error, as no CAM is built.
+// the table or the uplink scheduler. CAM writes collect in a staging queue of eight that the
+// commit broadcasts to the filters, and a CAM read lays the staged writes over the filter's
+// own view of its CAM.
 module gld_regs
   import gld_pkg::*;
 #(
     parameter type cfg_t = gld_pkg::gld_cfg_t,
     parameter type counts_t = gld_pkg::gld_chip_counts_t,
     parameter type global_counts_t = gld_pkg::gld_global_counts_t,
+    parameter type cam_entry_t = gld_pkg::gld_cam_entry_t,
+    parameter type cam_load_t = gld_pkg::gld_cam_load_t,
     parameter int unsigned CountSources = 6
 ) (
     input  logic                                            clk,
@@ -26,6 +30,11 @@ module gld_regs
     output cfg_t           [             1:0]               cfg_epoch,
     output cfg_t                                            cfg_now,
     output logic                                            commit_request,
+    output logic                                            commit_pending,
+    output logic           [   CamIndexW-1:0]               cam_read_index,
+    input  cam_entry_t     [    NumChips-1:0]               cam_read_entry,
+    output logic                                            cam_load_valid,
+    output cam_load_t                                       cam_load,
     input  logic                                            epoch,
     input  logic                                            old_epoch_open,
     input  logic           [             1:0]               sched_epoch_busy,
@@ -58,6 +67,8 @@ module gld_regs
   localparam logic [ApbAddrW-1:0] AddrGlobalCounters = 12'h080;
   localparam logic [ApbAddrW-1:0] AddrChipCounters = 12'h100;
   localparam logic [ApbAddrW-1:0] AddrChipCountersEnd = 12'h300;
+  localparam logic [ApbAddrW-1:0] AddrCam = 12'h400;
+  localparam logic [ApbAddrW-1:0] AddrCamEnd = 12'h800;
   localparam logic [ApbDataW-1:0] BlockId = 32'h474C_4401;
   localparam int unsigned MaxGuarantee = Pages / NumChips;
   localparam logic [2:0] IllegalPoolAlpha = 3'd7;
@@ -155,28 +166,33 @@ module gld_regs
   // verilator lint_on UNUSEDSIGNAL
 
   // Access decode
-  logic                access;
-  logic                aligned;
-  logic                is_id;
-  logic                is_ctrl;
-  logic                is_status;
-  logic                is_occupancy;
-  logic                is_cfg;
-  logic                is_global_counter;
-  logic                is_chip_counter;
-  logic                mapped;
-  logic                read_only;
-  logic [   ChipW-1:0] counter_chip;
-  logic [         4:0] counter_index;
-  logic [         2:0] global_index;
-  logic [ApbDataW-1:0] strobe_mask;
-  logic [ApbDataW-1:0] ctrl_word;
-  logic [ApbDataW-1:0] written_word;
-  logic                commit_bit;
-  logic [ApbDataW-1:0] current_word;
-  logic                illegal;
-  logic                error;
-  logic                write_ok;
+  logic                 access;
+  logic                 aligned;
+  logic                 is_id;
+  logic                 is_ctrl;
+  logic                 is_status;
+  logic                 is_occupancy;
+  logic                 is_cfg;
+  logic                 is_global_counter;
+  logic                 is_chip_counter;
+  logic                 is_cam;
+  logic                 mapped;
+  logic                 read_only;
+  logic [    ChipW-1:0] counter_chip;
+  logic [          4:0] counter_index;
+  logic [          2:0] global_index;
+  logic [    ChipW-1:0] cam_chip;
+  logic [CamIndexW-1:0] cam_index;
+  logic [ ApbDataW-1:0] cam_word;
+  logic [ ApbDataW-1:0] strobe_mask;
+  logic [ ApbDataW-1:0] ctrl_word;
+  logic [ ApbDataW-1:0] written_word;
+  logic                 commit_bit;
+  logic [ ApbDataW-1:0] current_word;
+  logic                 illegal;
+  logic                 staging_full;
+  logic                 error;
+  logic                 write_ok;
 
   assign pready = rst_n;
   assign access = psel && penable && rst_n;
@@ -193,8 +209,11 @@ module gld_regs
   assign counter_index = paddr[6:2];
   assign is_chip_counter = aligned && (paddr >= AddrChipCounters) && (paddr < AddrChipCountersEnd)
       && (counter_index < 5'(ChipCounters));
+  assign cam_chip = paddr[9:8];
+  assign cam_index = paddr[7:2];
+  assign is_cam = aligned && (paddr >= AddrCam) && (paddr < AddrCamEnd);
   assign mapped = is_id || is_ctrl || is_status || is_occupancy || is_cfg || is_global_counter
-      || is_chip_counter;
+      || is_chip_counter || is_cam;
   assign read_only = is_id || is_status || is_occupancy || is_global_counter || is_chip_counter;
 
   always_comb begin
@@ -207,7 +226,6 @@ module gld_regs
   cfg_t shadow;
   cfg_t candidate;
   logic commit;
-  logic commit_pending;
   logic commit_epoch;
   logic drained;
   logic drained_last;
@@ -221,14 +239,92 @@ module gld_regs
     ctrl_word[CtrlForceQuarantineLsb+:NumChips] = force_quarantine;
   end
 
-  assign current_word = is_ctrl ? ctrl_word : cfg_word(shadow, paddr);
+  always_comb begin
+    if (is_ctrl) begin
+      current_word = ctrl_word;
+    end else if (is_cam) begin
+      current_word = cam_word;
+    end else begin
+      current_word = cfg_word(shadow, paddr);
+    end
+  end
+
   assign written_word = (current_word & ~strobe_mask) | (pwdata & strobe_mask);
   assign candidate = cfg_written(shadow, paddr, written_word);
   assign commit_bit = is_ctrl && written_word[CtrlCommit];
   assign illegal = is_cfg && !cfg_legal(candidate);
-  assign error = !mapped || (pwrite && (read_only || illegal || (commit_bit && commit_pending)));
+  assign error = !mapped || (pwrite && (read_only || illegal || (commit_bit && commit_pending)
+      || (is_cam && staging_full)));
   assign write_ok = access && pwrite && !error;
   assign commit = write_ok && commit_bit;
+
+  // CAM staging queue
+  //
+  // The queue is broadcast as cam_load in the cycle after the commit and emptied on that edge.
+  // No access can complete in that cycle, as an APB access phase always follows a setup phase.
+  localparam int unsigned StagedCountW = $clog2(CamStaged + 1);
+  localparam int unsigned SlotW = $clog2(CamStaged);
+
+  cam_load_t                     staging;
+  logic       [StagedCountW-1:0] staged_count;
+  logic       [       SlotW-1:0] staged_slot;
+  cam_entry_t                    cam_view;
+  cam_entry_t                    cam_written;
+
+  assign staging_full = staged_count == StagedCountW'(CamStaged);
+  assign staged_slot = staged_count[SlotW-1:0];
+  assign cam_read_index = cam_index;
+
+  always_comb begin
+    cam_view = cam_read_entry[cam_chip];
+    for (int unsigned slot = 0; slot < CamStaged; slot++) begin
+      if (staging.writes[slot].valid && (staging.writes[slot].chip == cam_chip)
+          && (staging.writes[slot].index == cam_index)) begin
+        cam_view = staging.writes[slot].entry;
+      end
+    end
+  end
+
+  always_comb begin
+    cam_word = '0;
+    cam_word[RegionAddrW-1:0] = cam_view.address;
+    cam_word[16+:HitMapW] = cam_view.mask;
+    cam_word[ApbDataW-1] = cam_view.valid;
+  end
+
+  always_comb begin
+    cam_written = '0;
+    cam_written.address = written_word[RegionAddrW-1:0];
+    cam_written.mask = written_word[16+:HitMapW];
+    cam_written.valid = written_word[ApbDataW-1];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      staged_count <= '0;
+      staging <= '0;
+      cam_load_valid <= 1'b0;
+    end else begin
+      cam_load_valid <= commit;
+      if (commit) begin
+        staging.epoch <= !epoch;
+      end
+      if (cam_load_valid) begin
+        staged_count <= '0;
+        for (int unsigned slot = 0; slot < CamStaged; slot++) begin
+          staging.writes[slot].valid <= 1'b0;
+        end
+      end else if (write_ok && is_cam) begin
+        staged_count <= staged_count + 1'b1;
+        staging.writes[staged_slot].valid <= 1'b1;
+        staging.writes[staged_slot].chip <= cam_chip;
+        staging.writes[staged_slot].index <= cam_index;
+        staging.writes[staged_slot].entry <= cam_written;
+      end
+    end
+  end
+
+  assign cam_load = staging;
 
   // Control register and pulses
   always_ff @(posedge clk or negedge rst_n) begin
@@ -327,6 +423,8 @@ module gld_regs
       read_word[16+:PageCountW]  = used_pages;
     end else if (is_cfg) begin
       read_word = cfg_word(shadow, paddr);
+    end else if (is_cam) begin
+      read_word = cam_word;
     end else if (is_global_counter) begin
       for (int unsigned counter = 0; counter < GlobalCounters; counter++) begin
         if (global_index == 3'(counter)) begin
@@ -363,6 +461,16 @@ module gld_regs
 
   shadow_legal_a :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_legal(shadow) && cfg_legal(cfg_now));
+
+  // A CAM write in the load cycle would be lost when the queue empties
+  no_access_in_cam_load_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cam_load_valid |-> !access);
+
+  staged_count_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) staged_count <= StagedCountW'(CamStaged));
+
+  cam_load_pulse_a :
+  assert property (@(posedge clk) disable iff (!rst_n) cam_load_valid |=> !cam_load_valid);
 
   // The event core switches epochs only to take a commit
   epoch_stable_without_commit_a :

@@ -44,27 +44,42 @@ module tb_gld_hit_filter;
   end
 
   // Device under test
-  logic                   chip_reset = 1'b0;
-  gld_cfg_t         [1:0] cfg_epoch;
-  logic                   in_valid = 1'b0;
-  gld_token_t             in_token = '0;
-  logic                   bind_rsp_valid = 1'b0;
-  gld_bind_rsp_t          bind_rsp = '0;
-  logic                   out_valid;
-  logic                   out_ready = 1'b0;
-  gld_token_t             out_token;
-  gld_chip_counts_t       counts;
+  localparam int unsigned Chip = 2;
+
+  logic                             chip_reset = 1'b0;
+  gld_cfg_t         [          1:0] cfg_epoch;
+  logic                             cam_load_valid = 1'b0;
+  gld_cam_load_t                    cam_load = '0;
+  logic                             commit_pending = 1'b0;
+  logic             [CamIndexW-1:0] cam_read_index = '0;
+  gld_cam_entry_t                   cam_read_entry;
+  logic                             in_valid = 1'b0;
+  gld_token_t                       in_token = '0;
+  logic                             bind_rsp_valid = 1'b0;
+  gld_bind_rsp_t                    bind_rsp = '0;
+  logic                             out_valid;
+  logic                             out_ready = 1'b0;
+  gld_token_t                       out_token;
+  gld_chip_counts_t                 counts;
 
   gld_hit_filter #(
-      .token_t   (gld_token_t),
-      .bind_rsp_t(gld_bind_rsp_t),
-      .cfg_t     (gld_cfg_t),
-      .counts_t  (gld_chip_counts_t)
+      .token_t    (gld_token_t),
+      .bind_rsp_t (gld_bind_rsp_t),
+      .cfg_t      (gld_cfg_t),
+      .counts_t   (gld_chip_counts_t),
+      .cam_entry_t(gld_cam_entry_t),
+      .cam_load_t (gld_cam_load_t),
+      .Chip       (Chip)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
       .chip_reset    (chip_reset),
       .cfg_epoch     (cfg_epoch),
+      .cam_load_valid(cam_load_valid),
+      .cam_load      (cam_load),
+      .commit_pending(commit_pending),
+      .cam_read_index(cam_read_index),
+      .cam_read_entry(cam_read_entry),
       .in_valid      (in_valid),
       .in_token      (in_token),
       .bind_rsp_valid(bind_rsp_valid),
@@ -83,6 +98,15 @@ module tb_gld_hit_filter;
   int unsigned next_id = 0;
   int unsigned errors = 0;
 
+  // CAM model: the CAM that each epoch's fragments see, and the CAM as a read shows it
+  gld_cam_entry_t cam_bank[2][CamEntries];
+  gld_cam_entry_t cam_latest[CamEntries];
+  logic [RegionAddrW-1:0] hot_address[12];
+  bit first_bound_seen = 1'b1;
+  int unsigned drain_delay = 0;
+  bit silent_until_drain = 1'b0;
+  bit drained_now = 1'b0;
+
   // Stimulus settings of the running segment
   mode_e mode = ModeLink;
   int unsigned ready_percent = 100;
@@ -92,6 +116,7 @@ module tb_gld_hit_filter;
   int unsigned fragments_made = 0;
   bit allow_epoch_switch = 1'b0;
   int unsigned long_records = 0;
+  int unsigned hot_percent = 50;
 
   // Totals
   longint unsigned pushed_records = 0;
@@ -115,6 +140,15 @@ module tb_gld_hit_filter;
   int unsigned handshakes = 0;
   int unsigned first_handshake = 0;
   int unsigned last_handshake = 0;
+  int unsigned cam_loads = 0;
+  int unsigned cam_writes_own = 0;
+  int unsigned cam_writes_other = 0;
+  int unsigned cam_reads = 0;
+  int unsigned cam_cleared_records = 0;
+  int unsigned cam_emptied_records = 0;
+  int unsigned new_epoch_before_drain = 0;
+  int unsigned new_epoch_after_drain = 0;
+  int unsigned drains = 0;
 
   // Random settings
   function automatic logic [FragRegionsW-1:0] random_cap();
@@ -138,7 +172,10 @@ module tb_gld_hit_filter;
 
   function automatic gld_region_t random_region();
     gld_region_t region;
-    region.address = RegionAddrW'($urandom());
+    region.address = {1'b0, (RegionAddrW - 1)'($urandom())};
+    if ($urandom_range(99) < hot_percent) begin
+      region.address = hot_address[$urandom_range(11)];
+    end
     do begin
       region.hit_map = HitMapW'($urandom());
     end while (region.hit_map == '0);
@@ -152,7 +189,7 @@ module tb_gld_hit_filter;
   endfunction
 
   // Expected output of a fragment under one configuration
-  function automatic void predict(fragment_c frag, gld_cfg_t cfg);
+  function automatic void predict(fragment_c frag, gld_cfg_t cfg, gld_cam_entry_t cam[CamEntries]);
     int unsigned kept = 0;
     frag.expected.delete();
     frag.masked = 0;
@@ -170,8 +207,16 @@ module tb_gld_hit_filter;
       token.epoch = frag.answer.epoch;
       if (token.kind == TokenRecord) begin
         logic [HitMapW-1:0] hits = '0;
+        logic [HitMapW-1:0] mask = '0;
+        foreach (cam[e]) begin
+          if (cam[e].valid && cam[e].address == token.region.address) begin
+            mask |= cam[e].mask;
+          end
+        end
+        cam_cleared_records += ((token.region.hit_map & mask) != '0);
+        cam_emptied_records += ((token.region.hit_map & ~mask) == '0);
         for (int unsigned pixel = 0; pixel < HitMapW; pixel++) begin
-          if (token.region.hit_map[pixel] &&
+          if (token.region.hit_map[pixel] && !mask[pixel] &&
               token.region.tot[pixel*TotW+:TotW] >= cfg.tot_threshold) begin
             hits[pixel] = 1'b1;
           end else begin
@@ -203,7 +248,15 @@ module tb_gld_hit_filter;
     gld_token_t token;
     frag.id = next_id++;
     frag.records = records;
-    frag.bound = ($urandom_range(99) < bound_percent);
+    frag.bound = ($urandom_range(99) < bound_percent) && !(silent_until_drain && commit_pending);
+    if (frag.bound && !first_bound_seen) begin
+      first_bound_seen = 1'b1;
+      if (commit_pending) begin
+        new_epoch_before_drain++;
+      end else begin
+        new_epoch_after_drain++;
+      end
+    end
     frag.answer.entry = EntryW'($urandom());
     if (frag.bound) begin
       frag.answer.result = BindBound;
@@ -234,7 +287,7 @@ module tb_gld_hit_filter;
     token.crc_error = ($urandom_range(9) == 0);
     token.truncated = ($urandom_range(9) == 0);
     frag.tokens.push_back(token);
-    predict(frag, cfg_epoch[frag.answer.epoch]);
+    predict(frag, cfg_epoch[frag.answer.epoch], cam_bank[frag.answer.epoch]);
     return frag;
   endfunction
 
@@ -317,6 +370,20 @@ module tb_gld_hit_filter;
         resets_seen++;
       end
       chip_reset_seen <= chip_reset;
+      if (cam_read_entry !== cam_latest[cam_read_index]) begin
+        $error("cycle %0d: CAM read of entry %0d %p, expected %p", cycle, cam_read_index,
+               cam_read_entry, cam_latest[cam_read_index]);
+        errors++;
+      end
+      cam_reads++;
+      if (cam_load_valid) begin
+        // Slot 0 is the oldest write
+        for (int unsigned slot = 0; slot < CamStaged; slot++) begin
+          if (cam_load.writes[slot].valid && cam_load.writes[slot].chip == ChipW'(Chip)) begin
+            cam_latest[cam_load.writes[slot].index] = cam_load.writes[slot].entry;
+          end
+        end
+      end
       dut_masked += counts.regions_masked;
       dut_truncated += counts.regions_truncated;
       dut_dropped += counts.regions_dropped;
@@ -365,9 +432,41 @@ module tb_gld_hit_filter;
     endcase
   endfunction
 
+  // A commit: the new epoch's settings and CAM writes, loaded at once and pending until the
+  // first header of the new epoch or the drain of the old one
   function automatic void maybe_switch_epoch();
-    if (allow_epoch_switch && $urandom_range(7) == 0 && inflight[!epoch_now] == 0) begin
+    int unsigned writes;
+    if (allow_epoch_switch && $urandom_range(
+            7
+        ) == 0 && inflight[!epoch_now] == 0 && !commit_pending && !drained_now) begin
       cfg_epoch[!epoch_now] = random_cfg();
+      cam_bank[!epoch_now] = cam_bank[epoch_now];
+      cam_load = '0;
+      cam_load.epoch = !epoch_now;
+      writes = $urandom_range(CamStaged);
+      for (int unsigned slot = 0; slot < writes; slot++) begin
+        cam_load.writes[slot].valid = 1'b1;
+        cam_load.writes[slot].chip = ($urandom_range(3) == 0) ? ChipW'($urandom()) : ChipW'(Chip);
+        cam_load.writes[slot].index = CamIndexW'($urandom_range(15) * 4 + $urandom_range(1));
+        cam_load.writes[slot].entry.valid = ($urandom_range(4) != 0);
+        cam_load.writes[slot].entry.address = hot_address[$urandom_range(11)];
+        cam_load.writes[slot].entry.mask = HitMapW'($urandom());
+        if ($urandom_range(3) == 0) begin
+          cam_load.writes[slot].entry.mask = '1;
+        end
+        if (cam_load.writes[slot].chip == ChipW'(Chip)) begin
+          cam_bank[!epoch_now][cam_load.writes[slot].index] = cam_load.writes[slot].entry;
+          cam_writes_own++;
+        end else begin
+          cam_writes_other++;
+        end
+      end
+      cam_load_valid = 1'b1;
+      commit_pending = 1'b1;
+      drain_delay = ($urandom_range(1) == 0) ? 0 : $urandom_range(40);
+      silent_until_drain = ($urandom_range(2) == 0);
+      first_bound_seen = 1'b0;
+      cam_loads++;
       epoch_now = !epoch_now;
       epoch_switches++;
     end
@@ -390,13 +489,28 @@ module tb_gld_hit_filter;
     end else begin
       push_queue = '{trailer};
     end
-    predict(push_frag, cfg_epoch[push_frag.answer.epoch]);
+    predict(push_frag, cfg_epoch[push_frag.answer.epoch], cam_bank[push_frag.answer.epoch]);
     repeat (push_frag.observed) void'(push_frag.expected.pop_front());
     fragments_closed++;
   endfunction
 
   always @(negedge clk) begin
     if (rst_n) begin
+      // The old epoch drains some cycles after its last fragment has left the filter
+      // The next commit can come one cycle after the drain at the earliest.
+      cam_load_valid = 1'b0;
+      drained_now = 1'b0;
+      if (commit_pending && inflight[!epoch_now] == 0) begin
+        if (drain_delay == 0) begin
+          commit_pending = 1'b0;
+          drained_now = 1'b1;
+          drains++;
+        end else begin
+          drain_delay--;
+        end
+      end
+      cam_read_index = CamIndexW'($urandom());
+
       // Chip reset in mid-traffic
       if (reset_left != 0) begin
         reset_left--;
@@ -556,6 +670,14 @@ module tb_gld_hit_filter;
     end
     cfg_epoch[0] = CfgReset;
     cfg_epoch[1] = CfgReset;
+    foreach (cam_latest[e]) begin
+      cam_latest[e]  = '0;
+      cam_bank[0][e] = '0;
+      cam_bank[1][e] = '0;
+    end
+    foreach (hot_address[i]) begin
+      hot_address[i] = {1'b1, (RegionAddrW - 1)'($urandom())};
+    end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -571,6 +693,7 @@ module tb_gld_hit_filter;
     cfg_epoch[0].region_cap = 12'd4095;
     cfg_epoch[1] = cfg_epoch[0];
     bound_percent = 100;
+    hot_percent = 0;
     handshakes = 0;
     run_segment(ModeBurst, 6, 100, 0, 1'b0);
     if (handshakes != 6 * 22 || last_handshake - first_handshake + 1 != handshakes) begin
@@ -586,6 +709,7 @@ module tb_gld_hit_filter;
 
     // Chip resets in mid-fragment: the parser closes its fragment and the filter carries on
     bound_percent = 75;
+    hot_percent   = 50;
     cfg_epoch[0]  = random_cfg();
     cfg_epoch[1]  = random_cfg();
     run_segment(ModeLink, 600, 85, 8, 1'b1);
@@ -602,9 +726,15 @@ module tb_gld_hit_filter;
         "chip resets %0d, fragments closed %0d, epoch switches %0d, fragments cut %0d, masked %0d",
         resets_seen, fragments_closed, epoch_switches, cuts_seen, masks_seen);
     $display("answers before their header %0d", answers_early);
+    $display("CAM loads %0d, writes %0d own %0d other, reads %0d, records cleared %0d emptied %0d",
+             cam_loads, cam_writes_own, cam_writes_other, cam_reads, cam_cleared_records,
+             cam_emptied_records);
+    $display("drains %0d, first new-epoch fragment before the drain %0d, after it %0d", drains,
+             new_epoch_before_drain, new_epoch_after_drain);
     if (resets_seen == 0 || fragments_closed == 0 || epoch_switches < 4 || cuts_seen == 0 ||
-        answers_early == 0 ||
-        masks_seen == 0) begin
+        answers_early == 0 || masks_seen == 0 || cam_writes_own == 0 || cam_writes_other == 0 ||
+        cam_cleared_records == 0 || cam_emptied_records == 0 || new_epoch_before_drain == 0 ||
+        new_epoch_after_drain == 0) begin
       $error("a planned case never ran");
       errors++;
     end

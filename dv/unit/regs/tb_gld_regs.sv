@@ -13,6 +13,9 @@ module tb_gld_regs;
   localparam logic [11:0] AddrCfgFirst = 12'h010;
   localparam logic [11:0] AddrGlobal = 12'h080;
   localparam logic [11:0] AddrChip = 12'h100;
+  localparam logic [11:0] AddrCam = 12'h400;
+  localparam logic [11:0] AddrCamEnd = 12'h800;
+  localparam logic [31:0] CamFields = 32'h80FF_7FFF;
 
   localparam logic [31:0] CfgMask[CfgRegs] = '{
       32'h0000_FFFF,
@@ -37,7 +40,7 @@ module tb_gld_regs;
       32'h0000_1000
   };
   localparam logic [31:0] CtrlMask = 32'h000F_0F00;
-  localparam logic [11:0] UnmappedAddress[17] = '{
+  localparam logic [11:0] UnmappedAddress[16] = '{
       12'h001,
       12'h006,
       12'h013,
@@ -50,9 +53,8 @@ module tb_gld_regs;
       12'h2C8,
       12'h300,
       12'h3FC,
-      12'h400,
-      12'h5A4,
-      12'h7FC,
+      12'h401,
+      12'h5A6,
       12'h800,
       12'hFFC
   };
@@ -86,6 +88,11 @@ module tb_gld_regs;
   gld_cfg_t           [             1:0]               cfg_epoch;
   gld_cfg_t                                            cfg_now;
   logic                                                commit_request;
+  logic                                                commit_pending;
+  logic               [   CamIndexW-1:0]               cam_read_index;
+  gld_cam_entry_t     [    NumChips-1:0]               cam_read_entry;
+  logic                                                cam_load_valid;
+  gld_cam_load_t                                       cam_load;
   logic                                                epoch = 1'b0;
   logic                                                old_epoch_open = 1'b0;
   logic               [             1:0]               sched_epoch_busy = '0;
@@ -104,6 +111,8 @@ module tb_gld_regs;
       .cfg_t          (gld_cfg_t),
       .counts_t       (gld_chip_counts_t),
       .global_counts_t(gld_global_counts_t),
+      .cam_entry_t    (gld_cam_entry_t),
+      .cam_load_t     (gld_cam_load_t),
       .CountSources   (CountSources)
   ) u_dut (
       .clk             (clk),
@@ -120,6 +129,11 @@ module tb_gld_regs;
       .cfg_epoch       (cfg_epoch),
       .cfg_now         (cfg_now),
       .commit_request  (commit_request),
+      .commit_pending  (commit_pending),
+      .cam_read_index  (cam_read_index),
+      .cam_read_entry  (cam_read_entry),
+      .cam_load_valid  (cam_load_valid),
+      .cam_load        (cam_load),
       .epoch           (epoch),
       .old_epoch_open  (old_epoch_open),
       .sched_epoch_busy(sched_epoch_busy),
@@ -150,6 +164,21 @@ module tb_gld_regs;
   longint unsigned global_step[GlobalCounters];
   logic [NumChips-1:0] release_expected;
 
+  // CAM model: every accepted write as software sees it, the staging queue, the load due on
+  // the next edge, and each filter's CAM with its loaded writes applied
+  typedef struct {
+    logic [ChipW-1:0] chip;
+    logic [CamIndexW-1:0] index;
+    logic [31:0] word;
+  } cam_write_t;
+
+  logic [31:0] cam_model[NumChips][CamEntries];
+  cam_write_t staged[$];
+  cam_write_t load_expected[$];
+  logic load_due;
+  logic load_epoch;
+  gld_cam_entry_t filter_cam[NumChips][CamEntries];
+
   // Statistics of what ran
   int unsigned accesses = 0;
   int unsigned slave_errors = 0;
@@ -161,6 +190,12 @@ module tb_gld_regs;
   int unsigned pending_clears = 0;
   int unsigned first_cycle_accesses = 0;
   int unsigned counter_wraps = 0;
+  int unsigned cam_writes = 0;
+  int unsigned cam_refused = 0;
+  int unsigned cam_loads = 0;
+  int unsigned cam_loads_empty = 0;
+  int unsigned cam_reads_staged = 0;
+  int unsigned cam_reads_loaded = 0;
 
   function automatic int cfg_index(logic [11:0] address);
     if (address[1:0] == 2'b00 && address >= AddrCfgFirst &&
@@ -234,6 +269,25 @@ module tb_gld_regs;
     endcase
   endfunction
 
+  function automatic bit cam_address(logic [11:0] address);
+    return address[1:0] == 2'b00 && address >= AddrCam && address < AddrCamEnd;
+  endfunction
+
+  function automatic gld_cam_entry_t cam_entry(logic [31:0] word);
+    gld_cam_entry_t entry;
+    entry.valid = word[31];
+    entry.mask = word[23:16];
+    entry.address = word[14:0];
+    return entry;
+  endfunction
+
+  // The filters answer reads with their CAM
+  always_comb begin
+    for (int unsigned c = 0; c < NumChips; c++) begin
+      cam_read_entry[c] = filter_cam[c][cam_read_index];
+    end
+  end
+
   // Expected result of an access at this edge, from the model before the edge
   function automatic void expect_access(output logic [31:0] read_value, output logic error,
                                         output logic read_only);
@@ -267,6 +321,21 @@ module tb_gld_regs;
     end else if (paddr >= AddrChip && paddr < 12'h300 && paddr[6:2] < 5'(ChipCounters)) begin
       read_value = chip_model[(paddr-AddrChip)>>7][paddr[6:2]];
       counter_reads++;
+    end else if (cam_address(paddr)) begin
+      read_only  = 1'b0;
+      read_value = cam_model[paddr[9:8]][paddr[7:2]];
+      if (pwrite && staged.size() >= CamStaged) begin
+        error = 1'b1;
+      end
+      if (!pwrite) begin
+        foreach (staged[i]) begin
+          if (staged[i].chip == paddr[9:8] && staged[i].index == paddr[7:2]) begin
+            cam_reads_staged++;
+            break;
+          end
+        end
+        cam_reads_loaded += (filter_cam[paddr[9:8]][paddr[7:2]] != '0);
+      end
     end else begin
       error = 1'b1;
     end
@@ -287,6 +356,14 @@ module tb_gld_regs;
         bank_word[0][i] = CfgResetWord[i];
         bank_word[1][i] = CfgResetWord[i];
       end
+      foreach (cam_model[c, i]) begin
+        cam_model[c][i]  = '0;
+        filter_cam[c][i] = '0;
+      end
+      staged.delete();
+      load_expected.delete();
+      load_due = 1'b0;
+      load_epoch = 1'b0;
       ctrl_rw = '0;
       pending = 1'b0;
       pending_epoch = 1'b0;
@@ -336,6 +413,47 @@ module tb_gld_regs;
         errors++;
       end
       release_expected = '0;
+      if (commit_pending !== pending) begin
+        $error("cycle %0d: commit_pending %b, expected %b", cycle, commit_pending, pending);
+        errors++;
+      end
+
+      // CAM load in the cycle after a commit, slot 0 the oldest write
+      if (cam_load_valid !== load_due) begin
+        $error("cycle %0d: cam_load_valid %b, expected %b", cycle, cam_load_valid, load_due);
+        errors++;
+      end else if (load_due) begin
+        if (cam_load.epoch !== load_epoch) begin
+          $error("cycle %0d: CAM load for epoch %b, expected %b", cycle, cam_load.epoch,
+                 load_epoch);
+          errors++;
+        end
+        for (int unsigned slot = 0; slot < CamStaged; slot++) begin
+          if (cam_load.writes[slot].valid !== (slot < load_expected.size())) begin
+            $error("cycle %0d: CAM load slot %0d valid %b, %0d writes staged", cycle, slot,
+                   cam_load.writes[slot].valid, load_expected.size());
+            errors++;
+          end else if (slot < load_expected.size()) begin
+            if (cam_load.writes[slot].chip !== load_expected[slot].chip ||
+                cam_load.writes[slot].index !== load_expected[slot].index ||
+                cam_load.writes[slot].entry !== cam_entry(
+                    load_expected[slot].word
+                )) begin
+              $error("cycle %0d: CAM load slot %0d %p, expected chip %0d index %0d word %h", cycle,
+                     slot, cam_load.writes[slot], load_expected[slot].chip,
+                     load_expected[slot].index, load_expected[slot].word);
+              errors++;
+            end
+          end
+          if (cam_load.writes[slot].valid) begin
+            filter_cam[cam_load.writes[slot].chip][cam_load.writes[slot].index] =
+                cam_load.writes[slot].entry;
+          end
+        end
+        cam_loads++;
+        cam_loads_empty += (load_expected.size() == 0);
+      end
+      load_due = 1'b0;
 
       // Access completing on this edge
       if (psel && penable) begin
@@ -352,6 +470,7 @@ module tb_gld_regs;
           errors++;
         end
         slave_errors += error;
+        cam_refused += (error && pwrite && cam_address(paddr));
         if (error && pwrite && !read_only && paddr[1:0] == 2'b00) begin
           if (paddr == AddrCtrl) begin
             commits_refused++;
@@ -363,6 +482,15 @@ module tb_gld_regs;
           automatic int index = cfg_index(paddr);
           if (index >= 0) begin
             cfg_word[index] = ((cfg_word[index] & ~mask) | (pwdata & mask)) & CfgMask[index];
+          end else if (cam_address(paddr)) begin
+            automatic cam_write_t write;
+            write.chip = paddr[9:8];
+            write.index = paddr[7:2];
+            write.word = ((cam_model[write.chip][write.index] & ~mask) | (pwdata & mask)) &
+                CamFields;
+            cam_model[write.chip][write.index] = write.word;
+            staged.push_back(write);
+            cam_writes++;
           end else if (paddr == AddrCtrl) begin
             automatic logic [31:0] word = (ctrl_rw & ~mask) | (pwdata & mask);
             ctrl_rw = word & CtrlMask;
@@ -376,6 +504,10 @@ module tb_gld_regs;
               end
               commit_now = 1'b1;
               commits++;
+              load_expected = staged;
+              staged.delete();
+              load_due   = 1'b1;
+              load_epoch = !epoch;
             end
           end
         end
@@ -646,6 +778,36 @@ module tb_gld_regs;
     write_reg(AddrCtrl, 32'h0000_0001);
   endtask
 
+  // Staged CAM writes: a full queue, a refused ninth write, reads through the queue and the
+  // filters, and the load at a commit that the core takes
+  task automatic cam_sequence();
+    logic [11:0] address[CamStaged+1];
+    while (commit_pending) begin
+      read_reg(AddrStatus);
+    end
+    foreach (address[i]) begin
+      address[i] = AddrCam + 12'(256 * $urandom_range(3)) + 12'(4 * $urandom_range(7));
+      write_reg(address[i], $urandom());
+    end
+    apb(1'b1, address[0], 32'hFFFF_FFFF, 4'b0100);
+    foreach (address[i]) begin
+      read_reg(address[i]);
+      read_reg(address[i] ^ 12'h100);
+    end
+    write_reg(AddrCtrl, 32'h0000_0001);
+    foreach (address[i]) begin
+      read_reg(address[i]);
+    end
+    apb(1'b1, address[1], 32'h0000_0000, 4'b1000);
+    read_reg(address[1]);
+    write_reg(AddrCtrl, 32'h0000_0001);
+    while (commit_pending) begin
+      read_reg(AddrStatus);
+    end
+    write_reg(AddrCtrl, 32'h0000_0001);
+    read_reg(address[1]);
+  endtask
+
   // An increment in the cycle of a clear write, from every source
   task automatic clear_with_increments();
     every_source = 1'b1;
@@ -714,6 +876,9 @@ module tb_gld_regs;
     repeat (12) begin
       commit_sequence();
     end
+    repeat (6) begin
+      cam_sequence();
+    end
 
     // Counters with reads between increments from every source
     count_traffic = 1'b1;
@@ -742,8 +907,13 @@ module tb_gld_regs;
              accesses, slave_errors, illegal_writes, commits, commits_refused, pending_clears);
     $display("clears %0d, counter reads %0d, counter wraps %0d", clears, counter_reads,
              counter_wraps);
+    $display("CAM writes %0d refused %0d, loads %0d (%0d empty), reads through staging %0d",
+             cam_writes, cam_refused, cam_loads, cam_loads_empty, cam_reads_staged);
+    $display("CAM reads of loaded entries %0d", cam_reads_loaded);
     if (illegal_writes < 8 || commits < 12 || commits_refused < 8 || pending_clears < 10 ||
-        clears < 5 || counter_reads < 1000 || counter_wraps == 0 || first_cycle_accesses == 0) begin
+        clears < 5 || counter_reads < 1000 || counter_wraps == 0 || first_cycle_accesses == 0 ||
+        cam_refused < 6 || cam_loads < 12 || cam_loads_empty == 0 || cam_reads_staged < 12 ||
+        cam_reads_loaded < 12) begin
       $error("a planned case never ran");
       errors++;
     end

@@ -1,0 +1,127 @@
+// Hot-pixel CAM of one chip
+//
+// Sixty-four flop entries are compared in parallel with the record's region address, and the
+// masks of every valid match are ORed. The caller registers the mask before applying it. Writes
+// loaded at a commit wait in eight pending slots and are applied together when the first header
+// of the new epoch passes, or once the old epoch has drained if the chip sends none.
+module gld_hot_pixel_cam
+  import gld_pkg::*;
+#(
+    parameter type cam_entry_t = gld_pkg::gld_cam_entry_t,
+    parameter type cam_load_t = gld_pkg::gld_cam_load_t,
+    parameter int unsigned Chip = 0
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    // Record lookup
+    input  logic                         lookup_valid,
+    input  logic                         lookup_epoch,
+    input  logic       [RegionAddrW-1:0] lookup_address,
+    output logic       [    HitMapW-1:0] lookup_mask,
+    // Writes of a commit and the epoch boundary
+    input  logic                         load_valid,
+    input  cam_load_t                    load,
+    input  logic                         boundary_valid,
+    input  logic                         boundary_epoch,
+    input  logic                         commit_pending,
+    // Register read
+    input  logic       [  CamIndexW-1:0] read_index,
+    output cam_entry_t                   read_entry
+);
+
+  cam_entry_t [CamEntries-1:0] entries;
+  cam_entry_t [CamEntries-1:0] applied;
+
+  // Compare and OR tree
+  always_comb begin
+    lookup_mask = '0;
+    for (int unsigned index = 0; index < CamEntries; index++) begin
+      if (entries[index].valid && (entries[index].address == lookup_address)) begin
+        lookup_mask = lookup_mask | entries[index].mask;
+      end
+    end
+  end
+
+  // Pending writes of this chip
+  logic       [CamStaged-1:0] pending_valid;
+  logic       [CamIndexW-1:0] pending_index [CamStaged];
+  cam_entry_t                 pending_entry [CamStaged];
+  logic                       pending_epoch;
+  logic                       apply;
+
+  assign apply = (pending_valid != '0)
+      && (!commit_pending || (boundary_valid && (boundary_epoch == pending_epoch)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid <= '0;
+      pending_epoch <= 1'b0;
+    end else if (load_valid) begin
+      for (int unsigned slot = 0; slot < CamStaged; slot++) begin
+        pending_valid[slot] <= load.writes[slot].valid && (load.writes[slot].chip == ChipW'(Chip));
+      end
+      pending_epoch <= load.epoch;
+    end else if (apply) begin
+      pending_valid <= '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_valid) begin
+      for (int unsigned slot = 0; slot < CamStaged; slot++) begin
+        pending_index[slot] <= load.writes[slot].index;
+        pending_entry[slot] <= load.writes[slot].entry;
+      end
+    end
+  end
+
+  // Later slots win
+  always_comb begin
+    applied = entries;
+    for (int unsigned slot = 0; slot < CamStaged; slot++) begin
+      if (pending_valid[slot]) begin
+        applied[pending_index[slot]] = pending_entry[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entries <= '0;
+    end else if (apply) begin
+      entries <= applied;
+    end
+  end
+
+  // Read with the pending writes laid over
+  always_comb begin
+    read_entry = entries[read_index];
+    for (int unsigned slot = 0; slot < CamStaged; slot++) begin
+      if (pending_valid[slot] && (pending_index[slot] == read_index)) begin
+        read_entry = pending_entry[slot];
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // A commit waits for the previous epoch to drain, so no load finds writes still pending
+  load_finds_pending_empty_a :
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> pending_valid == '0);
+
+  load_while_commit_pending_a :
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> commit_pending);
+
+  // While writes are pending, every record looked up belongs to the old epoch
+  no_new_epoch_record_before_apply_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid && (pending_valid != '0) |-> lookup_epoch != pending_epoch);
+
+  pending_gone_after_drain_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !commit_pending && !load_valid |=> pending_valid == '0);
+
+  entries_change_only_by_apply_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !apply |=> $stable(entries));
+`endif
+
+endmodule
