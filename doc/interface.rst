@@ -624,6 +624,15 @@ CAM entries are written into a staging queue of eight writes that the commit mov
 CAMs at the epoch boundary. A ninth CAM write before a commit completes with ``pslverr``.
 A CAM read returns the entry as it will be after the pending writes.
 
+Every accepted CAM write takes a place in the queue, also one that repeats an entry or has no
+strobe set, and the later of two writes to one entry wins. A write with partial strobes merges
+with the entry as a read returns it, and reserved bits are stored as zero. The queue is empty
+again from the access after the commit, so writes for the next commit can be staged while the
+commit is pending. Each chip's CAM takes the committed writes as the header of the first bound
+fragment of the new epoch reaches its mask stage. A chip that sends no such fragment takes them
+when ``STATUS.COMMIT_PENDING`` clears, since no fragment of the old epoch is left in it by
+then. A commit with no CAM writes leaves the CAMs as they are.
+
 Counters
 ~~~~~~~~
 
