@@ -67,6 +67,8 @@
 #define GLD_CAM_VALID_SHIFT      31u
 #define GLD_CAM_VALID_MASK       0x80000000u
 #define GLD_CAM_RESET            0x00000000u
+/* Writes staged between two commits; one more completes with an error */
+#define GLD_CAM_STAGED_WRITES    8u
 
 /* ID */
 #define GLD_ID_RESET 0x474C4401u
