@@ -48,7 +48,9 @@ header, the records, one trailer) towards the filter. Every fragment it opens is
 exactly one trailer token, also when it is cut short by a second header, a lock loss or a path
 reset. That rule keeps every later stage simple.
 
-``gld_hit_filter`` holds the header token until the matcher answers. The token FIFO in front of
+``gld_hit_filter`` holds the header token until the matcher answers. The bind answer can
+arrive before its header reaches the head of the token FIFO, so answers wait in a small queue
+of their own and pair with headers by order. The token FIFO in front of
 it covers the matcher's latency at full link rate. A bound fragment is filtered with the
 settings of its event's configuration epoch: hot pixels and low ToT hits are cleared, emptied
 records are dropped as masked, and records past the region cap are cut. An unbound fragment is
@@ -138,6 +140,13 @@ stores the epoch bit in the entry, and the bind answer and the release carry it,
 and formatter switch exactly at the first event of the new epoch. Two banks of
 ``gld_cfg_t`` hold the epochs. A second commit waits until the old epoch has drained, which
 software sees as ``COMMIT_PENDING``.
+
+The CAMs follow the same rule without a second copy. CAM writes collect in a staging queue
+of eight in the registers, and the commit broadcasts them to the four filters, which hold
+them as pending writes. A filter applies its pending writes on the edge where the first
+header of the new epoch enters its mask stage, so no record of an old-epoch fragment ever
+sees them. A chip that sends nothing in the new epoch applies them once the old epoch has
+drained. A CAM read returns the entry with the pending and staged writes laid over it.
 
 Every unit reports counter increments in one ``gld_chip_counts_t`` per chip. The registers
 sum the increments of all sources, so no unit needs to know where its counts end up.

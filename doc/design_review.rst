@@ -1,0 +1,131 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and worked
+concrete cases through it. Every fault they could show is listed here with the fix that went
+into the design and the test or run that covers it. A second reading of the plan found four
+more cases, listed after the first table.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A chip is bound and writing pages when it is quarantined or its deadline passes. The
+       entry is released without its data and the writer's later done leaks the pages or
+       lands in the next event that reuses the slot.
+     - high
+     - Only a writer's done moves a chip out of bound. Deadline and quarantine change waiting
+       chips only and tell the bound chip's writer to stop. An entry is complete only when no
+       chip is waiting or bound.
+     - ``gld_top_quarantine_all``, ``gld_top_late_fragment``, ``gld_event_truncate``, the drain check of every top-level test
+   * - R2
+     - Two chips finish fragments for one entry in the same cycle. The entry is released and
+       the formatter reads a descriptor before it is written.
+     - high
+     - A writer queues done only after its last word and link entry are written. Done
+       requests drain by round robin into the descriptor store, and the chip is marked done
+       only after its descriptor is written.
+     - ``gld_top_same_cycle_trailers``, ``gld_frag_buffer_exact``
+   * - R3
+     - A threshold commit lands while one chip is inside a fragment and another is idle, so one
+       event mixes two settings.
+     - medium
+     - One configuration epoch per event, taken at the next allocation and carried in the
+       bind answer. A second commit waits for the old epoch to drain.
+     - ``gld_top_commit_midtraffic``, ``gld_event_epoch``, ``gld_hit_filter_unit``
+   * - R4
+     - A fragment with no records uses the writer's spare page as its head. The formatter reads
+       zero words and never frees it, and empty fragments drain the buffer.
+     - high
+     - A chain exists only once its first word is written. A zero-word fragment owns no page
+       and no chain is walked for it.
+     - ``gld_top_empty_masked``, ``gld_top_late_fragment``, ``gld_frag_buffer_exact``
+   * - R5
+     - After a long uplink stall with 256 or more rejected triggers, a good chip's header
+       aliases an open entry with the same low byte and counts as a duplicate.
+     - high
+     - Tags are extended to full L1 IDs and matched on 16 bits or more. A fragment of a
+       rejected trigger is dropped with no health error.
+     - ``gld_top_stall_reject``, ``gld_event_rejected``
+   * - R6
+     - A chip that rejoins sends its backlog for entries that hold it quarantined, each counts
+       as a duplicate, and the chip is quarantined again in a loop.
+     - high
+     - A header whose entry holds the chip quarantined is dropped while quarantined with no
+       health error.
+     - ``gld_top_skip_trigger``, ``gld_top_quarantine_all``, ``gld_event_health`` (a chip latency of a dozen triggers is not covered yet)
+   * - R7
+     - A header arrives one cycle after its chip timed out in an open entry and counts as a
+       duplicate.
+     - medium
+     - Timed out is a state of its own and the late test comes before the duplicate test.
+     - ``gld_top_late_fragment``, ``gld_event_deadline``
+   * - R8
+     - A chip loses lock in mid-fragment and relocks inside it. The rest of the fragment
+       arrives outside a fragment and its regions are never counted.
+     - medium
+     - After a lock loss the parser discards until the next header or trailer, and a trailer
+       adds its missing regions to the truncated count.
+     - ``gld_top_lockloss_lost``, ``gld_top_lockloss_survives``, ``gld_frag_parser_unit``
+   * - R9
+     - A chip at full link rate takes about 36 of the 75 event words per event time and the
+       backlog fills the table.
+     - high
+     - A per-chip share credit at the writer cuts that chip's fragments only.
+     - ``gld_top_babble_short``, and ``gld_top_babble_long`` outside CI
+   * - R10
+     - A chip misses an accept, so its next header carries the previous tag, and two events
+       wait for the deadline.
+     - high
+     - On a BCID mismatch the BCID is compared with the next newer open entry. A match
+       quarantines the chip at once and requests a resync.
+     - ``gld_top_skip_trigger``, ``gld_event_classify``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - With tags extended against each chip's last bind, 300 rejected triggers leave every
+       reference 300 IDs behind, and no healthy chip can bind again.
+     - high
+     - Tags are extended against the newest accept received, rejected ones included.
+     - ``gld_top_stall_reject``, ``gld_event_rejected``
+   * - S2
+     - All four chips are quarantined together. Every new entry is complete at once and is
+       released before a rejoining chip's first header arrives, so no chip can rejoin.
+     - high
+     - A rejoining chip's header is matched by BCID against the 16 most recent accepts,
+       whether their entries are still open or not.
+     - ``gld_top_quarantine_all``, ``gld_event_health``
+   * - S3
+     - A normal burst of 24 triggers in 12 us with 15-word fragments exceeds a share credit of
+       eight event times, and a well-behaved chip is truncated.
+     - medium
+     - The credit depth is 1,024 words after reset, enough for such bursts, while the rate
+       still holds a babbling chip to about 19 words per event time.
+     - ``gld_top_burst_24``, ``gld_frag_buffer_credit``
+   * - S4
+     - After a lock loss, the next fragment's trailer is taken for the lost one and its region
+       count is subtracted from the wrong fragment, so the truncated count goes backwards.
+     - medium
+     - The trailer carries the L1 tag. Its count is used only when the tag matches the closed
+       fragment, and otherwise the fragment is counted as lost.
+     - ``gld_top_lockloss_relock``, ``gld_frag_parser_unit``
