@@ -1,9 +1,18 @@
 #!/usr/bin/env bash
 # Simulator hook: build and run one test on Poppy.
-# Usage: tools/sim.sh OUTDIR FILELIST TOP SEED "PLUSARGS" "C_SOURCES"
+# Usage: tools/sim.sh OUTDIR FILELIST TOP SEED "PLUSARGS" "C_SOURCES" ["OPTIONS"]
+# OPTIONS: random_init=MODULE starts every instance of MODULE from random two-state values.
 # Exit status: 0 run ended with status 0, 3 the build failed, else the run's own status.
 set -u
-out_dir=$1 file_list=$2 top=$3 seed=$4 plusargs=${5:-} c_sources=${6:-}
+out_dir=$1 file_list=$2 top=$3 seed=$4 plusargs=${5:-} c_sources=${6:-} options=${7:-}
+
+start_state=""
+for option in $options; do
+  case $option in
+    random_init=*) start_state="--two-state=random:$seed --two-state-module ${option#random_init=}" ;;
+    *) echo "SIM-HOOK: unknown option $option"; exit 3 ;;
+  esac
+done
 mkdir -p "$out_dir"
 
 # Build alone first, so that a build error is told apart from a failing run
@@ -16,4 +25,4 @@ if ! poppy sim --lint-only --timescale 1ns/1ps -f "$file_list" $c_sources --top 
 fi
 
 # shellcheck disable=SC2086
-exec poppy sim --timescale 1ns/1ps -f "$file_list" $c_sources --top "$top" --seed "$seed" $plusargs
+exec poppy sim --timescale 1ns/1ps -f "$file_list" $c_sources --top "$top" --seed "$seed" $start_state $plusargs

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Build one test with Verilator (assertions and timing on) and run it.
-# Usage: tools/verilate.sh OUTDIR FILELIST TOP SEED "PLUSARGS" "C_SOURCES"
+# Usage: tools/verilate.sh OUTDIR FILELIST TOP SEED "PLUSARGS" "C_SOURCES" ["OPTIONS"]
+# Every run starts from random register values, so random_init needs nothing more here.
 set -eu
 out_dir=$1 file_list=$2 top=$3 seed=$4 plusargs=${5:-} c_sources=${6:-}
 jobs=$(nproc)
