@@ -27,7 +27,8 @@ def parse_test_list(path):
         name, file_list, top, seeds = fields[:4]
         extra = fields[4:]
         plusargs = [f for f in extra if f.startswith("+")]
-        c_sources = [f for f in extra if not f.startswith("+")]
+        options = [f for f in extra if f.startswith("random_init=")]
+        c_sources = [f for f in extra if not f.startswith("+") and f not in options]
         bad = [f for f in c_sources if not re.search(r"\.(c|cc|cpp)$", f)]
         if bad:
             sys.exit(f"{path}:{number}: neither plusarg nor C source: {' '.join(bad)}")
@@ -38,6 +39,7 @@ def parse_test_list(path):
             "seeds": [int(s) for s in seeds.split(",")],
             "plusargs": plusargs,
             "c_sources": c_sources,
+            "options": options,
         })
     return tests
 
@@ -84,7 +86,8 @@ def run_one(args, root, test, seed):
         return "MISSING", "missing " + " ".join(missing), 0.0, log_path
 
     command = [str(Path(args.hook).resolve()), str(out_dir), test["file_list"], test["top"],
-               str(seed), " ".join(test["plusargs"]), " ".join(test["c_sources"])]
+               str(seed), " ".join(test["plusargs"]), " ".join(test["c_sources"]),
+               " ".join(test["options"])]
     start = time.monotonic()
     with open(log_path, "w") as log:
         try:
