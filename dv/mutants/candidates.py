@@ -42,20 +42,58 @@ def mutate(line, start):
     return None
 
 
+# Units by folder, and the trigger throttle with the registers
+UNITS = {
+    "rtl/rx": "rx",
+    "rtl/filter": "filter",
+    "rtl/event": "event",
+    "rtl/buffer": "buffer",
+    "rtl/uplink": "uplink",
+    "rtl/regs": "regs",
+    "rtl/gld_trigger_throttle.sv": "regs",
+    "rtl/common": "common",
+    "rtl/mem": "common",
+}
+
+
+def unit_of(path):
+    for prefix, unit in UNITS.items():
+        if path == prefix or path.startswith(prefix + "/"):
+            return unit
+    sys.exit(f"{path} belongs to no unit")
+
+
 def main():
     drawn = set()
     with open(sys.argv[1]) as table:
         for row in table:
             fields = row.rstrip("\n").split("\t")
-            if len(fields) >= 3 and fields[0].startswith("M"):
+            # Rows taken out of the table stay as comments and are not drawn again
+            ident = fields[0].lstrip("# ")
+            if len(fields) >= 3 and re.fullmatch(r"M\d+", ident):
                 drawn.add((fields[1], fields[2]))
 
     for path in (p.strip() for p in sys.stdin if p.strip()):
-        unit = path.split("/")[1] if path.count("/") >= 2 else re.sub(r"^gld_|\.sv$", "", path.split("/")[-1])
+        unit = unit_of(path)
         depth = 0
         in_block = False
+        in_checks = False
+        in_assert = False
         for number, raw in enumerate(open(path).read().splitlines(), 1):
-            code = raw.split("//", 1)[0].rstrip()
+            code = re.sub(r"/\*.*?\*/", "", raw.split("//", 1)[0]).rstrip()
+
+            # Assertions are checks, not design: skip the simulation-only
+            # block and every assert statement up to its semicolon
+            if re.match(r"\s*`ifndef\s+SYNTHESIS\b", code):
+                in_checks = True
+            if in_checks:
+                in_checks = not re.match(r"\s*`endif\b", code)
+                continue
+            if re.search(r"\bassert\b", code):
+                in_assert = True
+            if in_assert:
+                in_assert = not code.endswith(";")
+                continue
             if re.search(r"\balways_(ff|comb)\b", code):
                 in_block = True
                 depth = 0
@@ -63,7 +101,7 @@ def main():
             opened = depth
             for word in words:
                 depth += 1 if word in ("begin", "case") else -1
-            if not code.strip() or code.strip().startswith(("assert", "localparam", "parameter", "`")):
+            if not code.strip() or code.strip().startswith(("localparam", "parameter", "`", "$")):
                 continue
             is_control = in_block and bool(re.search(r"<=|=|\bif\b|\bcase\b", code))
             if in_block and depth <= 0 and opened > 0:

@@ -5,7 +5,9 @@
 # Control rule: a line is control logic when it lies inside an always_ff or
 # always_comb block (up to the end matching its begin) and holds an
 # assignment or an if/case condition; every other line with an operator is
-# datapath. Half of the draw comes from each pool, the rest from the other
+# datapath. Assertions and the simulation-only block are never drawn, and
+# the fault on each line comes from the fixed operator list in candidates.py.
+# Half of the draw comes from each pool, the rest from the other
 # pool when one runs short. The draw is repeatable: shuf takes its random
 # bytes from AES-CTR over zeros keyed by dv/mutants/seed.txt and the row count.
 set -euo pipefail
@@ -19,7 +21,8 @@ mkdir -p "$work"
 
 if [ ! -f "$table" ]; then
   printf '# These are deliberate test bugs, each applied to a copy of the RTL and never to the product.\n' > "$table"
-  printf 'id\tfile\tline\told\tnew\tunit\ttest\n' >> "$table"
+  printf '# A row that does not build or whose line is gone is commented out with its reason.\n' >> "$table"
+  printf 'id\tfile\tline\told\tnew\tunit\ttest\tnote\n' >> "$table"
 fi
 rows=$(grep -vc -e '^#' -e '^id	' "$table" || true)
 
@@ -27,9 +30,9 @@ random_source() {
   openssl enc -aes-256-ctr -pass "pass:$seed-$rows-$1" -nosalt -pbkdf2 < /dev/zero 2> /dev/null
 }
 
-# Unit RTL files: everything under rtl/ but the package, the top, common cells and RAM wrappers
-find rtl -name '*.sv' ! -path 'rtl/common/*' ! -path 'rtl/mem/*' ! -name gld_pkg.sv ! -name '*_pkg.sv' \
-  ! -name gld_top.sv | sort > "$work/files.txt"
+# Unit RTL files: everything under rtl/ but the packages and the top level,
+# which belongs to no unit; common cells and RAM wrappers form one unit
+find rtl -name '*.sv' ! -name '*_pkg.sv' ! -name gld_top.sv | sort > "$work/files.txt"
 [ -s "$work/files.txt" ] || { echo "no unit RTL file to draw from"; exit 1; }
 
 python3 dv/mutants/candidates.py "$table" < "$work/files.txt" > "$work/candidates.tsv"
@@ -47,7 +50,7 @@ if [ "$rest" -gt 0 ]; then
 fi
 
 # Number the new rows after the last id in the table
-last=$(awk -F'\t' '$1 ~ /^M[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
-awk -F'\t' -v OFS='\t' -v last="$last" '{ printf "M%03d\t%s\t%s\t%s\t%s\t%s\t\n", last + NR, $1, $2, $3, $4, $5 }' \
+last=$(awk -F'\t' '$1 ~ /^(# )?M[0-9]+$/ { n = substr($1, index($1, "M") + 1) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
+awk -F'\t' -v OFS='\t' -v last="$last" '{ printf "M%03d\t%s\t%s\t%s\t%s\t%s\t\t\n", last + NR, $1, $2, $3, $4, $5 }' \
   "$work/drawn.tsv" >> "$table"
 echo "drew $(wc -l < "$work/drawn.tsv") rows into $table"

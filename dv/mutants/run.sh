@@ -16,7 +16,8 @@ all_killed=1
 for id in "$@"; do
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   if [ -z "$row" ]; then echo "ERROR $id: not in $table"; all_killed=0; continue; fi
-  IFS=$'\t' read -r _ file line old new unit test <<< "$row"
+  # Tabs are whitespace to read, which would merge empty fields
+  IFS=$'\037' read -r _ file line old new unit test _ <<< "$(tr '\t' '\037' <<< "$row")"
   if [ -z "${test:-}" ]; then echo "ERROR $id: no catching test in the table yet"; all_killed=0; continue; fi
 
   copy=build/mutants/$id
