@@ -24,6 +24,16 @@ TOOLS_REQUIRED := poppy gatesyn verilator slang
 # Synthesis: tools/synth.sh OUTDIR TOP FILELIST SDC [lib|lef|dont_use|blackbox FILE ...]
 SYNTH_CMD := tools/synth.sh
 
-# Steps not set up yet
-PNR_CMD :=
-EQUIV_CMD :=
+# Layout of one unit, with equivalence of its routed netlist:
+# tools/pnr.sh OUTDIR UNIT FILELIST SDC CONFIG [synthesis KEY VALUE ...]
+PNR_CMD := tools/pnr.sh
+
+# Equivalence of a netlist against the RTL:
+# tools/equiv.sh OUTDIR TOP FILELIST NETLIST STAGES [synthesis KEY VALUE ...]
+EQUIV_CMD := tools/equiv.sh
+
+# Gate-level simulation: the kit's cell models, timing checks and paths off
+SIM_GATE_OPTIONS := -nospecify
+
+# Tools for synthesis, layout and equivalence
+TOOLS_LAYOUT := gatesyn laypnr eqcheck

@@ -1,0 +1,78 @@
+#!/usr/bin/env bash
+# Equivalence hook: eqcheck proves a netlist of UNIT equal to its RTL.
+# Usage: tools/equiv.sh OUTDIR UNIT FILELIST NETLIST STAGES [lib FILE ...] [other KEY VALUE ...]
+# The SRAM macros are black boxes on both sides, declared by the models in
+# dv/macros. Exit status: that of eqcheck (0 equivalent, 1 not, 2 no answer,
+# 3 to 5 refused or failed); only 0 passes.
+set -u
+out_dir=$(mkdir -p "$1" && cd "$1" && pwd)
+unit=$2 file_list=$3 netlist=$4 stages=$5
+shift 5
+libs=()
+while [[ $# -ge 2 ]]; do
+  [[ $1 == lib ]] && libs+=("$2")
+  shift 2
+done
+[[ ${#libs[@]} -gt 0 ]] || { echo "EQUIV-HOOK: no Liberty file given"; exit 5; }
+
+# eqcheck refuses inputs in its working folder and paths through links, so
+# the inputs are real copies one folder below
+inputs=$out_dir/in
+rm -rf "$inputs" "$out_dir/report.json" "$out_dir/eqcheck.log"
+mkdir -p "$inputs"
+cp "$netlist" "$inputs/net.v"
+cp -r "$stages" "$inputs/stages"
+boxes=()
+box_names=()
+for model in dv/macros/RM_*.sv; do
+  box_names+=("$(basename "$model" .sv)")
+  boxes+=(--blackbox "$(basename "$model" .sv)")
+done
+
+# A library of a black box would shadow it, so the macros' own Liberty
+# files stay out and the macros are compared at their pins
+lib_names=()
+for lib in "${libs[@]}"; do
+  for box in "${box_names[@]}"; do
+    [[ $(basename "$lib") == "$box"* ]] && continue 2
+  done
+  cp "$lib" "$inputs/"
+  lib_names+=("'in/$(basename "$lib")'")
+done
+if ! gatesyn ref --top "$unit" --lib "${libs[0]}" "${boxes[@]}" -o "$inputs/ref.v" \
+    --findings "$inputs/ref.findings" -f "$file_list" dv/macros/RM_*.sv dv/macros/gld_sram_model.sv \
+    > "$out_dir/ref.log" 2>&1; then
+  tail -20 "$out_dir/ref.log"
+  echo "EQUIV-HOOK: the reference of $unit could not be written"
+  exit 4
+fi
+
+# The findings decide whether an x of the RTL may take any value
+golden_x=free
+if grep -q -E '^(x|undriven|full_case|parallel_case)\b' "$inputs/ref.findings"; then
+  golden_x=dont_care
+fi
+
+lib_list=$(IFS=,; echo "${lib_names[*]}")
+cat > "$out_dir/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [$lib_list]
+mode: replace
+golden_x: $golden_x
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+budget_wall_s: 1800
+JOB
+
+(cd "$out_dir" && eqcheck --config job.yaml) > "$out_dir/eqcheck.out" 2>&1
+status=$?
+tail -5 "$out_dir/eqcheck.out"
+echo "EQUIV-HOOK: $unit eqcheck exit $status (golden_x: $golden_x)"
+exit $status
