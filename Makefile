@@ -31,15 +31,29 @@ DONT_USE_CELLS := sg13g2_lgcp_1 sg13g2_sighold sg13g2_slgcp_1 sg13g2_dfrbp_2
 SDC := syn/$(TOP).sdc
 SYNTH_ARGS = $(foreach f,$(SLOW_LIBS),lib $(f)) lef $(TECH_LEF) lef $(CELL_LEF) \
   $(foreach c,$(DONT_USE_CELLS),dont_use $(c))
+SYNTH_NETLIST = $(BUILD)/syn/$(TOP)/$(TOP).v
+CELL_MODELS = $(SG13G2)/sg13g2_stdcell/verilog/sg13g2_udp.v \
+  $(SG13G2)/sg13g2_stdcell/verilog/sg13g2_stdcell.v
+
+# Layout runs unit by unit, the fragment buffer with its six SRAM macros
+PNR_UNITS := gld_link_frontend gld_frag_parser gld_hit_filter gld_event_core gld_uplink_sched \
+  gld_regs gld_frag_buffer
+PNR_CONFIG := syn/config.mk
+
+# Gate-level test of the synthesized top level: the testbench's own list
+# without the RTL
+GLS_TEST := gld_top_single_event
+GLS_TB_FILES := dv/tb/gld_tb.f
 
 include tools/tools.mk
 
 .PHONY: help lint test elab model verilate-test coverage formal mutants mutants-ci synth pnr \
-  clean check-tools check-filelists
+  equiv gls clean check-tools check-filelists
 
 help:
-	@echo "targets: lint test elab model verilate-test T=NAME [SEED=N] mutants-ci synth clean"
-	@echo "not yet set up: coverage formal mutants pnr"
+	@echo "targets: lint test elab model verilate-test T=NAME [SEED=N] mutants-ci synth equiv gls"
+	@echo "         pnr [PNR_UNITS=...] clean"
+	@echo "not yet set up: coverage formal mutants"
 
 check-tools:
 	@for tool in $(TOOLS_REQUIRED); do \
@@ -118,7 +132,57 @@ synth: check-tools check-filelists | $(BUILD)
 	@echo "synth: $(TOP) at the slow corner, 1.08 V"
 	$(SYNTH_CMD) $(BUILD)/syn/$(TOP) $(TOP) $(RTL_FILES) $(SDC) $(SYNTH_ARGS)
 
-coverage formal mutants pnr:
+# The netlist for equivalence and the gate-level test; a missed clock still
+# leaves one
+$(SYNTH_NETLIST): | $(BUILD)
+	$(SYNTH_CMD) $(BUILD)/syn/$(TOP) $(TOP) $(RTL_FILES) $(SDC) $(SYNTH_ARGS) || [ $$? -eq 1 ]
+
+# Equivalence of the full-size synthesized netlist against the RTL
+equiv: check-tools check-filelists $(SYNTH_NETLIST)
+	$(EQUIV_CMD) $(BUILD)/equiv/$(TOP) $(TOP) $(RTL_FILES) $(SYNTH_NETLIST) \
+	  $(BUILD)/syn/$(TOP)/stages $(SYNTH_ARGS)
+
+# Synthesis, layout, sign-off timing at both corners and equivalence of each
+# routed unit; runs outside CI
+pnr: check-tools check-filelists | $(BUILD)
+	@for tool in $(TOOLS_LAYOUT); do \
+	  command -v $$tool > /dev/null || { echo "ERROR: $$tool is not on PATH"; exit 1; }; \
+	done
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  echo "pnr: $$unit"; \
+	  $(PNR_CMD) $(BUILD)/pnr/$$unit $$unit $(RTL_FILES) $(SDC) $(PNR_CONFIG) $(SYNTH_ARGS) \
+	    > $(BUILD)/pnr/$$unit.log 2>&1 || status=1; \
+	  tail -16 $(BUILD)/pnr/$$unit.log; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "pnr: a unit missed a target or failed, see $(BUILD)/pnr"; fi; \
+	exit $$status
+
+pnr: | $(BUILD)/pnr
+$(BUILD)/pnr:
+	@mkdir -p $@
+
+# The synthesized top level in the top-level testbench, started from X
+gls: check-tools $(SYNTH_NETLIST)
+	@mkdir -p $(BUILD)/gls
+	@{ echo "$(SIM_GATE_OPTIONS)"; for m in $(CELL_MODELS); do echo "$$m"; done; echo "$(SYNTH_NETLIST)"; \
+	  echo "dv/macros/gld_sram_model.sv"; for m in $(MACRO_MODELS); do echo "$$m"; done; \
+	  grep -v -x -F -e "-f $(SIM_FILES)" $(GLS_TB_FILES); \
+	  echo "dv/gls/gld_gls_known_check.sv"; } > $(BUILD)/gls/$(TOP)_gls.f
+	@line=$$(awk -v name="$(GLS_TEST)" '$$1 == name' $(TEST_LIST)); \
+	test -n "$$line" || { echo "ERROR: $(GLS_TEST) is not in $(TEST_LIST)"; exit 1; }; \
+	set -- $$line; name=$$1; top=$$3; seed=$${4%%,*}; shift 4; \
+	plusargs=""; csources=""; \
+	for arg in "$$@"; do case "$$arg" in +*) plusargs="$$plusargs $$arg" ;; *) csources="$$csources $$arg" ;; esac; done; \
+	$(SIM_RUN) $(BUILD)/gls/$$name $(BUILD)/gls/$(TOP)_gls.f $$top $$seed "$$plusargs" "$$csources" \
+	  2>&1 | tee $(BUILD)/gls/$$name.seed$$seed.log; \
+	grep -q "TEST PASSED" $(BUILD)/gls/$$name.seed$$seed.log \
+	  && grep -q "GLS: control outputs checked on [1-9][0-9]* edges after reset, 0 unknown" \
+	    $(BUILD)/gls/$$name.seed$$seed.log \
+	  && echo "PASS $$name seed=$$seed on the synthesized netlist" \
+	  || { echo "FAIL $$name seed=$$seed on the synthesized netlist"; exit 1; }
+
+coverage formal mutants:
 	@echo "ERROR: make $@ is not yet set up"; exit 1
 
 clean:

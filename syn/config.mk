@@ -1,0 +1,43 @@
+# Layout of one Gilding-EVB unit on SG13G2 with OpenROAD-flow-scripts
+#
+# The caller names the unit and its netlist:
+#   LAYOUT_UNIT     top module of the unit (gld_link_frontend, gld_frag_buffer, ...)
+#   LAYOUT_NETLIST  its synthesized netlist
+
+LAYOUT_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = ihp-sg13g2
+export DESIGN_NAME = $(LAYOUT_UNIT)
+export DESIGN_NICKNAME = $(LAYOUT_UNIT)
+export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
+export SDC_FILE = $(LAYOUT_HOME)/gld_top.sdc
+
+# Slow 1.08 V and fast 1.32 V corners
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2
+export SETUP_SLACK_MARGIN = 0.05
+
+# SRAM macros, only for the units that hold them
+SRAM_VIEWS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+UNIT_MACROS_gld_frag_buffer := RM_IHPSG13_1P_2048x64_c2_bm_bist RM_IHPSG13_2P_512x16_c2_bm_bist \
+  RM_IHPSG13_2P_256x32_c2_bm_bist RM_IHPSG13_2P_256x16_c2_bm_bist
+UNIT_MACROS := $(UNIT_MACROS_$(LAYOUT_UNIT))
+
+ifneq ($(UNIT_MACROS),)
+export ADDITIONAL_LEFS = $(foreach m,$(UNIT_MACROS),$(SRAM_VIEWS)/lef/$(m).lef)
+export ADDITIONAL_SLOW_LIBS = $(foreach m,$(UNIT_MACROS),$(SRAM_VIEWS)/lib/$(m)_slow_1p08V_125C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach m,$(UNIT_MACROS),$(SRAM_VIEWS)/lib/$(m)_fast_1p32V_m55C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach m,$(UNIT_MACROS),$(SRAM_VIEWS)/lib/$(m)_typ_1p20V_25C.lib)
+export ADDITIONAL_GDS = $(foreach m,$(UNIT_MACROS),$(SRAM_VIEWS)/gds/$(m).gds)
+export PDN_TCL = $(LAYOUT_HOME)/pdn_macros.tcl
+# Two 2048x64 macros of 784 x 627 um and four smaller ones
+export DIE_AREA = 0 0 2000 1700
+export CORE_AREA = 30 30 1970 1670
+export MACRO_PLACE_HALO = 20 20
+export PLACE_DENSITY = 0.55
+else
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.60
+endif
+
+export NUM_CORES ?= 8
