@@ -769,23 +769,31 @@ static void predict_chip(int accept_index, int chip, chip_prediction_t *p) {
 
   /* Quarantine while waiting or bound */
   health_t *hh = &health[chip];
+  int quarantine_first = 0;
   for (int q = 0; q < hh->count; q++) {
     cycle_t ql = hh->quarantine[q].low, qh = hh->quarantine[q].high;
     if (a->cycle >= ql) continue;
-    cycle_t done = first >= 0 ? fragments[first].header_cycle : a->deadline;
-    if (done > a->deadline) done = a->deadline;
-    cycle_t finish = first >= 0 && fragments[first].trailer_cycle >= 0 ? fragments[first].trailer_cycle + TRAILER_SETTLE : a->deadline;
-    if (ql <= done + HEADER_MAX && (first < 0 || qh >= fragments[first].header_cycle + HEADER_MIN)) {
-      if (qh < a->deadline) p->allowed |= OUT_QUARANTINED;
-      if (ql <= done + HEADER_MAX) near = 1;
+    if (ql >= a->deadline) continue;
+    if (first < 0) {
+      /* Waiting until the deadline */
+      p->allowed |= OUT_QUARANTINED;
+      if (qh < a->deadline) quarantine_first = 1;
+      else near = 1;
+      continue;
     }
-    if (ql <= finish && first >= 0) {
+    cycle_t h = fragments[first].header_cycle;
+    cycle_t finish = fragments[first].trailer_cycle >= 0 ? fragments[first].trailer_cycle + TRAILER_SETTLE : a->deadline;
+    if (ql <= h + HEADER_MAX) p->allowed |= OUT_QUARANTINED;
+    if (qh < h + HEADER_MIN) quarantine_first = 1;
+    else if (ql <= h + HEADER_MAX) near = 1;
+    if (ql <= finish && qh >= h + HEADER_MIN) {
       p->allowed |= OUT_BOUND_TRUNCATED;
       p->prefix_allowed = 1;
       near = 1;
     }
   }
   if (!quarantined_at_allocation || near) p->allowed |= normal;
+  if (quarantine_first && !near) p->allowed = OUT_QUARANTINED;
   int in_reset = hh->chip_reset;
   for (int w = 0; w < hh->chip_reset_count; w++) {
     cycle_t start = hh->chip_reset_window[w].low, end = hh->chip_reset_window[w].high;
@@ -914,9 +922,13 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
               a->id, chip, (long long)a->cycle, p.allowed, p.fragment,
               p.fragment >= 0 ? (long long)fragments[p.fragment].header_cycle : -1LL, p.survivor_count,
               p.prefix_allowed, health[chip].count);
+    if (getenv("GLD_MODEL_DEBUG") && health[chip].count) fprintf(stdout, "model: quarantine %lld to %lld\n", (long long)health[chip].quarantine[0].low, (long long)health[chip].quarantine[0].high);
     int outcome;
     if (present && (p.allowed & (OUT_BOUND | OUT_BOUND_TRUNCATED)) && p.survivors)
-      outcome = truncated && !(p.cap_truncated || p.lockloss_truncated) ? OUT_BOUND_TRUNCATED : OUT_BOUND;
+      outcome = truncated && !(p.cap_truncated || p.lockloss_truncated) &&
+                        ((p.allowed & OUT_BOUND_TRUNCATED) || p.prefix_allowed)
+                    ? OUT_BOUND_TRUNCATED
+                    : OUT_BOUND;
     else if (!present && quarantined && (p.allowed & OUT_QUARANTINED))
       outcome = OUT_QUARANTINED;
     else if (!present && !quarantined && (p.allowed & OUT_MISSING))
@@ -937,7 +949,7 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
       kept = p.survivor_count;
       int prefix_ok = p.prefix_allowed || outcome == OUT_BOUND_TRUNCATED;
       if (prefix_ok && actual_kept < kept) kept = actual_kept;
-      int cut = kept < p.survivor_count || p.cap_truncated || p.lockloss_truncated;
+      int cut = kept < p.survivor_count || p.cap_truncated || p.lockloss_truncated || outcome == OUT_BOUND_TRUNCATED;
       flags = 1 | (cut ? 4 : 0) | (p.crc_error ? 8 : 0);
       words = encode_records(p.survivors, kept, payload);
     } else if (outcome == OUT_QUARANTINED) {

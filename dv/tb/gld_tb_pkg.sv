@@ -856,6 +856,8 @@ package gld_tb_pkg;
     longint event_done_cycle[int unsigned];
     int unsigned event_ids[$];
     bit event_all_present[int unsigned];
+    longint event_previous_done[int unsigned];
+    longint previous_packet_done;
     bit [6:0] cover_flags[$];
     int cover_types[$];
     int unsigned expected[16384];
@@ -926,6 +928,8 @@ package gld_tb_pkg;
       if (words[length-1] != crc)
         tb_error($sformatf("cycle %0d: packet CRC 0x%08h, computed 0x%08h", cycle, words[length-1], crc));
       cover_types.push_back(words[0][31:28]);
+      if (words[0][31:28] == 4'd1) event_previous_done[words[1]] = previous_packet_done;
+      previous_packet_done = cycle;
       case (words[0][31:28])
         4'd1: check_event(length, cycle);
         4'd2: check_readback(length, cycle);

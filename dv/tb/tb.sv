@@ -61,52 +61,18 @@ module tb;
   bit     measure_latency = 1;
   int     unsigned expect_health_normal = 4'hF;
 
-  // Cover points
-  int cover_chip;
-  int cover_flag_set;
-  int cover_packet_type;
-  bit cover_stalled;
-  bit cover_busy;
-
-  covergroup event_chip_cg;
-    chip: coverpoint cover_chip {bins chip[] = {[0:3]};}
-    outcome: coverpoint cover_flag_set {
-      bins present = {5'b00001};
-      bins present_truncated = {5'b00101};
-      bins present_crc_error = {5'b01001};
-      bins missing = {5'b00010};
-      bins missing_quarantined = {5'b10010};
-    }
-    chip_outcome: cross chip, outcome;
-  endgroup
-
-  covergroup packet_cg;
-    packet_type: coverpoint cover_packet_type {bins event_packet = {1}; bins readback = {2}; bins status = {3};}
-  endgroup
-
-  covergroup port_cg;
-    stalled: coverpoint cover_stalled {bins held = {1};}
-    busy: coverpoint cover_busy {bins high = {1};}
-  endgroup
-
-  event_chip_cg event_chip_cover = new();
-  packet_cg packet_cover = new();
-  port_cg port_cover = new();
+  // Cover points, kept in a module of their own
+  gld_tb_cover cover_unit ();
 
   function automatic void sample_cover();
     while (board.cover_flags.size() > 0) begin
       bit [6:0] entry = board.cover_flags.pop_front();
-      cover_chip = entry[6:5];
-      cover_flag_set = entry[4:0];
-      event_chip_cover.sample();
+      cover_unit.sample_event(entry[6:5], entry[4:0]);
     end
     while (board.cover_types.size() > 0) begin
-      cover_packet_type = board.cover_types.pop_front();
-      packet_cover.sample();
+      cover_unit.sample_packet(board.cover_types.pop_front());
     end
-    cover_stalled = vif.up_valid === 1'b1 && !vif.up_ready;
-    cover_busy = vif.busy === 1'b1 && ports_working();
-    port_cover.sample();
+    cover_unit.sample_ports(vif.up_valid === 1'b1 && !vif.up_ready, vif.busy === 1'b1 && ports_working());
   endfunction
 
   // Cycle loop: drive for the coming edge, then sample just before it
@@ -316,7 +282,7 @@ module tb;
     foreach (board.event_ids[i]) begin
       int unsigned id = board.event_ids[i];
       longint first = board.event_first_cycle[id] - 1;
-      longint previous_done = i > 0 ? board.event_done_cycle[board.event_ids[i-1]] : 0;
+      longint previous_done = board.event_previous_done.exists(id) ? board.event_previous_done[id] : 0;
       if (!last_trailer.exists(id) || !board.event_all_present[id] || trailer_count[id] != NumChips) continue;
       // Idle uplink: the previous event left before this trailer
       if (previous_done >= last_trailer[id]) continue;
