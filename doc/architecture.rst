@@ -114,6 +114,12 @@ done request. The four writers' done requests drain by round robin into the desc
 and the table hears of a done only after the descriptor is written. The scheduler can therefore
 never read a stale descriptor.
 
+A chip reset does not close the writer's fragment. The parser still ends it with a trailer,
+marked truncated when the parser had the fragment open, and the writer keeps taking tokens but
+cuts every record it takes meanwhile. The fragment then closes on its trailer like any other,
+and is counted in ``FRAGMENTS_TRUNCATED`` by the unit that marked it: by the parser or the filter
+when the trailer arrives marked, else by the writer if it cut a record.
+
 The page allocator enforces the per-chip guarantee and the shared pool with its dynamic
 threshold, and each writer holds a share credit that keeps its chip to a fair part of the
 uplink. Both only ever cut the fragment of the chip that is short, never another chip's.

@@ -4,7 +4,9 @@
 // quota and the descriptor's size limit, and packed back to back into 128-bit words that reach
 // the SRAM through a two-word write queue. The chain of a fragment starts at the writer's spare
 // page with the first kept record. At the close we flush the partial word and write the last
-// link entry, and only once both are in their RAMs is the done request raised.
+// link entry, and only once both are in their RAMs is the done request raised. A chip reset
+// keeps the fragment open and only cuts its records, because the parser still sends the
+// trailer, marked truncated when it had the fragment open.
 module gld_frag_writer
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -131,9 +133,7 @@ module gld_frag_writer
   logic spare_wait;
 
   // Close decisions
-  logic close_reset;
   logic close_deadline;
-  logic close_forced;
   logic close_trailer;
   logic close_header;
   logic close_now;
@@ -205,18 +205,16 @@ module gld_frag_writer
   // Queue and link space for one more record or flush
   assign queue_room = (32'(queue_count) + 32'(pack_push)) < WriteQueueDepth;
   assign link_room = !link_pending || link_write_ready;
-  assign spare_wait = !spare_valid && !frag_cut && page_available
+  assign spare_wait = !spare_valid && !frag_cut && !chip_reset && page_available
       && (page_room < PageRoomW'(RecordMaxW));
 
-  // Closing orders
-  assign close_reset = (state == WriterOpen) && chip_reset;
-  assign close_deadline = (state == WriterOpen) && truncate_armed && writer_truncate && !chip_reset;
-  assign close_forced = close_reset || close_deadline;
+  // Truncation order
+  assign close_deadline = (state == WriterOpen) && truncate_armed && writer_truncate;
 
   always_comb begin
     case (state)
       WriterIdle:  token_ready = 1'b1;
-      WriterOpen:  token_ready = !close_forced && queue_room && link_room && !spare_wait;
+      WriterOpen:  token_ready = !close_deadline && queue_room && link_room && !spare_wait;
       WriterClose: token_ready = 1'b0;
       default:     token_ready = 1'b0;
     endcase
@@ -224,15 +222,15 @@ module gld_frag_writer
 
   assign close_trailer = (state == WriterOpen) && token_taken && is_trailer;
   assign close_header = (state == WriterOpen) && token_taken && is_header;
-  assign close_now = close_forced || close_trailer || close_header;
+  assign close_now = close_deadline || close_trailer || close_header;
 
   // Record admission
   assign frag_bits_after = frag_bits + FragBitsW'(record_len);
   assign needs_page = (PageRoomW'(record_len) > page_room);
   assign page_ok = !needs_page || (spare_valid && quota_ok);
   assign size_ok = (frag_bits_after <= MaxFragBits) && (frag_regions != MaxRegions);
-  assign keep_record = (state == WriterOpen) && token_taken && is_record && !frag_cut && credit_ok
-      && page_ok && size_ok;
+  assign keep_record = (state == WriterOpen) && token_taken && is_record && !frag_cut && !chip_reset
+      && credit_ok && page_ok && size_ok;
   assign cut_record = token_taken && is_record && !keep_record;
   assign take_page = keep_record && needs_page;
   assign page_take = take_page;
@@ -246,12 +244,13 @@ module gld_frag_writer
   assign flush_issue = queue_room && ((close_now && partial_word) || ((state == WriterClose)
       && flush_due));
 
-  // Fragment counts: at once when no trailer will follow, else when the trailer shows whether
-  // the filter marked the fragment already
-  assign count_now = (close_trailer && frag_cut && !token.truncated) || close_reset || close_header;
-  assign count_clear = count_pending && (chip_reset || ((state == WriterIdle) && token_taken
-      && (is_header || is_trailer)));
-  assign count_resolve = count_clear && !(is_trailer && token.truncated && !chip_reset);
+  // Fragment counts: at once when no trailer will follow, else on the trailer, and only when
+  // neither the parser nor the filter has marked it. A chip reset waits for the trailer too,
+  // since the parser counts the fragments that it closes.
+  assign count_now = (close_trailer && frag_cut && !token.truncated) || close_header;
+  assign count_clear = count_pending && (state == WriterIdle) && token_taken
+      && (is_header || is_trailer);
+  assign count_resolve = count_clear && !(is_trailer && token.truncated);
 
   // Link entries
   assign link_take_issue = take_page && chain_valid;
@@ -264,7 +263,7 @@ module gld_frag_writer
     close_desc_next.head_page = chain_valid ? head_page : '0;
     close_desc_next.words = FragWordsW'((frag_bits + FragBitsW'(UpW - 1)) >> UpShift);
     close_desc_next.regions = frag_regions;
-    close_desc_next.truncated = frag_cut || close_forced || close_header
+    close_desc_next.truncated = frag_cut || close_deadline || close_header
         || (close_trailer && token.truncated);
     close_desc_next.crc_error = close_trailer && token.crc_error;
   end
@@ -530,6 +529,9 @@ module gld_frag_writer
   spare_not_in_chain_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       spare_valid && chain_valid && (state != WriterIdle) |-> spare_page != current_page);
+
+  reset_keeps_nothing_a :
+  assert property (@(posedge clk) disable iff (!rst_n) chip_reset |-> !keep_record && !take_page);
 
   count_single_a :
   assert property (@(posedge clk) disable iff (!rst_n) !(count_now && count_resolve));

@@ -11,8 +11,7 @@ module tb_gld_frag_buffer;
     CloseOpen     = 0,
     CloseTrailer  = 1,
     CloseTruncate = 2,
-    CloseReset    = 3,
-    CloseHeader   = 4
+    CloseHeader   = 3
   } close_kind_e;
 
   class Frag;
@@ -27,6 +26,7 @@ module tb_gld_frag_buffer;
     bit truncate_plan;
     int truncate_delay;
     longint header_cycle;
+    longint open_cycle;
     longint close_cycle;
     close_kind_e close_kind;
     int accepted;
@@ -41,6 +41,10 @@ module tb_gld_frag_buffer;
     int pages;
     bit sync;
     bit done_seen;
+    bit reset_cut;
+    int reset_limit;
+    bit desc_checked;
+    bit desc_truncated;
   endclass
 
   // Clock, reset, watchdog
@@ -169,10 +173,12 @@ module tb_gld_frag_buffer;
   longint expected_fragment_truncated[Chips];
   longint seen_regions_truncated[Chips];
   longint seen_fragment_truncated[Chips];
+  longint sender_marked[Chips];
+  longint truncated_descs[Chips];
   longint frags_done = 0;
   longint words_checked = 0;
   longint truncate_closes = 0;
-  longint reset_closes = 0;
+  longint reset_cut_frags = 0;
   longint header_closes = 0;
   longint cut_frags = 0;
   longint zero_word_frags = 0;
@@ -199,6 +205,21 @@ module tb_gld_frag_buffer;
   bit trunc_request[Chips];
   logic [EntryW-1:0] trunc_entry[Chips];
   longint trunc_cycle[Chips];
+
+  // Parser model at a chip reset: -1 picks at random, else one of the outcomes below
+  typedef enum int {
+    ParserClosed = 0,
+    ParserOpen   = 1,
+    ParserUnseen = 2
+  } parser_reset_e;
+  bit reset_handled[Chips];
+  int reset_parser_mode[Chips];
+  int reset_prefix[Chips];
+
+  // Directed fragments, sent even while traffic is stopped
+  int directed_records[Chips];
+  int directed_trailer_gap[Chips];
+  Frag directed_frag[Chips];
 
   // Scheduler drive
   logic sched_desc_valid;
@@ -345,10 +366,6 @@ module tb_gld_frag_buffer;
         count_pending[f.chip] = 1'b1;
         truncate_closes++;
       end
-      CloseReset: begin
-        expected_fragment_truncated[f.chip]++;
-        reset_closes++;
-      end
       default: begin
         expected_fragment_truncated[f.chip]++;
         header_closes++;
@@ -384,15 +401,15 @@ module tb_gld_frag_buffer;
           expected_fragment_truncated[c] = seen_fragment_truncated[c];
         end
 
-        // Forced closes have priority over any token
-        if (f != null && chip_reset[c] && cycle - f.header_cycle >= 1) begin
-          if (handshake) begin
-            $error("chip %0d: token taken while chip reset closes the fragment", c);
-            errors++;
-          end
-          close_frag(f, CloseReset);
-          f = null;
-        end else if (f != null && writer_truncate[c] && cycle - f.header_cycle >= 2) begin
+        // The writer opens at the header, or once it has closed the fragment that the header met,
+        // and obeys a truncation order from the cycle after
+        if (f != null && f.open_cycle == 0 && cycle > f.header_cycle && writer_active[c]
+            && writer_entry[c] == EntryW'(f.entry)) begin
+          f.open_cycle = cycle;
+        end
+
+        // A truncation order has priority over any token
+        if (f != null && writer_truncate[c] && f.open_cycle != 0 && cycle > f.open_cycle) begin
           if (handshake) begin
             $error("chip %0d: token taken while truncation closes the fragment", c);
             errors++;
@@ -404,9 +421,6 @@ module tb_gld_frag_buffer;
             if (other != c && cycle - last_close[other] < 8) lone_truncate[c] = 1'b0;
           end
           f = null;
-        end else if (count_pending[c] && chip_reset[c]) begin
-          expected_fragment_truncated[c]++;
-          count_pending[c] = 1'b0;
         end
 
         if (handshake) begin
@@ -434,11 +448,21 @@ module tb_gld_frag_buffer;
                 automatic int len = record_length(token[c].region.hit_map);
                 f.accepted++;
                 f.accepted_bits += len;
-                if (model_keep(f, len)) f.predicted++;
-                else f.cut = 1'b1;
+                // A chip reset cuts the fragment but leaves it open for its trailer
+                if (chip_reset[c]) begin
+                  if (!f.reset_cut) f.reset_limit = f.accepted - 1;
+                  f.reset_cut = 1'b1;
+                  f.cut = 1'b1;
+                end else if (model_keep(f, len)) begin
+                  f.predicted++;
+                end else begin
+                  f.cut = 1'b1;
+                end
               end
             end
             default: begin
+              // The sender counted every trailer it marked
+              if (token[c].truncated) sender_marked[c]++;
               if (f != null) begin
                 close_frag(f, CloseTrailer);
                 trailers++;
@@ -562,6 +586,17 @@ module tb_gld_frag_buffer;
       $error("frag %0d: crc_error %0b, expected %0b", f.id, desc.crc_error,
              (f.close_kind == CloseTrailer) && f.trailer_crc);
       errors++;
+    end
+    f.desc_checked   = 1'b1;
+    f.desc_truncated = desc.truncated;
+    if (desc.truncated) truncated_descs[f.chip]++;
+    if (f.reset_cut) begin
+      reset_cut_frags++;
+      if (f.kept > f.reset_limit) begin
+        $error("frag %0d chip %0d: %0d regions kept, but the chip reset came after %0d", f.id,
+               f.chip, f.kept, f.reset_limit);
+        errors++;
+      end
     end
     if (f.kept < f.accepted) cut_frags++;
     if (!exact_prediction && f.close_kind == CloseTrailer && f.kept < f.accepted
@@ -739,6 +774,61 @@ module tb_gld_frag_buffer;
     end
   end
 
+  // Parser at a chip reset. A fragment it had open ends with the tokens already on their way
+  // and a trailer marked truncated, which the parser counts. A fragment whose trailer it had
+  // passed goes on unchanged, and one whose header it never saw is not sent at all.
+  function automatic void parser_reset(int c, Frag f, ref gld_token_t items[$], ref int gaps[$],
+                                       input bit header_sent);
+    parser_reset_e outcome;
+    gld_token_t kept_items[$];
+    int kept_gaps[$];
+    int prefix;
+    gld_token_t trailer = '0;
+    bit has_trailer = (items[$].kind == TokenTrailer);
+    if (reset_parser_mode[c] >= 0) begin
+      outcome = parser_reset_e'(reset_parser_mode[c]);
+    end else if (!header_sent && $urandom_range(99) < 30) begin
+      outcome = ParserUnseen;
+    end else if (has_trailer && $urandom_range(99) < 30) begin
+      outcome = ParserClosed;
+    end else begin
+      outcome = ParserOpen;
+    end
+    prefix = (reset_prefix[c] >= 0) ? reset_prefix[c] : $urandom_range(3);
+    case (outcome)
+      ParserClosed: begin
+      end
+      ParserUnseen: begin
+        void'(sent_frags[c].pop_back());
+        if (truncate_plans[c].size() != 0 && truncate_plans[c][$] == f) begin
+          void'(truncate_plans[c].pop_back());
+        end
+        release_slot(f);
+        items.delete();
+        gaps.delete();
+      end
+      default: begin
+        foreach (items[i]) begin
+          if (items[i].kind == TokenHeader || (items[i].kind == TokenRecord && prefix > 0)) begin
+            if (items[i].kind == TokenRecord) prefix--;
+            kept_items.push_back(items[i]);
+            kept_gaps.push_back(gaps[i]);
+          end
+        end
+        trailer.kind = TokenTrailer;
+        trailer.entry = EntryW'(f.entry);
+        trailer.truncated = 1'b1;
+        kept_items.push_back(trailer);
+        kept_gaps.push_back($urandom_range(2));
+        items = kept_items;
+        gaps = kept_gaps;
+        f.trailer_truncated = 1'b1;
+        f.trailer_crc = 1'b0;
+        f.drop_trailer = 1'b0;
+      end
+    endcase
+  endfunction
+
   // Chip drivers
   for (genvar c = 0; c < Chips; c++) begin : gen_driver
     initial begin
@@ -758,57 +848,66 @@ module tb_gld_frag_buffer;
           gaps.delete();
           continue;
         end
+        // The parser sees the reset at once, whatever the buffer is taking. A header already
+        // offered counts as sent.
+        if (!chip_reset[c]) reset_handled[c] = 1'b0;
+        if (chip_reset[c] && !reset_handled[c]) begin
+          reset_handled[c] = 1'b1;
+          at_barrier[c] = 1'b0;
+          sync_member[c] = 1'b0;
+          if (current != null && items.size() != 0) begin
+            parser_reset(c, current, items, gaps,
+                         header_sent || (token_valid[c] && token[c].kind == TokenHeader));
+            if (items.size() == 0) current = null;
+          end
+        end
+
         if (token_valid[c] && !taken[c]) continue;
         if (token_valid[c] && token[c].kind == TokenHeader) header_sent = 1'b1;
         token_valid[c] = 1'b0;
-
-        // A chip in reset sends nothing, and its fragment is lost
-        if (chip_reset[c]) begin
-          if (current != null && !header_sent) begin
-            void'(sent_frags[c].pop_back());
-            if (truncate_plans[c].size() != 0 && truncate_plans[c][$] == current) begin
-              void'(truncate_plans[c].pop_back());
-            end
-            release_slot(current);
-          end else if (current != null && items.size() != 0) begin
-            // The table's deadline closes a fragment whose header made it in
-            trunc_entry[c]   = EntryW'(current.entry);
-            trunc_request[c] = 1'b1;
-          end
-          current = null;
-          items.delete();
-          gaps.delete();
-          at_barrier[c]  = 1'b0;
-          sync_member[c] = 1'b0;
-          continue;
-        end
 
         if (items.size() == 0) begin
           automatic int records;
           automatic int entry;
           automatic int tries = 0;
+          automatic bit directed = 1'b0;
           automatic gld_token_t header = '0;
           current = null;
-          if (stop_traffic || !chip_enabled[c] || sent_counter[c] >= frags_per_chip) continue;
-          if (live_frags[c] >= live_limit) continue;
-          if (sync_percent != 0 && (sync_wait[c] || $urandom_range(99) < sync_percent)) begin
-            sync_wait[c] = 1'b1;
-            if (!sync_go) continue;
-            records = sync_records;
+          if (directed_records[c] >= 0) begin
+            directed = 1'b1;
+            records  = directed_records[c];
           end else begin
-            records = ($urandom_range(99) < zero_percent) ? 0 :
-                $urandom_range(min_records, max_records);
+            // The parser takes no new fragment while its chip is in reset
+            if (chip_reset[c] || stop_traffic || !chip_enabled[c]) continue;
+            if (sent_counter[c] >= frags_per_chip || live_frags[c] >= live_limit) continue;
+            if (sync_percent != 0 && (sync_wait[c] || $urandom_range(99) < sync_percent)) begin
+              sync_wait[c] = 1'b1;
+              if (!sync_go) continue;
+              records = sync_records;
+            end else begin
+              records = ($urandom_range(99) < zero_percent) ? 0 :
+                  $urandom_range(min_records, max_records);
+            end
           end
           do begin
             entry = $urandom_range(Entries - 1);
             tries++;
           end while (slot_busy[entry][c] && tries < 200);
           if (slot_busy[entry][c]) continue;
-          sync_wait[c] = 1'b0;
           current = build_frag(c, records);
           current.entry = entry;
-          current.sync = sync_go;
-          sync_member[c] = sync_go;
+          if (directed) begin
+            directed_records[c] = -1;
+            directed_frag[c] = current;
+            current.trailer_truncated = 1'b0;
+            current.trailer_crc = 1'b0;
+            current.drop_trailer = 1'b0;
+            current.truncate_plan = 1'b0;
+          end else begin
+            sync_wait[c]   = 1'b0;
+            current.sync   = sync_go;
+            sync_member[c] = sync_go;
+          end
           slot_busy[entry][c] = 1'b1;
           live_frags[c]++;
           sent_frags[c].push_back(current);
@@ -819,8 +918,8 @@ module tb_gld_frag_buffer;
           gaps.push_back(0);
           for (int r = 0; r < records; r++) begin
             items.push_back(record_token(current, r));
-            gaps.push_back(current.sync ? 0 : (($urandom_range(99) < 70) ? 0 : $urandom_range(
-                           gap_max)));
+            if (directed || current.sync) gaps.push_back(0);
+            else gaps.push_back(($urandom_range(99) < 70) ? 0 : $urandom_range(gap_max));
           end
           if (!current.drop_trailer || current.sync) begin
             automatic gld_token_t trailer = '0;
@@ -829,9 +928,13 @@ module tb_gld_frag_buffer;
             trailer.truncated = current.trailer_truncated;
             trailer.crc_error = current.trailer_crc;
             items.push_back(trailer);
-            gaps.push_back(current.sync ? -1 : $urandom_range(gap_max));
+            if (directed) gaps.push_back(directed_trailer_gap[c]);
+            else gaps.push_back(current.sync ? -1 : $urandom_range(gap_max));
           end
           if (current.truncate_plan) truncate_plans[c].push_back(current);
+
+          // A header that was already past the parser when the reset came
+          if (directed && chip_reset[c]) parser_reset(c, current, items, gaps, header_sent);
         end
 
         // Synchronized trailers wait until every member of the group is ready
@@ -1039,6 +1142,8 @@ module tb_gld_frag_buffer;
       expected_fragment_truncated[c] = 0;
       seen_regions_truncated[c] = 0;
       seen_fragment_truncated[c] = 0;
+      sender_marked[c] = 0;
+      truncated_descs[c] = 0;
       sent_counter[c] = 0;
       for (int e = 0; e < Entries; e++) slot_busy[e][c] = 1'b0;
     end
@@ -1112,7 +1217,89 @@ module tb_gld_frag_buffer;
                seen_fragment_truncated[c], expected_fragment_truncated[c]);
         errors++;
       end
+      // Writer and sender together count every truncated fragment exactly once. A fragment cut by
+      // a truncation order whose trailer was lost stays pending until the next header.
+      if (seen_fragment_truncated[c] + sender_marked[c] + longint'(count_pending[c])
+          != truncated_descs[c]) begin
+        $error(
+            "%s: chip %0d fragments truncated %0d by the buffer, %0d by the sender, %0d pending, but %0d descriptors are truncated",
+            when, c, seen_fragment_truncated[c], sender_marked[c], count_pending[c],
+            truncated_descs[c]);
+        errors++;
+      end
     end
+  endtask
+
+  // One fragment on chip 1 against a chip reset, with the outcome the specification gives.
+  // A negative reset_after resets the chip before the header reaches the buffer.
+  task automatic directed_chip_reset(string name, int records, int reset_after, int reset_cycles,
+                                     parser_reset_e outcome, int prefix, int trailer_gap,
+                                     bit truncate_first, bit expect_truncated,
+                                     int expect_buffer_count, int expect_kept);
+    localparam int Chip = 1;
+    longint buffer_before = seen_fragment_truncated[Chip];
+    longint sender_before = sender_marked[Chip];
+    longint descs_before = truncated_descs[Chip];
+    int quiet = 0;
+    Frag f;
+    reset_parser_mode[Chip] = int'(outcome);
+    reset_prefix[Chip] = prefix;
+    directed_trailer_gap[Chip] = trailer_gap;
+    directed_frag[Chip] = null;
+    @(negedge clk);
+    if (reset_after < 0) begin
+      chip_reset[Chip] = 1'b1;
+      @(negedge clk);
+      directed_records[Chip] = records;
+      wait (directed_frag[Chip] != null);
+      f = directed_frag[Chip];
+      repeat (reset_cycles) @(negedge clk);
+      chip_reset[Chip] = 1'b0;
+    end else begin
+      directed_records[Chip] = records;
+      wait (directed_frag[Chip] != null);
+      f = directed_frag[Chip];
+      while (f.header_cycle == 0 || f.accepted < reset_after) @(negedge clk);
+      if (truncate_first) begin
+        trunc_entry[Chip]   = EntryW'(f.entry);
+        trunc_request[Chip] = 1'b1;
+        @(negedge clk);
+      end
+      chip_reset[Chip] = 1'b1;
+      repeat (reset_cycles) @(negedge clk);
+      chip_reset[Chip] = 1'b0;
+    end
+
+    // Wait for the descriptor, the last token and the read back
+    while (!f.desc_checked || live_frags[Chip] != 0 || quiet < 8) begin
+      @(negedge clk);
+      quiet = token_valid[Chip] ? 0 : quiet + 1;
+    end
+    $display(
+        "%s: %0d records accepted, %0d kept, truncated %0b, counted %0d by the buffer and %0d by the sender",
+        name, f.accepted, f.kept, f.desc_truncated, seen_fragment_truncated[Chip] - buffer_before,
+        sender_marked[Chip] - sender_before);
+    if (f.desc_truncated != expect_truncated || f.kept != expect_kept) begin
+      $error("%s: truncated %0b with %0d regions kept, expected %0b with %0d", name,
+             f.desc_truncated, f.kept, expect_truncated, expect_kept);
+      errors++;
+    end
+    if (seen_fragment_truncated[Chip] - buffer_before != expect_buffer_count) begin
+      $error("%s: buffer counted %0d truncated fragments, expected %0d", name,
+             seen_fragment_truncated[Chip] - buffer_before, expect_buffer_count);
+      errors++;
+    end
+    if ((seen_fragment_truncated[Chip] - buffer_before) + (sender_marked[Chip] - sender_before)
+        != longint'(expect_truncated) || truncated_descs[Chip] - descs_before != longint'(expect_truncated))
+    begin
+      $error(
+          "%s: %0d counts in all for %0d truncated fragments", name,
+          (seen_fragment_truncated[Chip] - buffer_before) + (sender_marked[Chip] - sender_before),
+          truncated_descs[Chip] - descs_before);
+      errors++;
+    end
+    reset_parser_mode[Chip] = -1;
+    reset_prefix[Chip] = -1;
   endtask
 
   initial begin
@@ -1120,6 +1307,12 @@ module tb_gld_frag_buffer;
       trunc_request[c] = 1'b0;
       trunc_entry[c] = '0;
       sync_wait[c] = 1'b0;
+      reset_handled[c] = 1'b0;
+      reset_parser_mode[c] = -1;
+      reset_prefix[c] = -1;
+      directed_records[c] = -1;
+      directed_trailer_gap[c] = 0;
+      directed_frag[c] = null;
     end
     stop_traffic = 1'b0;
     driver_flush = 1'b0;
@@ -1152,6 +1345,29 @@ module tb_gld_frag_buffer;
       end
     end
 
+    // The chip reset cases one by one, with no other traffic
+    if (mode == "reset") begin
+      stop_traffic = 1'b1;
+      repeat (20) @(negedge clk);
+      // Header bound and records stored when the reset comes, the parser still open
+      directed_chip_reset("reset mid-fragment", 20, 6, 4, ParserOpen, 2, 0, 1'b0, 1'b1, 0, 6);
+      // Trailer already past the parser, records still on their way
+      directed_chip_reset("reset after the parser's trailer", 14, 4, 3, ParserClosed, 0, 0, 1'b0,
+                          1'b1, 1, 4);
+      // Only the unmarked trailer left, and it arrives under the reset
+      directed_chip_reset("unmarked trailer under reset", 5, 5, 16, ParserClosed, 0, 6, 1'b0, 1'b0,
+                          0, 5);
+      // Header under reset, the parser still open
+      directed_chip_reset("header under reset, parser open", 6, -1, 12, ParserOpen, 3, 0, 1'b0,
+                          1'b1, 0, 0);
+      // Header under reset, the whole fragment already past the parser
+      directed_chip_reset("header under reset, parser closed", 4, -1, 12, ParserClosed, 0, 0, 1'b0,
+                          1'b1, 1, 0);
+      // Truncation order one cycle ahead of the reset
+      directed_chip_reset("truncation then reset", 20, 5, 4, ParserOpen, 2, 0, 1'b1, 1'b1, 0, 5);
+      stop_traffic = 1'b0;
+    end
+
     // Traffic until every chip has sent its fragments
     wait (sent_counter[0] >= (chip_enabled[0] ? frags_per_chip : 0)
           && sent_counter[1] >= (chip_enabled[1] ? frags_per_chip : 0)
@@ -1174,8 +1390,8 @@ module tb_gld_frag_buffer;
 
     $display("mode %s: %0d fragments, %0d words checked, %0d cut, %0d empty", mode, frags_done,
              words_checked, cut_frags, zero_word_frags);
-    $display("closes: %0d truncation, %0d chip reset, %0d missing trailer", truncate_closes,
-             reset_closes, header_closes);
+    $display("closes: %0d truncation, %0d missing trailer, %0d fragments cut by a chip reset",
+             truncate_closes, header_closes, reset_cut_frags);
     $display("cycles with trailers of two or more chips while reading %0d, of all four %0d",
              multi_trailer_cycles, four_trailer_cycles);
     $display("descriptor reads on the done cycle %0d", fast_desc_reads);
