@@ -20,8 +20,10 @@ if [ -z "$ids" ]; then
   exit 0
 fi
 
+# One row per job, its seeds one after another
+jobs=${MUTANT_JOBS:-$(nproc)}
 # shellcheck disable=SC2086
-results=$(dv/mutants/run.sh $ids)
+results=$(printf '%s\n' $ids | MUTANT_SEED_JOBS=1 xargs -P "$jobs" -n 1 dv/mutants/run.sh | sort -k 2,2)
 echo "$results"
 failed=0
 while read -r verdict id _; do

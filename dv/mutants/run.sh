@@ -10,6 +10,7 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 hook=$(make -s --no-print-directory -f tools/tools.mk -f - print-sim <<< 'print-sim: ; @echo $(SIM_RUN)')
 timeout_s=${MUTANT_TIMEOUT:-900}
+seed_jobs=${MUTANT_SEED_JOBS:-$(nproc)}
 [ $# -gt 0 ] || { echo "usage: dv/mutants/run.sh ID..."; exit 2; }
 
 all_killed=1
@@ -25,24 +26,38 @@ for id in "$@"; do
   mkdir -p "$copy"
   cp -r rtl dv tools Makefile "$copy"/
 
-  # Apply the row to the copy, never to the tree
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PYTHON'
+  # Apply the row to the copy, never to the tree. Edits above the line may
+  # have moved it: the nearest line within 50 that holds the old text alone
+  # stands in, and a row whose line is gone leaves the table.
+  if ! at=$(python3 - "$copy/$file" "$line" "$old" "$new" <<'PYTHON'
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+import re
 lines = open(path).read().split("\n")
-if number > len(lines) or old not in lines[number - 1]:
-    sys.exit(f"old text not found on {path}:{number}")
-lines[number - 1] = lines[number - 1].replace(old, new, 1)
+def code(n):
+    return re.sub(r"/\*.*?\*/", "", lines[n - 1].split("//", 1)[0]).strip()
+if number <= len(lines) and code(number) == old:
+    found = number
+else:
+    near = sorted((abs(n - number), n) for n in range(max(1, number - 50), min(len(lines), number + 50) + 1)
+                  if code(n) == old)
+    if not near or (len(near) > 1 and near[0][0] == near[1][0]):
+        sys.exit(1)
+    found = near[0][1]
+lines[found - 1] = lines[found - 1].replace(old, new, 1)
 open(path, "w").write("\n".join(lines))
+print(found)
 PYTHON
-  then
-    echo "ERROR $id: $file:$line no longer holds the old text"
+  ); then
+    echo "ERROR $id: $file:$line no longer holds the old text, nor does a line near it"
     all_killed=0
     continue
   fi
+  where="$file:$line"
+  [ "$at" = "$line" ] || where="$file:$line (now line $at)"
 
   output=$(python3 dv/run_tests.py --hook "$hook" --root "$copy" --list dv/tests.txt \
-    --known /dev/null --only "$test" --out "$copy/out" --timeout "$timeout_s" 2>&1)
+    --known /dev/null --only "$test" --out "$copy/out" --timeout "$timeout_s" --jobs "$seed_jobs" 2>&1)
   statuses=$(grep -E '^(PASS|FAIL) ' <<< "$output" | awk '{ if ($1 == "PASS") print "PASS"; else print $4 }' | sort -u)
   if grep -qx -e FAIL -e WATCHDOG <<< "$statuses"; then
     verdict=KILLED
@@ -57,7 +72,7 @@ PYTHON
   else
     verdict=ERROR
   fi
-  echo "$verdict $id $unit $file:$line by $test"
+  echo "$verdict $id $unit $where by $test"
   [ "$verdict" = KILLED ] || all_killed=0
 done
 
