@@ -127,10 +127,10 @@ reach TopMetal1.
 The targets are every net routed, no DRC violation after detailed routing, and no negative
 setup or hold slack at either corner.
 
-The figures below were measured by the layout hook of ``make pnr``, one unit at a time, at the
-RTL of the commit that added ``make synth``. The RTL of these three units did not change with
-the hot-pixel CAM that followed. Slack is in ns, from the parasitics that the flow extracted
-after routing.
+The figures below were measured by the layout hook of ``make pnr``, one unit at a time. The
+hit filter was laid out at the RTL that added the hot-pixel CAM, and the other units at the RTL
+of the commit that added ``make synth``, which the CAM left unchanged for them. Slack is in
+ns, from the parasitics that the flow extracted after routing.
 
 =====================  ======  ======  ===========  ======  ======  ======  ======  ========  =====
 Unit                   Cells   Flops   Die (um)     Setup   Hold    Setup   Hold    Unrouted  DRC
@@ -138,6 +138,8 @@ Unit                   Cells   Flops   Die (um)     Setup   Hold    Setup   Hold
 =====================  ======  ======  ===========  ======  ======  ======  ======  ========  =====
 ``gld_link_frontend``  1,548   299     276 x 276    +8.72   +0.47   +9.49   +0.20   0         0
 ``gld_frag_parser``    5,421   786     464 x 464    +2.30   +0.39   +6.80   +0.20   0         0
+``gld_hit_filter``     31,395  3,504   1022 x 1022  +3.91   +0.26   +6.03   +0.20   0         0
+``gld_event_core``     42,847  6,058   1237 x 1237  +4.77   +0.32   +6.39   +0.20   0         0
 ``gld_frag_buffer``    22,948  3,536   2000 x 1700  +2.95   +0.21   +6.59   +0.15   0         0
 =====================  ======  ======  ===========  ======  ======  ======  ======  ========  =====
 
@@ -163,6 +165,8 @@ Netlist (make target)                          Result
 ``gld_link_frontend``, routed (``make pnr``)   equivalent, exit 0
 ``gld_frag_parser``, routed (``make pnr``)     equivalent, exit 0
 ``gld_frag_buffer``, routed (``make pnr``)     equivalent, exit 0, six macros as boxes
+``gld_hit_filter``, routed (``make pnr``)      equivalent, exit 0
+``gld_event_core``, routed (``make pnr``)      no answer yet, so not passed
 ``gld_top``, synthesized (``make equiv``)      no answer yet, so not passed
 =============================================  ==========================================
 
@@ -192,10 +196,10 @@ Control outputs after reset                 known on all 554 edges checked
 Not run
 -------
 
-* Layout of ``gld_event_core``, ``gld_hit_filter`` (with the hot-pixel CAM), ``gld_uplink_sched``
-  and ``gld_regs``. Their runs had not finished when these figures were written down, so their
-  targets are open.
-* A finished equivalence proof of the full-size synthesized netlist.
+* Layout of ``gld_uplink_sched`` and ``gld_regs``. Their runs had not finished when these
+  figures were written down, so their targets are open.
+* A finished equivalence proof of the routed event core and of the full-size synthesized
+  netlist.
 * The top level as one layout, and the paths between units after layout.
 * Layout of ``gld_trigger_throttle`` alone.
 * Gate-level runs of the other top-level tests, and of the routed netlists.
