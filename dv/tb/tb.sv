@@ -143,8 +143,9 @@ module tb;
     end
   endfunction
 
+  // rst_n falls just after time zero, so that every simulator sees the asynchronous reset
   initial begin
-    vif.rst_n = 1'b0;
+    vif.rst_n = 1'b1;
     vif.link_valid = '0;
     vif.link_data = '0;
     vif.l1a_valid = 1'b0;
@@ -157,6 +158,8 @@ module tb;
     vif.paddr = '0;
     vif.pwdata = '0;
     vif.pstrb = '0;
+    #1;
+    vif.rst_n = 1'b0;
   end
 
   task automatic cycle_loop();
