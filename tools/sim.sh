@@ -13,7 +13,10 @@ for option in $options; do
     *) echo "SIM-HOOK: unknown option $option"; exit 3 ;;
   esac
 done
-mkdir -p "$out_dir"
+mkdir -p "$out_dir/tmp"
+
+# Each run compiles its C sources in a scratch folder of its own, so parallel runs never collide
+export TMPDIR="$out_dir/tmp"
 
 # Build alone first, so that a build error is told apart from a failing run
 # shellcheck disable=SC2086
