@@ -350,8 +350,10 @@ one of these states:
 
 An entry starts with every chip waiting, except a chip that is quarantined at that moment,
 which starts quarantined. An entry is complete when no chip is waiting or bound. Entries leave
-the table from the oldest, one at a time, when the oldest is complete, so events reach the
-uplink in accept order.
+the table from the oldest, one at a time, when the oldest is complete and the formatter takes
+it, so events reach the uplink in accept order. The formatter takes the next event while it
+is still sending the current one, so an entry stays open until its event is about to be sent,
+not until it has left. ``OCCUPANCY`` counts open entries.
 
 The deadline of an entry is ``TIMEOUT`` cycles after the edge of its L1 accept. On that edge
 every waiting chip becomes timed out and is counted in that chip's ``TIMEOUTS``, and a chip
@@ -406,8 +408,9 @@ The header is then classified by the first rule that applies:
 
 A bound fragment moves its chip to bound in the entry. In the same step every older entry
 still waiting for that chip marks it skipped, because a chip sends its fragments in accept
-order and that fragment will not come. All other outcomes drop the fragment, and its records
-are counted in ``REGIONS_DROPPED``.
+order and that fragment will not come. All other outcomes drop the fragment, and every one of
+its records is counted in ``REGIONS_DROPPED`` (none as masked). ``CRC_ERRORS`` counts every
+fragment whose checks failed, bound or not.
 
 A desync whose BCID equals the BCID of the next newer open entry means that the chip has
 missed an accept. It is counted as a desync, the chip is quarantined on the same edge (so
@@ -445,7 +448,8 @@ Latencies at the ports
 
 The rules above are applied inside the block. At the ports they mean the following, where
 ``h`` is the edge of the link word that carries the last bit of a header block, ``a`` the
-edge of the event's L1 accept and ``D = a + TIMEOUT`` its deadline.
+edge of the event's L1 accept and ``D = a + TIMEOUT`` its deadline. An uplink word appears on
+the first edge on which ``up_valid`` is high with it.
 
 * A header reaches the table between 4 and 16 cycles after ``h``. If ``h + 16 < D`` and the
   chip is waiting, it is bound. If ``h + 4 >= D`` it is late. In between, either outcome is
@@ -611,9 +615,10 @@ Configuration registers are written into a shadow copy, and reads return the sha
 1 to ``CTRL.COMMIT`` makes the shadow active:
 
 * ``TIMEOUT``, ``FILTER`` and the CAM shape events, so they follow the configuration epoch. The
-  table takes the commit at its next L1 accept, or at once when no entry is open. Every event
-  from then on uses the new values and every older event keeps the old ones, on every chip.
-  ``STATUS.EPOCH`` toggles when the commit is taken.
+  table takes the commit at its next L1 accept, or at once when no entry is open. An accept on
+  the edge that completes the commit write, or later, belongs to the new epoch, and every
+  earlier accept keeps the old one, on every chip. ``STATUS.EPOCH`` toggles when the commit is
+  taken.
 * All other configuration registers take effect on the edge after the commit write.
 
 ``STATUS.COMMIT_PENDING`` is set by the commit and clears when the last event of the previous

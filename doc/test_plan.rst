@@ -279,8 +279,8 @@ Targets
 -------
 
 Each measuring test prints one ``FIGURE name=value`` line and fails if its target is missed.
-A word appears on the edge that launches it, which is one edge before the first edge on which
-it can be taken.
+A word appears on the first edge on which it can be taken, as the specification's latency
+rules count it.
 
 .. list-table::
    :header-rows: 1

@@ -279,12 +279,11 @@ module tb;
   endtask
 
   // Latency from the last trailer to the first uplink word, with the uplink
-  // idle. A word appears on the edge that launches it, one edge before the
-  // first edge that can take it.
+  // idle. A word appears on the first edge that can take it.
   function automatic void latency_figures();
     foreach (board.event_ids[i]) begin
       int unsigned id = board.event_ids[i];
-      longint first = board.event_first_cycle[id] - 1;
+      longint first = board.event_first_cycle[id];
       longint previous_done = board.event_previous_done.exists(id) ? board.event_previous_done[id] : 0;
       if (!last_trailer.exists(id) || !board.event_all_present[id] || trailer_count[id] != NumChips) continue;
       // Idle uplink: the previous event left before this trailer
