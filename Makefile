@@ -48,10 +48,10 @@ GLS_TB_FILES := dv/tb/gld_tb.f
 include tools/tools.mk
 
 .PHONY: help lint test elab model verilate-test coverage formal mutants mutants-ci synth pnr \
-  equiv gls clean check-tools check-filelists
+  equiv gls targets clean check-tools check-filelists
 
 help:
-	@echo "targets: lint test elab model verilate-test T=NAME [SEED=N] mutants-ci synth equiv gls"
+	@echo "targets: lint test elab model verilate-test T=NAME [SEED=N] mutants-ci synth equiv gls targets"
 	@echo "         pnr [PNR_UNITS=...] clean"
 	@echo "not yet set up: coverage formal mutants"
 
@@ -184,6 +184,18 @@ gls: check-tools $(SYNTH_NETLIST)
 
 coverage formal mutants:
 	@echo "ERROR: make $@ is not yet set up"; exit 1
+
+
+# Requirement targets: the measuring tests of the test list, then the long runs of
+# dv/tests_long.txt, and every FIGURE line they printed
+TARGET_TESTS := gld_top_random_traffic gld_top_stall_reject gld_top_silent_chip \
+  gld_top_skip_trigger gld_top_babble_short
+targets: check-tools | $(BUILD)
+	python3 dv/run_tests.py --hook $(SIM_RUN) --list $(TEST_LIST) --known /dev/null \
+	  --out $(BUILD)/targets --jobs $(JOBS) --only $(TARGET_TESTS)
+	python3 dv/run_tests.py --hook $(SIM_RUN) --list dv/tests_long.txt --known /dev/null \
+	  --out $(BUILD)/targets --jobs $(JOBS) --timeout 7200
+	@grep -H "^FIGURE" $(BUILD)/targets/*/run.log | sed 's|$(BUILD)/targets/||; s|/run.log:| |'
 
 clean:
 	rm -rf $(BUILD)
