@@ -1,0 +1,319 @@
+Mutation testing
+================
+
+We check the tests themselves by planting one-line faults in the RTL and
+making sure that a test catches each one. These are deliberate test bugs.
+Each is applied to a copy of the RTL under ``build/mutants/`` and never to
+the design in ``rtl/``.
+
+The faults stand in ``dv/mutants/mutants.tsv``, one row each with the file,
+the line, the old and new text, the unit and the test that must catch it.
+``dv/mutants/draw.sh`` draws the lines with ``shuf``, whose random bytes come
+from a fixed key (``dv/mutants/seed.txt`` and the number of rows already in
+the table), so a draw can be repeated. It draws from every unit RTL file
+except the packages and the top level, with the common cells and RAM
+wrappers counted as one unit. Half of a draw comes from control logic, which
+is any line inside an ``always_ff`` or ``always_comb`` block that assigns or
+tests a condition. The other half comes from the remaining lines with an
+operator. Assertions and the simulation-only blocks are never drawn. The
+fault on each line is picked by ``dv/mutants/candidates.py`` from a fixed
+list of operators (comparison and logic operators swapped, ``+`` and ``-``
+swapped, ``<`` widened to ``<=``, constants flipped, an inversion dropped, an
+index moved by one, or a register holding its value).
+
+The table was drawn and committed with its catching tests before any
+mutant was run, and the tests were chosen by reading the line. A row leaves
+the table only if it does not build or its line is gone, and then it stays
+as a comment with the reason. Later draws only add rows. When edits above a
+line move it, ``dv/mutants/run.sh`` follows the old text to the nearest line
+within 50 that holds it alone.
+
+A mutant counts as killed only when its test fails by its own checks, an
+assertion or its cycle watchdog. A build error or a wall-clock time-out is
+not a kill. ``make mutants-ci`` runs every row of the units listed in
+``dv/mutants/joined_units.txt`` (now all seven) eight at a time and fails on
+any survivor that is not waived in ``dv/mutants/waivers.txt``. The run of
+``make mutants-ci`` took 79 s of wall clock on 8 cores, while other jobs
+were loading the machine.
+
+Results
+-------
+
+30 rows were drawn first. M030 was killed, and then its line went away when
+the fragment writer stopped closing a fragment on a chip reset, so it left
+the table and M031 was drawn in its place. Of the 30 rows in the table, 29
+are killed and one is waived. Lines are given as drawn, relative to
+``rtl/``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 6 22 24 24 14 10
+
+   * - ID
+     - Unit
+     - Line
+     - Old text
+     - New text
+     - Catching test
+     - Result
+   * - M001
+     - event
+     - event/gld_event_matcher.sv:186
+     - ``if (!rst_n) begin``
+     - ``if (rst_n) begin``
+     - gld_event_classify
+     - killed
+   * - M002
+     - rx
+     - rx/gld_record_unpacker.sv:210
+     - ``crc_error <= 1'b0;``
+     - ``crc_error <= 1'b1;``
+     - gld_frag_parser_unit
+     - killed
+   * - M003
+     - event
+     - event/gld_event_table.sv:354
+     - ``commit_pending_q <= 1'b0;``
+     - ``commit_pending_q <= 1'b1;``
+     - gld_event_epoch
+     - killed
+   * - M004
+     - regs
+     - regs/gld_regs.sv:381
+     - ``commit_pending <= 1'b0;``
+     - ``commit_pending <= 1'b1;``
+     - gld_regs_unit
+     - killed
+   * - M005
+     - buffer
+     - buffer/gld_page_alloc.sv:179
+     - ``used_pages <= '0;``
+     - ``used_pages <= used_pages;``
+     - gld_frag_buffer_exact
+     - killed
+   * - M006
+     - buffer
+     - buffer/gld_frag_writer.sv:185
+     - ``rank = rank + 1;``
+     - ``rank = rank - 1;``
+     - gld_frag_buffer_exact
+     - killed
+   * - M007
+     - event
+     - event/gld_chip_health.sv:228
+     - ``if (force_quarantine[c]) begin``
+     - ``if (force_quarantine[c + 1]) begin``
+     - gld_event_random
+     - killed
+   * - M008
+     - event
+     - event/gld_event_table.sv:297
+     - ``count_q <= count_q + 1'b1;``
+     - ``count_q <= count_q - 1'b1;``
+     - gld_event_alloc
+     - killed
+   * - M009
+     - regs
+     - regs/gld_regs.sv:283
+     - ``cam_view = staging.writes[slot].entry;``
+     - ``cam_view = staging.writes[slot + 1].entry;``
+     - gld_regs_unit
+     - killed
+   * - M010
+     - buffer
+     - buffer/gld_frag_writer.sv:292
+     - ``frag_regions <= '0;``
+     - ``frag_regions <= frag_regions;``
+     - gld_frag_buffer_reset_state
+     - killed
+   * - M011
+     - buffer
+     - buffer/gld_frag_writer.sv:371
+     - ``spare_page  <= '0;``
+     - ``spare_page <= spare_page;``
+     - gld_frag_buffer_reset_state
+     - killed
+   * - M012
+     - buffer
+     - buffer/gld_frag_writer.sv:337
+     - ``flush_due <= 1'b0;``
+     - ``flush_due <= 1'b1;``
+     - gld_frag_buffer_deadline_flush
+     - killed
+   * - M013
+     - filter
+     - filter/gld_hot_pixel_cam.sv:57
+     - ``pending_valid <= '0;``
+     - ``pending_valid <= pending_valid;``
+     - gld_hit_filter_unit
+     - killed
+   * - M014
+     - event
+     - event/gld_chip_health.sv:161
+     - ``history_valid_q <= {history_valid_q[History-2:0], 1'b1};``
+     - ``history_valid_q <= {history_valid_q[History-2:0], 1'b0};``
+     - gld_event_health
+     - killed
+   * - M015
+     - regs
+     - regs/gld_regs.sv:221
+     - ``strobe_mask[byte_index*8+:8] = {8{pstrb[byte_index]}};``
+     - ``strobe_mask[byte_index*8+:8] = {8{pstrb[byte_index + 1]}};``
+     - gld_regs_unit
+     - killed
+   * - M016
+     - event
+     - event/gld_event_matcher.sv:181
+     - ``assign next_allocated = allocate && (tail_entry == next_entry);``
+     - ``assign next_allocated = allocate && (tail_entry != next_entry);``
+     - gld_event_classify
+     - killed
+   * - M017
+     - buffer
+     - buffer/gld_frag_buffer.sv:133
+     - ``.buf_write_ready   (buf_write_ready[chip]),``
+     - ``.buf_write_ready   (buf_write_ready[chip + 1]),``
+     - gld_frag_buffer_exact
+     - killed
+   * - M018
+     - buffer
+     - buffer/gld_frag_writer.sv:200
+     - ``assign credit_refill = credit_now + CreditW'(cfg_now.credit_rate);``
+     - ``assign credit_refill = credit_now - CreditW'(cfg_now.credit_rate);``
+     - gld_frag_buffer_credit_refill
+     - killed
+   * - M019
+     - buffer
+     - buffer/gld_frag_buffer.sv:113
+     - ``.token_valid       (token_valid[chip]),``
+     - ``.token_valid       (token_valid[chip + 1]),``
+     - gld_frag_buffer_exact
+     - killed
+   * - M020
+     - regs
+     - regs/gld_regs_counters.sv:100
+     - ``+ CounterW'(chip_step[chip][counter]);``
+     - ``- CounterW'(chip_step[chip][counter]);``
+     - gld_regs_unit
+     - killed
+   * - M021
+     - event
+     - event/gld_event_table.sv:172
+     - ``assign bind_state = state_q[bind_entry][bind_chip];``
+     - ``assign bind_state = state_q[bind_entry + 1][bind_chip];``
+     - gld_event_classify
+     - killed
+   * - M022
+     - buffer
+     - buffer/gld_frag_buffer.sv:112
+     - ``.chip_reset        (chip_reset[chip]),``
+     - ``.chip_reset        (chip_reset[chip + 1]),``
+     - gld_frag_buffer_reset
+     - killed
+   * - M023
+     - common
+     - mem/gld_ram_2p.sv:113
+     - ``.A_BIST_EN  (1'b0),``
+     - ``.A_BIST_EN  (1'b1),``
+     - gld_frag_buffer_exact
+     - killed
+   * - M024
+     - buffer
+     - buffer/gld_frag_buffer.sv:117
+     - ``.writer_entry      (writer_entry[chip]),``
+     - ``.writer_entry      (writer_entry[chip + 1]),``
+     - gld_frag_buffer_pressure
+     - killed
+   * - M025
+     - buffer
+     - buffer/gld_buf_arbiter.sv:41
+     - ``assign urgent_any = (urgent_request != '0);``
+     - ``assign urgent_any = (urgent_request == '0);``
+     - gld_frag_buffer_pressure
+     - killed
+   * - M026
+     - buffer
+     - buffer/gld_frag_reader.sv:146
+     - ``assign fetch_last_word = (fetch_word == page_head.last_lane[PageLaneW-1:LaneW]);``
+     - ``assign fetch_last_word = (fetch_word != page_head.last_lane[PageLaneW-1:LaneW]);``
+     - gld_frag_buffer_exact
+     - killed
+   * - M027
+     - common
+     - mem/gld_ram_2p.sv:114
+     - ``.A_BIST_MEN (1'b0),``
+     - ``.A_BIST_MEN (1'b1),``
+     - gld_frag_buffer_exact
+     - survived, waived
+   * - M028
+     - filter
+     - filter/gld_hit_filter.sv:233
+     - ``assign s2_trailer = s2_token.kind == TokenTrailer;``
+     - ``assign s2_trailer = s2_token.kind != TokenTrailer;``
+     - gld_hit_filter_unit
+     - killed
+   * - M029
+     - buffer
+     - buffer/gld_frag_buffer.sv:114
+     - ``.token_ready       (token_ready[chip]),``
+     - ``.token_ready       (token_ready[chip + 1]),``
+     - gld_frag_buffer_exact
+     - killed
+   * - M030
+     - buffer
+     - buffer/gld_frag_writer.sv:251
+     - ``assign count_now = (close_trailer && frag_cut && !token.truncated) || close_reset || close_header;``
+     - ``assign count_now = (close_trailer || frag_cut && !token.truncated) || close_reset || close_header;``
+     - gld_frag_buffer_exact
+     - removed, line gone (killed by gld_frag_buffer_exact before)
+   * - M031
+     - event
+     - event/gld_chip_health.sv:274
+     - ``chip_excluded[c] = (health_q[c] == HealthQuarantined) ||``
+     - ``chip_excluded[c + 1] = (health_q[c] == HealthQuarantined) ||``
+     - gld_event_health
+     - killed
+
+Seven rows survived their first test. M007 and M024 were then caught by
+other unit tests (``gld_event_random`` and ``gld_frag_buffer_pressure``).
+M010, M011, M012 and M018 survived every fragment buffer test and the
+top-level tests we tried, so we wrote directed checks for them in
+``dv/unit/mutants/tb_gld_frag_buffer_checks.sv``, which run in ``make test``
+as well:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Catches
+   * - gld_frag_buffer_reset_state
+     - Every output of the fragment buffer and every register that a writer
+       resets is known after reset, with no traffic.
+     - M010, M011
+   * - gld_frag_buffer_credit_refill
+     - With a credit refill above the cost of a record, no record of a
+       back-to-back fragment is cut. At half that rate some but not all are
+       cut, to show that the limit bites.
+     - M018
+   * - gld_frag_buffer_deadline_flush
+     - With all four chips streaming, chip 0 is truncated by its deadline on
+       a cycle when its write queue is full and a word is part filled. The
+       partial word must be flushed later and the done request must follow
+       within 200 cycles.
+     - M012
+
+The existing credit test runs with no refill and the exact test with the
+largest refill, so neither could see a wrong refill sum (M018). No existing
+test closed a fragment by its deadline while the write queue was full, so
+the deferred flush in M012 was never exercised.
+
+M027 ties the BIST memory enable of a descriptor RAM macro high. The macro
+reads that pin only while BIST_EN is high, BIST_EN is tied low and the macro
+model asserts that it stays low (M023 is caught by that assertion). The
+simulation model does not model the BIST path, so no test can see the pin.
+It is waived with that reason. No equivalence proof with eqy was attempted
+for it, because such a proof would need a model of the macro's BIST
+multiplexer.
+
+No mutant run showed a fault in the RTL itself.
