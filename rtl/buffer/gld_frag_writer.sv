@@ -71,12 +71,30 @@ module gld_frag_writer
   localparam int unsigned CostW = RecordLenW + 4;
   localparam logic [FragRegionsW-1:0] MaxRegions = '1;
   localparam logic [ChipW-1:0] ChipIndex = ChipW'(Chip);
+  localparam logic [CreditW-1:0] CreditTop = {1'b0, {(CreditW - 1) {1'b1}}};
 
   typedef enum logic [1:0] {
     WriterIdle  = 2'd0,
     WriterOpen  = 2'd1,
     WriterClose = 2'd2
   } gld_writer_state_e;
+
+  // Value in record-length units, saturated at the widest length
+  function automatic logic [RecordLenW-1:0] units(input logic [CreditW-1:0] value);
+    return (value >= CreditW'({RecordLenW{1'b1}})) ? '1 : value[RecordLenW-1:0];
+  endfunction
+
+  // Subtract of a record's cost, with the upper part borrowed in parallel
+  function automatic logic [CreditW-1:0] spend(input logic [CreditW-1:0] value,
+                                                input logic [CostW-1:0] cost);
+    logic [CostW:0] low;
+    logic [CreditW-CostW-1:0] high;
+    logic [CreditW-CostW-1:0] high_less;
+    low = {1'b0, value[CostW-1:0]} - {1'b0, cost};
+    high = value[CreditW-1:CostW];
+    high_less = high - 1'b1;
+    return {low[CostW] ? high_less : high, low[CostW-1:0]};
+  endfunction
 
   // Fragment state
   gld_writer_state_e state;
@@ -103,12 +121,27 @@ module gld_frag_writer
 
   // Share credit in sixteenths of a bit
   logic [CreditW-1:0] credit_balance;
-  logic [CreditW-1:0] credit_limit;
-  logic [CreditW-1:0] credit_now;
   logic [CreditW-1:0] credit_refill;
-  logic [CreditW-1:0] credit_spent;
-  logic [CreditW-1:0] credit_kept;
-  logic [CreditW-1:0] credit_skipped;
+  logic signed [CreditW-1:0] credit_excess;
+  logic [CreditW-1:0] credit_limit;
+  logic [CreditW-1:0] credit_rate;
+  logic credit_stale;
+  logic [CreditW-1:0] credit_limit_next;
+  logic [CreditW-1:0] credit_rate_next;
+  logic credit_config_change;
+  logic [RecordLenW-1:0] credit_units;
+  logic [RecordLenW-1:0] excess_units;
+  logic [CreditW-1:0] credit_full_refill;
+  logic [CreditW-1:0] credit_refill_ahead;
+  logic signed [CreditW-1:0] credit_excess_ahead;
+  logic [CreditW-1:0] credit_balance_ahead;
+  logic signed [CreditW-1:0] credit_balance_excess;
+  logic credit_clamp_skip;
+  logic credit_clamp_keep;
+  logic credit_clamp_stale;
+  logic [CreditW-1:0] credit_balance_next;
+  logic [CreditW-1:0] credit_refill_next;
+  logic signed [CreditW-1:0] credit_excess_next;
   logic credit_ok;
 
   // Record decode
@@ -121,6 +154,9 @@ module gld_frag_writer
   logic [RecordLenW-1:0] record_len;
   logic [CostW-1:0] record_cost;
   logic [FragBitsW-1:0] frag_bits_after;
+  logic [FragBitsW:0] frag_headroom;
+  logic [RecordLenW-1:0] headroom_units;
+  logic [RecordLenW-1:0] room_units;
   logic [WordBitW-1:0] word_offset;
   logic [WordBitW:0] word_fill;
   logic word_done;
@@ -191,16 +227,48 @@ module gld_frag_writer
   assign record_len = record_length(token.region.hit_map);
   assign record_cost = {record_len, 4'b0000};
 
-  // Share credit
-  assign credit_limit = CreditW'({cfg_now.credit_depth, 9'b0});
-  assign credit_now = (credit_balance > credit_limit) ? credit_limit : credit_balance;
-  assign credit_ok = (credit_now >= CreditW'(record_cost));
+  // Share credit. Next to the balance we keep its refill (balance plus rate) and its excess
+  // over the depth (refill minus depth) one cycle ahead, so the record's cost only meets one
+  // subtract and one compare before the keep select. The depth and rate are registered here,
+  // and for one cycle after they change the refill and excess are rebuilt from the balance
+  // while records wait.
+  assign credit_limit_next = CreditW'({cfg_now.credit_depth, 9'b0});
+  assign credit_rate_next = CreditW'(cfg_now.credit_rate);
+  assign credit_config_change = (credit_limit_next != credit_limit)
+      || (credit_rate_next != credit_rate);
+  assign credit_units = units(credit_balance >> 4);
+  assign credit_ok = (record_len <= credit_units);
 
-  // Both outcomes in parallel, so the keep decision only selects
-  assign credit_refill = credit_now + CreditW'(cfg_now.credit_rate);
-  assign credit_spent = credit_refill - CreditW'(record_cost);
-  assign credit_kept = (credit_spent > credit_limit) ? credit_limit : credit_spent;
-  assign credit_skipped = (credit_refill > credit_limit) ? credit_limit : credit_refill;
+  // Register-only sums
+  assign credit_full_refill = credit_limit + credit_rate;
+  assign credit_refill_ahead = credit_refill + credit_rate;
+  assign credit_excess_ahead = credit_excess + $signed(credit_rate);
+  assign credit_balance_ahead = credit_balance + credit_rate;
+  assign credit_balance_excess = $signed(credit_balance_ahead) - $signed(credit_limit);
+
+  // Clamps at the depth
+  assign excess_units = units(credit_excess >> 4);
+  assign credit_clamp_skip = !credit_excess[CreditW-1];
+  assign credit_clamp_keep = !credit_excess[CreditW-1] && (record_len <= excess_units);
+  assign credit_clamp_stale = (credit_balance >= credit_limit);
+
+  always_comb begin
+    if (credit_stale) begin
+      credit_balance_next = credit_clamp_stale ? credit_limit : credit_balance;
+      credit_refill_next = credit_clamp_stale ? credit_full_refill : credit_balance_ahead;
+      credit_excess_next = credit_clamp_stale ? $signed(credit_rate) : credit_balance_excess;
+    end else if (keep_record) begin
+      credit_balance_next = credit_clamp_keep ? credit_limit : spend(credit_refill, record_cost);
+      credit_refill_next = credit_clamp_keep ? credit_full_refill
+          : spend(credit_refill_ahead, record_cost);
+      credit_excess_next = credit_clamp_keep ? $signed(credit_rate)
+          : $signed(spend(credit_excess_ahead, record_cost));
+    end else begin
+      credit_balance_next = credit_clamp_skip ? credit_limit : credit_refill;
+      credit_refill_next = credit_clamp_skip ? credit_full_refill : credit_refill_ahead;
+      credit_excess_next = credit_clamp_skip ? $signed(credit_rate) : credit_excess_ahead;
+    end
+  end
 
   // Queue and link space for one more record or flush
   assign queue_room = (32'(queue_count) + 32'(pack_push)) < WriteQueueDepth;
@@ -214,7 +282,8 @@ module gld_frag_writer
   always_comb begin
     case (state)
       WriterIdle:  token_ready = 1'b1;
-      WriterOpen:  token_ready = !close_deadline && queue_room && link_room && !spare_wait;
+      WriterOpen:
+      token_ready = !close_deadline && queue_room && link_room && !spare_wait && !credit_stale;
       WriterClose: token_ready = 1'b0;
       default:     token_ready = 1'b0;
     endcase
@@ -225,10 +294,15 @@ module gld_frag_writer
   assign close_now = close_deadline || close_trailer || close_header;
 
   // Record admission
+  // The limits are brought into record-length units ahead of the record, so the late length
+  // only meets short compares.
   assign frag_bits_after = frag_bits + FragBitsW'(record_len);
-  assign needs_page = (PageRoomW'(record_len) > page_room);
+  assign frag_headroom = {1'b0, MaxFragBits} - {1'b0, frag_bits};
+  assign headroom_units = frag_headroom[FragBitsW] ? '0 : units(CreditW'(frag_headroom));
+  assign room_units = units(CreditW'(page_room));
+  assign needs_page = (record_len > room_units);
   assign page_ok = !needs_page || (spare_valid && quota_ok);
-  assign size_ok = (frag_bits_after <= MaxFragBits) && (frag_regions != MaxRegions);
+  assign size_ok = (record_len <= headroom_units) && (frag_regions != MaxRegions);
   assign keep_record = (state == WriterOpen) && token_taken && is_record && !frag_cut && !chip_reset
       && credit_ok && page_ok && size_ok;
   assign cut_record = token_taken && is_record && !keep_record;
@@ -378,12 +452,23 @@ module gld_frag_writer
     end
   end
 
-  // Credit, reset above any depth so that the clamp fills it to the configured depth
+  // Credit. The balance and the registered depth reset above any depth, and the stale cycles
+  // that follow reset clamp the balance to the configured depth before a record can be kept.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credit_balance <= {1'b0, {(CreditW - 1) {1'b1}}};
+      credit_limit <= CreditTop;
+      credit_rate <= '0;
+      credit_stale <= 1'b1;
+      credit_balance <= CreditTop;
+      credit_refill <= CreditTop;
+      credit_excess <= '0;
     end else begin
-      credit_balance <= keep_record ? credit_kept : credit_skipped;
+      credit_limit <= credit_limit_next;
+      credit_rate <= credit_rate_next;
+      credit_stale <= credit_config_change;
+      credit_balance <= credit_balance_next;
+      credit_refill <= credit_refill_next;
+      credit_excess <= credit_excess_next;
     end
   end
 

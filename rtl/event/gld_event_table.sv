@@ -120,6 +120,8 @@ module gld_event_table
   logic bind_older;
   gld_bind_result_e bind_result;
   logic bind_fire;
+  logic bind_open;
+  logic bind_slip;
   logic [Entries-1:0] below_bind;
   logic [Entries-1:0] from_head;
   logic [Entries-1:0] skip_mask;
@@ -195,7 +197,12 @@ module gld_event_table
     end
   end
 
-  assign bind_fire = apply_valid && (bind_result == BindBound);
+  // Bound and slip outcomes written out apart from the priority chain, so the age compare
+  // of a bind that missed stays off the entry state
+  assign bind_open = apply_valid && !chip_excluded[bind_chip] && !apply_req.excluded && bind_live
+      && (bind_state == ChipWaiting) && !expired_now[bind_entry];
+  assign bind_fire = bind_open && apply_req.bcid_match;
+  assign bind_slip = bind_open && !apply_req.bcid_match && apply_req.slip_match;
 
   always_comb begin
     apply_rsp.result = bind_result;
@@ -211,7 +218,7 @@ module gld_event_table
   // A slip quarantines its chip in the same step
   always_comb begin
     for (int unsigned c = 0; c < NumChips; c++) begin
-      slip[c] = apply_valid && (bind_result == BindSlip) && (bind_chip == ChipW'(c));
+      slip[c] = bind_slip && (bind_chip == ChipW'(c));
       quarantine_mark[c] = chip_excluded[c] || slip[c];
     end
   end
@@ -442,6 +449,12 @@ module gld_event_table
   bind_waiting_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       bind_fire |-> open_q[bind_entry] && (bind_state == ChipWaiting) && !expired_now[bind_entry]);
+
+  // The written-out outcomes agree with the chain
+  bind_outcome_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apply_valid |-> (bind_fire == (bind_result == BindBound))
+      && (bind_slip == (bind_result == BindSlip)));
 
   // Commits are refused upstream while one is pending
   commit_single_a :

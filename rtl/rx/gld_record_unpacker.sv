@@ -31,6 +31,26 @@ module gld_record_unpacker
   localparam int unsigned TotsW = HitMapW * TotW;
   localparam logic [UnpackCountW-1:0] SlotBits = UnpackCountW'(SlotW);
   localparam logic [UnpackCountW-1:0] BlockBits = UnpackCountW'(PayloadW);
+  localparam int unsigned HitCountW = $clog2(HitMapW + 1);
+  localparam int unsigned TotShift = $clog2(TotW);
+  localparam logic [HitCountW-1:0] HitCountMax = '1;
+  localparam int unsigned Pairs = HitMapW / 2;
+
+  // Hit count as a tree of pair sums
+  function automatic logic [HitCountW-1:0] count_hits(input logic [HitMapW-1:0] map);
+    logic [HitCountW-1:0] pair_sums[Pairs];
+    logic [HitCountW-1:0] total;
+    for (int unsigned pair = 0; pair < Pairs; pair++) begin
+      pair_sums[pair] = HitCountW'(map[2*pair]) + HitCountW'(map[2*pair+1]);
+    end
+    for (int unsigned span = 1; span < Pairs; span = span * 2) begin
+      for (int unsigned pair = 0; pair + span < Pairs; pair = pair + 2 * span) begin
+        pair_sums[pair] = pair_sums[pair] + pair_sums[pair+span];
+      end
+    end
+    total = pair_sums[0];
+    return total;
+  endfunction
 
   // Work buffer, the current record starts at bit 0 and bits from fill up are zero
   logic [UnpackW-1:0] work;
@@ -41,7 +61,15 @@ module gld_record_unpacker
   logic [TrailerCountW-1:0] lost_received;
 
   logic [HitMapW-1:0] hit_map;
+  logic [HitCountW-1:0] hits;
   logic [UnpackCountW-1:0] record_bits;
+  logic [UnpackCountW-1:0] fill_after_slot;
+  logic [UnpackCountW-1:0] tots_room;
+  logic [HitCountW-1:0] hits_room;
+  logic runs_over;
+  logic [UnpackW-1:0] work_after_slot;
+  logic [UnpackW-1:0] work_after_record;
+  logic [UnpackCountW-1:0] fill_after_record;
   logic block_done;
   logic emit;
   logic free;
@@ -65,12 +93,34 @@ module gld_record_unpacker
 
   logic [TrailerCountW-1:0] trailer_count;
 
-  // Record at the bottom of the buffer
+  // Record at the bottom of the buffer. Its length is the slot plus one ToT per hit, and we
+  // compare and shift by the hit count against a fill that has the slot taken off ahead, to
+  // keep the length adder off the path through the work buffer.
   assign hit_map = work[RegionAddrW+:HitMapW];
+  assign hits = count_hits(hit_map);
   assign record_bits = UnpackCountW'(record_length(hit_map));
+  assign fill_after_slot = fill - SlotBits;
+  assign tots_room = fill_after_slot >> TotShift;
+  assign hits_room = (tots_room > UnpackCountW'(HitCountMax)) ? HitCountMax
+      : tots_room[HitCountW-1:0];
+  assign runs_over = (hits > hits_room);
+  assign work_after_slot = work >> SlotW;
+
+  // ToTs shifted out two pixels a stage, each stage set by its own hit map bits
+  always_comb begin
+    work_after_record = work_after_slot;
+    for (int unsigned pair = 0; pair < Pairs; pair++) begin
+      case (hit_map[2*pair+:2])
+        2'b00:   work_after_record = work_after_record;
+        2'b11:   work_after_record = work_after_record >> (2 * TotW);
+        default: work_after_record = work_after_record >> TotW;
+      endcase
+    end
+  end
+  assign fill_after_record = fill_after_slot - UnpackCountW'({hits, TotShift'(0)});
 
   // A block ends on padding or on a record that runs past it
-  assign block_done = running && ((fill < SlotBits) || (hit_map == '0) || (record_bits > fill));
+  assign block_done = running && ((fill < SlotBits) || (hit_map == '0) || runs_over);
   assign emit = running && !block_done;
   assign free = !running || block_done;
 
@@ -117,8 +167,8 @@ module gld_record_unpacker
       token_next.region.address = work[0+:RegionAddrW];
       token_next.region.hit_map = hit_map;
       token_next.region.tot = tot_expanded;
-      work_next = work >> record_bits;
-      fill_next = fill - record_bits;
+      work_next = work_after_record;
+      fill_next = fill_after_record;
       received_next = received + 1'b1;
     end
 
@@ -248,8 +298,18 @@ module gld_record_unpacker
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_valid |-> cmd.kind inside {CmdHeader, CmdData, CmdTrailer, CmdClose, CmdLossTrailer});
 
+  // The hit count path agrees with the record length
+  record_split_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    emit |-> fill_after_record == fill - record_bits);
+
   close_then_header_a :
   assert property (@(posedge clk) disable iff (!rst_n) closed_first |-> cmd_valid);
 `endif
+
+  initial begin
+    assert (((1 << TotShift) == TotW) && (HitMapW % 2 == 0))
+    else $fatal(1, "gld_record_unpacker shifts by whole ToT fields, two pixels a stage");
+  end
 
 endmodule
