@@ -57,38 +57,33 @@ view.
 ==========================================  ==================  =============
 Figure (``make synth``, full size, slow)    Value               Target
 ==========================================  ==================  =============
-Cells                                       230,105
-Registers (flip-flops)                      31,218
+Cells                                       234,580
+Registers (flip-flops)                      31,558
 SRAM macros                                 6
-Area, cells and macros                      4,746,111 um2
-Worst setup slack, layout estimate          +0.04 ns            >= 0
-Worst setup slack, ideal clocks             -2.25 ns            >= 0, missed
-Total negative slack, ideal clocks          -392.3 ns
+Area, cells and macros                      4,812,103 um2
+Worst setup slack, layout estimate          +0.06 ns            >= 0
+Worst setup slack, ideal clocks             -1.28 ns            >= 0, missed
+Total negative slack, ideal clocks          -98.8 ns
 ==========================================  ==================  =============
 
-The ideal-clock timing fails on the paths below, all of which the layout estimate counts as
-met. The fragment buffer and the parser, which hold the worst of them, met timing after layout
-(see below). The formatter's CRC path starts in the fragment buffer and ends in the uplink
-scheduler, so the unit layouts cover it only through the port budgets.
+The ideal-clock timing still fails on the paths below, all of which the layout estimate counts
+as met. The share credit, the two CRCs and the record unpacker no longer appear among the 200
+worst endpoints, so each of them has at least +0.07 ns.
 
 =====================================================  ========  ============================
 Path (start to end)                                    Slack     RTL
 =====================================================  ========  ============================
-``gen_writer[1].u_writer.credit_balance[6]`` to        -2.25 ns  ``gld_frag_writer``, share
-``credit_balance[23]``, 60 cells                                 credit update
-``u_regs.cfg_now`` (``credit_depth``) to               -2.15 ns  same
-``gen_writer[*].u_writer.credit_balance``
-``u_frontend.u_block_lock.lock_lost`` and              -1.87 ns  ``gld_crc32`` at 64 bits a
-``u_frontend.block`` to ``u_parser.u_crc.state``                 cycle in ``gld_frag_parser``
-``u_frag_buffer.u_desc_store.desc_rsp`` to             -1.47 ns  ``gld_crc32`` in
-``u_uplink_sched.u_formatter.u_crc.state``                       ``gld_uplink_formatter``
-``u_parser.u_unpacker.work`` to itself                 -1.41 ns  ``gld_record_unpacker``
+``u_matcher.p3_req`` (bind entry) to                   -1.28 ns  ``gld_event_table``, entry
+``u_event_core.u_table.state_q``, 45 cells                       state merge
+``u_frag_buffer.u_desc_store.desc_rsp`` to             -1.10 ns  ``gld_uplink_formatter``,
+``u_uplink_sched.u_formatter.deficit_event``                     class arbiter deficit
+``u_counters.chip_value`` to itself                    -0.11 ns  ``gld_regs_counters``
 =====================================================  ========  ============================
 
-The credit path runs through the clamp of the balance to the configured depth, the refill and
-the record cost, the clamp of the result and the keep decision, all within one cycle because
-the balance feeds itself. The CRC paths come from the bit-serial loop of ``gld_crc32``, which
-synthesis builds as a chain of up to 30 XOR gates.
+The event table path looks up the bound entry's state and deadline by the bind entry, decides
+the bind and fans it out to the state of every entry in one cycle. A new job bypasses the
+empty job queue, so the deficit path adds the descriptor's fragment length to the packet length
+and compares and subtracts the sum from the event deficit in the same cycle.
 
 
 Layout
