@@ -134,21 +134,21 @@ package gld_pkg;
   } gld_cfg_t;
 
   localparam gld_cfg_t CfgReset = '{
-    timeout: 16'd2000,
-    tot_threshold: 4'd0,
-    region_cap: 12'd255,
-    guarantee_pages: 9'd48,
-    pool_alpha_log2: 3'd3,
-    credit_rate: 12'd120,
-    credit_depth: 16'd1024,
-    busy_pages_high: 10'd448,
-    busy_pages_low: 10'd384,
-    busy_entries_high: 7'd56,
-    busy_entries_low: 7'd48,
-    status_period: 16'd0,
-    health_window: 16'd8192,
-    health_errors: 4'd4,
-    lock_loss_limit: 16'd4096
+      timeout: 16'd2000,
+      tot_threshold: 4'd0,
+      region_cap: 12'd255,
+      guarantee_pages: 9'd48,
+      pool_alpha_log2: 3'd3,
+      credit_rate: 12'd120,
+      credit_depth: 16'd1024,
+      busy_pages_high: 10'd448,
+      busy_pages_low: 10'd384,
+      busy_entries_high: 7'd56,
+      busy_entries_low: 7'd48,
+      status_period: 16'd0,
+      health_window: 16'd8192,
+      health_errors: 4'd4,
+      lock_loss_limit: 16'd4096
   };
 
   // Hot-pixel CAM entry
@@ -211,7 +211,7 @@ package gld_pkg;
 
   // Parser to matcher
   typedef struct packed {
-    logic [TagW-1:0] tag;
+    logic [TagW-1:0]  tag;
     logic [BcidW-1:0] bcid;
   } gld_bind_req_t;
 
@@ -237,7 +237,7 @@ package gld_pkg;
   // Writer to table, after the descriptor is written
   typedef struct packed {
     logic [EntryW-1:0] entry;
-    logic [ChipW-1:0] chip;
+    logic [ChipW-1:0]  chip;
   } gld_done_t;
 
   // Fragment descriptor, one per entry and chip
@@ -261,7 +261,7 @@ package gld_pkg;
   // Scheduler to buffer
   typedef struct packed {
     logic [EntryW-1:0] entry;
-    logic [ChipW-1:0] chip;
+    logic [ChipW-1:0]  chip;
   } gld_desc_req_t;
 
   typedef struct packed {

@@ -6,35 +6,35 @@
 module gld_top
   import gld_pkg::*;
 (
-  input  logic                              clk,
-  input  logic                              rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Chip links
-  input  logic [NumChips-1:0][LinkW-1:0]    link_data,
-  input  logic [NumChips-1:0]               link_valid,
-  output logic [NumChips-1:0]               resync_req,
+    // Chip links
+    input  logic [NumChips-1:0][LinkW-1:0] link_data,
+    input  logic [NumChips-1:0]            link_valid,
+    output logic [NumChips-1:0]            resync_req,
 
-  // Timing interface
-  input  logic                              l1a_valid,
-  input  logic [L1IdW-1:0]                  l1a_id,
-  input  logic [BcidW-1:0]                  l1a_bcid,
-  output logic                              busy,
+    // Timing interface
+    input  logic             l1a_valid,
+    input  logic [L1IdW-1:0] l1a_id,
+    input  logic [BcidW-1:0] l1a_bcid,
+    output logic             busy,
 
-  // Uplink
-  output logic [UpW-1:0]                    up_data,
-  output logic                              up_valid,
-  input  logic                              up_ready,
+    // Uplink
+    output logic [UpW-1:0] up_data,
+    output logic           up_valid,
+    input  logic           up_ready,
 
-  // APB4
-  input  logic                              psel,
-  input  logic                              penable,
-  input  logic                              pwrite,
-  input  logic [ApbAddrW-1:0]               paddr,
-  input  logic [ApbDataW-1:0]               pwdata,
-  input  logic [ApbDataW/8-1:0]             pstrb,
-  output logic [ApbDataW-1:0]               prdata,
-  output logic                              pready,
-  output logic                              pslverr
+    // APB4
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [  ApbAddrW-1:0] paddr,
+    input  logic [  ApbDataW-1:0] pwdata,
+    input  logic [ApbDataW/8-1:0] pstrb,
+    output logic [  ApbDataW-1:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr
 );
 
   localparam int unsigned CountSources = 6;
@@ -116,9 +116,9 @@ module gld_top
   gld_global_counts_t global_counts;
 
   gld_reset_sync u_reset_sync (
-    .clk      (clk),
-    .rst_n_in (rst_n),
-    .rst_n_out(core_rst_n)
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(core_rst_n)
   );
 
   // Trigger input, ignored in reset by the reset of this flop
@@ -135,65 +135,65 @@ module gld_top
   // Per-chip receive paths
   for (genvar chip = 0; chip < NumChips; chip++) begin : g_chip
     gld_link_frontend u_frontend (
-      .clk        (clk),
-      .rst_n      (core_rst_n),
-      .chip_reset (chip_reset[chip]),
-      .link_data  (link_data[chip]),
-      .link_valid (link_valid[chip]),
-      .block_valid(block_valid[chip]),
-      .block      (block[chip]),
-      .status     (link_status[chip])
+        .clk        (clk),
+        .rst_n      (core_rst_n),
+        .chip_reset (chip_reset[chip]),
+        .link_data  (link_data[chip]),
+        .link_valid (link_valid[chip]),
+        .block_valid(block_valid[chip]),
+        .block      (block[chip]),
+        .status     (link_status[chip])
     );
 
     gld_frag_parser #(
-      .token_t   (gld_token_t),
-      .bind_req_t(gld_bind_req_t),
-      .readback_t(gld_readback_t),
-      .counts_t  (gld_chip_counts_t)
+        .token_t   (gld_token_t),
+        .bind_req_t(gld_bind_req_t),
+        .readback_t(gld_readback_t),
+        .counts_t  (gld_chip_counts_t)
     ) u_parser (
-      .clk           (clk),
-      .rst_n         (core_rst_n),
-      .chip_reset    (chip_reset[chip]),
-      .block_valid   (block_valid[chip]),
-      .block         (block[chip]),
-      .locked        (link_status[chip].locked),
-      .lock_lost     (link_status[chip].lock_lost),
-      .bind_req_valid(bind_req_valid[chip]),
-      .bind_req_ready(bind_req_ready[chip]),
-      .bind_req      (bind_req[chip]),
-      .token_valid   (parse_token_valid[chip]),
-      .token         (parse_token[chip]),
-      .readback_valid(readback_valid[chip]),
-      .readback      (readback[chip]),
-      .counts        (chip_counts[1][chip])
+        .clk           (clk),
+        .rst_n         (core_rst_n),
+        .chip_reset    (chip_reset[chip]),
+        .block_valid   (block_valid[chip]),
+        .block         (block[chip]),
+        .locked        (link_status[chip].locked),
+        .lock_lost     (link_status[chip].lock_lost),
+        .bind_req_valid(bind_req_valid[chip]),
+        .bind_req_ready(bind_req_ready[chip]),
+        .bind_req      (bind_req[chip]),
+        .token_valid   (parse_token_valid[chip]),
+        .token         (parse_token[chip]),
+        .readback_valid(readback_valid[chip]),
+        .readback      (readback[chip]),
+        .counts        (chip_counts[1][chip])
     );
 
     gld_hit_filter #(
-      .token_t   (gld_token_t),
-      .bind_rsp_t(gld_bind_rsp_t),
-      .cfg_t     (gld_cfg_t),
-      .counts_t  (gld_chip_counts_t),
-      .cam_entry_t(gld_cam_entry_t),
-      .cam_load_t (gld_cam_load_t),
-      .Chip       (chip)
+        .token_t    (gld_token_t),
+        .bind_rsp_t (gld_bind_rsp_t),
+        .cfg_t      (gld_cfg_t),
+        .counts_t   (gld_chip_counts_t),
+        .cam_entry_t(gld_cam_entry_t),
+        .cam_load_t (gld_cam_load_t),
+        .Chip       (chip)
     ) u_filter (
-      .clk           (clk),
-      .rst_n         (core_rst_n),
-      .chip_reset    (chip_reset[chip]),
-      .cfg_epoch     (cfg_epoch),
-      .cam_load_valid(cam_load_valid),
-      .cam_load      (cam_load),
-      .commit_pending(commit_pending),
-      .cam_read_index(cam_read_index),
-      .cam_read_entry(cam_read_entry[chip]),
-      .in_valid      (parse_token_valid[chip]),
-      .in_token      (parse_token[chip]),
-      .bind_rsp_valid(bind_rsp_valid[chip]),
-      .bind_rsp      (bind_rsp[chip]),
-      .out_valid     (filter_token_valid[chip]),
-      .out_ready     (filter_token_ready[chip]),
-      .out_token     (filter_token[chip]),
-      .counts        (chip_counts[2][chip])
+        .clk           (clk),
+        .rst_n         (core_rst_n),
+        .chip_reset    (chip_reset[chip]),
+        .cfg_epoch     (cfg_epoch),
+        .cam_load_valid(cam_load_valid),
+        .cam_load      (cam_load),
+        .commit_pending(commit_pending),
+        .cam_read_index(cam_read_index),
+        .cam_read_entry(cam_read_entry[chip]),
+        .in_valid      (parse_token_valid[chip]),
+        .in_token      (parse_token[chip]),
+        .bind_rsp_valid(bind_rsp_valid[chip]),
+        .bind_rsp      (bind_rsp[chip]),
+        .out_valid     (filter_token_valid[chip]),
+        .out_ready     (filter_token_ready[chip]),
+        .out_token     (filter_token[chip]),
+        .counts        (chip_counts[2][chip])
     );
 
     assign link_locked[chip] = link_status[chip].locked;
@@ -208,138 +208,138 @@ module gld_top
 
   // Event table, matcher and chip health
   gld_event_core #(
-    .trigger_t (gld_trigger_t),
-    .bind_req_t(gld_bind_req_t),
-    .bind_rsp_t(gld_bind_rsp_t),
-    .done_t    (gld_done_t),
-    .release_t (gld_release_t),
-    .cfg_t     (gld_cfg_t),
-    .counts_t  (gld_chip_counts_t)
+      .trigger_t (gld_trigger_t),
+      .bind_req_t(gld_bind_req_t),
+      .bind_rsp_t(gld_bind_rsp_t),
+      .done_t    (gld_done_t),
+      .release_t (gld_release_t),
+      .cfg_t     (gld_cfg_t),
+      .counts_t  (gld_chip_counts_t)
   ) u_event_core (
-    .clk             (clk),
-    .rst_n           (core_rst_n),
-    .cfg_epoch       (cfg_epoch),
-    .cfg_now         (cfg_now),
-    .commit_request  (commit_request),
-    .epoch           (epoch),
-    .old_epoch_open  (old_epoch_open),
-    .trigger_valid   (trigger_valid),
-    .trigger         (trigger),
-    .bind_req_valid  (bind_req_valid),
-    .bind_req_ready  (bind_req_ready),
-    .bind_req        (bind_req),
-    .bind_rsp_valid  (bind_rsp_valid),
-    .bind_rsp        (bind_rsp),
-    .writer_active   (writer_active),
-    .writer_entry    (writer_entry),
-    .writer_truncate (writer_truncate),
-    .done_valid      (done_valid),
-    .done            (done),
-    .release_valid   (release_valid),
-    .release_ready   (release_ready),
-    .release_event   (release_event),
-    .link_status     (link_status),
-    .crc_error       (crc_error_seen),
-    .force_quarantine(force_quarantine),
-    .release_request (release_request),
-    .chip_reset      (chip_reset),
-    .health          (health),
-    .resync_req      (resync_req),
-    .open_entries    (open_entries),
-    .trigger_accepted(trigger_accepted),
-    .trigger_rejected(trigger_rejected),
-    .counts          (chip_counts[3])
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .cfg_epoch       (cfg_epoch),
+      .cfg_now         (cfg_now),
+      .commit_request  (commit_request),
+      .epoch           (epoch),
+      .old_epoch_open  (old_epoch_open),
+      .trigger_valid   (trigger_valid),
+      .trigger         (trigger),
+      .bind_req_valid  (bind_req_valid),
+      .bind_req_ready  (bind_req_ready),
+      .bind_req        (bind_req),
+      .bind_rsp_valid  (bind_rsp_valid),
+      .bind_rsp        (bind_rsp),
+      .writer_active   (writer_active),
+      .writer_entry    (writer_entry),
+      .writer_truncate (writer_truncate),
+      .done_valid      (done_valid),
+      .done            (done),
+      .release_valid   (release_valid),
+      .release_ready   (release_ready),
+      .release_event   (release_event),
+      .link_status     (link_status),
+      .crc_error       (crc_error_seen),
+      .force_quarantine(force_quarantine),
+      .release_request (release_request),
+      .chip_reset      (chip_reset),
+      .health          (health),
+      .resync_req      (resync_req),
+      .open_entries    (open_entries),
+      .trigger_accepted(trigger_accepted),
+      .trigger_rejected(trigger_rejected),
+      .counts          (chip_counts[3])
   );
 
   // Shared fragment buffer
   gld_frag_buffer #(
-    .token_t   (gld_token_t),
-    .done_t    (gld_done_t),
-    .desc_t    (gld_desc_t),
-    .desc_req_t(gld_desc_req_t),
-    .read_cmd_t(gld_read_cmd_t),
-    .cfg_t     (gld_cfg_t),
-    .counts_t  (gld_chip_counts_t)
+      .token_t   (gld_token_t),
+      .done_t    (gld_done_t),
+      .desc_t    (gld_desc_t),
+      .desc_req_t(gld_desc_req_t),
+      .read_cmd_t(gld_read_cmd_t),
+      .cfg_t     (gld_cfg_t),
+      .counts_t  (gld_chip_counts_t)
   ) u_frag_buffer (
-    .clk            (clk),
-    .rst_n          (core_rst_n),
-    .cfg_now        (cfg_now),
-    .chip_reset     (chip_reset),
-    .token_valid    (filter_token_valid),
-    .token_ready    (filter_token_ready),
-    .token          (filter_token),
-    .writer_active  (writer_active),
-    .writer_entry   (writer_entry),
-    .writer_truncate(writer_truncate),
-    .done_valid     (done_valid),
-    .done           (done),
-    .desc_req_valid (desc_req_valid),
-    .desc_req       (desc_req),
-    .desc_rsp_valid (desc_rsp_valid),
-    .desc_rsp       (desc_rsp),
-    .read_cmd_valid (read_cmd_valid),
-    .read_cmd_ready (read_cmd_ready),
-    .read_cmd       (read_cmd),
-    .read_valid     (read_valid),
-    .read_ready     (read_ready),
-    .read_data      (read_data),
-    .used_pages     (used_pages),
-    .counts         (chip_counts[4])
+      .clk            (clk),
+      .rst_n          (core_rst_n),
+      .cfg_now        (cfg_now),
+      .chip_reset     (chip_reset),
+      .token_valid    (filter_token_valid),
+      .token_ready    (filter_token_ready),
+      .token          (filter_token),
+      .writer_active  (writer_active),
+      .writer_entry   (writer_entry),
+      .writer_truncate(writer_truncate),
+      .done_valid     (done_valid),
+      .done           (done),
+      .desc_req_valid (desc_req_valid),
+      .desc_req       (desc_req),
+      .desc_rsp_valid (desc_rsp_valid),
+      .desc_rsp       (desc_rsp),
+      .read_cmd_valid (read_cmd_valid),
+      .read_cmd_ready (read_cmd_ready),
+      .read_cmd       (read_cmd),
+      .read_valid     (read_valid),
+      .read_ready     (read_ready),
+      .read_data      (read_data),
+      .used_pages     (used_pages),
+      .counts         (chip_counts[4])
   );
 
   // Uplink scheduler and formatter
   gld_uplink_sched #(
-    .release_t (gld_release_t),
-    .desc_t    (gld_desc_t),
-    .desc_req_t(gld_desc_req_t),
-    .read_cmd_t(gld_read_cmd_t),
-    .readback_t(gld_readback_t),
-    .cfg_t     (gld_cfg_t),
-    .counts_t  (gld_chip_counts_t)
+      .release_t (gld_release_t),
+      .desc_t    (gld_desc_t),
+      .desc_req_t(gld_desc_req_t),
+      .read_cmd_t(gld_read_cmd_t),
+      .readback_t(gld_readback_t),
+      .cfg_t     (gld_cfg_t),
+      .counts_t  (gld_chip_counts_t)
   ) u_uplink_sched (
-    .clk             (clk),
-    .rst_n           (core_rst_n),
-    .cfg_now         (cfg_now),
-    .release_valid   (release_valid),
-    .release_ready   (release_ready),
-    .release_event   (release_event),
-    .desc_req_valid  (desc_req_valid),
-    .desc_req        (desc_req),
-    .desc_rsp_valid  (desc_rsp_valid),
-    .desc_rsp        (desc_rsp),
-    .read_cmd_valid  (read_cmd_valid),
-    .read_cmd_ready  (read_cmd_ready),
-    .read_cmd        (read_cmd),
-    .read_valid      (read_valid),
-    .read_ready      (read_ready),
-    .read_data       (read_data),
-    .readback_valid  (readback_valid),
-    .readback        (readback),
-    .health          (health),
-    .link_locked     (link_locked),
-    .busy            (busy),
-    .used_pages      (used_pages),
-    .open_entries    (open_entries),
-    .up_data         (up_data),
-    .up_valid        (up_valid),
-    .up_ready        (up_ready),
-    .epoch_busy      (sched_epoch_busy),
-    .event_sent      (event_sent),
-    .uplink_word     (uplink_word),
-    .monitor_packet  (monitor_packet),
-    .counts          (chip_counts[5])
+      .clk           (clk),
+      .rst_n         (core_rst_n),
+      .cfg_now       (cfg_now),
+      .release_valid (release_valid),
+      .release_ready (release_ready),
+      .release_event (release_event),
+      .desc_req_valid(desc_req_valid),
+      .desc_req      (desc_req),
+      .desc_rsp_valid(desc_rsp_valid),
+      .desc_rsp      (desc_rsp),
+      .read_cmd_valid(read_cmd_valid),
+      .read_cmd_ready(read_cmd_ready),
+      .read_cmd      (read_cmd),
+      .read_valid    (read_valid),
+      .read_ready    (read_ready),
+      .read_data     (read_data),
+      .readback_valid(readback_valid),
+      .readback      (readback),
+      .health        (health),
+      .link_locked   (link_locked),
+      .busy          (busy),
+      .used_pages    (used_pages),
+      .open_entries  (open_entries),
+      .up_data       (up_data),
+      .up_valid      (up_valid),
+      .up_ready      (up_ready),
+      .epoch_busy    (sched_epoch_busy),
+      .event_sent    (event_sent),
+      .uplink_word   (uplink_word),
+      .monitor_packet(monitor_packet),
+      .counts        (chip_counts[5])
   );
 
   // Trigger throttle
   gld_trigger_throttle #(
-    .cfg_t(gld_cfg_t)
+      .cfg_t(gld_cfg_t)
   ) u_throttle (
-    .clk         (clk),
-    .rst_n       (core_rst_n),
-    .cfg_now     (cfg_now),
-    .used_pages  (used_pages),
-    .open_entries(open_entries),
-    .busy        (busy)
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .cfg_now     (cfg_now),
+      .used_pages  (used_pages),
+      .open_entries(open_entries),
+      .busy        (busy)
   );
 
   always_comb begin
@@ -354,45 +354,45 @@ module gld_top
 
   // Registers and counters
   gld_regs #(
-    .cfg_t          (gld_cfg_t),
-    .counts_t       (gld_chip_counts_t),
-    .global_counts_t(gld_global_counts_t),
-    .cam_entry_t    (gld_cam_entry_t),
-    .cam_load_t     (gld_cam_load_t),
-    .CountSources   (CountSources)
+      .cfg_t          (gld_cfg_t),
+      .counts_t       (gld_chip_counts_t),
+      .global_counts_t(gld_global_counts_t),
+      .cam_entry_t    (gld_cam_entry_t),
+      .cam_load_t     (gld_cam_load_t),
+      .CountSources   (CountSources)
   ) u_regs (
-    .clk             (clk),
-    .rst_n           (core_rst_n),
-    .psel            (psel),
-    .penable         (penable),
-    .pwrite          (pwrite),
-    .paddr           (paddr),
-    .pwdata          (pwdata),
-    .pstrb           (pstrb),
-    .prdata          (prdata),
-    .pready          (pready),
-    .pslverr         (pslverr),
-    .cfg_epoch       (cfg_epoch),
-    .cfg_now         (cfg_now),
-    .commit_request  (commit_request),
-    .commit_pending  (commit_pending),
-    .cam_read_index  (cam_read_index),
-    .cam_read_entry  (cam_read_entry),
-    .cam_load_valid  (cam_load_valid),
-    .cam_load        (cam_load),
-    .epoch           (epoch),
-    .old_epoch_open  (old_epoch_open),
-    .sched_epoch_busy(sched_epoch_busy),
-    .chip_reset      (chip_reset),
-    .force_quarantine(force_quarantine),
-    .release_request (release_request),
-    .busy            (busy),
-    .link_locked     (link_locked),
-    .health          (health),
-    .open_entries    (open_entries),
-    .used_pages      (used_pages),
-    .chip_counts     (chip_counts),
-    .global_counts   (global_counts)
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .psel            (psel),
+      .penable         (penable),
+      .pwrite          (pwrite),
+      .paddr           (paddr),
+      .pwdata          (pwdata),
+      .pstrb           (pstrb),
+      .prdata          (prdata),
+      .pready          (pready),
+      .pslverr         (pslverr),
+      .cfg_epoch       (cfg_epoch),
+      .cfg_now         (cfg_now),
+      .commit_request  (commit_request),
+      .commit_pending  (commit_pending),
+      .cam_read_index  (cam_read_index),
+      .cam_read_entry  (cam_read_entry),
+      .cam_load_valid  (cam_load_valid),
+      .cam_load        (cam_load),
+      .epoch           (epoch),
+      .old_epoch_open  (old_epoch_open),
+      .sched_epoch_busy(sched_epoch_busy),
+      .chip_reset      (chip_reset),
+      .force_quarantine(force_quarantine),
+      .release_request (release_request),
+      .busy            (busy),
+      .link_locked     (link_locked),
+      .health          (health),
+      .open_entries    (open_entries),
+      .used_pages      (used_pages),
+      .chip_counts     (chip_counts),
+      .global_counts   (global_counts)
   );
 
 endmodule

@@ -1,13 +1,13 @@
 // Running zlib CRC-32 over DataW bits per cycle, byte 0 in data[7:0]
 module gld_crc32 #(
-  parameter int unsigned DataW = 32
+    parameter int unsigned DataW = 32
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic             clear,
-  input  logic             enable,
-  input  logic [DataW-1:0] data,
-  output logic [31:0]      crc
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             clear,
+    input  logic             enable,
+    input  logic [DataW-1:0] data,
+    output logic [     31:0] crc
 );
 
   // The update is linear over GF(2), so every next-state bit is the parity of
@@ -22,7 +22,7 @@ module gld_crc32 #(
 
   // Bit-serial reference update
   function automatic logic [StateW-1:0] serial_update(input logic [StateW-1:0] start,
-                                                       input logic [DataW-1:0] word);
+                                                      input logic [DataW-1:0] word);
     logic [StateW-1:0] value;
     value = start;
     for (int bit_index = 0; bit_index < DataW; bit_index++) begin

@@ -3,15 +3,15 @@ module gld_fifo #(
     parameter type T = logic [7:0],
     parameter int unsigned DEPTH = 4
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             in_valid,
-    output logic                             in_ready,
-    input  T                                 in_data,
-    output logic                             out_valid,
-    input  logic                             out_ready,
-    output T                                 out_data,
-    output logic [$clog2(DEPTH+1)-1:0]       count
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       in_valid,
+    output logic                       in_ready,
+    input  T                           in_data,
+    output logic                       out_valid,
+    input  logic                       out_ready,
+    output T                           out_data,
+    output logic [$clog2(DEPTH+1)-1:0] count
 );
 
   localparam int unsigned PointerWidth = $clog2(DEPTH);
@@ -23,7 +23,7 @@ module gld_fifo #(
     $fatal(1, "gld_fifo: DEPTH must be at least 2");
   end
 
-  T                        storage [DEPTH];
+  T                        storage       [DEPTH];
   logic [PointerWidth-1:0] write_pointer;
   logic [PointerWidth-1:0] read_pointer;
   logic                    push;

@@ -8,9 +8,9 @@ module gld_rr_arb #(
 ) (
     input  logic                 clk,
     input  logic                 rst_n,
-    input  logic [N-1:0]         request,
+    input  logic [        N-1:0] request,
     input  logic                 advance,
-    output logic [N-1:0]         grant,
+    output logic [        N-1:0] grant,
     output logic [$clog2(N)-1:0] grant_index,
     output logic                 grant_valid
 );
@@ -22,9 +22,9 @@ module gld_rr_arb #(
   end
 
   logic [IndexWidth-1:0] last_index;
-  logic [N-1:0]          upper_mask;
-  logic [N-1:0]          upper_request;
-  logic [N-1:0]          chosen_request;
+  logic [         N-1:0] upper_mask;
+  logic [         N-1:0] upper_request;
+  logic [         N-1:0] chosen_request;
 
   // Requests above the last served index win first
   assign upper_mask = {N{1'b1}} << (32'(last_index) + 32'd1);

@@ -11,15 +11,15 @@ module gld_ram_1p #(
     input  logic                     enable,
     input  logic                     write,
     input  logic [$clog2(DEPTH)-1:0] address,
-    input  logic [WIDTH-1:0]         write_data,
-    output logic [WIDTH-1:0]         read_data
+    input  logic [        WIDTH-1:0] write_data,
+    output logic [        WIDTH-1:0] read_data
 );
 
   localparam int unsigned FlopLimitBits = 4096;
   localparam int unsigned MacroWidth = 64;
 
   if (WIDTH * DEPTH <= FlopLimitBits) begin : gen_flops
-    logic [WIDTH-1:0] storage [DEPTH];
+    logic [WIDTH-1:0] storage[DEPTH];
 
     always_ff @(posedge clk) begin
       if (enable && write) begin

@@ -12,10 +12,10 @@ module gld_ram_2p #(
     input  logic                     clk,
     input  logic                     write_enable,
     input  logic [$clog2(DEPTH)-1:0] write_address,
-    input  logic [WIDTH-1:0]         write_data,
+    input  logic [        WIDTH-1:0] write_data,
     input  logic                     read_enable,
     input  logic [$clog2(DEPTH)-1:0] read_address,
-    output logic [WIDTH-1:0]         read_data
+    output logic [        WIDTH-1:0] read_data
 );
 
   localparam int unsigned FlopLimitBits = 4096;
@@ -23,7 +23,7 @@ module gld_ram_2p #(
   localparam int unsigned NarrowSliceWidth = 16;
 
   if (WIDTH * DEPTH <= FlopLimitBits) begin : gen_flops
-    logic [WIDTH-1:0] storage [DEPTH];
+    logic [WIDTH-1:0] storage[DEPTH];
 
     always_ff @(posedge clk) begin
       if (write_enable) begin
