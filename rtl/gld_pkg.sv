@@ -76,7 +76,7 @@ package gld_pkg;
   localparam int unsigned EventQuantum = 15;
   localparam int unsigned MonitorQuantum = 1;
 
-  // Per-chip flags in the uplink event header
+  // Uplink chip flags
   typedef struct packed {
     logic quarantined;
     logic crc_error;
@@ -85,7 +85,7 @@ package gld_pkg;
     logic present;
   } gld_chip_flags_t;
 
-  // Per-chip state of an event table entry
+  // Entry chip state
   typedef enum logic [2:0] {
     ChipWaiting     = 3'd0,
     ChipBound       = 3'd1,

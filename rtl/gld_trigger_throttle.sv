@@ -1,8 +1,4 @@
-// Trigger throttle
-//
-// busy rises on the edge after the used pages or the open entries reach their high mark, and
-// falls on the edge after both are at or below their low marks. Reaching a high mark wins
-// when both hold, which can only happen with a low mark equal to its high mark.
+// Trigger throttle with high and low marks
 module gld_trigger_throttle
   import gld_pkg::*;
 #(
@@ -27,6 +23,7 @@ module gld_trigger_throttle
   assign below_low = (used_pages <= cfg_now.busy_pages_low)
       && (open_entries <= cfg_now.busy_entries_low);
 
+  // A high mark wins when both hold, which needs a low mark equal to its high mark
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy <= 1'b1;

@@ -15,10 +15,10 @@ package gld_buf_pkg;
   localparam int unsigned FragBitsW = FragWordsW + UpShift;
   localparam int unsigned CreditW = CreditDepthW + 9 + 1;
 
-  // Largest fragment the descriptor can describe
+  // Descriptor size limit
   localparam logic [FragBitsW-1:0] MaxFragBits = FragBitsW'(((1 << FragWordsW) - 1) * UpW);
 
-  // Page link entry, with the owner kept for the quota release
+  // Page link entry with owner
   typedef struct packed {
     logic [ChipW-1:0] owner;
     logic [PageW-1:0] next;
@@ -34,7 +34,7 @@ package gld_buf_pkg;
     logic [BufWordW-1:0] data;
   } gld_buf_write_t;
 
-  // Page going back to the free store, charged when it was part of a chain
+  // Page returned to the free store
   typedef struct packed {
     logic [PageW-1:0] page;
     logic [ChipW-1:0] owner;

@@ -169,7 +169,7 @@ module gld_frag_buffer
       .free_pages        (free_pages)
   );
 
-  // Link table, one writer a cycle by round robin
+  // Link table writes by round robin
   gld_rr_arb #(
       .N(NumChips)
   ) u_link_arb (
@@ -271,7 +271,7 @@ module gld_frag_buffer
   page_count_a :
   assert property (@(posedge clk) disable iff (!rst_n) used_pages + free_pages == PageCountW'(Pages));
 
-  // A writer never links a page that is free or that another writer is filling
+  // Link entries name their writer as owner
   link_owner_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       link_write_any |-> link_write[link_index].entry.owner == link_index);

@@ -1,12 +1,10 @@
 // Fragment writer, one per chip
 //
-// Each record is re-encoded with one ToT per hit, checked against the share credit, the page
-// quota and the descriptor's size limit, and packed back to back into 128-bit words that reach
-// the SRAM through a two-word write queue. The chain of a fragment starts at the writer's spare
-// page with the first kept record. At the close we flush the partial word and write the last
-// link entry, and only once both are in their RAMs is the done request raised. A chip reset
-// keeps the fragment open and only cuts its records, because the parser still sends the
-// trailer, marked truncated when it had the fragment open.
+// Each record is re-encoded, checked against the share credit, the page quota and the
+// descriptor's size limit, and packed into 128-bit words that reach the SRAM through a
+// two-word write queue. The chain starts at the spare page with the first kept record. We raise
+// the done request only once the last word and link entry are in their RAMs. A chip reset keeps
+// the fragment open and cuts its records, because the parser still sends the trailer.
 module gld_frag_writer
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -53,7 +51,7 @@ module gld_frag_writer
     input  logic           buf_write_ready,
     output gld_buf_write_t buf_write,
 
-    // Done request to the descriptor store
+    // Done request
     output logic               done_request_valid,
     input  logic               done_request_ready,
     output logic  [EntryW-1:0] done_request_entry,
@@ -331,7 +329,7 @@ module gld_frag_writer
   assign link_final_issue = link_room && chain_valid && (close_now || ((state == WriterClose)
       && final_link_due));
 
-  // Descriptor of the fragment being closed
+  // Closing descriptor
   always_comb begin
     close_desc_next = '0;
     close_desc_next.head_page = chain_valid ? head_page : '0;

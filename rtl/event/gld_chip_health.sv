@@ -87,7 +87,7 @@ module gld_chip_health
 
   logic [WindowErrorW-1:0] error_limit;
 
-  // Errors per cycle, summed over the sources
+  // Errors per cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       errors_q <= '0;
@@ -132,7 +132,7 @@ module gld_chip_health
     end
   end
 
-  // Rejoin by BCID against the recent triggers
+  // Rejoin by BCID
   always_comb begin
     history_index = '0;
     for (int unsigned i = 0; i < History; i++) begin

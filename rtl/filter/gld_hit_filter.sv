@@ -194,7 +194,7 @@ module gld_hit_filter
       .read_entry    (cam_read_entry)
   );
 
-  // The compare result is registered here and applied in the next stage
+  // Registered compare result
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_valid <= 1'b0;
@@ -262,7 +262,7 @@ module gld_hit_filter
   assign count_cut = s2_advance && s2_record && record_cut;
   assign mark_trailer = s2_advance && s2_trailer && frag_cut && !s2_token.truncated;
 
-  // The settings of the fragment's epoch are taken as its header passes
+  // Epoch settings at the header
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frag_threshold <= '0;

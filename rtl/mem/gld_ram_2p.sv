@@ -98,7 +98,7 @@ module gld_ram_2p #(
     assign read_data = padded_read_data[WIDTH-1:0];
     assign unused_read_bits = {padded_read_data[PaddedWidth-1:WIDTH-1]};
 
-    // Port A writes, port B reads, BIST tied off, _DLY tied high as mandated
+    // Low slice
     RM_IHPSG13_2P_256x32_c2_bm_bist u_low (
         .A_CLK      (clk),
         .A_MEN      (write_enable),
@@ -140,7 +140,7 @@ module gld_ram_2p #(
     if (WIDTH > WideSliceWidth) begin : gen_high
       logic [NarrowSliceWidth-1:0] unused_high_write_port_data;
 
-      // Port A writes, port B reads, BIST tied off, _DLY tied high as mandated
+      // High slice
       RM_IHPSG13_2P_256x16_c2_bm_bist u_high (
           .A_CLK      (clk),
           .A_MEN      (write_enable),

@@ -1,11 +1,10 @@
-// Uplink scheduler: in-order event release, descriptor prefetch and read command issue
+// Uplink scheduler
 //
-// The table offers its oldest complete event. We read the descriptor of every done chip, one
-// request a cycle, queue a buffer read command for every fragment with payload, and accept
-// the event once the last descriptor has answered. Accepted events wait in a short job queue
-// while the formatter sends the one ahead, so descriptors and read commands of the next event
-// are already out when its turn comes. With the formatter idle, a job is offered to it in the
-// cycle it is accepted.
+// We take the oldest complete event from the table, read the descriptor of every done chip one
+// request a cycle, and queue a buffer read command for every fragment with payload. The event
+// is accepted once its last descriptor has answered and waits in a short job queue while the
+// formatter sends the one ahead, so the next event's reads are out before its turn comes. With
+// the formatter idle, a job is offered to it in the cycle it is accepted.
 module gld_uplink_sched
   import gld_pkg::*;
   import gld_uplink_pkg::*;
@@ -162,7 +161,7 @@ module gld_uplink_sched
     end
   end
 
-  // Descriptors of the event being read
+  // Event descriptors
   desc_t [     NumChips-1:0] stored;
   desc_t [     NumChips-1:0] desc_now;
   logic  [PacketLengthW-1:0] length_sum;
@@ -338,7 +337,7 @@ module gld_uplink_sched
       .monitor_sent (monitor_packet)
   );
 
-  // Events sent, for the status record
+  // Events sent
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       events_sent <= '0;
