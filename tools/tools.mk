@@ -8,6 +8,17 @@ SIM_RUN := tools/sim.sh
 # Simulation under Verilator, needed for line and branch coverage
 SIM_VERILATE := tools/verilate.sh
 
+# Coverage builds under Verilator: line, branch and covergroup points. The
+# forced include works around a declaration order problem in the generated
+# testbench classes, see dv/coverage_forward.h.
+COVER_BUILD := verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint \
+  -Wno-style --x-assign unique --x-initial unique --coverage-line --coverage-user \
+  -CFLAGS '-include $(CURDIR)/dv/coverage_forward.h'
+COVER_MERGE := verilator_coverage
+
+# Formal proofs
+FORMAL_TOOLS := sby yosys yosys-smtbmc yosys-abc yices-smt2
+
 # Lint
 LINT_VERILATOR := verilator -Wall --lint-only --timescale 1ns/1ps
 LINT_SLANG := slang -Wextra -Wpedantic --timescale 1ns/1ps
