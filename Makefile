@@ -51,9 +51,10 @@ include tools/tools.mk
   equiv gls targets clean check-tools check-filelists
 
 help:
-	@echo "targets: lint test elab model verilate-test T=NAME [SEED=N] mutants-ci synth equiv gls targets"
+	@echo "targets: lint test elab coverage formal model verilate-test T=NAME [SEED=N] mutants-ci"
+	@echo "         synth equiv gls targets"
 	@echo "         pnr [PNR_UNITS=...] clean"
-	@echo "not yet set up: coverage formal mutants"
+	@echo "not yet set up: mutants"
 
 check-tools:
 	@for tool in $(TOOLS_REQUIRED); do \
@@ -182,7 +183,23 @@ gls: check-tools $(SYNTH_NETLIST)
 	  && echo "PASS $$name seed=$$seed on the synthesized netlist" \
 	  || { echo "FAIL $$name seed=$$seed on the synthesized netlist"; exit 1; }
 
-coverage formal mutants:
+# Line, branch and cover point coverage of the test list under Verilator
+coverage: | $(BUILD)
+	@for tool in $(firstword $(COVER_BUILD)) $(COVER_MERGE); do \
+	  command -v $$tool > /dev/null || { echo "ERROR: $$tool is not on PATH"; exit 1; }; \
+	done
+	python3 dv/coverage.py --build "$(COVER_BUILD)" --merge "$(COVER_MERGE)" --list $(TEST_LIST) \
+	  --known $(KNOWN_FAILURES) --waivers dv/coverage_waivers.txt --cover-points dv/cover_points.txt \
+	  --out $(BUILD)/coverage --jobs $(JOBS)
+
+# SymbiYosys proofs, each with its harness in dv/formal
+formal: | $(BUILD)
+	@for tool in $(FORMAL_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "ERROR: $$tool is not on PATH"; exit 1; }; \
+	done
+	bash dv/formal/run.sh $(BUILD)/formal $(JOBS) dv/formal/known_failures.txt
+
+mutants:
 	@echo "ERROR: make $@ is not yet set up"; exit 1
 
 

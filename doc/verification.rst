@@ -1,5 +1,170 @@
+Gilding-EVB verification
+========================
+
+The block is verified in simulation against a C reference model, measured for line, branch
+and cover point coverage under Verilator, and its ordering and ownership rules are proved
+with SymbiYosys. The top-level testbench and its model are described in the test plan. The
+hardest units (link front end, fragment parser, hit filter, event core, fragment buffer,
+uplink scheduler, registers) also have testbenches of their own under ``dv/unit``.
+
+Make targets
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Target
+     - What it runs
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang on the shipped build, every waiver with its reason
+   * - ``make test``
+     - every test of ``dv/tests.txt`` on its listed seeds in the simulator, assertions on
+   * - ``make elab``
+     - synthesis reads the design and refuses latches, loops, undriven and multiply driven nets
+   * - ``make coverage``
+     - the same test list under Verilator with line, branch and covergroup coverage, merged
+       with ``verilator_coverage``
+   * - ``make formal``
+     - every proof in ``dv/formal``, in parallel
+
+CI (``.ci/run``) runs lint, test, elab, coverage and formal in that order, then the joined
+mutants.
+
+Coverage
+--------
+
+``make coverage`` builds each distinct testbench once and runs all its tests and seeds from
+that build, ``nproc`` at a time. A test listed in ``dv/known_failures.txt`` is skipped and
+named. The target fails if a build or a run fails, if RTL line or branch coverage is under
+90%, or if a required cover point is unhit and not listed as a known gap.
+
+Only files under ``rtl/`` count. A line counts as hit when a line or branch point that spans
+it was hit in any instance and any run. Every branch arm that Verilator instruments counts on
+its own. Exclusions are listed, each with its reason, in ``dv/coverage_waivers.txt``. The
+required cover points are in ``dv/cover_points.txt``: every bin of the testbench's covergroups
+that the test plan (Cover points) names, read from the merged coverage database.
+
+The runs start from zeroed state (``+verilator+rand+reset+0``), except a test that asks for a
+random start (``random_init``), which gets random values everywhere. The simulator's own runs
+in ``make test`` start from unknown values.
+
+.. list-table:: Figures measured by ``make coverage``
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - RTL lines
+     - 1,636 of 1,650 (99.2%)
+   * - RTL branch arms
+     - 451 of 458 (98.5%)
+   * - Required cover points hit
+     - 31 of 34, the other three listed as known gaps
+   * - Runs merged
+     - 140 (every test and seed of the list, no known failure)
+   * - Wall time on 8 cores
+     - 817 s, with other jobs loading the machine
+
+No line is excluded, so ``dv/coverage_waivers.txt`` holds no entry. The lines and arms
+that no run reaches are these (line numbers as measured):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - File
+     - Lines
+     - What they are
+   * - ``buffer/gld_desc_store.sv``
+     - 102 to 106
+     - a descriptor read that collides with the write of the same descriptor (bypass)
+   * - ``buffer/gld_frag_reader.sv``
+     - 123 to 124
+     - the ``default`` arm of a fully decoded state ``case``, unreachable by design
+   * - ``buffer/gld_frag_writer.sv``
+     - 338 to 339
+     - the final link written on the close cycle itself
+   * - ``common/gld_crc32.sv``
+     - 35 to 36
+     - ``clear`` without ``enable``
+   * - ``event/gld_chip_health.sv``
+     - 186 to 187, 200, 228 to 230, 235
+     - the saturation of the error window sum, a burst at the error limit straight from
+       normal, a forced quarantine while resyncing, and an empty ``default`` arm
+   * - ``rx/gld_record_unpacker.sv``
+     - 187
+     - the ``else`` of the truncated region count after a lost fragment
+   * - ``uplink/gld_uplink_formatter.sv``
+     - 205 to 206, 288 to 289
+     - ``default`` arms of fully decoded state ``case`` statements, unreachable by design
+
+Formal proofs
+-------------
+
+The proofs, their harnesses and the contracts they assume are described in
+``dv/formal/README.rst``. Each property is also a concurrent assertion in simulation: the
+``*_sva`` tests of the test list run the unit and top-level testbenches with the checkers
+bound in.
+
+.. list-table:: Results of ``make formal``
+   :header-rows: 1
+   :widths: 22 18 18 14 14 14
+
+   * - Proof
+     - Module
+     - Kind
+     - Depth
+     - Result
+     - Time
+   * - ``fifo_depth4``
+     - ``gld_fifo``
+     - unbounded (PDR)
+     - none
+     - pass
+     - 29 s
+   * - ``fifo_depth3``
+     - ``gld_fifo``
+     - unbounded (PDR)
+     - none
+     - pass
+     - 21 s
+   * - ``event_order``
+     - ``gld_event_table``
+     - bounded (BMC)
+     - 16
+     - pass
+     - 290 s
+   * - ``event_deadline``
+     - ``gld_event_table``
+     - bounded (BMC)
+     - 16
+     - pass
+     - 301 s
+   * - ``page_alloc``
+     - ``gld_page_alloc``
+     - bounded (BMC)
+     - 12
+     - pass
+     - 120 s
+
+``make formal`` took 301 s of wall time on 8 cores.
+
+Known issues
+------------
+
+* Three cover points are unhit and listed as known gaps in ``dv/cover_points.txt``: a
+  CRC error from chips 0, 1 and 3. The top-level testbench corrupts a CRC only on chip 2.
+* The coverage runs start from zeroed state, apart from the ``random_init`` tests. Starting
+  every run from Verilator's random values has not been tried on the whole list.
+* A coverage build needs the forced include ``dv/coverage_forward.h``, because the classes
+  that Verilator generates for the testbench package name the interface class before it is
+  declared.
+* The event table and page allocator proofs are bounded (depths 16 and 12). The page
+  allocator's depth does not reach a reused page (see the formal README).
+
 Mutation testing
-================
+----------------
 
 We check the tests themselves by planting one-line faults in the RTL and
 making sure that a test catches each one. These are deliberate test bugs.
@@ -36,8 +201,8 @@ any survivor that is not waived in ``dv/mutants/waivers.txt``. The run of
 ``make mutants-ci`` took 79 s of wall clock on 8 cores, while other jobs
 were loading the machine.
 
-Results
--------
+Mutation results
+~~~~~~~~~~~~~~~~
 
 30 rows were drawn first. M030 was killed, and then its line went away when
 the fragment writer stopped closing a fragment on a chip reset, so it left

@@ -1,0 +1,19 @@
+// Event table checker on every table
+bind gld_event_table gld_event_table_props u_event_table_props (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .allocate        (allocate),
+    .release_fire    (release_fire),
+    .head_q          (head_q),
+    .tail_q          (tail_q),
+    .release_event   (release_event),
+    .open_q          (open_q),
+    .state_q         (state_q),
+    .done_valid      (done_valid),
+    .done            (done),
+    .apply_valid     (apply_valid),
+    .apply_req       (apply_req),
+    .commit_request  (commit_request),
+    .commit_pending_q(commit_pending_q),
+    .new_timeout     (new_timeout)
+);

@@ -1,0 +1,23 @@
+[options]
+mode bmc
+depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --ignore-assertions --top gld_page_alloc gld_pkg.sv gld_buf_pkg.sv gld_rr_arb.sv gld_fifo.sv gld_ram_2p.sv gld_sram_model_formal.sv RM_IHPSG13_2P_512x16_c2_bm_bist.sv gld_page_alloc.sv
+read_slang -D FORMAL --top page_alloc_top gld_pkg.sv gld_buf_pkg.sv gld_page_alloc_props.sv page_alloc_top.sv
+prep -top page_alloc_top
+
+[files]
+../../rtl/gld_pkg.sv
+../../rtl/buffer/gld_buf_pkg.sv
+../../rtl/common/gld_rr_arb.sv
+../../rtl/common/gld_fifo.sv
+../../rtl/mem/gld_ram_2p.sv
+gld_sram_model_formal.sv
+../macros/RM_IHPSG13_2P_512x16_c2_bm_bist.sv
+../../rtl/buffer/gld_page_alloc.sv
+gld_page_alloc_props.sv
+page_alloc_top.sv
