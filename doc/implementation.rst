@@ -57,33 +57,41 @@ view.
 ==========================================  ==================  =============
 Figure (``make synth``, full size, slow)    Value               Target
 ==========================================  ==================  =============
-Cells                                       234,580
-Registers (flip-flops)                      31,558
+Cells                                       237,239
+Registers (flip-flops)                      31,628
 SRAM macros                                 6
-Area, cells and macros                      4,812,103 um2
-Worst setup slack, layout estimate          +0.06 ns            >= 0
-Worst setup slack, ideal clocks             -1.28 ns            >= 0, missed
-Total negative slack, ideal clocks          -98.8 ns
+Area, cells and macros                      4,829,774 um2
+Worst setup slack, layout estimate          +0.19 ns            >= 0
+Worst setup slack, ideal clocks             -2.17 ns            >= 0, missed
+Total negative slack, ideal clocks          -82.9 ns
 ==========================================  ==================  =============
 
-The ideal-clock timing still fails on the paths below, all of which the layout estimate counts
-as met. The share credit, the two CRCs and the record unpacker no longer appear among the 200
-worst endpoints, so each of them has at least +0.07 ns.
+The ideal-clock timing still fails in one place, the record unpacker of the third chip
+(``g_chip[2]``), with 94 failing endpoints. The RTL of the unpacker is the same in all four
+chips, and the other three copies meet the clock. In the failing copy synthesis drives two
+high fan-out nets through chains of seven and eight single inverters, which add about 7 ns
+to the path. The unpacker did not appear among the 200 worst endpoints in the run before the
+last change, which touched only the counters, so we read this as a structuring choice of
+synthesis rather than a path that is too long in the RTL.
 
 =====================================================  ========  ============================
 Path (start to end)                                    Slack     RTL
 =====================================================  ========  ============================
-``u_matcher.p3_req`` (bind entry) to                   -1.28 ns  ``gld_event_table``, entry
-``u_event_core.u_table.state_q``, 45 cells                       state merge
-``u_frag_buffer.u_desc_store.desc_rsp`` to             -1.10 ns  ``gld_uplink_formatter``,
-``u_uplink_sched.u_formatter.deficit_event``                     class arbiter deficit
-``u_counters.chip_value`` to itself                    -0.11 ns  ``gld_regs_counters``
+``g_chip[2].u_parser.u_unpacker.work`` to itself       -2.17 ns  ``gld_record_unpacker``
 =====================================================  ========  ============================
 
-The event table path looks up the bound entry's state and deadline by the bind entry, decides
-the bind and fans it out to the state of every entry in one cycle. A new job bypasses the
-empty job queue, so the deficit path adds the descriptor's fragment length to the packet length
-and compares and subtracts the sum from the event deficit in the same cycle.
+The event table, the uplink class arbiter and the counters no longer appear among the 200
+worst endpoints, so each of them has at least +0.50 ns. They were fixed as follows.
+
+* The event table reads the bound entry's chip state, its expired bit and the mask of older
+  entries one cycle ahead, from the matcher's third stage, and merges the requests of that
+  edge into the registered copy. The apply then uses registers alone, and the bind latency
+  is unchanged.
+* The event deficit is charged with the registered packet length on the edge after the
+  packet start. The descriptor that answers in the start cycle then reaches only the
+  compare, and the next pick comes long after the charge.
+* The counters keep the registered step, and the upper 12 bits take the carry of the lower
+  sum bit by bit, so no 32-bit carry chain is left in the cycle.
 
 
 Layout

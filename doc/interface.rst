@@ -619,7 +619,7 @@ Configuration registers are written into a shadow copy, and reads return the sha
   the edge that completes the commit write, or later, belongs to the new epoch, and every
   earlier accept keeps the old one, on every chip. ``STATUS.EPOCH`` toggles when the commit is
   taken.
-* All other configuration registers take effect on the edge after the commit write.
+* All other configuration registers take effect within two edges after the commit write.
 
 ``STATUS.COMMIT_PENDING`` is set by the commit and clears when the last event of the previous
 epoch has left on the uplink. A commit written while it is set completes with ``pslverr`` and

@@ -79,6 +79,8 @@ module gld_event_core
   logic [L1IdW-1:0] newest_l1id;
 
   // Apply
+  logic [EntryW-1:0] lookup_entry;
+  logic [ChipW-1:0] lookup_chip;
   logic apply_valid;
   gld_apply_req_t apply_req;
   gld_apply_rsp_t apply_rsp;
@@ -128,6 +130,8 @@ module gld_event_core
       .allocate        (allocate),
       .release_fire    (release_fire),
       .newest_l1id     (newest_l1id),
+      .lookup_entry    (lookup_entry),
+      .lookup_chip     (lookup_chip),
       .apply_valid     (apply_valid),
       .apply_req       (apply_req),
       .apply_rsp       (apply_rsp),
@@ -172,6 +176,8 @@ module gld_event_core
       .allocate         (allocate),
       .release_fire     (release_fire),
       .newest_l1id      (newest_l1id),
+      .lookup_entry     (lookup_entry),
+      .lookup_chip      (lookup_chip),
       .apply_valid      (apply_valid),
       .apply_req        (apply_req),
       .apply_rsp        (apply_rsp),

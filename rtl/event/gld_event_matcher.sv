@@ -3,9 +3,9 @@
 // Takes one fragment header a cycle from the four chips by round robin and
 // finds its entry in three register stages: extend the tag to a full L1 ID
 // against the newest trigger, compare it with every open entry, and read the
-// BCIDs of the entry and of the next newer one. The table classifies and
-// applies the request in the fourth cycle, and the answer goes back to the chip
-// from a register.
+// BCIDs of the entry and of the next newer one, while the table reads the
+// entry's chip state. The table classifies and applies the request in the
+// fourth cycle, and the answer goes back to the chip from a register.
 module gld_event_matcher
   import gld_pkg::*;
   import gld_event_pkg::*;
@@ -48,6 +48,8 @@ module gld_event_matcher
     input logic [  L1IdW-1:0]            newest_l1id,
 
     // Apply
+    output logic [EntryW-1:0] lookup_entry,
+    output logic [ ChipW-1:0] lookup_chip,
     output logic       apply_valid,
     output apply_req_t apply_req,
     input  apply_rsp_t apply_rsp,
@@ -203,6 +205,8 @@ module gld_event_matcher
     end
   end
 
+  assign lookup_entry = p2_entry;
+  assign lookup_chip = p2_chip;
   assign apply_valid = p3_valid;
   assign apply_req   = p3_req;
 

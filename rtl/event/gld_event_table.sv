@@ -48,6 +48,10 @@ module gld_event_table
     output logic                          release_fire,
     output logic [  L1IdW-1:0]            newest_l1id,
 
+    // Bind lookup, one cycle ahead of the apply
+    input logic [EntryW-1:0] lookup_entry,
+    input logic [ ChipW-1:0] lookup_chip,
+
     // Bind apply
     input  logic       apply_valid,
     input  apply_req_t apply_req,
@@ -116,16 +120,30 @@ module gld_event_table
   logic [ChipW-1:0] bind_chip;
   logic [EntryW-1:0] bind_entry;
   gld_chip_state_e bind_state;
+  logic bind_expired;
   logic bind_live;
   logic bind_older;
   gld_bind_result_e bind_result;
   logic bind_fire;
   logic bind_open;
   logic bind_slip;
-  logic [Entries-1:0] below_bind;
-  logic [Entries-1:0] from_head;
   logic [Entries-1:0] skip_mask;
   logic [NumChips-1:0] quarantine_mark;
+
+  // Bind lookup
+  logic look_allocated;
+  logic look_closing;
+  logic look_skip;
+  logic look_bound;
+  logic look_done;
+  logic look_deadline_next;
+  logic [EntryW-1:0] head_next;
+  logic [Entries-1:0] skip_mask_next;
+  gld_chip_state_e look_state_next;
+  logic look_expired_next;
+  gld_chip_state_e look_state_q;
+  logic look_expired_q;
+  logic [Entries-1:0] skip_mask_q;
 
   // Release
   logic [Entries-1:0] complete;
@@ -134,6 +152,51 @@ module gld_event_table
   logic [NumChips-1:0][Entries-1:0] timeout_hit;
   logic [NumChips-1:0][Entries-1:0] timeout_hit_q;
   logic [NumChips-1:0][PendingW-1:0] timeout_pending_q;
+
+  // Entries from the head up to but not including the given one, on the ring
+  function automatic logic [Entries-1:0] ring_before(input logic [EntryW-1:0] head,
+                                                     input logic [EntryW-1:0] entry);
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (head <= entry) begin
+        ring_before[e] = (EntryW'(e) >= head) && (EntryW'(e) < entry);
+      end else begin
+        ring_before[e] = (EntryW'(e) >= head) || (EntryW'(e) < entry);
+      end
+    end
+  endfunction
+
+  // Next state of one chip in one entry, in the merge order
+  function automatic gld_chip_state_e merged_state(
+      input gld_chip_state_e state, input logic allocated, input logic open,
+      input logic quarantine, input logic expired_at_birth, input logic expired,
+      input logic skip, input logic bound, input logic done_here);
+    merged_state = state;
+    if (allocated) begin
+      if (quarantine) begin
+        merged_state = ChipQuarantined;
+      end else if (expired_at_birth) begin
+        merged_state = ChipTimedOut;
+      end else begin
+        merged_state = ChipWaiting;
+      end
+    end else if (open) begin
+      if (state == ChipWaiting) begin
+        if (expired) begin
+          merged_state = ChipTimedOut;
+        end else if (quarantine) begin
+          merged_state = ChipQuarantined;
+        end else if (skip) begin
+          merged_state = ChipSkipped;
+        end else if (bound) begin
+          merged_state = ChipBound;
+        end
+      end else if (state == ChipBound) begin
+        if (done_here) begin
+          merged_state = ChipDone;
+        end
+      end
+    end
+  endfunction
 
   // Time counter
   always_ff @(posedge clk or negedge rst_n) begin
@@ -169,9 +232,10 @@ module gld_event_table
   end
 
   // Bind classification on the state before this edge and the requests of this edge
-  assign bind_chip  = apply_req.chip;
+  assign bind_chip = apply_req.chip;
   assign bind_entry = apply_req.entry;
-  assign bind_state = state_q[bind_entry][bind_chip];
+  assign bind_state = look_state_q;
+  assign bind_expired = look_expired_q;
   assign bind_live  = apply_req.hit && !apply_req.stale;
   assign bind_older = $signed(apply_req.l1id - head_l1id_q) < 0;
 
@@ -181,7 +245,7 @@ module gld_event_table
     end else if (bind_live && (bind_state == ChipQuarantined)) begin
       bind_result = BindQuarantined;
     end else if (bind_live && ((bind_state == ChipTimedOut) ||
-                               ((bind_state == ChipWaiting) && expired_now[bind_entry]))) begin
+                               ((bind_state == ChipWaiting) && bind_expired))) begin
       bind_result = BindLate;
     end else if (!bind_live && (apply_req.hit || bind_older)) begin
       // A matched entry released since the compare is now older than the head
@@ -200,7 +264,7 @@ module gld_event_table
   // Bound and slip outcomes written out apart from the priority chain, so the age compare
   // of a bind that missed stays off the entry state
   assign bind_open = apply_valid && !chip_excluded[bind_chip] && !apply_req.excluded && bind_live
-      && (bind_state == ChipWaiting) && !expired_now[bind_entry];
+      && (bind_state == ChipWaiting) && !bind_expired;
   assign bind_fire = bind_open && apply_req.bcid_match;
   assign bind_slip = bind_open && !apply_req.bcid_match && apply_req.slip_match;
 
@@ -210,10 +274,8 @@ module gld_event_table
     apply_rsp.epoch  = bind_live ? epoch_bit_q[bind_entry] : epoch_q;
   end
 
-  // Entries older than the bound one, between the head and it on the ring
-  assign below_bind = (Entries'(1'b1) << bind_entry) - Entries'(1'b1);
-  assign from_head  = ~((Entries'(1'b1) << head_q) - Entries'(1'b1));
-  assign skip_mask  = (head_q <= bind_entry) ? (below_bind & from_head) : (below_bind | from_head);
+  // Entries older than the bound one, between the head and it on the ring, from the lookup
+  assign skip_mask = skip_mask_q;
 
   // A slip quarantines its chip in the same step
   always_comb begin
@@ -225,38 +287,71 @@ module gld_event_table
 
   // Entry state merge: deadline, quarantine, skip, bind, and done on bound chips
   always_comb begin
-    state_d = state_q;
-    timeout_hit = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
       for (int unsigned c = 0; c < NumChips; c++) begin
+        state_d[e][c] = merged_state(
+            state_q[e][c],
+            allocate && (tail_q == EntryW'(e)),
+            open_q[e],
+            quarantine_mark[c],
+            born_expired,
+            expired_now[e],
+            bind_fire && skip_mask[e] && (bind_chip == ChipW'(c)),
+            bind_fire && (bind_entry == EntryW'(e)) && (bind_chip == ChipW'(c)),
+            done_valid && (done.entry == EntryW'(e)) && (done.chip == ChipW'(c))
+        );
         if (allocate && (tail_q == EntryW'(e))) begin
-          if (quarantine_mark[c]) begin
-            state_d[e][c] = ChipQuarantined;
-          end else if (born_expired) begin
-            state_d[e][c] = ChipTimedOut;
-            timeout_hit[c][e] = 1'b1;
-          end else begin
-            state_d[e][c] = ChipWaiting;
-          end
-        end else if (open_q[e]) begin
-          if (state_q[e][c] == ChipWaiting) begin
-            if (expired_now[e]) begin
-              state_d[e][c] = ChipTimedOut;
-              timeout_hit[c][e] = 1'b1;
-            end else if (quarantine_mark[c]) begin
-              state_d[e][c] = ChipQuarantined;
-            end else if (bind_fire && skip_mask[e] && (bind_chip == ChipW'(c))) begin
-              state_d[e][c] = ChipSkipped;
-            end else if (bind_fire && (bind_entry == EntryW'(e)) && (bind_chip == ChipW'(c))) begin
-              state_d[e][c] = ChipBound;
-            end
-          end else if (state_q[e][c] == ChipBound) begin
-            if (done_valid && (done.entry == EntryW'(e)) && (done.chip == ChipW'(c))) begin
-              state_d[e][c] = ChipDone;
-            end
-          end
+          timeout_hit[c][e] = !quarantine_mark[c] && born_expired;
+        end else begin
+          timeout_hit[c][e] = open_q[e] && (state_q[e][c] == ChipWaiting) && expired_now[e];
         end
       end
+    end
+  end
+
+  // The next request's chip state and deadline, read a cycle ahead and merged with the
+  // requests of this edge, so the apply never indexes the table by its own entry.
+  assign look_allocated = allocate && (tail_q == lookup_entry);
+  assign look_closing = release_fire && (head_q == lookup_entry);
+  assign look_skip = bind_fire && skip_mask[lookup_entry] && (bind_chip == lookup_chip);
+  assign look_bound = bind_fire && (bind_entry == lookup_entry) && (bind_chip == lookup_chip);
+  assign look_done = done_valid && (done.entry == lookup_entry) && (done.chip == lookup_chip);
+
+  assign look_state_next = merged_state(
+      state_q[lookup_entry][lookup_chip],
+      look_allocated,
+      open_q[lookup_entry],
+      quarantine_mark[lookup_chip],
+      born_expired,
+      expired_now[lookup_entry],
+      look_skip,
+      look_bound,
+      look_done
+  );
+
+  always_comb begin
+    if (look_allocated) begin
+      look_deadline_next = (new_deadline == now_q + 1'b1);
+      look_expired_next  = born_expired || look_deadline_next;
+    end else begin
+      look_deadline_next = open_q[lookup_entry] && !look_closing &&
+          (deadline_q[lookup_entry] == now_q + 1'b1);
+      look_expired_next = expired_now[lookup_entry] || look_deadline_next;
+    end
+  end
+
+  assign head_next = release_fire ? head_q + 1'b1 : head_q;
+  assign skip_mask_next = ring_before(head_next, lookup_entry);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_state_q   <= ChipWaiting;
+      look_expired_q <= 1'b0;
+      skip_mask_q    <= '0;
+    end else begin
+      look_state_q   <= look_state_next;
+      look_expired_q <= look_expired_next;
+      skip_mask_q    <= skip_mask_next;
     end
   end
 
@@ -449,6 +544,14 @@ module gld_event_table
   bind_waiting_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       bind_fire |-> open_q[bind_entry] && (bind_state == ChipWaiting) && !expired_now[bind_entry]);
+
+  // The looked-up state and deadline agree with the table
+  lookup_forward_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apply_valid |-> (bind_state == state_q[bind_entry][bind_chip])
+      && (bind_expired == expired_now[bind_entry]) && (skip_mask == ring_before(
+      head_q, bind_entry
+  )));
 
   // The written-out outcomes agree with the chain
   bind_outcome_a :

@@ -22,6 +22,8 @@ module gld_regs_counters
 
   localparam int unsigned SourceW = $clog2(CountSources);
   localparam int unsigned StepW = TrailerCountW + SourceW;
+  localparam int unsigned LowW = StepW + 1;
+  localparam int unsigned HighW = CounterW - LowW;
 
   typedef logic [ChipCounters-1:0][TrailerCountW-1:0] chip_steps_t;
 
@@ -48,6 +50,25 @@ module gld_regs_counters
     steps[CntQuarantines] = TrailerCountW'(counts.quarantine);
     steps[CntReadbackOverflows] = TrailerCountW'(counts.readback_overflow);
     return steps;
+  endfunction
+
+  // Counter plus step. The carry out of the lower sum toggles each upper bit whose lower upper
+  // bits are all ones. We spell this out bit by bit because synthesis folds a plain increment
+  // back into one 32-bit carry chain.
+  function automatic logic [CounterW-1:0] counter_add(input logic [CounterW-1:0] value,
+                                                     input logic [StepW-1:0] step);
+    logic [LowW:0] low_sum;
+    logic [HighW-1:0] high;
+    logic [HighW-1:0] high_next;
+    logic ones_below;
+    low_sum = {1'b0, value[LowW-1:0]} + (LowW + 1)'(step);
+    high = value[CounterW-1:LowW];
+    ones_below = 1'b1;
+    for (int unsigned bit_index = 0; bit_index < HighW; bit_index++) begin
+      high_next[bit_index] = high[bit_index] ^ (low_sum[LowW] && ones_below);
+      ones_below = ones_below && high[bit_index];
+    end
+    return {high_next, low_sum[LowW-1:0]};
   endfunction
 
   // Steps summed over the sources
@@ -96,12 +117,13 @@ module gld_regs_counters
     end else begin
       for (int unsigned chip = 0; chip < NumChips; chip++) begin
         for (int unsigned counter = 0; counter < ChipCounters; counter++) begin
-          chip_value[chip][counter] <= chip_value[chip][counter]
-              + CounterW'(chip_step[chip][counter]);
+          chip_value[chip][counter] <= counter_add(
+              chip_value[chip][counter], chip_step[chip][counter]
+          );
         end
       end
       for (int unsigned counter = 0; counter < GlobalCounters; counter++) begin
-        global_value[counter] <= global_value[counter] + CounterW'(global_step[counter]);
+        global_value[counter] <= counter_add(global_value[counter], StepW'(global_step[counter]));
       end
     end
   end

@@ -2,7 +2,8 @@
 //
 // Between packets a deficit round robin in words picks the event class or the monitoring
 // class, and the first word of the chosen packet is loaded in the same cycle, so packets
-// follow each other with no idle cycle. An event packet is built from the job at the head
+// follow each other with no idle cycle. The event deficit is charged with the packet length
+// on the edge after the packet start, well before the next pick. An event packet is built from the job at the head
 // of the job queue and from the payload stream of the buffer reader, a monitoring packet
 // from the body taken at its start. The CRC absorbs every word as it enters the output
 // register, so the finished CRC is ready for the last word one cycle after the length word.
@@ -93,6 +94,9 @@ module gld_uplink_formatter
   class_e                       turn_next;
   logic   [  DeficitEventW-1:0] deficit_event_next;
   logic   [DeficitMonitorW-1:0] deficit_monitor_next;
+  logic                         charge_next;
+  logic                         charge_event;
+  logic                         start;
 
   assign event_size = DeficitEventW'(job.length);
   assign monitor_size = (monitor.kind == PacketStatus) ? DeficitMonitorW'(StatusPacketWords)
@@ -111,11 +115,12 @@ module gld_uplink_formatter
     turn_next = turn;
     deficit_event_next = deficit_event;
     deficit_monitor_next = deficit_monitor;
+    charge_next = 1'b0;
     if (job_valid && monitor_valid) begin
       if (turn == ClassEvent) begin
         if (event_fits) begin
           pick = ClassEvent;
-          deficit_event_next = deficit_event - event_size;
+          charge_next = 1'b1;
         end else begin
           pick = ClassMonitor;
           turn_next = ClassMonitor;
@@ -127,7 +132,8 @@ module gld_uplink_formatter
       end else if (event_fits_topped) begin
         pick = ClassEvent;
         turn_next = ClassEvent;
-        deficit_event_next = deficit_event_topped - event_size;
+        deficit_event_next = deficit_event_topped;
+        charge_next = 1'b1;
       end else begin
         pick = ClassMonitor;
         deficit_event_next = deficit_event_topped;
@@ -224,7 +230,6 @@ module gld_uplink_formatter
       packet_length <= '0;
       monitor_kind <= PacketReadback;
       turn <= ClassEvent;
-      deficit_event <= '0;
       deficit_monitor <= '0;
     end else if (produce) begin
       if (!active) begin
@@ -233,7 +238,6 @@ module gld_uplink_formatter
         step <= StepWord1;
         chip <= '0;
         turn <= turn_next;
-        deficit_event <= deficit_event_next;
         deficit_monitor <= deficit_monitor_next;
         if (pick == ClassEvent) begin
           packet_length <= job.length;
@@ -289,6 +293,24 @@ module gld_uplink_formatter
             active <= 1'b0;
           end
         endcase
+      end
+    end
+  end
+
+  // Event deficit, charged from the registered packet length so that the descriptor
+  // answered in the start cycle reaches only the compare
+  assign start = produce && !active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      deficit_event <= '0;
+      charge_event  <= 1'b0;
+    end else begin
+      charge_event <= start && charge_next;
+      if (start) begin
+        deficit_event <= deficit_event_next;
+      end else if (charge_event) begin
+        deficit_event <= deficit_event - DeficitEventW'(packet_length);
       end
     end
   end
@@ -377,6 +399,10 @@ module gld_uplink_formatter
 
   event_deficit_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) deficit_event[DeficitEventW-1] == 1'b0);
+
+  charge_in_event_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    charge_event |-> active && packet_class == ClassEvent && DeficitEventW'(packet_length) <= deficit_event);
 
   payload_words_a :
   assert property (@(posedge clk) disable iff (!rst_n)
