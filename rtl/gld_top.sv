@@ -64,6 +64,7 @@ module gld_top
   logic [NumChips-1:0] block_valid;
   gld_block_t [NumChips-1:0] block;
   gld_link_status_t [NumChips-1:0] link_status;
+  gld_link_status_t [NumChips-1:0] health_status;
   logic [NumChips-1:0] link_locked;
   logic [NumChips-1:0] bind_req_valid;
   logic [NumChips-1:0] bind_req_ready;
@@ -199,6 +200,12 @@ module gld_top
     assign link_locked[chip] = link_status[chip].locked;
     assign crc_error_seen[chip] = chip_counts[1][chip].crc_error;
 
+    // Unknown control blocks count as bit errors for the chip's health too
+    always_comb begin
+      health_status[chip] = link_status[chip];
+      health_status[chip].bit_error = link_status[chip].bit_error || chip_counts[1][chip].bit_error;
+    end
+
     always_comb begin
       chip_counts[0][chip] = '0;
       chip_counts[0][chip].lock_loss = link_status[chip].lock_lost;
@@ -238,7 +245,7 @@ module gld_top
       .release_valid   (release_valid),
       .release_ready   (release_ready),
       .release_event   (release_event),
-      .link_status     (link_status),
+      .link_status     (health_status),
       .crc_error       (crc_error_seen),
       .force_quarantine(force_quarantine),
       .release_request (release_request),

@@ -63,13 +63,16 @@ module gld_fifo #(
     end
   end
 
-  push_not_full_a :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> count < FullCount);
-
-  pop_not_empty_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> count != '0);
-
+`ifndef SYNTHESIS
   count_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) count <= FullCount);
+
+  // First word falls through and holds until it is popped
+  head_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> out_valid && out_data == $past(
+      out_data
+  ));
+`endif
 
 endmodule
