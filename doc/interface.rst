@@ -297,9 +297,15 @@ Kept records are therefore always a prefix of the fragment's surviving records.
 Each chip is guaranteed ``QUOTA.GUARANTEE`` pages (48 after reset). The pages above ``4 x
 GUARANTEE`` form a shared pool. A chip that holds its guaranteed number of pages may take a
 pool page only while its pool pages number fewer than alpha times the free pool pages, with
-alpha = 2^(``QUOTA.POOL_ALPHA`` - 3) from 1/8 to 8 (1 after reset). Pages count from the
-moment a fragment's first record needs one until the page has been sent on the uplink. A
-fragment with no kept record takes no page.
+alpha = 2^(``QUOTA.POOL_ALPHA`` - 3) from 1/8 to 8 (1 after reset). For the quota, a page
+counts from the moment a fragment's first record needs it until its last word has been read
+for the uplink. A fragment with no kept record takes no page. The quota decision may use
+counts up to two cycles old, and while the pool is empty the spare pages that writers hold
+can leave a chip up to three pages short of its guarantee.
+
+The used pages that ``OCCUPANCY``, the status packet and the throttle see are every page that
+is not free: pages in a fragment, pages being read, and the spare page each writer holds while
+it has a fragment open. A page is free again once its last word has been read.
 
 The share credit keeps one chip to its part of the uplink. Each chip has a balance in
 sixteenths of a bit. It starts full, at ``CREDIT.DEPTH`` times 512 (that is, DEPTH 32-bit
