@@ -52,7 +52,9 @@ fi
 equiv_status=$?
 
 # Summary and targets: every net routed, no router DRC violation, no
-# negative slack at either corner, the routed netlist proved equal
+# negative slack at either corner, the routed netlist proved equal. The
+# synthesis slack goes into the summary but is no target here, because the
+# layout repairs what synthesis leaves.
 drc_report=$reports/5_route_drc.rpt
 if [[ ! -f $drc_report ]]; then
   echo "PNR-HOOK: no router DRC report for $unit"
@@ -69,7 +71,7 @@ cat "$out_dir/summary.txt"
 for figure in setup_wns_slow_ns hold_wns_slow_ns setup_wns_fast_ns hold_wns_fast_ns unrouted_nets; do
   grep -q "^$figure " "$out_dir/summary.txt" || { echo "PNR-HOOK: no figure $figure"; exit 2; }
 done
-awk '/_wns_/ && $2 < 0 {bad = 1} $1 == "unrouted_nets" && $2 > 0 {bad = 1} END {exit bad}' \
+awk '$1 ~ /^(setup|hold)_wns_/ && $2 < 0 {bad = 1} $1 == "unrouted_nets" && $2 > 0 {bad = 1} END {exit bad}' \
   "$out_dir/summary.txt" || status=1
 [[ $drc -eq 0 && $equiv_status -eq 0 ]] || status=1
 echo "PNR-HOOK: $unit exit $status"
