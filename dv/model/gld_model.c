@@ -99,13 +99,26 @@ typedef struct {
 } range_t;
 
 static range_t chip_counter[NUM_CHIPS][NUM_CHIP_COUNTERS];
-static int64_t regions_kept[NUM_CHIPS];
+static range_t regions_kept[NUM_CHIPS];
 static int64_t lockloss_trailer_regions_low[NUM_CHIPS], lockloss_trailer_regions_high[NUM_CHIPS];
 static int loose_counters[NUM_CHIPS];
 
 static void count(int chip, int which, int64_t low, int64_t high) {
   chip_counter[chip][which].low += low;
   chip_counter[chip][which].high += high;
+}
+
+/* COUNTER_CLEAR taken in traffic, or -1. An increment that falls somewhere
+   in [first, last] surely counts after it when first is later than the clear
+   edge, and may count when last is; one on the clear edge itself is lost. */
+static cycle_t clear_cycle = -1;
+
+static int after_clear(cycle_t time) { return clear_cycle < 0 || time > clear_cycle; }
+
+static void count_span(int chip, int which, int64_t low, int64_t high, cycle_t first, cycle_t last) {
+  if (!after_clear(first)) low = 0;
+  if (!after_clear(last)) high = 0;
+  count(chip, which, low, high);
 }
 
 /* Records */
@@ -254,6 +267,7 @@ void gm_reset(long long cycle) {
   memset(loose_counters, 0, sizeof loose_counters);
   memset(health, 0, sizeof health);
   memset(health_quarantine_allowed, 0, sizeof health_quarantine_allowed);
+  clear_cycle = -1;
   accept_count = 0;
   accept_seen_next = 0;
   fragment_counter_start = 0;
@@ -849,17 +863,27 @@ unsigned gm_crc32_bytes(const svOpenArrayHandle bytes, int count) {
 }
 
 /* Counters for one chip's part of a resolved event */
-static void account_chip(int chip, const chip_prediction_t *p, int outcome, int kept, int flags) {
-  if (outcome == OUT_MISSING) count(chip, C_TIMEOUTS, p->timeout_certain, 1);
-  if ((outcome & (OUT_BOUND | OUT_BOUND_TRUNCATED)) && (flags & 4)) count(chip, C_FRAGMENTS_TRUNCATED, 1, 1);
+static void account_chip(const accept_t *a, int chip, const chip_prediction_t *p, int outcome, int kept,
+                         int flags) {
+  /* When each count can happen: the deadline, or the fragment's reception */
+  cycle_t first = a->deadline - 1, last = a->deadline + 4;
+  if (outcome == OUT_MISSING) count_span(chip, C_TIMEOUTS, p->timeout_certain, 1, first, last);
+  if (p->fragment >= 0) {
+    fragment_t *f = &fragments[p->fragment];
+    first = f->header_cycle;
+    last = (f->trailer_cycle >= 0 ? f->trailer_cycle : a->deadline) + TRAILER_SETTLE;
+  }
+  if ((outcome & (OUT_BOUND | OUT_BOUND_TRUNCATED)) && (flags & 4))
+    count_span(chip, C_FRAGMENTS_TRUNCATED, 1, 1, first, last);
   if (p->fragment >= 0) {
     fragment_t *f = &fragments[p->fragment];
     if (outcome & (OUT_BOUND | OUT_BOUND_TRUNCATED)) {
       int filtered_out = p->masked;
       int survivors = p->survivor_count + p->cap_truncated;
-      count(chip, C_REGIONS_MASKED, filtered_out, filtered_out);
-      count(chip, C_REGIONS_TRUNCATED, survivors - kept, survivors - kept);
-      regions_kept[chip] += kept;
+      count_span(chip, C_REGIONS_MASKED, filtered_out, filtered_out, first, last);
+      count_span(chip, C_REGIONS_TRUNCATED, survivors - kept, survivors - kept, first, last);
+      if (after_clear(first)) regions_kept[chip].low += kept;
+      if (after_clear(last)) regions_kept[chip].high += kept;
       f->decided = 1;
     }
   }
@@ -886,7 +910,7 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
   /* Triggers skipped on the uplink were rejected */
   for (int i = accept_seen_next; i < index; i++) {
     accepts[i].status = ACCEPT_REJECTED;
-    triggers_rejected++;
+    if (after_clear(accepts[i].cycle)) triggers_rejected++;
     if (accepts[i].outstanding < TABLE_ENTRIES) {
       snprintf(text, sizeof text, "L1 ID 0x%08x has no event, but at most %d entries were open at its accept",
                accepts[i].id, accepts[i].outstanding);
@@ -897,7 +921,7 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
   accept_t *a = &accepts[index];
   a->status = ACCEPT_TAKEN;
   a->resolved = 1;
-  triggers_accepted++;
+  if (after_clear(a->cycle)) triggers_accepted++;
 
   uint32_t expected[16384];
   memset(expected, 0, sizeof expected);
@@ -957,7 +981,7 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
     } else {
       flags = 2;
     }
-    account_chip(chip, &p, outcome, kept, flags);
+    account_chip(a, chip, &p, outcome, kept, flags);
     expected[2] |= (uint32_t)flags << (12 + 5 * chip);
     expected[length++] = ((uint32_t)chip << 30) | ((uint32_t)flags << 25) | ((uint32_t)kept << 13) | (uint32_t)words;
     for (int w = 0; w < words; w++) expected[length++] = payload[w];
@@ -968,8 +992,11 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
   expected[length - 2] = (uint32_t)length;
   expected[length - 1] = packet_crc(expected, length - 1);
   for (int i = 0; i < length; i++) *(uint32_t *)svGetArrElemPtr1(expected_handle, i) = expected[i];
-  events_sent++;
-  event_words += length;
+  /* The testbench holds the uplink around a clear in traffic, so no packet straddles it */
+  if (after_clear(cycle)) {
+    events_sent++;
+    event_words += length;
+  }
   free(actual);
   return length;
 }
@@ -985,10 +1012,10 @@ static int range_check(const char *name, int chip, int64_t seen, range_t expecte
   return 1;
 }
 
-static int64_t dropped_fragments[NUM_CHIPS];
+static range_t dropped_fragments[NUM_CHIPS];
 
 /* Counts each fragment's fate once every event is resolved */
-static void settle_fragments(range_t counters[NUM_CHIPS][NUM_CHIP_COUNTERS], int64_t received[NUM_CHIPS]) {
+static void settle_fragments(range_t counters[NUM_CHIPS][NUM_CHIP_COUNTERS], range_t received[NUM_CHIPS]) {
   for (int i = fragment_counter_start; i < fragment_count; i++) {
     fragment_t *f = &fragments[i];
     int chip = f->chip;
@@ -998,11 +1025,17 @@ static void settle_fragments(range_t counters[NUM_CHIPS][NUM_CHIP_COUNTERS], int
       /* Header discarded while hunting: only the trailer is seen */
       continue;
     }
-    received[chip] += f->record_count;
-    if (f->crc_error) { c[C_CRC_ERRORS].low++; c[C_CRC_ERRORS].high++; }
+    /* Everything a fragment counts falls between its header and shortly after its trailer */
+    cycle_t last = (f->trailer_cycle >= 0 ? f->trailer_cycle : f->header_cycle) + TRAILER_SETTLE;
+    int surely = after_clear(f->header_cycle), possibly = after_clear(last);
+    if (!possibly) continue;
+    if (surely) received[chip].low += f->record_count;
+    received[chip].high += f->record_count;
+    if (f->crc_error) { c[C_CRC_ERRORS].low += surely; c[C_CRC_ERRORS].high++; }
     if (f->decided) continue;
-    if (f->lockloss != LOCKLOSS_NONE) { c[C_FRAGMENTS_TRUNCATED].low++; c[C_FRAGMENTS_TRUNCATED].high++; }
-    dropped_fragments[chip]++;
+    if (f->lockloss != LOCKLOSS_NONE) { c[C_FRAGMENTS_TRUNCATED].low += surely; c[C_FRAGMENTS_TRUNCATED].high++; }
+    dropped_fragments[chip].low += surely;
+    dropped_fragments[chip].high++;
     /* Not bound: every received record is dropped, or masked first */
     int64_t n = f->record_count;
     c[C_REGIONS_DROPPED].high += n;
@@ -1021,7 +1054,8 @@ int gm_check_chip_counters(int chip, const svOpenArrayHandle values_handle) {
   int64_t seen[NUM_CHIP_COUNTERS];
   for (int i = 0; i < NUM_CHIP_COUNTERS; i++) seen[i] = *(uint32_t *)svGetArrElemPtr1(values_handle, i);
   static range_t counters[NUM_CHIPS][NUM_CHIP_COUNTERS];
-  int64_t received[NUM_CHIPS] = {0};
+  range_t received[NUM_CHIPS];
+  memset(received, 0, sizeof received);
   memcpy(counters, chip_counter, sizeof counters);
   memset(dropped_fragments, 0, sizeof dropped_fragments);
   settle_fragments(counters, received);
@@ -1030,21 +1064,23 @@ int gm_check_chip_counters(int chip, const svOpenArrayHandle values_handle) {
 
   /* Received regions are known exactly */
   /* A chip held in reset or hunting misses what it was sent */
-  range_t exact = {received[chip], received[chip]};
+  range_t exact = received[chip];
   if (loose_counters[chip]) exact.low = 0;
   errors += range_check("REGIONS_RECEIVED", chip, seen[C_REGIONS_RECEIVED], exact);
 
   /* Every received region ends once as kept, masked, truncated or dropped */
   int64_t lockloss_extra = seen[C_REGIONS_TRUNCATED];
-  int64_t sum = regions_kept[chip] + seen[C_REGIONS_MASKED] + seen[C_REGIONS_TRUNCATED] + seen[C_REGIONS_DROPPED];
+  int64_t others = seen[C_REGIONS_MASKED] + seen[C_REGIONS_TRUNCATED] + seen[C_REGIONS_DROPPED];
+  int64_t sum = regions_kept[chip].low + others;
   (void)lockloss_extra;
   int64_t low = seen[C_REGIONS_RECEIVED] + lockloss_trailer_regions_low[chip];
   int64_t high = seen[C_REGIONS_RECEIVED] + lockloss_trailer_regions_high[chip];
-  if (sum < low || sum > high) {
+  /* After a clear in traffic the kept regions are known only as a range */
+  if (regions_kept[chip].high + others < low || sum > high) {
     char text[256];
     snprintf(text, sizeof text,
              "chip %d region accounting: kept %lld + masked %lld + truncated %lld + dropped %lld = %lld, received %lld (lock-loss trailer share %lld to %lld)",
-             chip, (long long)regions_kept[chip], (long long)seen[C_REGIONS_MASKED],
+             chip, (long long)regions_kept[chip].low, (long long)seen[C_REGIONS_MASKED],
              (long long)seen[C_REGIONS_TRUNCATED], (long long)seen[C_REGIONS_DROPPED], (long long)sum,
              (long long)seen[C_REGIONS_RECEIVED], (long long)lockloss_trailer_regions_low[chip],
              (long long)lockloss_trailer_regions_high[chip]);
@@ -1055,10 +1091,10 @@ int gm_check_chip_counters(int chip, const svOpenArrayHandle values_handle) {
   /* Every header that was not bound is counted once by its outcome */
   int64_t drops = seen[C_FRAGMENTS_LATE] + seen[C_FRAGMENTS_DUPLICATE] + seen[C_FRAGMENTS_UNMATCHED] +
                   seen[C_FRAGMENTS_DESYNC] + seen[C_FRAGMENTS_QUARANTINED];
-  if (!loose_counters[chip] && drops != dropped_fragments[chip]) {
+  if (!loose_counters[chip] && (drops < dropped_fragments[chip].low || drops > dropped_fragments[chip].high)) {
     char text[200];
     snprintf(text, sizeof text, "chip %d: %lld headers counted late, duplicate, unmatched, desync or quarantined, %lld were not bound",
-             chip, (long long)drops, (long long)dropped_fragments[chip]);
+             chip, (long long)drops, (long long)dropped_fragments[chip].low);
     model_error(text, NULL);
     errors++;
   }
@@ -1086,6 +1122,17 @@ void gm_reset_counters(void) {
   memset(lockloss_trailer_regions_high, 0, sizeof lockloss_trailer_regions_high);
   fragment_counter_start = fragment_count;
   triggers_accepted = triggers_rejected = events_sent = event_words = 0;
+}
+
+/* COUNTER_CLEAR in traffic: the testbench holds the uplink and the timing
+   system around the clear edge, so that only link-side counts straddle it */
+void gm_counter_clear_at(long long cycle) {
+  memset(chip_counter, 0, sizeof chip_counter);
+  memset(regions_kept, 0, sizeof regions_kept);
+  memset(lockloss_trailer_regions_low, 0, sizeof lockloss_trailer_regions_low);
+  memset(lockloss_trailer_regions_high, 0, sizeof lockloss_trailer_regions_high);
+  triggers_accepted = triggers_rejected = events_sent = event_words = 0;
+  clear_cycle = cycle;
 }
 
 /* Extra counter expectations that the testbench knows from its stimulus */

@@ -38,6 +38,7 @@ package gld_tb_pkg;
   import "DPI-C" function int gm_resync_pulse(input int chip, input longint cycle);
   import "DPI-C" function int gm_fragment_extended_id(input int handle);
   import "DPI-C" function void gm_reset_counters();
+  import "DPI-C" function void gm_counter_clear_at(input longint cycle);
   import "DPI-C" function void gm_fragment_sent_record(input int handle, input int index, input int address,
                                                        input int hitmap, input int tots);
   import "DPI-C" function int gm_fragment_crc_error(input int handle);
@@ -238,6 +239,9 @@ package gld_tb_pkg;
     bit rejoin_armed;
     longint rejoin_armed_at;
     int rejoins;
+    longint rejoin_header_cycle = -1;
+    // Every fragment built, for the checks at the end of a test
+    gld_fragment built[$];
 
     function new(virtual gld_tb_if vif, int index);
       this.vif = vif;
@@ -512,6 +516,7 @@ package gld_tb_pkg;
           if (f.silent) return idle_block();
           build_fragment(f);
           sent.push_back(f);
+          built.push_back(f);
           last_built = f;
           fragments_sent++;
           regions_sent += f.records.size();
@@ -587,6 +592,7 @@ package gld_tb_pkg;
           if (rejoin_armed && cycle > rejoin_armed_at) begin
             rejoin_armed = 0;
             rejoins++;
+            rejoin_header_cycle = cycle;
             gm_expect_rejoin(index, cycle + 4, cycle + 16, (m.fragment.tag - m.fragment.l1id) & 'hFF);
           end
           gm_fragment_header(m.fragment.handle, cycle);
@@ -620,6 +626,19 @@ package gld_tb_pkg;
 
     function bit idle();
       return pending.size() == 0 && blocks.size() == 0 && marks.size() == 0;
+    endfunction
+
+    // The edge whose link word will carry the last bit of the next header
+    // already on its way, or -1, with its fragment
+    function longint next_header_edge(longint cycle, output gld_fragment f);
+      f = null;
+      foreach (marks[i]) begin
+        if (marks[i].kind == KindHeader) begin
+          f = marks[i].fragment;
+          return cycle + (marks[i].last_bit - bits_out) / 16 + 1;
+        end
+      end
+      return -1;
     endfunction
   endclass
 
@@ -863,6 +882,7 @@ package gld_tb_pkg;
     int unsigned expected[16384];
     longint transfer_cycles;
     bit enabled = 1;
+    bit trace_packets;
 
     function new(virtual gld_tb_if vif);
       this.vif = vif;
@@ -908,6 +928,7 @@ package gld_tb_pkg;
         if (packet_length < 5) packet_length = 5;
       end
       packet.push_back(data);
+      type_words[packet[0][31:28]]++;
       if (packet.size() == packet_length) begin
         finish_packet(cycle);
         packet.delete();
@@ -915,6 +936,15 @@ package gld_tb_pkg;
     endfunction
 
     int unsigned words[16384];
+    // Words taken per packet type, and the fields of every event and status packet
+    longint type_words[16];
+    int unsigned event_word2[int unsigned];
+    longint status_first_cycle[$];
+    // Every packet in order: type, length and the edge of its last word
+    int     log_type[$];
+    int     log_length[$];
+    longint log_done[$];
+    int unsigned status_fields[$][3];
 
     function void finish_packet(longint cycle);
       int unsigned crc;
@@ -928,6 +958,12 @@ package gld_tb_pkg;
       if (words[length-1] != crc)
         tb_error($sformatf("cycle %0d: packet CRC 0x%08h, computed 0x%08h", cycle, words[length-1], crc));
       cover_types.push_back(words[0][31:28]);
+      log_type.push_back(int'(words[0][31:28]));
+      log_length.push_back(length);
+      log_done.push_back(cycle);
+      if (trace_packets)
+        $display("packet type %0d length %0d offered %0d last word %0d", words[0][31:28], length, packet_first_cycle,
+                 cycle);
       if (words[0][31:28] == 4'd1) event_previous_done[words[1]] = previous_packet_done;
       previous_packet_done = cycle;
       case (words[0][31:28])
@@ -947,6 +983,7 @@ package gld_tb_pkg;
       event_first_cycle[words[1]] = packet_first_cycle;
       event_done_cycle[words[1]] = cycle;
       event_all_present[words[1]] = words[2][12] && words[2][17] && words[2][22] && words[2][27];
+      event_word2[words[1]] = words[2];
       for (int c = 0; c < NumChips; c++) cover_flags.push_back({c[1:0], words[2][12+5*c+:5]});
       if (expected_length == 0) begin
         tb_error($sformatf("cycle %0d: event 0x%08h not predicted", cycle, words[1]));
@@ -1011,6 +1048,8 @@ package gld_tb_pkg;
       if (words[3] > events_seen || words[3] < last_status_events)
         tb_error($sformatf("cycle %0d: status packet says %0d events sent, %0d seen", cycle, words[3],
                            events_seen));
+      status_first_cycle.push_back(packet_first_cycle);
+      status_fields.push_back('{words[1], words[2], words[3]});
       if (words[2][9:0] > 512) tb_error($sformatf("cycle %0d: status used pages %0d", cycle, words[2][9:0]));
       if (words[2][22:16] > 64) tb_error($sformatf("cycle %0d: status open entries %0d", cycle, words[2][22:16]));
       last_status_events = words[3];

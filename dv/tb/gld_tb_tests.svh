@@ -623,6 +623,541 @@ task automatic test_monitoring();
   check_counters();
 endtask
 
+// Counter checks that do not depend on the model
+task automatic expect_counter_value(int chip, int which, int unsigned expected, string name);
+  int unsigned value;
+  reg_read(RegChipCounters + 'h80 * chip + 4 * which, value);
+  if (value != expected) tb_error($sformatf("chip %0d %s is %0d, expected %0d", chip, name, value, expected));
+endtask
+
+task automatic expect_counter_range(int chip, int which, int unsigned low, int unsigned high, string name);
+  int unsigned value;
+  reg_read(RegChipCounters + 'h80 * chip + 4 * which, value);
+  if (value < low || value > high)
+    tb_error($sformatf("chip %0d %s is %0d, expected %0d to %0d", chip, name, value, low, high));
+endtask
+
+function automatic int chip_flags(int unsigned id, int chip);
+  if (!board.event_word2.exists(id)) return -1;
+  return int'(board.event_word2[id][12+5*chip+:5]);
+endfunction
+
+// Set by forked threads. They stay out of the tests' own variables, because
+// a fork that writes a task's own variable breaks the coverage build.
+longint desync_header = -1;
+bit feeding;
+int unsigned readback_serial;
+
+// R6 with a backlog: chip 1 answers 12 event times late, misses an accept,
+// resyncs, and still has a dozen headers to send when it rejoins
+task automatic test_backlog_rejoin();
+  longint rejoin_header;
+  int unsigned status;
+  bit resyncing_seen = 0;
+  int quarantined_low = 0, quarantined_high = 0, later = 0, later_present = 0;
+  int unsigned dropped, late;
+  bit released = $test$plusargs("entries_released");
+  bring_up();
+  // Chip 3 answers later still, so the entries that hold chip 1 quarantined
+  // are open when its backlog arrives. Without it they have left the table.
+  if (!released) begin
+    chips[3].latency_min = 12 * EventTime + 160;
+    chips[3].latency_max = 12 * EventTime + 200;
+  end
+  // Regular accepts, so that the rejoin header's accept is the 13th newest
+  trig.mean_gap = 0.0;
+  trig.min_gap = EventTime;
+  chips[1].latency_min = 12 * EventTime;
+  chips[1].latency_max = 12 * EventTime + 40;
+  run_triggers(30);
+  chips[1].skip_next = 1;
+  run_triggers(1);
+  fork
+    begin
+      int unsigned target = trig.next_id;
+      gld_fragment f;
+      longint start = cycle;
+      do begin
+        wait_cycles(1);
+        f = last_sent(1);
+      end while ((f == null || f.l1id != target || f.header_cycle < 0) && cycle - start < 3000);
+      if (f == null || f.header_cycle < 0) tb_error("backlog_rejoin: no header after the skipped accept");
+      else begin
+        desync_header = f.header_cycle;
+        gm_expect_quarantine(1, f.header_cycle + 4, f.header_cycle + 24);
+      end
+    end
+  join_none
+  trig.start(80);
+  while (chips[1].rejoins == 0 && trig.remaining > 0) begin
+    reg_read(RegStatus, status);
+    if (status[19:18] == 2'd3) resyncing_seen = 1;
+    wait_cycles(40);
+  end
+  if (!resyncing_seen) tb_error("chip 1 was never seen resyncing");
+  // From the rejoin on, the backlog must not move the chip out of normal
+  rejoin_header = chips[1].rejoin_header_cycle;
+  wait_cycles(20);
+  while (trig.remaining > 0) begin
+    reg_read(RegStatus, status);
+    if (status[19:18] != 2'd0)
+      tb_error($sformatf("cycle %0d: chip 1 health state %0d after its rejoin", cycle, status[19:18]));
+    wait_cycles(20);
+  end
+  drain();
+  $display("backlog_rejoin: desync header at %0d, resync at %p, rejoin header at %0d", desync_header,
+           resync_seen[1], rejoin_header);
+  // Headers after the desync: entries allocated before the rejoin hold the chip quarantined
+  foreach (chips[1].built[i]) begin
+    gld_fragment f = chips[1].built[i];
+    longint accepted;
+    if (f.header_cycle <= desync_header || !accept_cycles.exists(f.l1id)) continue;
+    accepted = accept_cycles[f.l1id];
+    if (accepted < rejoin_header + 4) begin
+      quarantined_low++;
+      quarantined_high++;
+    end else if (accepted < rejoin_header + 16) begin
+      quarantined_high++;
+    end else begin
+      later++;
+      if (chip_flags(f.l1id, 1) == 1) later_present++;
+    end
+  end
+  $display("FIGURE backlog_rejoin_dropped_headers=%0d to %0d later_events=%0d", quarantined_low, quarantined_high,
+           later);
+  if (quarantined_low < 12) tb_error($sformatf("only %0d backlog headers after the rejoin, expected 12 or more",
+                                               quarantined_low));
+  if (later < 10 || later_present != later)
+    tb_error($sformatf("chip 1 present in %0d of %0d events allocated after its rejoin", later_present, later));
+  if (resync_seen[1].size() != 1) tb_error($sformatf("chip 1 resync_req pulsed %0d times", resync_seen[1].size()));
+  reg_read(RegChipCounters + 'h80 * 1 + 4 * CntFragmentsQuarantined, dropped);
+  reg_read(RegChipCounters + 'h80 * 1 + 4 * CntFragmentsLate, late);
+  $display("backlog_rejoin: chip 1 FRAGMENTS_QUARANTINED %0d, FRAGMENTS_LATE %0d", dropped, late);
+  if (!released) begin
+    if (dropped < quarantined_low || dropped > quarantined_high || late != 0)
+      tb_error($sformatf("chip 1 dropped %0d headers while quarantined and %0d late, expected %0d to %0d and 0",
+                         dropped, late, quarantined_low, quarantined_high));
+  end else if (dropped + late < quarantined_low || dropped + late > quarantined_high) begin
+    tb_error($sformatf("chip 1 dropped %0d headers while quarantined and %0d late, expected %0d to %0d in all",
+                       dropped, late, quarantined_low, quarantined_high));
+  end
+  expect_counter_value(1, CntQuarantines, 1, "QUARANTINES");
+  expect_counter_value(1, CntFragmentsDesync, 1, "FRAGMENTS_DESYNC");
+  expect_counter_value(1, CntFragmentsDuplicate, 0, "FRAGMENTS_DUPLICATE");
+  expect_counter_value(1, CntFragmentsUnmatched, 0, "FRAGMENTS_UNMATCHED");
+  expect_counter_value(1, CntTimeouts, 0, "TIMEOUTS");
+  expect_counter_value(1, CntCrcErrors, 0, "CRC_ERRORS");
+  expect_counter_value(1, CntBitErrors, 0, "BIT_ERRORS");
+  expect_counter_value(1, CntLockLosses, 0, "LOCK_LOSSES");
+  gm_expect_counter(1, CntQuarantines, 1, 1);
+  gm_expect_counter(1, CntFragmentsDesync, 1, 1);
+  check_counters();
+endtask
+
+// A header already on the link when resync_req goes out reaches the table
+// after the chip became resyncing. The rejoin rule takes it as the first
+// header, so the chip rejoins with the offset it had before the resync.
+task automatic test_resync_stale_header();
+  gld_fragment stale;
+  longint stale_header = -1, release_edge = -1, pulse, second_force;
+  int unsigned status;
+  int lost = 0, lost_missing = 0;
+  bring_up();
+  lenient_health();
+  set_timeout(400);
+  chips[2].latency_min = 30;
+  chips[2].latency_max = 30;
+  run_triggers(20);
+  reg_write(RegCtrl, 32'h0004_0000);
+  run_triggers(5);
+  reg_write(RegCtrl, 32'h0000_0000);
+  // Release so that the write completes on the edge before the header's last word
+  trig.start(30);
+  while (release_edge < 0 && trig.remaining > 0) begin
+    gld_fragment next;
+    longint h;
+    @(posedge clk);
+    h = chips[2].next_header_edge(cycle, next);
+    if (h == cycle + 3) begin
+      void'(apb.post(1, RegCtrl, 32'h0040_0000, 'hF));
+      release_edge = cycle + 2;
+      stale = next;
+      stale_header = h;
+    end
+  end
+  while (resync_seen[2].size() == 0 && cycle < release_edge + 200) @(posedge clk);
+  if (resync_seen[2].size() == 0) begin
+    tb_error("resync_stale_header: no resync_req after the release");
+    return;
+  end
+  pulse = resync_seen[2][0];
+  // The spec's rejoin rule: the first header after the chip became resyncing
+  chips[2].rejoin_armed = 0;
+  gm_expect_rejoin(2, stale_header + 4, stale_header + 16, (stale.tag - stale.l1id) & 'hFF);
+  $display("resync_stale_header: release write on edge %0d, header of L1 ID 0x%08h at %0d, resync_req at %0d",
+           release_edge, stale.l1id, stale_header, pulse);
+  if (!(stale_header <= pulse && pulse + 1 <= stale_header + 4))
+    tb_error("resync_stale_header: the header did not straddle the resync, the case was not built");
+  wait_cycles(int'(stale_header + 24 - cycle));
+  reg_read(RegStatus, status);
+  $display("resync_stale_header: chip 2 health state %0d at cycle %0d", status[21:20], cycle);
+  if (status[21:20] != 2'd0)
+    tb_error($sformatf("chip 2 health state %0d after the header that was sent before resync_req, expected normal",
+                       status[21:20]));
+  // The chip now counts from a new value while the block keeps the old offset,
+  // and the entries allocated meanwhile reach their deadlines
+  wait_cycles(6 * EventTime + timeout_cycles);
+  second_force = cycle;
+  reg_write(RegCtrl, 32'h0004_0000);
+  reg_write(RegCtrl, 32'h0000_0000);
+  trig.hold = 1;
+  while (!chips[2].idle()) wait_cycles(10);
+  wait_cycles(100);
+  reg_write(RegCtrl, 32'h0040_0000);
+  wait_cycles(10);
+  trig.hold = 0;
+  while (trig.remaining > 0) wait_cycles(10);
+  run_triggers(40);
+  drain();
+  foreach (accept_cycles[id]) begin
+    if (accept_cycles[id] < stale_header + 16 || accept_cycles[id] + timeout_cycles >= second_force - 24) continue;
+    lost++;
+    if (chip_flags(id, 2) == 5'b00010) lost_missing++;
+  end
+  $display("FIGURE resync_stale_events_lost=%0d", lost);
+  if (lost == 0 || lost_missing != lost)
+    tb_error($sformatf("chip 2 missing in %0d of the %0d events between the stale rejoin and the second release",
+                       lost_missing, lost));
+  if (chips[2].rejoins != 1) tb_error("chip 2 did not rejoin after the second release");
+  expect_counter_value(2, CntQuarantines, 2, "QUARANTINES");
+  check_counters();
+endtask
+
+// COUNTER_CLEAR with fragments on the links of chips 0 to 2 and events open.
+// The clear falls where no accept or uplink word is near it and chip 3's link
+// is idle, so those counters are exact; the others are checked as ranges.
+task automatic test_clear_midtraffic();
+  longint clear_edge, busy_links = 0;
+  int request;
+  int unsigned value;
+  longint chip3_received = 0, accepted_after = 0;
+  bring_up();
+  for (int c = 0; c < 3; c++) begin
+    chips[c].mean_regions = 10.0;
+    chips[c].latency_min = 100;
+    chips[c].latency_max = 400;
+  end
+  chips[3].mean_regions = 2.0;
+  serializer.mode = ReadyRandom;
+  serializer.ready_percent = 70;
+  trig.start(400);
+  wait_cycles(12000);
+  trig.hold = 1;
+  forever begin
+    gld_fragment last3;
+    @(posedge clk);
+    last3 = chips[3].built.size() > 0 ? chips[3].built[$] : null;
+    if (chips[3].idle() && (last3 == null || (last3.trailer_cycle >= 0 && last3.trailer_cycle < cycle - 60)) &&
+        board.packet.size() == 0) break;
+  end
+  serializer.hold = 1;
+  for (int c = 0; c < 3; c++) busy_links += chips[c].blocks.size();
+  wait_cycles(8);
+  request = apb.post(1, RegCtrl, 32'h2, 'hF);
+  apb.wait_done(request);
+  clear_edge = apb.done_cycle[request];
+  gm_counter_clear_at(clear_edge);
+  board.monitor_words = 0;
+  board.monitor_packets = 0;
+  $display("clear_midtraffic: COUNTER_CLEAR on edge %0d with %0d blocks queued on chips 0 to 2", clear_edge,
+           busy_links);
+  if (busy_links == 0) tb_error("clear_midtraffic: no chip was sending at the clear");
+  wait_cycles(8);
+  serializer.hold = 0;
+  trig.hold = 0;
+  drain();
+  // Our own exact figures for the quiet chip and the triggers
+  foreach (chips[3].built[i]) if (chips[3].built[i].header_cycle > clear_edge) chip3_received += chips[3].built[i].records.size();
+  foreach (accept_cycles[id]) if (accept_cycles[id] > clear_edge) accepted_after++;
+  expect_counter_value(3, CntRegionsReceived, chip3_received, "REGIONS_RECEIVED after the clear");
+  reg_read(RegTriggersAccepted, value);
+  if (value != accepted_after) tb_error($sformatf("TRIGGERS_ACCEPTED %0d after the clear, expected %0d", value,
+                                                  accepted_after));
+  check_counters();
+endtask
+
+// Random traffic with link_valid gaps on every chip
+task automatic test_link_gaps();
+  bring_up();
+  for (int c = 0; c < NumChips; c++) chips[c].valid_percent = 85;
+  serializer.mode = ReadyRandom;
+  serializer.ready_percent = 60;
+  run_triggers(800);
+  drain();
+  check_counters();
+endtask
+
+// CTRL.CHIP_RESET[1] set inside a bound fragment, then cleared with an L1
+// accept, an APB access and link words on the first edge after the clear
+task automatic test_chip_reset_release();
+  gld_fragment cut;
+  longint set_edge, clear_edge;
+  int request, status_request;
+  int unsigned status, value;
+  int truncated_events = 0;
+  int unsigned clear_accept;
+  bring_up();
+  lenient_health();
+  gm_loose_counters(1);
+  expect_health_normal = 4'b1101;
+  set_timeout(600);
+  chips[1].mean_regions = 16.0;
+  run_triggers(30);
+  trig.start(60);
+  // A fragment of chip 1 bound for some cycles and with blocks still to come
+  forever begin
+    @(posedge clk);
+    cut = chips[1].last_built;
+    if (cut != null && cut.header_cycle >= 0 && cycle >= cut.header_cycle + 24 && cut.trailer_cycle < 0 &&
+        chips[1].blocks.size() >= 3)
+      break;
+  end
+  request = apb.post(1, RegCtrl, 32'h0000_0200, 'hF);
+  apb.wait_done(request);
+  set_edge = apb.done_cycle[request];
+  wait_cycles(10 * EventTime);
+  // Clear: the write completes on the edge after next, the accept and the
+  // next transfer's first phase land on the edge after it
+  trig.hold = 1;
+  wait_cycles(4);
+  @(posedge clk);
+  request = apb.post(1, RegCtrl, 32'h0000_0000, 'hF);
+  status_request = apb.post(0, RegStatus, 0, 0);
+  clear_accept = trig.next_id;
+  trig.directed.push_back(cycle + 3);
+  apb.wait_done(status_request);
+  clear_edge = apb.done_cycle[request];
+  status = apb.read_data[status_request];
+  trig.hold = 0;
+  if (apb.done_cycle[status_request] != clear_edge + 2)
+    tb_error($sformatf("APB read after the clear completed on edge %0d, write on %0d", apb.done_cycle[status_request],
+                       clear_edge));
+  if (!accept_cycles.exists(clear_accept) || accept_cycles[clear_accept] != clear_edge + 1)
+    tb_error($sformatf("no L1 accept on edge %0d, the first after the clear", clear_edge + 1));
+  $display("chip_reset_release: set on edge %0d inside L1 ID 0x%08h (header %0d), cleared on edge %0d", set_edge,
+           cut.l1id, cut.header_cycle, clear_edge);
+  if (status[11:8] != 4'b1101)
+    tb_error($sformatf("STATUS.LOCKED 0x%0h on edge %0d, expected chip 1 hunting and the others locked",
+                       status[11:8], clear_edge + 2));
+  while (trig.remaining > 0) wait_cycles(10);
+  run_triggers(100);
+  drain();
+  // Every fragment closed as truncated is counted once
+  foreach (board.event_word2[id]) if (chip_flags(id, 1) == 5'b00101) truncated_events++;
+  if (chip_flags(cut.l1id, 1) != 5'b00101)
+    tb_error($sformatf("event 0x%08h: chip 1 flags %05b, expected present and truncated", cut.l1id,
+                       chip_flags(cut.l1id, 1)));
+  expect_counter_value(1, CntFragmentsTruncated, truncated_events, "FRAGMENTS_TRUNCATED");
+  expect_counter_value(1, CntLockLosses, 0, "LOCK_LOSSES");
+  // The other chips are untouched
+  for (int c = 0; c < NumChips; c++) begin
+    if (c == 1) continue;
+    expect_counter_value(c, CntRegionsReceived, chips[c].regions_sent, "REGIONS_RECEIVED");
+    for (int n = 0; n < NumChipCounters; n++)
+      if (n != CntRegionsReceived) expect_counter_value(c, n, 0, $sformatf("counter %0d", n));
+  end
+  check_counters();
+endtask
+
+// Status packets: exact fields and period with the block idle, consistent
+// fields in traffic, and one refreshed packet after a long hold
+task automatic test_status_fields();
+  int period = 300;
+  int request;
+  longint period_edge, due, hold_start, uplink_release;
+  int idle_events, first_status, count;
+  bring_up();
+  run_triggers(20);
+  drain();
+  idle_events = int'(board.events_seen);
+  reg_write(RegStatusPeriod, period);
+  wait_commit_clear();
+  request = apb.post(1, RegCtrl, 32'h1, 'hF);
+  apb.wait_done(request);
+  period_edge = apb.done_cycle[request];
+  first_status = board.status_first_cycle.size();
+  wait_cycles(5 * period + 40);
+  // Idle: every field is known
+  count = board.status_first_cycle.size() - first_status;
+  if (count != 5) tb_error($sformatf("%0d status packets in five periods", count));
+  for (int k = first_status; k < board.status_first_cycle.size(); k++) begin
+    longint first = board.status_first_cycle[k];
+    if (k == first_status && (first < period_edge + period || first > period_edge + period + 16))
+      tb_error($sformatf("first status packet at %0d, due at %0d", first, period_edge + 1 + period));
+    if (k > first_status && first - board.status_first_cycle[k-1] != period)
+      tb_error($sformatf("status packets at %0d and %0d, period %0d", board.status_first_cycle[k-1], first, period));
+    if (board.status_fields[k][0] != 32'h0000_0F00 || board.status_fields[k][1] != 0 ||
+        board.status_fields[k][2] != idle_events)
+      tb_error($sformatf("idle status packet 0x%08h 0x%08h 0x%08h, expected 0x00000f00 0x00000000 0x%08h",
+                         board.status_fields[k][0], board.status_fields[k][1], board.status_fields[k][2],
+                         idle_events));
+  end
+  due = board.status_first_cycle[first_status];
+  // Traffic: one packet per period, events sent as of the due cycle
+  serializer.mode = ReadyRandom;
+  serializer.ready_percent = 70;
+  first_status = board.status_first_cycle.size();
+  run_triggers(150);
+  for (int k = first_status; k < board.status_first_cycle.size(); k++) begin
+    longint first = board.status_first_cycle[k];
+    longint grid = due + ((first - due) / period) * period;
+    int low = 0, high = 0;
+    foreach (board.event_ids[i]) begin
+      longint done = board.event_done_cycle[board.event_ids[i]];
+      if (done < grid - period - 4) low++;
+      if (done <= grid + 4) high++;
+    end
+    if (board.status_fields[k][0][11:8] != 4'hF || board.status_fields[k][0][7:0] != 0)
+      tb_error($sformatf("status packet at %0d: word 1 0x%08h", first, board.status_fields[k][0]));
+    if (board.status_fields[k][2] < low || board.status_fields[k][2] > high)
+      tb_error($sformatf("status packet at %0d: %0d events sent, expected %0d to %0d", first,
+                         board.status_fields[k][2], low, high));
+  end
+  count = board.status_first_cycle.size() - first_status;
+  if (count == 0) tb_error("no status packet in traffic");
+  drain();
+  // A long hold behind an event: one packet, with the contents of the last due cycle
+  idle_events = int'(board.events_seen);
+  // Start just after a status packet, so that the event is offered first
+  count = board.status_first_cycle.size();
+  while (board.status_first_cycle.size() == count) wait_cycles(1);
+  serializer.hold = 1;
+  trig.directed.push_back(cycle + 2);
+  while (vif.up_valid !== 1'b1) wait_cycles(1);
+  hold_start = cycle;
+  first_status = board.status_first_cycle.size();
+  wait_cycles(3 * period);
+  serializer.hold = 0;
+  uplink_release = cycle;
+  wait_cycles(100);
+  count = board.status_first_cycle.size() - first_status;
+  if (count != 1) tb_error($sformatf("%0d status packets after a hold of three periods, expected 1", count));
+  else if (board.status_fields[first_status][0] != 32'h0000_0F00 ||
+           board.status_fields[first_status][2] != idle_events)
+    tb_error($sformatf("status packet after the hold: 0x%08h, %0d events, expected 0x00000f00, %0d",
+                       board.status_fields[first_status][0], board.status_fields[first_status][2], idle_events));
+  $display("FIGURE status_packets=%0d", board.status_packets);
+  reg_write(RegStatusPeriod, 32'd0);
+  commit();
+  drain();
+  check_counters();
+endtask
+
+// A burst of readbacks from chip 2 with readbacks from the others, first
+// behind a held event, then against a backlog of events
+task automatic test_readback_flood();
+  int unsigned value;
+  int words_event, words_monitor, held_overflows;
+  longint uplink_release, window_end, events_at_release;
+  int log_start;
+  bring_up();
+  // Queues of four: nothing can start while an event word waits
+  serializer.hold = 1;
+  trig.directed.push_back(cycle + 2);
+  while (vif.up_valid !== 1'b1) wait_cycles(1);
+  for (int k = 0; k < 12; k++) chips[2].queue_readback('h200 + k, 'h5000_0000 + k);
+  for (int c = 0; c < NumChips; c++)
+    if (c != 2) for (int k = 0; k < 3; k++) chips[c].queue_readback('h300 + k, 'h6000_0000 + 16 * c + k);
+  wait_cycles(200);
+  for (int c = 0; c < NumChips; c++)
+    expect_counter_value(c, CntReadbackOverflows, c == 2 ? 8 : 0, "READBACK_OVERFLOWS behind a held event");
+  serializer.hold = 0;
+  wait_cycles(200);
+  if (board.readback_packets[2] != 4 || chips[2].readback_sent.size() != 8 || board.readback_dropped[2] != 0)
+    tb_error($sformatf("chip 2: %0d readbacks delivered, %0d undelivered, expected the first 4 and 8",
+                       board.readback_packets[2], chips[2].readback_sent.size()));
+  chips[2].readback_sent.delete();
+  gm_expect_counter(2, CntReadbackOverflows, 8, 8);
+  // With the uplink idle and held, a readback whose first word is offered may
+  // or may not count as started
+  serializer.hold = 1;
+  for (int k = 0; k < 6; k++) chips[1].queue_readback('h400 + k, 'h7000_0000 + k);
+  wait_cycles(200);
+  reg_read(RegChipCounters + 'h80 * 1 + 4 * CntReadbackOverflows, value);
+  held_overflows = int'(value);
+  $display("readback_flood: six readbacks with the idle uplink held, %0d overflows", held_overflows);
+  if (held_overflows < 1 || held_overflows > 2)
+    tb_error($sformatf("%0d readback overflows of six with the uplink held, expected 1 or 2", held_overflows));
+  serializer.hold = 0;
+  wait_cycles(200);
+  if (board.readback_packets[1] != 3 + 6 - held_overflows)
+    tb_error($sformatf("chip 1: %0d readbacks delivered", board.readback_packets[1]));
+  // Share: events backlogged behind a held uplink, every chip flooding readbacks
+  serializer.hold = 1;
+  trig.start(70);
+  feeding = 1;
+  fork
+    while (feeding) begin
+      for (int c = 0; c < NumChips; c++) begin
+        if (chips[c].readback_queue.size() < 2) begin
+          readback_serial = readback_serial + 1;
+          chips[c].queue_readback('h500 + c, readback_serial);
+        end
+      end
+      wait_cycles(4);
+    end
+  join_none
+  wait_cycles(4400);
+  events_at_release = board.events_seen;
+  log_start = board.log_type.size();
+  uplink_release = cycle;
+  serializer.hold = 0;
+  while (board.events_seen < events_at_release + 48) wait_cycles(1);
+  window_end = cycle;
+  feeding = 0;
+  // Whole rounds only: from the end of the first monitoring turn to the end of
+  // the last one, each turn a run of monitoring packets between event packets
+  begin
+    int first_end = -1, last_end = -1, turns = 0, longest = 0;
+    for (int i = log_start + 1; i < board.log_type.size(); i++) begin
+      bit monitor_here = board.log_type[i] != 1;
+      bit event_next = i + 1 < board.log_type.size() && board.log_type[i+1] == 1;
+      if (board.log_done[i] > window_end) break;
+      if (monitor_here && event_next) begin
+        if (first_end < 0) first_end = i;
+        else turns++;
+        last_end = i;
+      end
+    end
+    words_event = 0;
+    words_monitor = 0;
+    for (int i = first_end + 1; i <= last_end; i++) begin
+      if (board.log_type[i] == 1) begin
+        words_event += board.log_length[i];
+        if (board.log_length[i] > longest) longest = board.log_length[i];
+      end else begin
+        words_monitor += board.log_length[i];
+      end
+    end
+    $display("FIGURE readback_flood_monitor_words=%0d event_words=%0d rounds=%0d share_percent=%0.2f", words_monitor,
+             words_event, turns, 100.0 * words_monitor / (words_monitor + words_event));
+    if (turns < 3) tb_error($sformatf("only %0d whole rounds with both classes waiting", turns));
+    // Deficit round robin: each class gets its quantum a round, within one packet
+    if (words_monitor < 16 * turns - 4 || words_monitor > 16 * turns + 4)
+      tb_error($sformatf("monitoring class sent %0d words in %0d rounds, quantum 16", words_monitor, turns));
+    if (words_event < 240 * turns - longest || words_event > 240 * turns + longest)
+      tb_error($sformatf("event class sent %0d words in %0d rounds, quantum 240", words_event, turns));
+    if (16 * words_monitor < words_monitor + words_event - 16 * 4 - longest)
+      tb_error("the monitoring class got less than one sixteenth of the uplink with events backlogged");
+  end
+  while (trig.remaining > 0) wait_cycles(10);
+  drain();
+  for (int c = 0; c < NumChips; c++)
+    gm_expect_counter(c, CntReadbackOverflows, board.readback_dropped[c] + chips[c].readback_sent.size(),
+                      board.readback_dropped[c] + chips[c].readback_sent.size());
+  check_counters();
+endtask
+
 task automatic run_test(string name);
   set_strict(1);
   case (name)
@@ -654,6 +1189,13 @@ task automatic run_test(string name);
     "babble_long": babble_test(100000);
     "registers": test_registers();
     "monitoring": test_monitoring();
+    "backlog_rejoin": test_backlog_rejoin();
+    "resync_stale_header": test_resync_stale_header();
+    "clear_midtraffic": test_clear_midtraffic();
+    "link_gaps": test_link_gaps();
+    "chip_reset_release": test_chip_reset_release();
+    "status_fields": test_status_fields();
+    "readback_flood": test_readback_flood();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

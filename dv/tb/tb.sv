@@ -336,6 +336,7 @@ module tb;
     serializer = new(vif);
     apb = new(vif);
     board = new(vif);
+    board.trace_packets = $test$plusargs("trace_packets");
     foreach (chips[c]) board.chips[c] = chips[c];
     gm_reset(0);
     fork
