@@ -234,6 +234,40 @@ Each test is a line in ``dv/tests.txt`` (``gld_top_NAME``) and runs with ``make 
      - status packets every 500 cycles and readbacks from all chips during traffic, a burst of
        ten readbacks with the uplink held
      - monitoring class, readback overflow
+   * - ``backlog_rejoin``
+     - accepts every 80 cycles, chip 1 answering 960 to 1,000 cycles late and chip 3 later
+       still, chip 1 misses an accept, resyncs and rejoins with 13 headers still to send
+     - R6 with a backlog
+   * - ``backlog_rejoin_released``
+     - the same without the slower chip 3, so the entries holding chip 1 quarantined have left
+       the table when its backlog arrives (``+entries_released``)
+     - R6, matching of released entries
+   * - ``resync_stale_header``
+     - chip 2 forced into quarantine, then ``CTRL.RELEASE[2]`` written on the edge before the
+       last word of one of its headers, so ``resync_req`` follows a header already on the link
+     - rejoin rule, resync hazard
+   * - ``clear_midtraffic``
+     - ``COUNTER_CLEAR`` with fragments on the links of chips 0 to 2 and events open, the
+       timing system and the uplink quiet for 8 cycles around the clear and chip 3's link idle
+     - counter clear in traffic
+   * - ``link_gaps``
+     - 800 triggers at 1 MHz, ``link_valid`` low on 15% of the cycles of every chip, random
+       ``up_ready``
+     - block lock and reception with gaps
+   * - ``chip_reset_release``
+     - ``CTRL.CHIP_RESET[1]`` set 24 cycles or more into a bound fragment, cleared ten event
+       times later with an L1 accept, an APB read of ``STATUS`` and link words on the first edge
+       after the clear
+     - per-chip reset, ``FRAGMENTS_TRUNCATED``
+   * - ``status_fields``
+     - ``STATUS_PERIOD`` 300 with the block idle, then 150 triggers, then the uplink held behind
+       an event for three periods
+     - status packet fields and period
+   * - ``readback_flood``
+     - 12 readbacks from chip 2 and 3 from each other chip behind a held event, six from chip 1
+       with the idle uplink held, then readbacks from every chip against a backlog of about 50
+       events
+     - readback queues, overflow count, sharing the uplink
 
 The start from a random initial state (``gld_top`` with two-state random values) has no line
 yet, because the runner has no way to give a test line a simulator option. It needs the
@@ -260,9 +294,9 @@ Review findings
    * - R5
      - ``stall_reject``
    * - R6
-     - ``skip_trigger`` and ``quarantine_all`` check that a rejoined chip stays normal. The chip
-       latency there is 20 to 60 cycles, not a dozen triggers, so the backlog case is not yet
-       covered.
+     - ``skip_trigger`` and ``quarantine_all`` check that a rejoined chip stays normal with a
+       latency of 20 to 60 cycles. ``backlog_rejoin`` covers the backlog of a dozen triggers,
+       and ``backlog_rejoin_released`` the same backlog once its entries have left.
    * - R7
      - ``late_fragment``
    * - R8
@@ -271,6 +305,59 @@ Review findings
      - ``babble_short``, ``babble_long``
    * - R10
      - ``skip_trigger``
+
+Weak spots
+~~~~~~~~~~
+
+The first version of this plan left seven cases open. Each now has a test, and the checks
+are as follows.
+
+* R6 with a backlog (``backlog_rejoin``): the rejoin header's accept is the 13th newest when
+  it reaches the table. ``STATUS`` is polled every 20 cycles after the rejoin and must show
+  chip 1 normal. Headers of entries allocated before the rejoin must be counted in
+  ``FRAGMENTS_QUARANTINED`` (the exact number from the chip model, with one either way for an
+  accept inside the rejoin window), ``FRAGMENTS_LATE`` must stay zero, the only health error
+  is the one desync, and chip 1 must be present in every event allocated after the rejoin.
+* Released entries (``backlog_rejoin_released``): the matching table only drops a header as
+  quarantined while its entry holds the chip quarantined. Once the entry has left, rule 2
+  applies and the header is late, although the Chip health section calls these fragments
+  dropped while quarantined. The test checks only that late and quarantined headers together
+  match the backlog and that the chip stays normal, since neither outcome is a health error.
+* Resync hazard (``resync_stale_header``): the release write completes one edge before the
+  header's last word, and ``resync_req`` follows one edge after that word, so the header
+  reaches the table while the chip is resyncing. The rejoin rule takes the first header after
+  that moment, so it predicts that the chip rejoins with its old tag offset while the chip
+  counts from a new value. The test checks that the chip is normal 24 cycles after the header
+  and that it is missing from every event allocated after that until software quarantines it
+  again, after which a release with no header in flight brings it back. This is a weakness of the protocol, not of the block: nothing in a header tells the
+  block whether it was sent before or after ``resync_req``.
+* Counter clear in traffic (``clear_midtraffic``): the model counts an increment after the
+  clear only if every moment at which the block may make it falls after the clear edge, and
+  counts it as possible if any moment does. With chip 3's link idle for 60 cycles before the
+  clear and until its next fragment, its counters come out exact, and so do
+  ``TRIGGERS_ACCEPTED``, ``EVENTS_SENT``, ``UPLINK_WORDS`` and ``MONITOR_PACKETS``. The
+  counters of chips 0 to 2 must fall in their ranges.
+* Link gaps (``link_gaps``): the chip model's gap knob on all four chips, with every check of
+  ``random_traffic``.
+* Chip reset release (``chip_reset_release``): the cut fragment's event must show chip 1
+  present and truncated, ``FRAGMENTS_TRUNCATED`` must equal the number of events with chip 1
+  truncated, ``LOCK_LOSSES`` stays zero, and ``STATUS.LOCKED`` read in the first access after
+  the clear must show chip 1 hunting. The other three chips must show every counter zero
+  except ``REGIONS_RECEIVED``, which must equal the regions each chip sent.
+* Status packets (``status_fields``): with the block idle, five packets in five periods, the
+  first at most 16 cycles after it is due, consecutive ones exactly one period apart, and the
+  words ``0x00000F00``, 0 and the events sent so far. The specification gives no delay from
+  the due cycle to the first word, so the 16 cycles are our allowance. In traffic, word 1
+  must show every chip normal and locked and word 3 must lie between the events sent one
+  period before the packet and those sent when it appeared. After a hold of three periods exactly one packet must
+  follow, holding the values of the last due cycle.
+* Readback flood (``readback_flood``): behind a held event no readback can start, so chip 2
+  must keep its first four readbacks and count eight overflows, and the other chips none.
+  With the idle uplink held the offered readback may or may not count as started, so one or
+  two overflows of six are accepted. With events backlogged the shares are measured over
+  whole rounds, from the end of the first monitoring turn to the end of the last one: in
+  ``N`` rounds the monitoring class must send ``16 N`` words within 4 and the event class
+  ``240 N`` words within its longest packet.
 
 Second review: case (1) is ``stall_reject``, case (2) ``quarantine_all``, case (3)
 ``burst_24`` and case (4) ``lockloss_relock``.
@@ -314,4 +401,8 @@ every packet type (event, readback, status), an uplink word held by ``up_ready``
 high out of reset. The figures above also record that 64 entries were open at once
 (``tag_wrap_peak_entries``), that four trailers met on one edge
 (``same_cycle_trailer_cycles``), the peak of used pages (``buffer_peak_pages``) and readback
-overflows (``monitoring``).
+overflows (``monitoring``). The weak-spot tests print the headers dropped after a rejoin
+(``backlog_rejoin_dropped_headers``), the events lost to a stale rejoin
+(``resync_stale_events_lost``) and the words of each class over whole rounds
+(``readback_flood_monitor_words``). ``+trace_packets`` lists every uplink packet with its
+type, length and edges.
