@@ -543,8 +543,8 @@ Monitoring packets
 
 A register readback packet is 5 words: word 0, then bits 17:16 the chip and bits 15:0 the
 register address, then the register data, then the trailer. Each chip's readbacks wait in a
-queue of four, and a readback stops taking a place once its packet has started on the
-uplink. A readback that finds its chip's queue full is dropped and counted in
+queue of four, and a readback stops taking a place once the first word of its packet is
+offered on the uplink. A readback that finds its chip's queue full is dropped and counted in
 ``READBACK_OVERFLOWS``. The four queues and the status packet are served by round robin.
 
 A status packet is 6 words, sent every ``STATUS_PERIOD`` cycles when that register is not
@@ -589,7 +589,8 @@ the link is locked again, the first header from the chip is compared by BCID wit
 recent L1 accepts, rejected ones included, whether their entries are still open or not. A unique match sets the chip's tag
 offset and the chip returns to normal for every entry allocated after that moment. Entries
 allocated before still hold it quarantined, so the chip's older fragments are dropped while
-quarantined and cause no health error. Without a unique match the chip stays resyncing and
+quarantined, or counted late once their entries have left the table, and cause no health
+error. Without a unique match the chip stays resyncing and
 tries again with its next header. A chip quarantined by ``FORCE_QUARANTINE`` stays quarantined
 while the bit is set and after it is cleared, until software writes ``CTRL.RELEASE[c]``, which
 moves it to resyncing and pulses ``resync_req[c]``. A release while the bit is still set is
@@ -617,7 +618,9 @@ and the legality check applies to the resulting value.
 Configuration and epochs
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Configuration registers are written into a shadow copy, and reads return the shadow. Writing
+Configuration registers (``TIMEOUT`` to ``LOCK_LOSS_LIMIT`` and the CAM) are written into a
+shadow copy, and reads return the shadow. ``CTRL`` is not shadowed, and its fields act on the
+edge after the write. Writing
 1 to ``CTRL.COMMIT`` makes the shadow active:
 
 * ``TIMEOUT``, ``FILTER`` and the CAM shape events, so they follow the configuration epoch. The
