@@ -113,6 +113,14 @@ but checks it is self-consistent:
 * Around a quarantine (24 cycles after the cause), a rejoin (4 to 16 cycles after the header)
   and a ``CHIP_RESET`` window (up to 2,500 cycles after release for the path to relock), an
   entry's chip may be quarantined, missing or bound.
+  A chip waits until its header reaches the table or its deadline passes, so a quarantine
+  window that holds the deadline also allows the chip to be missing. This is common, because
+  the timeout that quarantines a chip is that very deadline.
+* A resyncing chip rejoins only at a header whose BCID matches exactly one of the 16 most
+  recent accepts. A babbling chip's first header after ``resync_req`` is often one it queued
+  before, for an accept long gone, and the chip then rejoins at its next header. An accept
+  that arrives between such a header and its arrival at the table and changes the match is
+  reported as a model error, because the testbench has already taken its decision.
 
 Invariants
 ~~~~~~~~~~
@@ -223,6 +231,10 @@ Each test is a line in ``dv/tests.txt`` (``gld_top_NAME``) and runs with ``make 
    * - ``babble_short``
      - chip 0 babbling, three chips at nominal occupancy, 2,000 triggers
      - R9, target (d) for CI
+   * - ``babble_rejoin``
+     - ``babble_short`` with ``+triggers=23000``, enough for a rejoin whose first header after
+       ``resync_req`` was already queued on the link and matches no recent accept
+     - R9, rejoin rule
    * - ``babble_long``
      - the same, 100,000 triggers (``dv/tests_long.txt``)
      - target (d)

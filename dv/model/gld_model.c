@@ -193,7 +193,7 @@ typedef struct {
   cycle_t low, high;
 } window_t;
 
-#define MAX_QUARANTINES 64
+#define MAX_QUARANTINES 1024
 typedef struct {
   window_t quarantine[MAX_QUARANTINES];
   window_t rejoin[MAX_QUARANTINES];
@@ -216,6 +216,18 @@ typedef struct {
 
 static health_t health[NUM_CHIPS];
 static int health_quarantine_allowed[NUM_CHIPS];
+
+/* Rejoin candidates whose outcome later accepts could still change */
+#define REJOIN_HISTORY 16
+typedef struct {
+  int active;
+  cycle_t header_cycle;
+  uint16_t bcid;
+  int matches;
+} rejoin_check_t;
+
+static rejoin_check_t rejoin_check[NUM_CHIPS];
+static int rejoin_matches(int newest, uint16_t bcid);
 void gm_expect_quarantine(int chip, long long low, long long high);
 static int errors_total;
 static int strict_truncation[NUM_CHIPS];
@@ -267,6 +279,7 @@ void gm_reset(long long cycle) {
   memset(loose_counters, 0, sizeof loose_counters);
   memset(health, 0, sizeof health);
   memset(health_quarantine_allowed, 0, sizeof health_quarantine_allowed);
+  memset(rejoin_check, 0, sizeof rejoin_check);
   clear_cycle = -1;
   accept_count = 0;
   accept_seen_next = 0;
@@ -463,6 +476,24 @@ void gm_accept(long long cycle, int id, int bcid, int outstanding) {
   a->outstanding = outstanding;
   a->deadline = cycle + epochs[a->epoch].timeout;
   a->resolved = 0;
+
+  /* An accept before the header reaches the health unit shifts the history it is compared with */
+  for (int c = 0; c < NUM_CHIPS; c++) {
+    rejoin_check_t *r = &rejoin_check[c];
+    if (!r->active) continue;
+    if (cycle > r->header_cycle + HEADER_MAX) {
+      r->active = 0;
+      continue;
+    }
+    int matches = rejoin_matches(accept_count - 1, r->bcid);
+    if ((matches == 1) != (r->matches == 1)) {
+      char text[200];
+      snprintf(text, sizeof text, "chip %d: the accept at cycle %lld changes whether the header at cycle %lld rejoins, which cannot be predicted",
+               c, (long long)cycle, (long long)r->header_cycle);
+      model_error(text, NULL);
+      r->active = 0;
+    }
+  }
 }
 
 /* Index of the newest accept on or before a cycle */
@@ -797,9 +828,12 @@ static void predict_chip(int accept_index, int chip, chip_prediction_t *p) {
     }
     cycle_t h = fragments[first].header_cycle;
     cycle_t finish = fragments[first].trailer_cycle >= 0 ? fragments[first].trailer_cycle + TRAILER_SETTLE : a->deadline;
-    if (ql <= h + HEADER_MAX) p->allowed |= OUT_QUARANTINED;
-    if (qh < h + HEADER_MIN) quarantine_first = 1;
-    else if (ql <= h + HEADER_MAX) near = 1;
+    /* The chip waits until its header binds or the deadline passes, whichever is first */
+    cycle_t waiting_low = h + HEADER_MIN < a->deadline ? h + HEADER_MIN : a->deadline;
+    cycle_t waiting_high = h + HEADER_MAX < a->deadline ? h + HEADER_MAX : a->deadline;
+    if (ql <= waiting_high) p->allowed |= OUT_QUARANTINED;
+    if (qh < waiting_low) quarantine_first = 1;
+    else if (ql <= waiting_high) near = 1;
     if (ql <= finish && qh >= h + HEADER_MIN) {
       p->allowed |= OUT_BOUND_TRUNCATED;
       p->prefix_allowed = 1;
@@ -1191,7 +1225,10 @@ int gm_check_global_counters(int accepted, int rejected, int events, int words, 
 /* Chip health from the testbench's view of resync_req */
 void gm_expect_quarantine(int chip, long long low, long long high) {
   health_t *h = &health[chip];
-  if (h->count >= MAX_QUARANTINES) return;
+  if (h->count >= MAX_QUARANTINES) {
+    model_error("too many quarantines to predict", NULL);
+    return;
+  }
   h->quarantine[h->count].low = low;
   h->quarantine[h->count].high = high;
   h->rejoin[h->count].low = h->rejoin[h->count].high = INT64_MAX;
@@ -1207,6 +1244,26 @@ void gm_expect_rejoin(int chip, long long low, long long high, int offset) {
 }
 
 int gm_chip_offset(int chip) { return health[chip].offset; }
+
+/* Accepts among the 16 most recent up to the given one whose BCID matches */
+static int rejoin_matches(int newest, uint16_t bcid) {
+  int matches = 0;
+  for (int i = newest; i >= 0 && i > newest - REJOIN_HISTORY; i--)
+    if (accepts[i].bcid == (bcid & 0xFFF)) matches++;
+  return matches;
+}
+
+/* Whether a header of a resyncing chip lets it rejoin: its BCID must match
+   exactly one of the 16 most recent accepts, else the chip tries again with
+   its next header */
+int gm_rejoin_header(int chip, long long cycle, int bcid) {
+  rejoin_check_t *r = &rejoin_check[chip];
+  r->active = 1;
+  r->header_cycle = cycle;
+  r->bcid = (uint16_t)(bcid & 0xFFF);
+  r->matches = rejoin_matches(newest_accept_at(cycle), r->bcid);
+  return r->matches == 1;
+}
 
 void gm_allow_health_quarantine(int chip) {
   health_quarantine_allowed[chip] = 1;

@@ -36,6 +36,7 @@ package gld_tb_pkg;
   import "DPI-C" function void gm_expect_rejoin(input int chip, input longint low, input longint high,
                                                 input int offset);
   import "DPI-C" function int gm_resync_pulse(input int chip, input longint cycle);
+  import "DPI-C" function int gm_rejoin_header(input int chip, input longint cycle, input int bcid);
   import "DPI-C" function int gm_fragment_extended_id(input int handle);
   import "DPI-C" function void gm_reset_counters();
   import "DPI-C" function void gm_counter_clear_at(input longint cycle);
@@ -589,7 +590,8 @@ package gld_tb_pkg;
         mark_t m = marks.pop_front();
         if (m.kind == KindHeader) begin
           m.fragment.header_cycle = cycle;
-          if (rejoin_armed && cycle > rejoin_armed_at) begin
+          // A header whose BCID matches no single recent accept leaves the chip resyncing
+          if (rejoin_armed && cycle > rejoin_armed_at && gm_rejoin_header(index, cycle, m.fragment.bcid)) begin
             rejoin_armed = 0;
             rejoins++;
             rejoin_header_cycle = cycle;

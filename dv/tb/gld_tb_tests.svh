@@ -496,6 +496,7 @@ endtask
 task automatic babble_test(int count);
   int unsigned lost = 0;
   int unsigned value;
+  void'($value$plusargs("triggers=%d", count));
   bring_up();
   chips[0].babble = 1;
   chips[0].max_regions = 17;
