@@ -56,18 +56,19 @@ in ``make test`` start from unknown values.
    * - Figure
      - Value
    * - RTL lines
-     - 1,636 of 1,650 (99.2%)
+     - 1,745 of 1,759 (99.2%)
    * - RTL branch arms
-     - 451 of 458 (98.5%)
+     - 473 of 484 (97.7%)
    * - Required cover points hit
      - 31 of 34, the other three listed as known gaps
    * - Runs merged
      - 140 (every test and seed of the list, no known failure)
    * - Wall time on 8 cores
-     - 817 s, with other jobs loading the machine
+     - 1,135 s, with other jobs loading the machine
 
-No line is excluded, so ``dv/coverage_waivers.txt`` holds no entry. The lines and arms
-that no run reaches are these (line numbers as measured):
+Exclusions stand in ``dv/coverage_waivers.txt``. There is one: the constant functions of
+``gld_crc32`` that build its parity masks run only at elaboration. The lines and arms that no
+run reaches are these (line numbers as measured):
 
 .. list-table::
    :header-rows: 1
@@ -83,20 +84,21 @@ that no run reaches are these (line numbers as measured):
      - 123 to 124
      - the ``default`` arm of a fully decoded state ``case``, unreachable by design
    * - ``buffer/gld_frag_writer.sv``
-     - 338 to 339
-     - the final link written on the close cycle itself
+     - 255 to 257, 299, 410 to 411
+     - a stale share credit without the clamp, a fragment past its largest size, and the
+       final link written on the close cycle itself
    * - ``common/gld_crc32.sv``
-     - 35 to 36
+     - 93 to 94
      - ``clear`` without ``enable``
    * - ``event/gld_chip_health.sv``
      - 186 to 187, 200, 228 to 230, 235
      - the saturation of the error window sum, a burst at the error limit straight from
        normal, a forced quarantine while resyncing, and an empty ``default`` arm
    * - ``rx/gld_record_unpacker.sv``
-     - 187
+     - 237
      - the ``else`` of the truncated region count after a lost fragment
    * - ``uplink/gld_uplink_formatter.sv``
-     - 205 to 206, 288 to 289
+     - 211 to 212, 292 to 293
      - ``default`` arms of fully decoded state ``case`` statements, unreachable by design
 
 Formal proofs
@@ -122,33 +124,33 @@ bound in.
      - unbounded (PDR)
      - none
      - pass
-     - 29 s
+     - 8 s
    * - ``fifo_depth3``
      - ``gld_fifo``
      - unbounded (PDR)
      - none
      - pass
-     - 21 s
+     - 5 s
    * - ``event_order``
      - ``gld_event_table``
      - bounded (BMC)
      - 16
      - pass
-     - 290 s
+     - 129 s
    * - ``event_deadline``
      - ``gld_event_table``
      - bounded (BMC)
      - 16
      - pass
-     - 301 s
+     - 145 s
    * - ``page_alloc``
      - ``gld_page_alloc``
      - bounded (BMC)
      - 12
      - pass
-     - 120 s
+     - 39 s
 
-``make formal`` took 301 s of wall time on 8 cores.
+``make formal`` took 145 s of wall time on 8 cores, with other jobs loading the machine.
 
 Known issues
 ------------
