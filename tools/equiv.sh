@@ -47,6 +47,15 @@ if ! gatesyn ref --top "$unit" --lib "${libs[0]}" "${boxes[@]}" -o "$inputs/ref.
   exit 4
 fi
 
+# The stages name the macros without declaring them, and eqcheck leaves out
+# a stage that it cannot read. The reference's box declarations are added to
+# each copy, so that the stages guide the search on a design with macros.
+if grep -q '^module' "$inputs/ref.v.boxes"; then
+  for stage in "$inputs"/stages/*.v; do
+    cat "$inputs/ref.v.boxes" >> "$stage"
+  done
+fi
+
 # The findings decide whether an x of the RTL may take any value
 golden_x=free
 if grep -q -E '^(x|undriven|full_case|parallel_case)\b' "$inputs/ref.findings"; then
