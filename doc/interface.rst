@@ -419,7 +419,8 @@ its records is counted in ``REGIONS_DROPPED`` (none as masked). ``CRC_ERRORS`` c
 fragment whose checks failed, bound or not.
 
 A desync whose BCID equals the BCID of the next newer open entry means that the chip has
-missed an accept. It is counted as a desync, the chip is quarantined on the same edge (so
+missed an accept. When the next newer accept was rejected, there is no such entry and the
+header is only a desync. It is counted as a desync, the chip is quarantined on the same edge (so
 every entry still waiting for it marks it quarantined), and a resync is requested. A chip
 counts as quarantined in rule 1 while it is quarantined or resyncing and while
 ``FORCE_QUARANTINE`` is set, so the header that lets a resyncing chip rejoin is itself
@@ -431,7 +432,10 @@ chip in one cycle, they are applied in this order, the first winning: deadline, 
 skip, bind. So a header that reaches the table in its deadline cycle is late, and one that
 meets its chip's quarantine is dropped while quarantined. A writer's done never conflicts
 with these, because it only moves a bound chip to done, and the others only change waiting
-chips.
+chips. A deadline or quarantine that meets a done in the same cycle cuts nothing. Every header
+gets exactly one outcome, and outcomes are given one per cycle in header order. An entry
+allocated on an edge takes the chip states written on that edge, so a quarantine or a rejoin
+on that edge already applies to it.
 
 Truncation of a bound fragment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -591,7 +595,11 @@ offset and the chip returns to normal for every entry allocated after that momen
 allocated before still hold it quarantined, so the chip's older fragments are dropped while
 quarantined, or counted late once their entries have left the table, and cause no health
 error. Without a unique match the chip stays resyncing and
-tries again with its next header. A chip quarantined by ``FORCE_QUARANTINE`` stays quarantined
+tries again with its next header. Because the offset is taken from the first header that
+arrives after the resync request, a chip must not change its tag counter for fragments it has
+already queued when it resyncs, or it must send no such fragment after the request. A header
+that was on its way when the request went out would otherwise set a wrong offset, and the
+chip would be missing from later events until its health quarantines it again. A chip quarantined by ``FORCE_QUARANTINE`` stays quarantined
 while the bit is set and after it is cleared, until software writes ``CTRL.RELEASE[c]``, which
 moves it to resyncing and pulses ``resync_req[c]``. A release while the bit is still set is
 ignored.
