@@ -54,34 +54,27 @@ Synthesis gives two setup figures. The first times the netlist with an estimate 
 with ideal clocks and wires by fan-out alone, before any repair, which is the pessimistic
 view.
 
+The figures below were measured by ``make synth`` on commit ``9d8b3c2``.
+
 ==========================================  ==================  =============
 Figure (``make synth``, full size, slow)    Value               Target
 ==========================================  ==================  =============
-Cells                                       237,239
+Cells                                       237,745
 Registers (flip-flops)                      31,628
 SRAM macros                                 6
-Area, cells and macros                      4,829,774 um2
+Area, cells and macros                      4,836,396 um2
 Worst setup slack, layout estimate          +0.19 ns            >= 0
-Worst setup slack, ideal clocks             -2.17 ns            >= 0, missed
-Total negative slack, ideal clocks          -82.9 ns
+Worst setup slack, ideal clocks             +0.002 ns           >= 0
+Total negative slack, ideal clocks          0 ns
 ==========================================  ==================  =============
 
-The ideal-clock timing still fails in one place, the record unpacker of the third chip
-(``g_chip[2]``), with 94 failing endpoints. The RTL of the unpacker is the same in all four
-chips, and the other three copies meet the clock. In the failing copy synthesis drives two
-high fan-out nets through chains of seven and eight single inverters, which add about 7 ns
-to the path. The unpacker did not appear among the 200 worst endpoints in the run before the
-last change, which touched only the counters, so we read this as a structuring choice of
-synthesis rather than a path that is too long in the RTL.
-
-=====================================================  ========  ============================
-Path (start to end)                                    Slack     RTL
-=====================================================  ========  ============================
-``g_chip[2].u_parser.u_unpacker.work`` to itself       -2.17 ns  ``gld_record_unpacker``
-=====================================================  ========  ============================
-
-The event table, the uplink class arbiter and the counters no longer appear among the 200
-worst endpoints, so each of them has at least +0.50 ns. They were fixed as follows.
+Both setup figures meet the clock, but the ideal-clock margin is thin. The 200 worst endpoints
+with ideal clocks lie between +0.002 ns and +0.88 ns. Most of them (140) are configuration
+registers of ``gld_regs`` written from the APB address (``paddr``), which enters with the
+2.5 ns input budget. The rest are the CRC state of the uplink formatter (32), the fragment writers
+(21), and the APB outputs ``prdata`` and ``pslverr``. The record unpacker, the event table,
+the uplink class arbiter and the counters are not among them. The last three were fixed as
+follows.
 
 * The event table reads the bound entry's chip state, its expired bit and the mask of older
   entries one cycle ahead, from the matcher's third stage, and merges the requests of that
@@ -130,26 +123,33 @@ reach TopMetal1.
 The targets are every net routed, no DRC violation after detailed routing, and no negative
 setup or hold slack at either corner.
 
-The figures below were measured by the layout hook of ``make pnr``, one unit at a time. The
-hit filter was laid out at the RTL that added the hot-pixel CAM, and the other units at the RTL
-of the commit that added ``make synth``, which the CAM left unchanged for them. Slack is in
-ns, from the parasitics that the flow extracted after routing.
+The figures below were measured by ``make pnr`` on commit ``c640ca9``, with one unit named
+in ``PNR_UNITS`` per call, each from a clean export of that commit. The RTL, constraints and
+layout settings are the same at ``9d8b3c2``, which changed only the equivalence hook. Slack is
+in ns, from the parasitics that the flow extracted after routing. Every unit met every target
+at the first run, so ``syn/config.mk`` was left as it was.
 
 =====================  ======  ======  ===========  ======  ======  ======  ======  ========  =====
 Unit                   Cells   Flops   Die (um)     Setup   Hold    Setup   Hold    Unrouted  DRC
                                                     slow    slow    fast    fast
 =====================  ======  ======  ===========  ======  ======  ======  ======  ========  =====
-``gld_link_frontend``  1,548   299     276 x 276    +8.72   +0.47   +9.49   +0.20   0         0
-``gld_frag_parser``    5,421   786     464 x 464    +2.30   +0.39   +6.80   +0.20   0         0
-``gld_hit_filter``     31,395  3,504   1022 x 1022  +3.91   +0.26   +6.03   +0.20   0         0
-``gld_event_core``     42,847  6,058   1237 x 1237  +4.77   +0.32   +6.39   +0.20   0         0
-``gld_frag_buffer``    22,948  3,536   2000 x 1700  +2.95   +0.21   +6.59   +0.15   0         0
+``gld_link_frontend``  1,548   299     276 x 276    +8.724  +0.468  +9.488  +0.198  0         0
+``gld_frag_parser``    6,260   786     483 x 483    +6.594  +0.340  +8.599  +0.198  0         0
+``gld_hit_filter``     31,395  3,504   1022 x 1022  +3.909  +0.256  +6.028  +0.195  0         0
+``gld_event_core``     45,936  6,126   1264 x 1264  +4.919  +0.300  +6.456  +0.198  0         0
+``gld_uplink_sched``   10,047  1,982   650 x 650    +4.343  +0.281  +6.796  +0.195  0         0
+``gld_regs``           20,872  3,777   914 x 914    +2.684  +0.292  +5.512  +0.199  0         0
+``gld_frag_buffer``    25,938  3,900   2000 x 1700  +3.204  +0.215  +6.688  +0.175  0         0
 =====================  ======  ======  ===========  ======  ======  ======  ======  ========  =====
 
-Cells and flops are those of the unit's synthesis. The parser's and the fragment buffer's
-synthesis missed the clock with ideal clocks (-0.60 ns and -2.02 ns), and both met it after
-placement and repair with margin at the slow corner. The hold margin of 0.2 ns was not quite
-reached on the fragment buffer at the fast corner (+0.15 ns), but no hold slack is negative.
+Cells and flops are those of the unit's synthesis. The synthesis of the fragment buffer and of
+the uplink scheduler missed the clock with ideal clocks (-0.62 ns into the page allocator's
+used-page count, and -0.37 ns into the formatter's CRC state). Both paths start at an input
+port with the 2.5 ns budget, and both units met the clock with margin after placement and
+repair. The hold repair aims at 0.2 ns, and after routing the fast-corner hold slack ends
+slightly below that (+0.175 ns on the fragment buffer, +0.195 ns to +0.199 ns elsewhere),
+but none is negative. The flow's final report of every unit also shows positive slew and
+capacitance slack.
 
 
 Equivalence
@@ -162,19 +162,30 @@ mode replace: every start state of the netlist must act as some start state of t
 the RTL can produce an x (an index past the end of an array), the netlist may give any value
 there.
 
+The routed netlists were checked by ``make pnr`` on commit ``c640ca9``, and the fragment
+buffer again on ``9d8b3c2`` with the same result. The full-size netlist was checked by
+``make equiv`` on ``9d8b3c2``. "Any value at x" marks the netlists whose RTL can produce an x.
+
 =============================================  ==========================================
 Netlist (make target)                          Result
 =============================================  ==========================================
 ``gld_link_frontend``, routed (``make pnr``)   equivalent, exit 0
-``gld_frag_parser``, routed (``make pnr``)     equivalent, exit 0
-``gld_frag_buffer``, routed (``make pnr``)     equivalent, exit 0, six macros as boxes
-``gld_hit_filter``, routed (``make pnr``)      equivalent, exit 0
-``gld_event_core``, routed (``make pnr``)      no answer yet, so not passed
-``gld_top``, synthesized (``make equiv``)      no answer yet, so not passed
+``gld_frag_parser``, routed (``make pnr``)     equivalent, exit 0, any value at x
+``gld_hit_filter``, routed (``make pnr``)      equivalent, exit 0, any value at x
+``gld_event_core``, routed (``make pnr``)      equivalent, exit 0
+``gld_uplink_sched``, routed (``make pnr``)    equivalent, exit 0, any value at x
+``gld_regs``, routed (``make pnr``)            equivalent, exit 0
+``gld_frag_buffer``, routed (``make pnr``)     equivalent, exit 0, any value at x, six
+                                               macros as boxes
+``gld_top``, synthesized (``make equiv``)      equivalent, exit 0, any value at x, six
+                                               macros as boxes
 =============================================  ==========================================
 
-On the full-size netlist the check cannot use the synthesis stages as hints, because the
-stages do not declare the macros, and it searches without them.
+The synthesis stages guide the search, but they name the macros without declaring them. On
+``c640ca9`` the check of the full-size netlist could not use them and ended without an answer
+(exit 2, after about 15 minutes), so it did not pass there. Since ``9d8b3c2`` the equivalence
+hook declares the macros in its copy of the stages, and the same netlist was proved in about
+two minutes. The stages are hints and are not believed, so the proof does not rest on them.
 
 
 Gate-level test
@@ -188,6 +199,8 @@ into the testbench. From the first edge after ``rst_n`` rises it fails the run o
 ``busy``, ``up_valid``, ``pready``, ``pslverr`` or ``resync_req``, and it fails a run that never
 leaves reset.
 
+The figures below were measured by ``make gls`` on commit ``9d8b3c2``.
+
 ==========================================  ==========================================
 Figure (``make gls``)                       Result
 ==========================================  ==========================================
@@ -199,12 +212,9 @@ Control outputs after reset                 known on all 554 edges checked
 Not run
 -------
 
-* Layout of ``gld_uplink_sched`` and ``gld_regs``. Their runs had not finished when these
-  figures were written down, so their targets are open.
-* A finished equivalence proof of the routed event core and of the full-size synthesized
-  netlist.
 * The top level as one layout, and the paths between units after layout.
 * Layout of ``gld_trigger_throttle`` alone.
 * Gate-level runs of the other top-level tests, and of the routed netlists.
-* KLayout DRC and LVS of the merged GDS. Only the router's own DRC was read.
+* DRC and LVS of the merged GDS with the kit's sign-off rule decks. Only the router's own DRC
+  was read.
 * Timing at the typical corner.
