@@ -1,0 +1,101 @@
+# Gilding-EVB
+
+Gilding-EVB is a four-chip pixel data aggregator and event builder for a 130 nm
+data-concentrator ASIC (IHP SG13G2, one 80 MHz clock). It takes four 1.28 Gb/s chip links,
+matches each chip's fragments to the L1 accepts of the timing system, and sends whole events
+in L1 ID order on one 2.56 Gb/s uplink. A chip that misbehaves costs only its own data: it has
+its own buffer guarantee, its own state in every event and a health state that lets the event
+builder stop waiting for it.
+
+```
+ link[c] 16b  +-----------+   +---------+   +--------+   +-------------+
+ ------------>| link      |-->| fragment|-->| hit    |-->| writer[c]   |---+   (x4)
+              | front end |   | parser  |   | filter |   |             |   |
+              +-----------+   +---------+   +--------+   +-------------+   v
+                   | lock         | bind         ^ answer      | done  +------------+
+                   v              v              |             v       | fragment   |
+ resync_req <- chip health <- event matcher -----+---> event table     | buffer     |
+                                  ^                       | release    | 512 pages  |
+                 l1a (L1 ID, BCID)+                       v            +------------+
+                                              uplink scheduler <-- reader    |
+ APB <-> registers and counters               and formatter                  |
+         busy <- trigger throttle                 | up_data 32b valid/ready
+                                                  v
+```
+
+## Features
+
+- Four link front ends: 16-to-66-bit gearbox, block lock with slip, x^58+x^39+1
+  descrambler, lock-loss and bit-error counts.
+- Fragment parsers that unpack one region record per cycle, with header, trailer, region
+  count and CRC-32 checks, and truncation and lost-fragment accounting after a lock loss.
+- Hit filters with a 64-entry hot-pixel CAM per chip, a ToT threshold and a per-fragment region
+  cap that truncates rather than stalls.
+- A 64-entry event table in L1 ID order with full L1 ID matching of 8-bit tags, per-entry
+  deadlines (1 to 65,535 cycles, 2,000 after reset), skip marking and same-cycle merge rules.
+- A 32 KiB fragment buffer of 512 pages in SRAM macros, with per-chip guarantees, a shared pool
+  under a dynamic threshold and a per-chip share credit on the uplink.
+- Chip health (normal, suspect, quarantined, resyncing) with resync requests and rejoin at an
+  event boundary.
+- An uplink scheduler that formats events and monitoring packets with a CRC-32 trailer and
+  shares the uplink 15 to 1 by deficit round robin.
+- APB4 registers with shadowed configuration applied per event, and per-chip and global
+  counters. The C register header is `sw/gld_regs.h`.
+
+The specification is `doc/interface.rst`. The microarchitecture, the design review, the
+protocol models, the test plan, and the verification and implementation results are the
+other documents in `doc/`.
+
+## Building and testing
+
+The test command is `bash .ci/run`. It installs the Debian packages it needs, checks that the
+tools are on PATH, and runs lint, the tests, the elaboration checks, coverage, the proofs and
+the mutants. The make targets can also be run one by one:
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the whole design |
+| `make test` | unit and top-level tests on fixed seeds in the simulator, assertions on |
+| `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
+| `make coverage` | the test list under Verilator with line, branch and cover point coverage |
+| `make formal` | SymbiYosys proofs of the FIFO, the event table and the page allocator |
+| `make mutants-ci` | the 30 deliberate one-line faults of the mutation table, each against its test |
+| `make model` | the two Murphi protocol models (rumur, not run in CI) |
+| `make targets` | the tests that measure the requirement targets, with the 100,000-trigger run |
+| `make synth` | full-size synthesis at the slow corner |
+| `make pnr`, `make equiv`, `make gls` | unit-by-unit layout, equivalence and the gate-level test |
+
+The tools behind each step, their versions and their commands are in `tools/README.rst`.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Tests | all pass | 156 runs of 80 tests pass | `make test` |
+| Trailer to first uplink word, uplink idle | at most 32 cycles | 20 to 25 cycles | `make test`, `make targets` |
+| Uplink payload with backlog | at least 95% of cycles | 100% | `make test`, `make targets` |
+| Silent chip, close after the deadline | at most 16 cycles | 5 cycles | `make test`, `make targets` |
+| Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | 21 to 46 cycles | `make test`, `make targets` |
+| Regions lost by good chips with one chip babbling | none | none over 2,000 triggers (`make test`) and over 100,000 (`make targets`) | `make test`, `make targets` |
+| RTL line and branch coverage | at least 90% | 99.2% of lines, 97.7% of branch arms | `make coverage` |
+| Mutants | every one killed, at most two waived | 28 killed, 2 waived | `make mutants-ci` |
+| Setup slack, full-size synthesis at the slow corner | not negative | +0.19 ns (layout estimate), +0.002 ns (ideal clocks) | `make synth` |
+| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units | `make pnr` |
+| Equivalence of routed and synthesized netlists | proved | proved for all seven units and the full-size netlist | `make pnr`, `make equiv` |
+
+`doc/verification.rst` and `doc/implementation.rst` give the details and say what was not run.
+
+## Known issues
+
+- The top level has not been laid out as a whole. Each unit is laid out alone from one
+  configuration and one constraint file, and the paths between units are covered only by the
+  port budgets of that file. No DRC or LVS beyond the router's own checks has been run.
+- A header that is on its way when a resync request goes out can set a wrong tag offset at
+  rejoin. The specification puts the remedy on the chip (keep the tag counter for queued
+  fragments), and `gld_top_resync_stale_header` shows the effect.
+- Three cover points (a CRC error on chips 0, 1 and 3) are never hit, because the top-level
+  testbench corrupts a CRC only on chip 2.
+- The page allocator proof is bounded at depth 12 and does not reach a reused page. The event
+  table proofs are bounded at depth 16.
+- Two mutants are waived with their reasons in `doc/verification.rst`.
+- Coverage runs start from zeroed registers except in the random-start tests.
