@@ -26,7 +26,7 @@ First review
      - Only a writer's done moves a chip out of bound. Deadline and quarantine change waiting
        chips only and tell the bound chip's writer to stop. An entry is complete only when no
        chip is waiting or bound.
-     - ``gld_top_quarantine_all``, ``gld_top_late_fragment``, ``gld_event_truncate``, the drain check of every top-level test
+     - ``gld_top_quarantine_all``, ``gld_top_late_fragment``, ``gld_event_truncate``, the drain check of every top-level test, and the protocol models
    * - R2
      - Two chips finish fragments for one entry in the same cycle. The entry is released and
        the formatter reads a descriptor before it is written.
@@ -34,7 +34,7 @@ First review
      - A writer queues done only after its last word and link entry are written. Done
        requests drain by round robin into the descriptor store, and the chip is marked done
        only after its descriptor is written.
-     - ``gld_top_same_cycle_trailers``, ``gld_frag_buffer_exact``
+     - ``gld_top_same_cycle_trailers``, ``gld_frag_buffer_exact``, and the protocol models
    * - R3
      - A threshold commit lands while one chip is inside a fragment and another is idle, so one
        event mixes two settings.
@@ -48,7 +48,7 @@ First review
      - high
      - A chain exists only once its first word is written. A zero-word fragment owns no page
        and no chain is walked for it.
-     - ``gld_top_empty_masked``, ``gld_top_late_fragment``, ``gld_frag_buffer_exact``
+     - ``gld_top_empty_masked``, ``gld_top_late_fragment``, ``gld_frag_buffer_exact``, and the protocol models
    * - R5
      - After a long uplink stall with 256 or more rejected triggers, a good chip's header
        aliases an open entry with the same low byte and counts as a duplicate.
@@ -62,13 +62,13 @@ First review
      - high
      - A header whose entry holds the chip quarantined is dropped while quarantined with no
        health error.
-     - ``gld_top_skip_trigger``, ``gld_top_quarantine_all``, ``gld_event_health`` (a chip latency of a dozen triggers is not covered yet)
+     - ``gld_top_backlog_rejoin``, ``gld_top_skip_trigger``, ``gld_top_quarantine_all``, ``gld_event_health``, and the protocol models
    * - R7
      - A header arrives one cycle after its chip timed out in an open entry and counts as a
        duplicate.
      - medium
      - Timed out is a state of its own and the late test comes before the duplicate test.
-     - ``gld_top_late_fragment``, ``gld_event_deadline``
+     - ``gld_top_late_fragment``, ``gld_event_deadline``, and the protocol models
    * - R8
      - A chip loses lock in mid-fragment and relocks inside it. The rest of the fragment
        arrives outside a fragment and its regions are never counted.
