@@ -281,9 +281,8 @@ Each test is a line in ``dv/tests.txt`` (``gld_top_NAME``) and runs with ``make 
        events
      - readback queues, overflow count, sharing the uplink
 
-The start from a random initial state (``gld_top`` with two-state random values) has no line
-yet, because the runner has no way to give a test line a simulator option. It needs the
-runner's support first.
+``gld_top_random_init`` runs ``random_traffic`` with every register of ``gld_top`` started from
+random two-state values (the test line's ``random_init=gld_top`` option), on seeds 1 and 2.
 
 Review findings
 ~~~~~~~~~~~~~~~
