@@ -856,7 +856,16 @@ task automatic test_clear_midtraffic();
   trig.hold = 1;
   forever begin
     gld_fragment last3;
+    longint queued = 0;
     @(posedge clk);
+    for (int c = 0; c < 3; c++) queued += chips[c].blocks.size();
+    // Chips 0 to 2 ran dry before chip 3 went quiet, so let a few more accepts through
+    if (queued == 0) begin
+      trig.hold = 0;
+      wait_cycles(300);
+      trig.hold = 1;
+      continue;
+    end
     last3 = chips[3].built.size() > 0 ? chips[3].built[$] : null;
     if (chips[3].idle() && (last3 == null || (last3.trailer_cycle >= 0 && last3.trailer_cycle < cycle - 60)) &&
         board.packet.size() == 0) break;
