@@ -65,7 +65,8 @@ the mutants. The make targets can also be run one by one:
 | `make synth` | full-size synthesis at the slow corner |
 | `make pnr`, `make equiv`, `make gls` | unit-by-unit layout, equivalence and the gate-level test |
 
-The tools behind each step, their versions and their commands are in `tools/README.rst`.
+A full run of `bash .ci/run` on a clean clone took 9.4 minutes on 8 cores. The tools behind
+each step, their versions and their commands are in `tools/README.rst`.
 
 ## Measured results
 
