@@ -208,6 +208,9 @@ Each test is a line in ``dv/tests.txt`` (``gld_top_NAME``) and runs with ``make 
      - chip 2 sends a fragment with a bad CRC, then an invalid sync header and the same
        fragment again, while the other chips hold the entry open
      - duplicate after a bit error
+   * - ``crc_errors``
+     - two fragments with a bad CRC from each chip in turn, the others nominal
+     - CRC error flag and counter on every chip
    * - ``buffer_fill``
      - mean 18 regions per chip, uplink ready 40%, ``busy`` ignored, non-strict truncation
      - buffer filling as fragments land, accounting

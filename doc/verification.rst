@@ -155,8 +155,6 @@ bound in.
 Known issues
 ------------
 
-* Three cover points are unhit and listed as known gaps in ``dv/cover_points.txt``: a
-  CRC error from chips 0, 1 and 3. The top-level testbench corrupts a CRC only on chip 2.
 * The coverage runs start from zeroed state, apart from the ``random_init`` tests. Starting
   every run from Verilator's random values has not been tried on the whole list.
 * A coverage build needs the forced include ``dv/coverage_forward.h``, because the classes

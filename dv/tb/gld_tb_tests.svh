@@ -358,6 +358,19 @@ task automatic test_duplicate_header();
   check_counters();
 endtask
 
+// Two fragments with a bad CRC from every chip in turn
+task automatic test_crc_errors();
+  bring_up();
+  lenient_health();
+  run_triggers(10);
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].bad_crc_next = 2;
+    run_triggers(15);
+  end
+  drain();
+  check_counters();
+endtask
+
 // The buffer fills with many large fragments
 task automatic test_buffer_fill();
   int unsigned occupancy;
@@ -1188,6 +1201,7 @@ task automatic run_test(string name);
     "lockloss_trailer_survives": lockloss_test(LocklossSameTrailer);
     "lockloss_relock_later": lockloss_test(LocklossOtherTrailer);
     "duplicate_header": test_duplicate_header();
+    "crc_errors": test_crc_errors();
     "buffer_fill": test_buffer_fill();
     "reset_midtraffic": test_reset_midtraffic();
     "random_start": test_random_traffic();

@@ -72,7 +72,7 @@ each step, their versions and their commands are in `tools/README.rst`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Tests | all pass | 156 runs of 80 tests pass | `make test` |
+| Tests | all pass | 158 runs of 81 tests pass | `make test` |
 | Trailer to first uplink word, uplink idle | at most 32 cycles | 20 to 25 cycles | `make test`, `make targets` |
 | Uplink payload with backlog | at least 95% of cycles | 100% | `make test`, `make targets` |
 | Silent chip, close after the deadline | at most 16 cycles | 5 cycles | `make test`, `make targets` |
@@ -94,8 +94,6 @@ each step, their versions and their commands are in `tools/README.rst`.
 - A header that is on its way when a resync request goes out can set a wrong tag offset at
   rejoin. The specification puts the remedy on the chip (keep the tag counter for queued
   fragments), and `gld_top_resync_stale_header` shows the effect.
-- Three cover points (a CRC error on chips 0, 1 and 3) are never hit, because the top-level
-  testbench corrupts a CRC only on chip 2.
 - The page allocator proof is bounded at depth 12 and does not reach a reused page. The event
   table proofs are bounded at depth 16.
 - Two mutants are waived with their reasons in `doc/verification.rst`.
