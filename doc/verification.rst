@@ -60,11 +60,11 @@ in ``make test`` start from unknown values.
    * - RTL branch arms
      - 473 of 484 (97.7%)
    * - Required cover points hit
-     - 31 of 34, the other three listed as known gaps
+     - 34 of 34
    * - Runs merged
-     - 140 (every test and seed of the list, no known failure)
+     - 158 (every test and seed of the list, no known failure)
    * - Wall time on 8 cores
-     - 1,135 s, with other jobs loading the machine
+     - 334 s
 
 Exclusions stand in ``dv/coverage_waivers.txt``. There is one: the constant functions of
 ``gld_crc32`` that build its parity masks run only at elaboration. The lines and arms that no

@@ -65,7 +65,7 @@ the mutants. The make targets can also be run one by one:
 | `make synth` | full-size synthesis at the slow corner |
 | `make pnr`, `make equiv`, `make gls` | unit-by-unit layout, equivalence and the gate-level test |
 
-A full run of `bash .ci/run` on a clean clone took 9.4 minutes on 8 cores. The tools behind
+A full run of `bash .ci/run` on a clean clone took 9.5 minutes on 8 cores. The tools behind
 each step, their versions and their commands are in `tools/README.rst`.
 
 ## Measured results
