@@ -17,7 +17,7 @@ COVER_BUILD := verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fat
 COVER_MERGE := verilator_coverage
 
 # Formal proofs
-FORMAL_TOOLS := sby yosys yosys-smtbmc yosys-abc yices-smt2
+FORMAL_TOOLS := sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla
 
 # Lint
 LINT_VERILATOR := verilator -Wall --lint-only --timescale 1ns/1ps
@@ -28,6 +28,11 @@ LINT_SLANG := slang -Wextra -Wpedantic --timescale 1ns/1ps
 ELAB_CHECK := gatesyn lint --rules chip --no-latches
 ELAB_BLACKBOX = $(foreach m,$(MACRO_MODELS),--blackbox $(basename $(notdir $(m))) --ours $(m)) \
   --ours dv/macros/gld_sram_model.sv
+
+# Warnings of the elaboration check that fail it, as an extended regular
+# expression. SV-276 is a read whose index can pass the end of its array,
+# where the netlist may give any value and simulation gives x.
+ELAB_FATAL := \[SV-276\]
 
 # Tools that must be on PATH for lint, test and elab
 TOOLS_REQUIRED := poppy gatesyn verilator slang
