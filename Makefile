@@ -114,10 +114,12 @@ verilate-test: | $(BUILD)
 	  || { echo "FAIL $$name seed=$$seed (Verilator)"; exit 1; }
 
 elab: check-tools check-filelists | $(BUILD)
-	@echo "elab: synthesis reads $(TOP) and checks for latches, loops, undriven and multiply driven nets"
+	@echo "elab: synthesis reads $(TOP) and checks for latches, loops, undriven and multiply driven nets and reads past an array end"
 	$(ELAB_CHECK) --top $(TOP) $(ELAB_BLACKBOX) -f $(RTL_FILES) > $(BUILD)/elab.log 2>&1 \
 	  || { cat $(BUILD)/elab.log; echo "ERROR: elaboration checks failed"; exit 1; }
 	@! grep -q "ERROR" $(BUILD)/elab.log || { cat $(BUILD)/elab.log; echo "ERROR: elaboration checks failed"; exit 1; }
+	$(if $(ELAB_FATAL),@! grep -E "$(ELAB_FATAL)" $(BUILD)/elab.log \
+	  || { echo "ERROR: elaboration warnings that must not pass"; exit 1; })
 	@echo "elab: clean"
 
 model:

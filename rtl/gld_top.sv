@@ -402,4 +402,73 @@ module gld_top
       .global_counts   (global_counts)
   );
 
+`ifndef SYNTHESIS
+  // Addresses refused without a register decode: misaligned, past LOCK_LOSS_LIMIT up to the
+  // global counters, and above the CAM
+  localparam logic [ApbAddrW-1:0] AddrConfigEnd = 12'h034;
+  localparam logic [ApbAddrW-1:0] AddrGlobalCounters = 12'h080;
+  localparam logic [ApbAddrW-1:0] AddrCamEnd = 12'h800;
+
+  logic [1:0] release_edges;
+  logic in_reset;
+  logic apb_access;
+  logic apb_unlisted;
+
+  // Reset as seen at the ports, left on the second edge after rst_n rises
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_edges <= '0;
+    end else begin
+      release_edges <= {release_edges[0], 1'b1};
+    end
+  end
+
+  assign in_reset = !release_edges[1];
+  assign apb_access = psel && penable;
+  assign apb_unlisted = (paddr[1:0] != 2'b00) || ((paddr >= AddrConfigEnd) &&
+      (paddr < AddrGlobalCounters)) || (paddr >= AddrCamEnd);
+
+  // Uplink
+  uplink_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      up_valid && !up_ready |=> up_valid && $stable(
+      up_data
+  ));
+
+  // Resync requests
+  for (genvar chip = 0; chip < NumChips; chip++) begin : g_chip_check
+    resync_pulse_a :
+    assert property (@(posedge clk) disable iff (!rst_n) resync_req[chip] |=> !resync_req[chip]);
+  end
+
+  // Reset values from the edge after rst_n is seen low until the logic leaves reset. We skip
+  // the first low edge, because a simulation started from random values can leave the internal
+  // reset low with no falling edge, so the flops take their reset only on that clock edge.
+  reset_outputs_a :
+  assert property (@(posedge clk) !rst_n |=> (!pready && !up_valid && busy) [* 2]);
+
+  // Known outputs
+  outputs_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {busy, up_valid, pready, resync_req}
+  ));
+
+  // APB
+  apb_no_wait_a :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_access && !in_reset |-> pready);
+
+  apb_error_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> !$isunknown(pslverr));
+
+  apb_read_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_access && pready && !pwrite |-> !$isunknown(
+      prdata
+  ));
+
+  apb_unlisted_refused_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_access && pready && apb_unlisted |-> pslverr && (pwrite || (prdata == '0)));
+`endif
+
 endmodule

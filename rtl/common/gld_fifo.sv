@@ -15,6 +15,7 @@ module gld_fifo #(
 );
 
   localparam int unsigned PointerWidth = $clog2(DEPTH);
+  localparam int unsigned PointerValues = 2 ** PointerWidth;
   localparam int unsigned CountWidth = $clog2(DEPTH + 1);
   localparam logic [PointerWidth-1:0] LastSlot = PointerWidth'(DEPTH - 1);
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(DEPTH);
@@ -31,9 +32,18 @@ module gld_fifo #(
 
   assign in_ready = (count != FullCount);
   assign out_valid = (count != '0);
-  assign out_data = storage[read_pointer];
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
+
+  // Read mux over every pointer value. Values past the last entry never occur, but we wrap
+  // them onto real entries so that no read leaves the array, where synthesis may pick any value.
+  T read_slots[PointerValues];
+
+  for (genvar slot = 0; slot < PointerValues; slot++) begin : gen_read_slot
+    assign read_slots[slot] = storage[slot%DEPTH];
+  end
+
+  assign out_data = read_slots[read_pointer];
 
   // Pointers and occupancy
   always_ff @(posedge clk or negedge rst_n) begin

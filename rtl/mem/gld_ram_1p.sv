@@ -61,4 +61,9 @@ module gld_ram_1p #(
     $fatal(1, "gld_ram_1p: no SRAM mapping for %0d x %0d", DEPTH, WIDTH);
   end
 
+`ifndef SYNTHESIS
+  address_known_a :
+  assert property (@(posedge clk) enable |-> !$isunknown(address));
+`endif
+
 endmodule

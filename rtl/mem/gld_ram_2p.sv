@@ -185,8 +185,16 @@ module gld_ram_2p #(
     $fatal(1, "gld_ram_2p: no SRAM mapping for %0d x %0d", DEPTH, WIDTH);
   end
 
+`ifndef SYNTHESIS
+  write_address_known_a :
+  assert property (@(posedge clk) write_enable |-> !$isunknown(write_address));
+
+  read_address_known_a :
+  assert property (@(posedge clk) read_enable |-> !$isunknown(read_address));
+
   no_collision_a :
   assert property (@(posedge clk)
       (write_enable && read_enable) |-> (read_address != write_address));
+`endif
 
 endmodule

@@ -2,8 +2,8 @@
 module tb_gld_fifo;
 
   localparam int unsigned TransfersPerDepth = 4000;
-  localparam int unsigned DepthCount = 3;
-  localparam int unsigned Depths[DepthCount] = '{2, 3, 4};
+  localparam int unsigned DepthCount = 4;
+  localparam int unsigned Depths[DepthCount] = '{2, 3, 4, 12};
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;

@@ -1,0 +1,16 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --ignore-assertions --top fifo_dut -G DEPTH=12 gld_fifo.sv fifo_dut.sv
+read_slang -D FORMAL --top fifo_top -G DEPTH=12 gld_fifo_props.sv fifo_top.sv
+prep -top fifo_top
+
+[files]
+../../rtl/common/gld_fifo.sv
+fifo_dut.sv
+gld_fifo_props.sv
+fifo_top.sv
