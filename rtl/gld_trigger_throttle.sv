@@ -35,11 +35,17 @@ module gld_trigger_throttle
   end
 
 `ifndef SYNTHESIS
-  rise_at_high_a :
-  assert property (@(posedge clk) disable iff (!rst_n) reach_high |=> busy);
+  // Busy by the next cycle at either high mark
+  high_mark_busy_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (used_pages >= cfg_now.busy_pages_high) || (open_entries >= cfg_now.busy_entries_high) |=>
+    busy);
 
-  fall_only_below_low_a :
-  assert property (@(posedge clk) disable iff (!rst_n) busy ##1 !busy |-> $past(below_low));
+  // Busy held until both counts are at their low marks
+  busy_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    busy && ((used_pages > cfg_now.busy_pages_low) || (open_entries > cfg_now.busy_entries_low))
+    |=> busy);
 `endif
 
 endmodule

@@ -1,20 +1,22 @@
 // Running zlib CRC-32 over DataW bits per cycle, byte 0 in data[7:0]
 module gld_crc32 #(
-    parameter int unsigned DataW = 32
+    parameter  int unsigned DataW = 32,
+    localparam int unsigned CrcW  = 32
 ) (
     input  logic             clk,
     input  logic             rst_n,
     input  logic             clear,
     input  logic             enable,
     input  logic [DataW-1:0] data,
-    output logic [     31:0] crc
+    output logic [ CrcW-1:0] crc
 );
 
-  // The update is linear over GF(2), so every next-state bit is the parity of
+  // The update is linear over GF(2), and each next-state bit is the parity of
   // a fixed set of state and data bits. We find those sets at elaboration by
   // running the bit-serial update on each unit vector, which leaves one
   // balanced XOR tree per bit instead of DataW chained steps.
-  localparam int unsigned StateW = 32;
+  localparam int unsigned StateW = CrcW;
+  localparam int unsigned ByteW = 8;
   localparam logic [StateW-1:0] Polynomial = 32'hEDB88320;
 
   typedef logic [StateW-1:0][StateW-1:0] state_mask_t;
@@ -98,7 +100,7 @@ module gld_crc32 #(
   assign crc = ~state;
 
   initial begin
-    assert (DataW % 8 == 0)
+    assert (DataW % ByteW == 0)
     else $fatal(1, "gld_crc32 takes whole bytes");
   end
 

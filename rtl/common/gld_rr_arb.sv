@@ -1,8 +1,8 @@
 // Round-robin arbiter
 //
 // The grant is combinational from request. Priority starts just after the
-// requester served last, and the pointer moves only when advance is high, so
-// a user can hold a grant over several cycles.
+// requester served last. The pointer moves only when advance is high, which
+// lets a user hold a grant over several cycles.
 module gld_rr_arb #(
     parameter int unsigned N = 4
 ) (
@@ -15,16 +15,16 @@ module gld_rr_arb #(
     output logic                 grant_valid
 );
 
-  localparam int unsigned IndexWidth = $clog2(N);
+  localparam int unsigned IndexW = $clog2(N);
 
-  if (N < 2) begin : gen_size_check
+  if (N < 2) begin : g_size_check
     $fatal(1, "gld_rr_arb: N must be at least 2");
   end
 
-  logic [IndexWidth-1:0] last_index;
-  logic [         N-1:0] upper_mask;
-  logic [         N-1:0] upper_request;
-  logic [         N-1:0] chosen_request;
+  logic [IndexW-1:0] last_index;
+  logic [     N-1:0] upper_mask;
+  logic [     N-1:0] upper_request;
+  logic [     N-1:0] chosen_request;
 
   // Requests above the last served index win first
   assign upper_mask = {N{1'b1}} << (32'(last_index) + 32'd1);
@@ -39,26 +39,47 @@ module gld_rr_arb #(
     grant_index = '0;
     for (int unsigned i = 0; i < N; i++) begin
       if (grant[i]) begin
-        grant_index = grant_index | IndexWidth'(i);
+        grant_index = grant_index | IndexW'(i);
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_index <= IndexWidth'(N - 1);
+      last_index <= IndexW'(N - 1);
     end else if (advance && grant_valid) begin
       last_index <= grant_index;
     end
   end
 
-  grant_onehot_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
+`ifndef SYNTHESIS
+  // Grant held while the pointer stays
+  grant_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(advance && grant_valid) ##1 $stable(
+      request
+  ) |-> $stable(
+      grant
+  ));
 
-  grant_subset_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == '0);
+  // Fairness, others served ahead of a waiting requester
+  for (genvar requester = 0; requester < N; requester++) begin : g_fairness
+    int unsigned served_ahead;
 
-  grant_valid_a :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid == (grant != '0));
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        served_ahead <= 0;
+      end else if (!request[requester] || (advance && grant[requester])) begin
+        served_ahead <= 0;
+      end else if (advance && grant_valid) begin
+        served_ahead <= served_ahead + 1;
+      end
+    end
+
+    wait_within_round_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      request[requester] && advance && grant_valid && !grant[requester] |->
+      served_ahead < N - 1);
+  end
+`endif
 
 endmodule

@@ -17,9 +17,7 @@ module gld_hit_filter
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
-    // A chip reset needs nothing here. The parser keeps its bind requests and closes its
-    // open fragment with a trailer, and the writer closes the fragment it holds, so tokens
-    // keep flowing and every bound header still reaches the writer.
+    // Unused, the parser and writer close the fragment on a chip reset
     // verilator lint_off UNUSEDSIGNAL
     input  logic                       chip_reset,
     // verilator lint_on UNUSEDSIGNAL
@@ -39,11 +37,12 @@ module gld_hit_filter
     output counts_t                    counts
 );
 
-  // The link brings at most one record every 1.7 cycles, so 16 tokens cover a header that
-  // waits 27 cycles for its answer. A header block takes four cycles, so at most eight
-  // answered headers wait in the token FIFO and four more in the parser.
+  // We size the token FIFO for a header that waits 27 cycles for its answer at one record per
+  // 1.7 cycles. Up to eight answered headers can wait in the FIFO and four in the parser.
   localparam int unsigned TokenDepth = 16;
-  localparam int unsigned AnswerDepth = 12;
+  localparam int unsigned HeadersInFifo = 8;
+  localparam int unsigned HeadersInParser = 4;
+  localparam int unsigned AnswerDepth = HeadersInFifo + HeadersInParser;
   localparam int unsigned TokenCountW = $clog2(TokenDepth + 1);
   localparam int unsigned AnswerCountW = $clog2(AnswerDepth + 1);
 
@@ -336,7 +335,7 @@ module gld_hit_filter
   answer_fifo_no_overflow_a :
   assert property (@(posedge clk) disable iff (!rst_n) bind_rsp_valid |-> answer_in_ready);
 
-  // Sizing: neither queue ever fills
+  // Queue sizing
   token_fifo_headroom_a :
   assert property (@(posedge clk) disable iff (!rst_n) token_count < TokenCountW'(TokenDepth));
 
@@ -365,12 +364,54 @@ module gld_hit_filter
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid |-> out_token.kind inside {TokenHeader, TokenRecord, TokenTrailer});
 
-  kept_within_cap_a :
-  assert property (@(posedge clk) disable iff (!rst_n) load_record |-> frag_kept < frag_cap);
+  // Output against the epoch settings
+  logic        [FragRegionsW-1:0] out_cap;
+  logic        [        TotW-1:0] out_threshold;
+  int unsigned                    out_records;
+  logic                           out_taken;
+  logic                           out_record_valid;
 
-  out_record_not_empty_a :
+  assign out_taken = out_valid && out_ready;
+  assign out_record_valid = out_valid && (out_token.kind == TokenRecord);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_cap <= '0;
+      out_threshold <= '0;
+      out_records <= 0;
+    end else if (out_taken && (out_token.kind == TokenHeader)) begin
+      out_cap <= cfg_epoch[out_token.epoch].region_cap;
+      out_threshold <= cfg_epoch[out_token.epoch].tot_threshold;
+      out_records <= 0;
+    end else if (out_taken && (out_token.kind == TokenRecord)) begin
+      out_records <= out_records + 1;
+    end
+  end
+
+  function automatic logic record_passes(input logic [HitMapW-1:0] hit_map,
+                                         input logic [HitMapW*TotW-1:0] tots,
+                                         input logic [TotW-1:0] threshold);
+    logic passes;
+    passes = hit_map != '0;
+    for (int unsigned pixel = 0; pixel < HitMapW; pixel++) begin
+      if (hit_map[pixel]) begin
+        passes = passes && (tots[pixel*TotW+:TotW] >= threshold);
+      end else begin
+        passes = passes && (tots[pixel*TotW+:TotW] == '0);
+      end
+    end
+    return passes;
+  endfunction
+
+  out_within_cap_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && out_token.kind == TokenRecord |-> out_token.region.hit_map != '0);
+      out_taken && out_record_valid |-> out_records < 32'(out_cap));
+
+  // Kept pixels reach the threshold, cleared pixels carry no ToT
+  out_record_pixels_a :
+  assert property (@(posedge clk) disable iff (!rst_n) out_record_valid |-> record_passes(
+      out_token.region.hit_map, out_token.region.tot, out_threshold
+  ));
 `endif
 
 endmodule

@@ -1,9 +1,8 @@
 // Hot-pixel CAM of one chip
 //
-// Sixty-four flop entries are compared in parallel with the record's region address, and the
-// masks of every valid match are ORed. The caller registers the mask before applying it. Writes
-// loaded at a commit wait in eight pending slots and are applied together when the first header
-// of the new epoch passes, or once the old epoch has drained if the chip sends none.
+// Flop entries are compared in parallel with the region address and the masks of the valid
+// matches are ORed. Writes loaded at a commit wait in pending slots until the first header of
+// the new epoch passes, or until the old epoch drains if the chip sends none.
 module gld_hot_pixel_cam
   import gld_pkg::*;
 #(
@@ -104,24 +103,58 @@ module gld_hot_pixel_cam
   end
 
 `ifndef SYNTHESIS
-  // A commit waits for the previous epoch to drain, so no load finds writes still pending
+  // Load finds no pending writes
   load_finds_pending_empty_a :
   assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> pending_valid == '0);
 
   load_while_commit_pending_a :
   assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> commit_pending);
 
-  // While writes are pending, every record looked up belongs to the old epoch
+  // Old-epoch lookups only
   no_new_epoch_record_before_apply_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       lookup_valid && (pending_valid != '0) |-> lookup_epoch != pending_epoch);
 
-  pending_gone_after_drain_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !commit_pending && !load_valid |=> pending_valid == '0);
+  // Reference copy of the written entries
+  cam_entry_t [CamEntries-1:0] written;
 
-  entries_change_only_by_apply_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !apply |=> $stable(entries));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written <= '0;
+    end else if (load_valid) begin
+      for (int unsigned slot = 0; slot < CamStaged; slot++) begin
+        if (load.writes[slot].valid && (load.writes[slot].chip == ChipW'(Chip))) begin
+          written[load.writes[slot].index] <= load.writes[slot].entry;
+        end
+      end
+    end
+  end
+
+  // Arguments only, because a concurrent assertion samples them and not the variables a
+  // function reads directly.
+  function automatic logic [HitMapW-1:0] written_mask(
+      input cam_entry_t [CamEntries-1:0] table_entries, input logic [RegionAddrW-1:0] address);
+    logic [HitMapW-1:0] mask;
+    mask = '0;
+    for (int unsigned index = 0; index < CamEntries; index++) begin
+      if (table_entries[index].valid && (table_entries[index].address == address)) begin
+        mask = mask | table_entries[index].mask;
+      end
+    end
+    return mask;
+  endfunction
+
+  read_matches_written_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      read_index
+  ) |-> read_entry == written[read_index]);
+
+  // Lookups see the last commit once its writes are applied
+  lookup_matches_written_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid && (pending_valid == '0) |-> lookup_mask == written_mask(
+      written, lookup_address
+  ));
 `endif
 
 endmodule

@@ -1,13 +1,12 @@
 // Sync-header block lock
 //
-// While hunting we count valid sync headers and ask the gearbox for a one-bit slip on every
-// invalid one. After 32 valid headers in a row we are locked, and from then on windows of 64
-// blocks are counted from the lock. The 16th invalid header inside one window drops the lock.
+// While hunting we slip one bit on each invalid sync header until enough valid ones arrive in
+// a row. Once locked, too many invalid headers inside one unlock window drop the lock.
 module gld_block_lock
   import gld_pkg::*;
 (
     input  logic             clk,
-    // The assertions sample rst_n in their disable, which lint takes for a synchronous use
+    // Reset in assertion disables
     // verilator lint_off SYNCASYNCNET
     input  logic             rst_n,
     // verilator lint_on SYNCASYNCNET
@@ -72,7 +71,7 @@ module gld_block_lock
         end
       end
 
-      // Locked, windows of 64 blocks
+      // Locked, unlock window
       if (raw_valid && locked) begin
         if (lose) begin
           locked <= 1'b0;
@@ -88,17 +87,50 @@ module gld_block_lock
   end
 
 `ifndef SYNTHESIS
-  lost_only_when_locked_a :
-  assert property (@(posedge clk) disable iff (!rst_n) lock_lost |-> !locked && $past(locked));
+  // Reference counts
+  int unsigned valid_run;
+  int unsigned bad_since_lock;
 
-  error_only_when_locked_a :
-  assert property (@(posedge clk) disable iff (!rst_n) bit_error |-> $past(locked));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_run <= 0;
+      bad_since_lock <= 0;
+    end else if (chip_reset) begin
+      valid_run <= 0;
+      bad_since_lock <= 0;
+    end else begin
+      if (locked || (raw_valid && !header_ok)) begin
+        valid_run <= 0;
+      end else if (raw_valid) begin
+        valid_run <= valid_run + 1;
+      end
+      if (!locked) begin
+        bad_since_lock <= 0;
+      end else if (raw_valid && !header_ok) begin
+        bad_since_lock <= bad_since_lock + 1;
+      end
+    end
+  end
 
-  slip_only_hunting_a :
-  assert property (@(posedge clk) disable iff (!rst_n) slip |-> !locked && !deliver);
+  lock_after_valid_run_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      locked
+  ) |-> valid_run == LockGoodHeaders);
 
-  lost_at_last_bad_a :
-  assert property (@(posedge clk) disable iff (!rst_n) lock_lost |-> $past(bad_count) == LastBad);
+  hunt_below_run_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !locked |-> valid_run < LockGoodHeaders);
+
+  lost_after_bad_headers_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lock_lost |-> bad_since_lock >= UnlockBadHeaders);
+
+  // A lock drops with a lock_lost report, or silently at a chip reset
+  unlock_reported_a :
+  assert property (@(posedge clk) disable iff (!rst_n) lock_lost == ($fell(
+      locked
+  ) && !$past(
+      chip_reset
+  )));
 `endif
 
 endmodule

@@ -3,7 +3,7 @@ module gld_descrambler
   import gld_pkg::*;
 (
     input  logic                clk,
-    // The assertions sample rst_n in their disable, which lint takes for a synchronous use
+    // Reset in assertion disables
     // verilator lint_off SYNCASYNCNET
     input  logic                rst_n,
     // verilator lint_on SYNCASYNCNET
@@ -13,12 +13,12 @@ module gld_descrambler
     output logic [PayloadW-1:0] plain
 );
 
-  localparam int unsigned HistoryW = 58;
   localparam int unsigned FarTap = 58;
   localparam int unsigned NearTap = 39;
+  localparam int unsigned HistoryW = FarTap;
   localparam int unsigned StreamW = HistoryW + PayloadW;
 
-  // Scrambled bits as received, oldest first
+  // Received bits, oldest first
   logic [HistoryW-1:0] history;
   logic [ StreamW-1:0] stream;
 

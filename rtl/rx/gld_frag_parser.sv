@@ -1,7 +1,7 @@
 // Fragment parser
 //
 // The block decoder keeps the framing state of the chip (no fragment, open fragment, or
-// discarding after a lock loss), runs the fragment CRC and turns every block that matters
+// discarding after a lock loss), runs the fragment CRC and turns each framing and data block
 // into a work order for the record unpacker, which emits the token stream in link order.
 // Bind requests and readbacks leave straight from the decoder.
 module gld_frag_parser
@@ -14,7 +14,7 @@ module gld_frag_parser
     parameter type counts_t = gld_pkg::gld_chip_counts_t
 ) (
     input  logic       clk,
-    // The assertions sample rst_n in their disable, which lint takes for a synchronous use
+    // Reset in assertion disables
     // verilator lint_off SYNCASYNCNET
     input  logic       rst_n,
     // verilator lint_on SYNCASYNCNET
@@ -33,7 +33,7 @@ module gld_frag_parser
     output counts_t    counts
 );
 
-  // One header every four cycles at most, so four slots cover a matcher stall of 16 cycles
+  // Covers a 16-cycle matcher stall
   localparam int unsigned BindDepth = 4;
   localparam int unsigned CmdDepth = 4;
 
@@ -48,7 +48,7 @@ module gld_frag_parser
   logic [TagW-1:0] frame_tag;
 
   logic accept;
-  logic [7:0] block_type;
+  gld_block_type_e block_type;
   logic is_data;
   logic is_header;
   logic is_trailer;
@@ -56,7 +56,7 @@ module gld_frag_parser
   logic is_unknown;
   logic [TagW-1:0] header_tag;
   logic [TagW-1:0] trailer_tag;
-  logic [31:0] trailer_crc;
+  logic [TrailerCrcW-1:0] trailer_crc;
 
   logic cmd_push;
   logic cmd_push_ready;
@@ -69,11 +69,14 @@ module gld_frag_parser
   logic bind_push;
   logic bind_push_ready;
   bind_req_t bind_in;
+  // Bind queue fill unused
+  // verilator lint_off UNUSEDSIGNAL
   logic [$clog2(BindDepth+1)-1:0] bind_count;
+  // verilator lint_on UNUSEDSIGNAL
 
   logic crc_clear;
   logic crc_enable;
-  logic [31:0] crc;
+  logic [TrailerCrcW-1:0] crc;
 
   logic data_outside;
   logic unpack_crc_error;
@@ -85,7 +88,7 @@ module gld_frag_parser
 
   // Block decode
   assign accept = block_valid && locked && !chip_reset && !lock_lost;
-  assign block_type = block.payload[TypeLsb+:8];
+  assign block_type = gld_block_type_e'(block.payload[TypeLsb+:BlockTypeW]);
   assign is_data = accept && !block.control;
   assign is_header = accept && block.control && (block_type == BlockHeader);
   assign is_trailer = accept && block.control && (block_type == BlockTrailer);
@@ -95,7 +98,7 @@ module gld_frag_parser
       && (block_type != BlockIdle);
   assign header_tag = block.payload[HeaderTagLsb+:TagW];
   assign trailer_tag = block.payload[TrailerTagLsb+:TagW];
-  assign trailer_crc = block.payload[TrailerCrcLsb+:32];
+  assign trailer_crc = block.payload[TrailerCrcLsb+:TrailerCrcW];
 
   // Fragment CRC over the header and data payloads. Data outside a fragment may go in too,
   // because the next header restarts the CRC before any trailer is checked.
@@ -283,14 +286,36 @@ module gld_frag_parser
   loss_not_with_block_a :
   assert property (@(posedge clk) disable iff (!rst_n) lock_lost |-> !block_valid);
 
-  cmd_count_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_count <= $bits(cmd_count)'(CmdDepth));
+  // Token framing and header order
+  logic token_header;
+  logic token_open;
+  int unsigned headers_owed;
 
-  bind_count_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n) bind_count <= $bits(bind_count)'(BindDepth));
+  assign token_header = token_valid && (token.kind == TokenHeader);
 
-  frame_state_legal_a :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_state inside {FrameIdle, FrameOpen, FrameDiscard});
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_open   <= 1'b0;
+      headers_owed <= 0;
+    end else begin
+      if (token_valid) begin
+        token_open <= token.kind != TokenTrailer;
+      end
+      headers_owed <= headers_owed + 32'(bind_push) - 32'(token_header);
+    end
+  end
+
+  token_framing_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    token_valid |-> (token.kind == TokenHeader) == !token_open);
+
+  // A header token for each bind request, the rest still queued as work orders
+  header_after_bind_a :
+  assert property (@(posedge clk) disable iff (!rst_n) token_header |-> headers_owed != 0);
+
+  headers_queued_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    headers_owed <= 32'(cmd_count) + 32'(token_header));
 `endif
 
 endmodule

@@ -1,13 +1,13 @@
-// 16-to-66-bit gearbox
+// Link gearbox
 //
 // Link words are appended behind the bits still held, and a block is taken from the bottom
-// once 66 bits are there. A slip request makes the next block start one bit later, which
-// drops that bit from the stream. Words with link_valid low add nothing.
+// once a block's bits are there. A slip request makes the next block start one bit later,
+// which drops that bit from the stream. Words with link_valid low add nothing.
 module gld_gearbox
   import gld_pkg::*;
 (
     input  logic              clk,
-    // The assertions sample rst_n in their disable, which lint takes for a synchronous use
+    // Reset in assertion disables
     // verilator lint_off SYNCASYNCNET
     input  logic              rst_n,
     // verilator lint_on SYNCASYNCNET
@@ -19,7 +19,7 @@ module gld_gearbox
     output logic [BlockW-1:0] raw_block
 );
 
-  // A slip pending at a fill of 66 can add one more word before the block is taken
+  // A slip pending at a full block can add one more word before the block is taken
   localparam int unsigned HoldW = BlockW + LinkW;
   localparam int unsigned FillW = $clog2(HoldW + 1);
   localparam logic [FillW-1:0] BlockBits = FillW'(BlockW);
@@ -53,8 +53,7 @@ module gld_gearbox
     end
   end
 
-  // Word append behind the kept bits
-  // Bits above the fill are don't-care, so the kept bits are masked
+  // Word append, kept bits masked
   always_comb begin
     kept_mask   = ~({HoldW{1'b1}} << kept_fill);
     word_placed = HoldW'(link_data) << kept_fill;
@@ -101,7 +100,7 @@ module gld_gearbox
   fill_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) fill <= FillW'(HoldW));
 
-  // Blocks are at least four cycles apart, so a slip always lands before the next block
+  // One slip per block
   slip_single_a :
   assert property (@(posedge clk) disable iff (!rst_n) slip |-> !slip_pending && !take);
 

@@ -1,6 +1,6 @@
 // Per-chip link front end
 //
-// The gearbox cuts 66-bit blocks out of the 16-bit word stream, the lock logic finds the
+// The gearbox cuts blocks out of the link word stream, the lock logic finds the
 // block boundary from the sync headers, and the descrambler restores the payload. Blocks
 // are handed on only while locked, two cycles after the word that completes them.
 module gld_link_frontend
@@ -10,7 +10,7 @@ module gld_link_frontend
     parameter type status_t = gld_pkg::gld_link_status_t
 ) (
     input  logic                clk,
-    // The assertions sample rst_n in their disable, which lint takes for a synchronous use
+    // Reset in assertion disables
     // verilator lint_off SYNCASYNCNET
     input  logic                rst_n,
     // verilator lint_on SYNCASYNCNET
@@ -96,8 +96,13 @@ module gld_link_frontend
   block_spacing_a :
   assert property (@(posedge clk) disable iff (!rst_n) block_valid |=> !block_valid);
 
-  no_loss_on_reset_a :
-  assert property (@(posedge clk) disable iff (!rst_n) chip_reset |=> !lock_lost && !locked);
+  // Link word to block, through the gearbox, lock and output stages
+  localparam int unsigned WordToBlock = 3;
+
+  block_after_word_a :
+  assert property (@(posedge clk) disable iff (!rst_n) block_valid |-> $past(
+      link_valid, WordToBlock
+  ));
 `endif
 
 endmodule

@@ -1,9 +1,7 @@
 // Record unpacker
 //
-// Work orders arrive in link order. A data block is appended behind the bits of a record
-// still open from the previous block, and then one record a cycle is cut from the bottom of
-// the work buffer until the block ends: fewer than 23 bits left, a zero hit map, or a record
-// that runs on into the next block. The cycle that ends a block already takes the next order.
+// Cuts one region record a cycle from the data blocks of a fragment, carrying a record that
+// runs over into the next block. The cycle that ends a block already takes the next work order.
 module gld_record_unpacker
   import gld_pkg::*;
   import gld_rx_pkg::*;
@@ -11,7 +9,7 @@ module gld_record_unpacker
     parameter type token_t = gld_pkg::gld_token_t
 ) (
     input  logic                            clk,
-    // The assertions sample rst_n in their disable, which lint takes for a synchronous use
+    // Reset in assertion disables
     // verilator lint_off SYNCASYNCNET
     input  logic                            rst_n,
     // verilator lint_on SYNCASYNCNET
@@ -34,14 +32,16 @@ module gld_record_unpacker
   localparam int unsigned HitCountW = $clog2(HitMapW + 1);
   localparam int unsigned TotShift = $clog2(TotW);
   localparam logic [HitCountW-1:0] HitCountMax = '1;
-  localparam int unsigned Pairs = HitMapW / 2;
+  localparam int unsigned PixelsPerStage = 2;
+  localparam int unsigned Pairs = HitMapW / PixelsPerStage;
 
-  // Hit count as a tree of pair sums
+  // Hit count tree
   function automatic logic [HitCountW-1:0] count_hits(input logic [HitMapW-1:0] map);
     logic [HitCountW-1:0] pair_sums[Pairs];
     logic [HitCountW-1:0] total;
     for (int unsigned pair = 0; pair < Pairs; pair++) begin
-      pair_sums[pair] = HitCountW'(map[2*pair]) + HitCountW'(map[2*pair+1]);
+      pair_sums[pair] = HitCountW'(map[PixelsPerStage*pair])
+          + HitCountW'(map[PixelsPerStage*pair+1]);
     end
     for (int unsigned span = 1; span < Pairs; span = span * 2) begin
       for (int unsigned pair = 0; pair + span < Pairs; pair = pair + 2 * span) begin
@@ -52,7 +52,7 @@ module gld_record_unpacker
     return total;
   endfunction
 
-  // Work buffer, the current record starts at bit 0 and bits from fill up are zero
+  // Work buffer
   logic [UnpackW-1:0] work;
   logic [UnpackCountW-1:0] fill;
   logic running;
@@ -106,13 +106,13 @@ module gld_record_unpacker
   assign runs_over = (hits > hits_room);
   assign work_after_slot = work >> SlotW;
 
-  // ToTs shifted out two pixels a stage, each stage set by its own hit map bits
+  // ToT shift, two pixels a stage
   always_comb begin
     work_after_record = work_after_slot;
     for (int unsigned pair = 0; pair < Pairs; pair++) begin
-      case (hit_map[2*pair+:2])
-        2'b00:   work_after_record = work_after_record;
-        2'b11:   work_after_record = work_after_record >> (2 * TotW);
+      case (hit_map[PixelsPerStage*pair+:PixelsPerStage])
+        {PixelsPerStage{1'b0}} : work_after_record = work_after_record;
+        {PixelsPerStage{1'b1}} : work_after_record = work_after_record >> (PixelsPerStage * TotW);
         default: work_after_record = work_after_record >> TotW;
       endcase
     end
@@ -133,7 +133,7 @@ module gld_record_unpacker
     end
   end
 
-  // ToT fields spread to one nibble per pixel
+  // ToT expansion
   always_comb begin
     for (int unsigned pixel = 0; pixel < HitMapW; pixel++) begin
       automatic logic [HitMapW-1:0] below = ~({HitMapW{1'b1}} << pixel);
@@ -308,7 +308,7 @@ module gld_record_unpacker
 `endif
 
   initial begin
-    assert (((1 << TotShift) == TotW) && (HitMapW % 2 == 0))
+    assert (((1 << TotShift) == TotW) && (PixelsPerStage == 2) && (HitMapW % PixelsPerStage == 0))
     else $fatal(1, "gld_record_unpacker shifts by whole ToT fields, two pixels a stage");
   end
 

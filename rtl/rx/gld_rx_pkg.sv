@@ -1,4 +1,4 @@
-// Receive path types shared by the fragment parser and its record unpacker
+// Receive path types
 package gld_rx_pkg;
 
   import gld_pkg::*;
@@ -8,17 +8,19 @@ package gld_rx_pkg;
   localparam int unsigned UnpackW = CarryMaxW + PayloadW;
   localparam int unsigned UnpackCountW = $clog2(UnpackW + 1);
 
-  // Control block fields, payload bit positions
+  // Control block fields
   localparam int unsigned TypeLsb = 0;
+  localparam int unsigned BlockTypeW = $bits(gld_block_type_e);
   localparam int unsigned HeaderTagLsb = 8;
   localparam int unsigned HeaderBcidLsb = 16;
   localparam int unsigned TrailerCountLsb = 8;
   localparam int unsigned TrailerTagLsb = 24;
   localparam int unsigned TrailerCrcLsb = 32;
+  localparam int unsigned TrailerCrcW = 32;
   localparam int unsigned ReadbackAddrLsb = 8;
   localparam int unsigned ReadbackDataLsb = 32;
 
-  // Work orders from the block decoder to the unpacker, in link order
+  // Unpacker work orders
   typedef enum logic [2:0] {
     CmdHeader      = 3'd0,
     CmdData        = 3'd1,
