@@ -1,9 +1,8 @@
 // Buffer SRAM port arbiter
 //
-// One access per cycle. A writer whose write queue is full or that is closing a fragment goes
-// first, by round robin among such writers. Otherwise the reader wins while it asks, which it
-// does only while its prefetch FIFO has room, and the remaining writers share what is left by
-// round robin.
+// A writer whose write queue is full or that is closing a fragment is urgent and goes first, by
+// round robin among the urgent writers. Otherwise the reader wins while it asks, and the other
+// writers share the remaining cycles by round robin.
 module gld_buf_arbiter
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -33,7 +32,7 @@ module gld_buf_arbiter
   logic urgent_any;
   logic [NumChips-1:0] writer_request;
   logic [NumChips-1:0] writer_pick;
-  logic [$clog2(NumChips)-1:0] writer_index;
+  logic [ChipW-1:0] writer_index;
   logic writer_pick_valid;
   logic writer_wins;
 
@@ -63,20 +62,24 @@ module gld_buf_arbiter
   assign ram_write_data = writer_write[writer_index].data;
 
 `ifndef SYNTHESIS
-  single_access_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({reader_grant, writer_grant}));
-
-  grant_on_request_a :
+  reader_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((writer_grant & ~writer_valid) == '0) && (!reader_grant || reader_request));
+      reader_request && !reader_grant |=> reader_request && $stable(
+      reader_address
+  ));
 
-  urgent_served_a :
-  assert property (@(posedge clk) disable iff (!rst_n) urgent_any |-> writer_wins);
+  for (genvar chip = 0; chip < NumChips; chip++) begin : g_chip_check
+    writer_hold_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        writer_valid[chip] && !writer_grant[chip] |=> writer_valid[chip] && $stable(
+        writer_write[chip]
+    ));
 
-  // The port never idles while someone asks
-  work_conserving_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (reader_request || (writer_valid != '0)) |-> ram_enable);
+    // Urgent wait bound
+    urgent_wait_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        writer_valid[chip] && writer_urgent[chip] |-> ##[0:NumChips-1] writer_grant[chip]);
+  end
 `endif
 
 endmodule

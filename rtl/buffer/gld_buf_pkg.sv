@@ -13,7 +13,12 @@ package gld_buf_pkg;
   localparam int unsigned PageLaneW = $clog2(PageLanes);
   localparam int unsigned UpShift = $clog2(UpW);
   localparam int unsigned FragBitsW = FragWordsW + UpShift;
-  localparam int unsigned CreditW = CreditDepthW + 9 + 1;
+
+  // Share credit in sixteenths of a bit
+  localparam int unsigned CreditFracW = 4;
+  localparam int unsigned CreditDepthShift = UpShift + CreditFracW;
+  localparam int unsigned CreditSignW = 1;
+  localparam int unsigned CreditW = CreditDepthW + CreditDepthShift + CreditSignW;
 
   // Descriptor size limit
   localparam logic [FragBitsW-1:0] MaxFragBits = FragBitsW'(((1 << FragWordsW) - 1) * UpW);
@@ -41,7 +46,7 @@ package gld_buf_pkg;
     logic charged;
   } gld_page_free_t;
 
-  // Page of a chain waiting to be read, lanes minus one in the page
+  // Chain page to read
   typedef struct packed {
     logic [PageW-1:0] page;
     logic [ChipW-1:0] owner;

@@ -1,9 +1,8 @@
 // Descriptor store
 //
-// The writers' done requests drain by round robin into a RAM addressed by entry and chip, and
-// each done goes to the table on the edge after its descriptor is written, so the table can
-// never mark a chip done before the descriptor is readable. Descriptor reads answer exactly
-// two cycles after the request.
+// Done requests drain by round robin into a RAM addressed by entry and chip. Each done reaches
+// the table on the edge after its descriptor is written, which keeps the table from marking a
+// chip done before the descriptor can be read.
 module gld_desc_store
   import gld_pkg::*;
 #(
@@ -34,6 +33,7 @@ module gld_desc_store
   localparam int unsigned DescW = $bits(desc_t);
   localparam int unsigned DescAddrW = EntryW + ChipW;
   localparam int unsigned DescDepth = Entries * NumChips;
+  localparam int unsigned ReadLatency = 2;
 
   logic [ChipW-1:0] grant_index;
   logic grant_valid;
@@ -61,7 +61,7 @@ module gld_desc_store
   assign write_address = {done_request_entry[grant_index], grant_index};
   assign read_address = {desc_req.entry, desc_req.chip};
 
-  // A read of the descriptor being written takes the write data instead
+  // Read-during-write bypass
   assign collision = grant_valid && (write_address == read_address);
   assign read_enable = desc_req_valid && !collision;
 
@@ -108,11 +108,40 @@ module gld_desc_store
   end
 
 `ifndef SYNTHESIS
-  done_after_write_a :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_valid |=> done_valid);
+  // Descriptors written so far
+  desc_t written_desc[DescDepth];
+  logic [DescDepth-1:0] written_valid;
+  desc_t expected_desc;
+  logic expected_known;
+  logic [DescAddrW-1:0] done_address;
 
-  done_only_after_write_a :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> $past(grant_valid));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_valid <= '0;
+    end else if (grant_valid) begin
+      written_valid[write_address] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_valid) begin
+      written_desc[write_address] <= done_request_desc[grant_index];
+    end
+  end
+
+  assign expected_desc  = collision ? done_request_desc[grant_index] : written_desc[read_address];
+  assign expected_known = collision || written_valid[read_address];
+  assign done_address   = {done.entry, done.chip};
+
+  // Done names the chip granted
+  done_matches_grant_a :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> $past(
+      done_request_valid & done_request_ready
+  ) == (NumChips'(1) << done.chip));
+
+  // Done descriptor readable
+  done_readable_a :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> written_valid[done_address]);
 
   request_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -123,8 +152,12 @@ module gld_desc_store
       done_request_valid & ~done_request_ready
   )));
 
-  response_latency_a :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_req_valid |-> ##2 desc_rsp_valid);
+  // Response is the last descriptor written
+  response_data_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_req_valid && expected_known |-> ##ReadLatency desc_rsp_valid && (desc_rsp == $past(
+      expected_desc, ReadLatency
+  )));
 `endif
 
 endmodule

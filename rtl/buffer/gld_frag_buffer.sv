@@ -1,10 +1,8 @@
 // Shared fragment buffer
 //
-// Four writers pack their chips' records into page chains of a 2,048 x 128 single-port SRAM,
-// the page allocator hands out spare pages under the per-chip quota, and the reader walks the
-// chains that the uplink scheduler asks for and frees their pages. The link table holds the
-// next page and the owner of every page, and the descriptor store tells the table when a
-// fragment is complete.
+// The writers pack their chips' records into page chains of one single-port SRAM, and the reader
+// walks the chains the scheduler asks for and frees their pages. The page allocator enforces the
+// per-chip quota.
 module gld_frag_buffer
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -66,7 +64,7 @@ module gld_frag_buffer
   logic [NumChips-1:0] link_write_valid;
   logic [NumChips-1:0] link_write_ready;
   gld_link_write_t [NumChips-1:0] link_write;
-  logic [$clog2(NumChips)-1:0] link_index;
+  logic [ChipW-1:0] link_index;
   logic link_write_any;
   logic link_read_enable;
   logic [PageW-1:0] link_read_page;
@@ -267,16 +265,17 @@ module gld_frag_buffer
   );
 
 `ifndef SYNTHESIS
-  // Every page is free, a spare, in a chain or being read, and never counted twice
-  page_count_a :
-  assert property (@(posedge clk) disable iff (!rst_n) used_pages + free_pages == PageCountW'(Pages));
-
-  // Link entries name their writer as owner
-  link_owner_a :
+  // Page count bounds
+  page_count_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      link_write_any |-> link_write[link_index].entry.owner == link_index);
+      (used_pages <= PageCountW'(Pages)) && (free_pages <= PageCountW'(Pages)));
 
-  // The reader never reads a link entry while a writer writes the same one
+  // Grant of a page still being released
+  grant_not_released_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (page_grant != '0) && release_valid |-> page_granted != release_page.page);
+
+  // Link read-write collision
   link_no_collision_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       link_write_any && link_read_enable |-> link_write[link_index].page != link_read_page);

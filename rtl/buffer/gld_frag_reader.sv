@@ -1,10 +1,8 @@
 // Fragment reader
 //
-// A walker follows the page chain of each read command through the link table and queues the
-// pages with their owner and the number of 32-bit words each holds. A fetcher reads their
-// buffer words into a prefetch FIFO, releasing every page once its last word has been read,
-// and the output stage hands the words out one at a time. Commands queue up behind each other,
-// so the words of the next fragment follow without a gap.
+// A walker follows each command's page chain through the link table, and a fetcher reads the
+// pages' words and frees each page after its last word. Commands queue behind each other to keep
+// the next fragment's words back to back.
 module gld_frag_reader
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -84,7 +82,7 @@ module gld_frag_reader
   logic [PrefetchCountW-1:0] prefetch_count;
   logic [LaneW-1:0] out_lane;
 
-  // Chain walker, one link read every other cycle, which a page of 16 words easily covers
+  // Chain walker, two cycles a page
   assign read_cmd_ready = (walk_state == WalkIdle);
   assign command_accept = read_cmd_valid && read_cmd_ready;
   assign link_read_enable = command_accept || (walk_state == WalkRead);
@@ -176,7 +174,7 @@ module gld_frag_reader
   assign release_valid = release_pending;
   assign release_page = release_pending_page;
 
-  // Prefetch FIFO, SRAM read data straight into its flops
+  // Prefetch FIFO
   assign prefetch_in.last_lane = inflight_last_lane;
   assign prefetch_in.data = buf_read_data;
 
@@ -195,9 +193,9 @@ module gld_frag_reader
       .count    (prefetch_count)
   );
 
-  // Output, one 32-bit lane a cycle
+  // Output lanes
   assign read_valid = prefetch_valid;
-  assign read_data = prefetch_head.data[32'(out_lane)*UpW+:UpW];
+  assign read_data = prefetch_head.data[int'(out_lane)*UpW+:UpW];
   assign prefetch_pop = read_valid && read_ready && (out_lane == prefetch_head.last_lane);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -209,10 +207,16 @@ module gld_frag_reader
   end
 
 `ifndef SYNTHESIS
-  page_queue_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(page_count) <= PageQueueDepth);
+  // Prefetch room bound
+  prefetch_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(prefetch_count) + 32'(read_inflight) <= PrefetchDepth);
 
-  // The scheduler never asks for an empty fragment
+  // Page kept queued until its last word
+  page_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_word != '0 |-> page_count != '0);
+
+  // No empty command
   no_empty_command_a :
   assert property (@(posedge clk) disable iff (!rst_n) read_cmd_valid |-> read_cmd.words != '0);
 
@@ -234,9 +238,11 @@ module gld_frag_reader
   grant_on_request_a :
   assert property (@(posedge clk) disable iff (!rst_n) buf_read_grant |-> buf_read_request);
 
-  release_not_overwritten_a :
+  release_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      page_pop |-> !release_pending || release_ready);
+      release_valid && !release_ready |=> release_valid && $stable(
+      release_page
+  ));
 
   lane_in_word_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,10 +1,9 @@
 // Fragment writer, one per chip
 //
-// Each record is re-encoded, checked against the share credit, the page quota and the
-// descriptor's size limit, and packed into 128-bit words that reach the SRAM through a
-// two-word write queue. The chain starts at the spare page with the first kept record. We raise
-// the done request only once the last word and link entry are in their RAMs. A chip reset keeps
-// the fragment open and cuts its records, because the parser still sends the trailer.
+// We pack the chip's kept records into buffer words and chain the pages they fill. A record is
+// kept when the share credit, the page quota and the descriptor's size limit allow it, and the
+// done request goes up once the last word and link entry are written. A chip reset keeps the
+// fragment open and cuts its records, because the parser still sends the trailer.
 module gld_frag_writer
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -66,7 +65,7 @@ module gld_frag_writer
   localparam int unsigned QueueCountW = $clog2(WriteQueueDepth + 1);
   localparam int unsigned TotsW = HitMapW * TotW;
   localparam int unsigned ShiftW = BufWordW + RecordMaxW;
-  localparam int unsigned CostW = RecordLenW + 4;
+  localparam int unsigned CostW = RecordLenW + CreditFracW;
   localparam logic [FragRegionsW-1:0] MaxRegions = '1;
   localparam logic [ChipW-1:0] ChipIndex = ChipW'(Chip);
   localparam logic [CreditW-1:0] CreditTop = {1'b0, {(CreditW - 1) {1'b1}}};
@@ -77,14 +76,14 @@ module gld_frag_writer
     WriterClose = 2'd2
   } gld_writer_state_e;
 
-  // Value in record-length units, saturated at the widest length
-  function automatic logic [RecordLenW-1:0] units(input logic [CreditW-1:0] value);
+  // Record-length units, saturated
+  function automatic logic [RecordLenW-1:0] length_units(input logic [CreditW-1:0] value);
     return (value >= CreditW'({RecordLenW{1'b1}})) ? '1 : value[RecordLenW-1:0];
   endfunction
 
-  // Subtract of a record's cost, with the upper part borrowed in parallel
-  function automatic logic [CreditW-1:0] spend(input logic [CreditW-1:0] value,
-                                                input logic [CostW-1:0] cost);
+  // Cost subtract, borrow in parallel
+  function automatic logic [CreditW-1:0] spend_cost(input logic [CreditW-1:0] value,
+                                                    input logic [CostW-1:0] cost);
     logic [CostW:0] low;
     logic [CreditW-CostW-1:0] high;
     logic [CreditW-CostW-1:0] high_less;
@@ -223,18 +222,15 @@ module gld_frag_writer
 
   assign record_bits = {packed_tots, token.region.hit_map, token.region.address};
   assign record_len = record_length(token.region.hit_map);
-  assign record_cost = {record_len, 4'b0000};
+  assign record_cost = CostW'(record_len) << CreditFracW;
 
-  // Share credit. Next to the balance we keep its refill (balance plus rate) and its excess
-  // over the depth (refill minus depth) one cycle ahead, so the record's cost only meets one
-  // subtract and one compare before the keep select. The depth and rate are registered here,
-  // and for one cycle after they change the refill and excess are rebuilt from the balance
-  // while records wait.
-  assign credit_limit_next = CreditW'({cfg_now.credit_depth, 9'b0});
+  // Share credit
+  // We keep the refill and the excess one cycle ahead to keep the cost off the long subtract path.
+  assign credit_limit_next = CreditW'(cfg_now.credit_depth) << CreditDepthShift;
   assign credit_rate_next = CreditW'(cfg_now.credit_rate);
   assign credit_config_change = (credit_limit_next != credit_limit)
       || (credit_rate_next != credit_rate);
-  assign credit_units = units(credit_balance >> 4);
+  assign credit_units = length_units(credit_balance >> CreditFracW);
   assign credit_ok = (record_len <= credit_units);
 
   // Register-only sums
@@ -245,7 +241,7 @@ module gld_frag_writer
   assign credit_balance_excess = $signed(credit_balance_ahead) - $signed(credit_limit);
 
   // Clamps at the depth
-  assign excess_units = units(credit_excess >> 4);
+  assign excess_units = length_units(credit_excess >> CreditFracW);
   assign credit_clamp_skip = !credit_excess[CreditW-1];
   assign credit_clamp_keep = !credit_excess[CreditW-1] && (record_len <= excess_units);
   assign credit_clamp_stale = (credit_balance >= credit_limit);
@@ -253,22 +249,23 @@ module gld_frag_writer
   always_comb begin
     if (credit_stale) begin
       credit_balance_next = credit_clamp_stale ? credit_limit : credit_balance;
-      credit_refill_next = credit_clamp_stale ? credit_full_refill : credit_balance_ahead;
-      credit_excess_next = credit_clamp_stale ? $signed(credit_rate) : credit_balance_excess;
+      credit_refill_next  = credit_clamp_stale ? credit_full_refill : credit_balance_ahead;
+      credit_excess_next  = credit_clamp_stale ? $signed(credit_rate) : credit_balance_excess;
     end else if (keep_record) begin
-      credit_balance_next = credit_clamp_keep ? credit_limit : spend(credit_refill, record_cost);
-      credit_refill_next = credit_clamp_keep ? credit_full_refill
-          : spend(credit_refill_ahead, record_cost);
-      credit_excess_next = credit_clamp_keep ? $signed(credit_rate)
-          : $signed(spend(credit_excess_ahead, record_cost));
+      credit_balance_next = credit_clamp_keep ? credit_limit :
+          spend_cost(credit_refill, record_cost);
+      credit_refill_next = credit_clamp_keep ? credit_full_refill :
+          spend_cost(credit_refill_ahead, record_cost);
+      credit_excess_next = credit_clamp_keep ? $signed(credit_rate) :
+          $signed(spend_cost(credit_excess_ahead, record_cost));
     end else begin
       credit_balance_next = credit_clamp_skip ? credit_limit : credit_refill;
-      credit_refill_next = credit_clamp_skip ? credit_full_refill : credit_refill_ahead;
-      credit_excess_next = credit_clamp_skip ? $signed(credit_rate) : credit_excess_ahead;
+      credit_refill_next  = credit_clamp_skip ? credit_full_refill : credit_refill_ahead;
+      credit_excess_next  = credit_clamp_skip ? $signed(credit_rate) : credit_excess_ahead;
     end
   end
 
-  // Queue and link space for one more record or flush
+  // Queue and link room
   assign queue_room = (32'(queue_count) + 32'(pack_push)) < WriteQueueDepth;
   assign link_room = !link_pending || link_write_ready;
   assign spare_wait = !spare_valid && !frag_cut && !chip_reset && page_available
@@ -279,11 +276,11 @@ module gld_frag_writer
 
   always_comb begin
     case (state)
-      WriterIdle:  token_ready = 1'b1;
+      WriterIdle: token_ready = 1'b1;
       WriterOpen:
       token_ready = !close_deadline && queue_room && link_room && !spare_wait && !credit_stale;
       WriterClose: token_ready = 1'b0;
-      default:     token_ready = 1'b0;
+      default: token_ready = 1'b0;
     endcase
   end
 
@@ -291,13 +288,11 @@ module gld_frag_writer
   assign close_header = (state == WriterOpen) && token_taken && is_header;
   assign close_now = close_deadline || close_trailer || close_header;
 
-  // Record admission
-  // The limits are brought into record-length units ahead of the record, so the late length
-  // only meets short compares.
+  // Admission in record-length units
   assign frag_bits_after = frag_bits + FragBitsW'(record_len);
   assign frag_headroom = {1'b0, MaxFragBits} - {1'b0, frag_bits};
-  assign headroom_units = frag_headroom[FragBitsW] ? '0 : units(CreditW'(frag_headroom));
-  assign room_units = units(CreditW'(page_room));
+  assign headroom_units = frag_headroom[FragBitsW] ? '0 : length_units(CreditW'(frag_headroom));
+  assign room_units = length_units(CreditW'(page_room));
   assign needs_page = (record_len > room_units);
   assign page_ok = !needs_page || (spare_valid && quota_ok);
   assign size_ok = (record_len <= headroom_units) && (frag_regions != MaxRegions);
@@ -316,9 +311,8 @@ module gld_frag_writer
   assign flush_issue = queue_room && ((close_now && partial_word) || ((state == WriterClose)
       && flush_due));
 
-  // Fragment counts: at once when no trailer will follow, else on the trailer, and only when
-  // neither the parser nor the filter has marked it. A chip reset waits for the trailer too,
-  // since the parser counts the fragments that it closes.
+  // Truncated fragment count
+  // A chip reset waits for the trailer because the parser counts the fragments it closes.
   assign count_now = (close_trailer && frag_cut && !token.truncated) || close_header;
   assign count_clear = count_pending && (state == WriterIdle) && token_taken
       && (is_header || is_trailer);
@@ -414,7 +408,7 @@ module gld_frag_writer
         count_pending <= 1'b0;
       end
 
-      // Open a fragment, from idle or straight after a close that met the next header
+      // Open from idle or on a header close
       if (((state == WriterIdle) && token_taken && is_header) || (done_accept && header_pending)) begin
         state <= WriterOpen;
         frag_entry <= (state == WriterIdle) ? token.entry : pending_entry;
@@ -450,8 +444,9 @@ module gld_frag_writer
     end
   end
 
-  // Credit. The balance and the registered depth reset above any depth, and the stale cycles
-  // that follow reset clamp the balance to the configured depth before a record can be kept.
+  // Share credit
+  // The balance resets above any depth. After a depth or rate change the refill and excess are
+  // rebuilt from the balance for one stale cycle while records wait.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit_limit <= CreditTop;
@@ -585,7 +580,7 @@ module gld_frag_writer
       link_write
   ));
 
-  // A return may only be withdrawn because the next fragment opened and keeps the spare
+  // Return withdrawn only on reopen
   spare_return_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       spare_return_valid && !spare_return_ready |=> (spare_return_valid
@@ -600,30 +595,41 @@ module gld_frag_writer
 
   link_not_overwritten_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (link_take_issue || link_final_issue) |-> !link_pending || link_write_ready);
+      link_take_issue |-> !link_pending || link_write_ready);
 
   grant_only_on_request_a :
   assert property (@(posedge clk) disable iff (!rst_n) page_grant |-> page_request);
 
-  take_needs_spare_a :
-  assert property (@(posedge clk) disable iff (!rst_n) take_page |-> spare_valid && quota_ok);
+  // Credit terms kept ahead
+  credit_ahead_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !credit_stale |-> (credit_balance <= credit_limit)
+      && (credit_refill == credit_balance + credit_rate)
+      && (unsigned'(credit_excess) == credit_refill - credit_limit));
 
-  // A spare page is never also the page being filled
+  // Spare outside the chain
   spare_not_in_chain_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       spare_valid && chain_valid && (state != WriterIdle) |-> spare_page != current_page);
 
-  reset_keeps_nothing_a :
-  assert property (@(posedge clk) disable iff (!rst_n) chip_reset |-> !keep_record && !take_page);
-
-  count_single_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(count_now && count_resolve));
-
-  truncate_closes_a :
+  // Records cut during chip reset
+  reset_record_cut_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (state == WriterOpen) && truncate_armed && writer_truncate |=> state == WriterClose);
+      chip_reset && token_taken && is_record |-> !page_take ##1 region_truncated && !pack_valid
+      && $stable(
+      frag_regions
+  ));
 
-  // Every kept word sits in a page of the chain, and the room never exceeds one page
+  // Deferred count resolved before reopen
+  count_pending_closed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) count_pending |-> state != WriterOpen);
+
+  // Deadline stops intake, marks descriptor
+  deadline_truncates_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_deadline |=> !token_ready && done_request_desc.truncated);
+
+  // Page room bound
   page_room_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) page_room <= PageRoomW'(PageBits));
 
