@@ -1,11 +1,8 @@
 // Chip health monitor
 //
-// Each chip is normal, suspect, quarantined or resyncing. Health errors open a
-// window of HEALTH.WINDOW cycles, and ERRORS of them in one window, a lock loss
-// lasting LOCK_LOSS_LIMIT cycles, a slip or a forced quarantine take the chip
-// out. A quarantined chip asks for a resync and, once its first header matches
-// exactly one of the 16 most recent triggers by BCID, rejoins with the tag
-// offset learned from that trigger.
+// A chip is taken out after too many health errors in a window, a long lock loss, a slip
+// or a forced quarantine. A quarantined chip asks for a resync and rejoins when its first
+// header matches a single recent trigger by BCID.
 module gld_chip_health
   import gld_pkg::*;
 #(
@@ -53,9 +50,9 @@ module gld_chip_health
 
   localparam int unsigned ErrorSources = 6;
   localparam int unsigned ErrorW = $clog2(ErrorSources + 1);
-  localparam int unsigned WindowErrorW = 5;
-  localparam int unsigned WindowW = 16;
-  localparam int unsigned LockTimerW = 16;
+  localparam int unsigned WindowErrorW = $bits(cfg_now.health_errors) + 1;
+  localparam int unsigned WindowW = $bits(cfg_now.health_window);
+  localparam int unsigned LockTimerW = $bits(cfg_now.lock_loss_limit);
   localparam int unsigned History = 16;
   localparam int unsigned HistoryW = $clog2(History);
 
@@ -79,7 +76,7 @@ module gld_chip_health
 
   // Trigger history, newest in slot 0
   logic [History-1:0] history_valid_q;
-  logic [History-1:0][TagW-1:0] history_low_q;
+  logic [History-1:0][TagW-1:0] history_tag_q;
   logic [History-1:0][BcidW-1:0] history_bcid_q;
   logic [History-1:0] history_match;
   logic [HistoryW-1:0] history_index;
@@ -164,10 +161,10 @@ module gld_chip_health
 
   always_ff @(posedge clk) begin
     if (trigger_valid) begin
-      history_low_q[0]  <= trigger.l1id[TagW-1:0];
+      history_tag_q[0]  <= trigger.l1id[TagW-1:0];
       history_bcid_q[0] <= trigger.bcid;
       for (int unsigned i = 1; i < History; i++) begin
-        history_low_q[i]  <= history_low_q[i-1];
+        history_tag_q[i]  <= history_tag_q[i-1];
         history_bcid_q[i] <= history_bcid_q[i-1];
       end
     end
@@ -207,7 +204,7 @@ module gld_chip_health
             health_d[c] = HealthQuarantined;
             hold_d[c]   = 1'b0;
           end else if (age >= cfg_now.health_window) begin
-            // Window closed: a quiet one ends suspicion, otherwise a new one opens
+            // Window closed
             health_d[c] = (total == '0) ? HealthNormal : HealthSuspect;
             window_age_d[c] = '0;
             window_errors_d[c] = '0;
@@ -258,7 +255,7 @@ module gld_chip_health
         resync_q[c] <= (health_d[c] == HealthResyncing) && (health_q[c] != HealthResyncing);
         quarantine_q[c] <= (health_d[c] == HealthQuarantined) && (health_q[c] != HealthQuarantined);
         if (rejoin[c]) begin
-          tag_offset_q[c] <= header_tag - history_low_q[history_index];
+          tag_offset_q[c] <= header_tag - history_tag_q[history_index];
         end
       end
     end
@@ -277,24 +274,52 @@ module gld_chip_health
   end
 
 `ifndef SYNTHESIS
+  // Trigger history hits, counted apart from the rejoin decode
+  int unsigned history_hits;
+
+  always_comb begin
+    history_hits = 0;
+    for (int unsigned i = 0; i < History; i++) begin
+      if (history_valid_q[i] && (history_bcid_q[i] == header_bcid)) begin
+        history_hits++;
+      end
+    end
+  end
+
   for (genvar c = 0; c < NumChips; c++) begin : g_chip_check
-    // A resync request is one cycle long and comes with the resyncing state
-    resync_pulse_a :
+    // Resync request on leaving quarantine
+    resync_request_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        resync_req[c] |-> (health_q[c] == HealthResyncing) && !$past(
-        resync_req[c]
+        resync_req[c] |-> (health_q[c] == HealthResyncing) && $past(
+        health_q[c] == HealthQuarantined
     ));
 
-    // A forced chip stays out
-    forced_out_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        force_quarantine[c] |=> health_q[c] == HealthQuarantined);
+    // Rejoin on a locked chip's header with one history hit
+    rejoin_checked_a :
+    assert property (@(posedge clk) disable iff (!rst_n) (health_q[c] == HealthNormal) && $past(
+        health_q[c] == HealthResyncing
+    ) |-> $past(
+        link_status[c].locked && header_valid && (header_chip == ChipW'(c)) && (history_hits == 1)
+    ));
 
-    // Only a rejoin brings a chip back from resyncing
-    rejoin_only_a :
+    // Legal transitions
+    transition_a :
+    assert property (@(posedge clk) disable iff (!rst_n) (health_q[c] != $past(
+        health_q[c]
+    )) |-> (health_q[c] == HealthQuarantined) || ((health_q[c] == HealthResyncing) && $past(
+        health_q[c] == HealthQuarantined
+    )) || ((health_q[c] == HealthSuspect) && $past(
+        health_q[c] == HealthNormal
+    )) || ((health_q[c] == HealthNormal) && $past(
+        health_q[c] != HealthQuarantined
+    )));
+
+    // Quarantine count on entry only
+    quarantine_edge_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (health_q[c] == HealthResyncing) && !force_quarantine[c] && !rejoin[c]
-        |=> health_q[c] == HealthResyncing);
+        quarantine_count[c] |-> (health_q[c] == HealthQuarantined) && $past(
+        health_q[c] != HealthQuarantined
+    ));
   end
 `endif
 

@@ -2,7 +2,7 @@
 //
 // Holds the event table, the matcher that binds fragment headers to its
 // entries, and the chip health monitor. Triggers allocate entries, headers are
-// matched and applied by the table four cycles after they are taken, and
+// applied by the table a fixed number of cycles after they are taken, and
 // complete entries leave in order towards the uplink scheduler.
 module gld_event_core
   import gld_pkg::*;
@@ -23,11 +23,11 @@ module gld_event_core
     /* verilator lint_on SYNCASYNCNET */
 
     // Configuration
-    input  cfg_t [1:0] cfg_epoch,
-    input  cfg_t       cfg_now,
-    input  logic       commit_request,
-    output logic       epoch,
-    output logic       old_epoch_open,
+    input  cfg_t [Epochs-1:0] cfg_epoch,
+    input  cfg_t              cfg_now,
+    input  logic              commit_request,
+    output logic              epoch,
+    output logic              old_epoch_open,
 
     // Triggers
     input logic trigger_valid,
@@ -217,7 +217,7 @@ module gld_event_core
       .quarantine_count(quarantine_count)
   );
 
-  // Counter increments of the event core
+  // Counter increments
   always_comb begin
     for (int unsigned c = 0; c < NumChips; c++) begin
       counts[c] = '0;
@@ -232,13 +232,24 @@ module gld_event_core
   end
 
 `ifndef SYNTHESIS
-  trigger_outcome_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      trigger_valid |-> (trigger_accepted ^ trigger_rejected));
+  // Occupancy follows accepts and releases
+  logic release_taken;
 
-  no_outcome_without_trigger_a :
+  assign release_taken = release_valid && release_ready;
+
+  occupancy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> open_entries == $past(
+      open_entries + EntryCountW'(trigger_accepted) - EntryCountW'(release_taken)
+  ));
+
+  // Release hold
+  release_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !trigger_valid |-> !trigger_accepted && !trigger_rejected);
+      release_valid && !release_ready |=> release_valid && $stable(
+      release_event
+  ));
 `endif
 
 endmodule

@@ -1,11 +1,8 @@
 // Event matcher
 //
-// Takes one fragment header a cycle from the four chips by round robin and
-// finds its entry in three register stages: extend the tag to a full L1 ID
-// against the newest trigger, compare it with every open entry, and read the
-// BCIDs of the entry and of the next newer one, while the table reads the
-// entry's chip state. The table classifies and applies the request in the
-// fourth cycle, and the answer goes back to the chip from a register.
+// Binds one fragment header a cycle to its table entry, taking the chips by round robin.
+// We extend the tag to a full L1 ID, compare it with the open entries and read the BCIDs
+// in three register stages, and the table applies the result in the fourth.
 module gld_event_matcher
   import gld_pkg::*;
   import gld_event_pkg::*;
@@ -48,11 +45,11 @@ module gld_event_matcher
     input logic [  L1IdW-1:0]            newest_l1id,
 
     // Apply
-    output logic [EntryW-1:0] lookup_entry,
-    output logic [ ChipW-1:0] lookup_chip,
-    output logic       apply_valid,
-    output apply_req_t apply_req,
-    input  apply_rsp_t apply_rsp,
+    output logic       [EntryW-1:0] lookup_entry,
+    output logic       [ ChipW-1:0] lookup_chip,
+    output logic                    apply_valid,
+    output apply_req_t              apply_req,
+    input  apply_rsp_t              apply_rsp,
 
     // Counter increments
     output logic [NumChips-1:0] count_late,
@@ -75,35 +72,35 @@ module gld_event_matcher
   logic [L1IdW-1:0] extended_l1id;
 
   // Stage 1, extended request
-  logic p1_valid;
-  logic [ChipW-1:0] p1_chip;
-  logic [L1IdW-1:0] p1_l1id;
-  logic [BcidW-1:0] p1_bcid;
-  logic [TagW-1:0] p1_tag;
-  logic p1_excluded;
+  logic stage1_valid;
+  logic [ChipW-1:0] stage1_chip;
+  logic [L1IdW-1:0] stage1_l1id;
+  logic [BcidW-1:0] stage1_bcid;
+  logic [TagW-1:0] stage1_tag;
+  logic stage1_excluded;
 
   // Stage 2, compared
   logic [Entries-1:0] match;
   logic match_hit;
   logic [EntryW-1:0] match_entry;
-  logic p2_valid;
-  logic [ChipW-1:0] p2_chip;
-  logic [L1IdW-1:0] p2_l1id;
-  logic [BcidW-1:0] p2_bcid;
-  logic p2_excluded;
-  logic p2_hit;
-  logic [EntryW-1:0] p2_entry;
-  logic p2_stale;
+  logic stage2_valid;
+  logic [ChipW-1:0] stage2_chip;
+  logic [L1IdW-1:0] stage2_l1id;
+  logic [BcidW-1:0] stage2_bcid;
+  logic stage2_excluded;
+  logic stage2_hit;
+  logic [EntryW-1:0] stage2_entry;
+  logic stage2_stale;
 
   // Stage 3, BCIDs read
   logic [EntryW-1:0] next_entry;
   logic next_allocated;
   logic next_open;
   logic [BcidW-1:0] next_bcid;
-  logic p3_valid;
-  apply_req_t p3_req;
+  logic stage3_valid;
+  apply_req_t stage3_req;
 
-  // Round robin over the chips, one header a cycle
+  // Chip round robin
   gld_rr_arb #(
       .N(NumChips)
   ) u_arb (
@@ -116,7 +113,9 @@ module gld_event_matcher
       .grant_valid(grant_valid)
   );
 
-  // Newest L1 ID with the tag as low byte that is not newer than the newest trigger
+  // Tag extension
+  // We take the newest L1 ID with the tag as its low byte that is not newer than the
+  // newest trigger.
   assign granted = bind_req[grant_chip];
   assign relative_tag = granted.tag - tag_offset[grant_chip];
   assign newest_high = newest_l1id[L1IdW-1:TagW];
@@ -126,27 +125,27 @@ module gld_event_matcher
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p1_valid <= 1'b0;
+      stage1_valid <= 1'b0;
     end else begin
-      p1_valid <= grant_valid;
+      stage1_valid <= grant_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     if (grant_valid) begin
-      p1_chip <= grant_chip;
-      p1_l1id <= extended_l1id;
-      p1_bcid <= granted.bcid;
-      p1_tag <= granted.tag;
-      p1_excluded <= chip_excluded[grant_chip];
+      stage1_chip <= grant_chip;
+      stage1_l1id <= extended_l1id;
+      stage1_bcid <= granted.bcid;
+      stage1_tag <= granted.tag;
+      stage1_excluded <= chip_excluded[grant_chip];
     end
   end
 
-  // Compare with every open entry
+  // Open entry compare
   always_comb begin
     match_entry = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
-      match[e] = entry_open[e] && (entry_l1id[e] == p1_l1id);
+      match[e] = entry_open[e] && (entry_l1id[e] == stage1_l1id);
     end
     for (int unsigned e = Entries; e > 0; e--) begin
       if (match[e-1]) begin
@@ -159,58 +158,59 @@ module gld_event_matcher
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p2_valid <= 1'b0;
+      stage2_valid <= 1'b0;
     end else begin
-      p2_valid <= p1_valid;
+      stage2_valid <= stage1_valid;
     end
   end
 
-  // An entry released after the compare is flagged stale
+  // Stale flag for released entries
   always_ff @(posedge clk) begin
-    if (p1_valid) begin
-      p2_chip <= p1_chip;
-      p2_l1id <= p1_l1id;
-      p2_bcid <= p1_bcid;
-      p2_excluded <= p1_excluded;
-      p2_hit <= match_hit;
-      p2_entry <= match_entry;
-      p2_stale <= release_fire && (head_entry == match_entry);
+    if (stage1_valid) begin
+      stage2_chip <= stage1_chip;
+      stage2_l1id <= stage1_l1id;
+      stage2_bcid <= stage1_bcid;
+      stage2_excluded <= stage1_excluded;
+      stage2_hit <= match_hit;
+      stage2_entry <= match_entry;
+      stage2_stale <= release_fire && (head_entry == match_entry);
     end
   end
 
-  // BCID of the entry and of the next newer open entry, which may be allocated on this edge
-  assign next_entry = p2_entry + 1'b1;
+  // Entry and next BCID
+  // The next entry can be allocated on this edge.
+  assign next_entry = stage2_entry + 1'b1;
   assign next_allocated = allocate && (tail_entry == next_entry);
   assign next_open = (entry_open[next_entry] && (next_entry != tail_entry)) || next_allocated;
   assign next_bcid = next_allocated ? trigger_bcid : entry_bcid[next_entry];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      p3_valid <= 1'b0;
+      stage3_valid <= 1'b0;
     end else begin
-      p3_valid <= p2_valid;
+      stage3_valid <= stage2_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (p2_valid) begin
-      p3_req.chip <= p2_chip;
-      p3_req.l1id <= p2_l1id;
-      p3_req.hit <= p2_hit;
-      p3_req.entry <= p2_entry;
-      p3_req.stale <= p2_stale || (release_fire && (head_entry == p2_entry));
-      p3_req.bcid_match <= (entry_bcid[p2_entry] == p2_bcid);
-      p3_req.slip_match <= next_open && (next_bcid == p2_bcid);
-      p3_req.excluded <= p2_excluded;
+    if (stage2_valid) begin
+      stage3_req.chip <= stage2_chip;
+      stage3_req.l1id <= stage2_l1id;
+      stage3_req.hit <= stage2_hit;
+      stage3_req.entry <= stage2_entry;
+      stage3_req.stale <= stage2_stale || (release_fire && (head_entry == stage2_entry));
+      stage3_req.bcid_match <= (entry_bcid[stage2_entry] == stage2_bcid);
+      stage3_req.slip_match <= next_open && (next_bcid == stage2_bcid);
+      stage3_req.excluded <= stage2_excluded;
     end
   end
 
-  assign lookup_entry = p2_entry;
-  assign lookup_chip = p2_chip;
-  assign apply_valid = p3_valid;
-  assign apply_req   = p3_req;
+  assign lookup_entry = stage2_entry;
+  assign lookup_chip = stage2_chip;
+  assign apply_valid = stage3_valid;
+  assign apply_req = stage3_req;
 
-  // Answer and counters, one cycle after the table applied the request
+  // Answer and counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bind_rsp_valid <= '0;
@@ -244,37 +244,45 @@ module gld_event_matcher
     end
   end
 
-  // Header seen by the health monitor for a rejoin
-  assign header_valid = p1_valid;
-  assign header_chip  = p1_chip;
-  assign header_tag   = p1_tag;
-  assign header_bcid  = p1_bcid;
+  // Header for rejoin
+  assign header_valid = stage1_valid;
+  assign header_chip  = stage1_chip;
+  assign header_tag   = stage1_tag;
+  assign header_bcid  = stage1_bcid;
 
 `ifndef SYNTHESIS
-  // Requests hold until taken
   for (genvar c = 0; c < NumChips; c++) begin : g_chip_check
+    // Request hold
     request_hold_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         bind_req_valid[c] && !bind_req_ready[c] |=> bind_req_valid[c] && $stable(
         bind_req[c]
     ));
 
-    // Exactly one answer per request, a fixed time after it was taken
-    answer_follows_a :
+    // Round robin wait bound
+    request_served_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        bind_req_valid[c] && bind_req_ready[c] |-> ##ApplyLatency bind_rsp_valid[c]);
+        bind_req_valid[c] |-> ##[0:NumChips-1] bind_req_ready[c]);
 
-    answer_requested_a :
-    assert property (@(posedge clk) disable iff (!rst_n) bind_rsp_valid[c] |-> $past(
-        bind_req_valid[c] && bind_req_ready[c], ApplyLatency
-    ));
+    // Excluded chip answered quarantined
+    excluded_quarantined_a :
+    assert property (@(posedge clk) disable iff (!rst_n) bind_rsp_valid[c] && $past(
+        chip_excluded[c], ApplyLatency
+    ) |-> bind_rsp[c].result == BindQuarantined);
   end
 
-  grant_single_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bind_req_ready));
-
-  answer_single_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bind_rsp_valid));
+  // Bound entry against the request
+  // The entry that the table binds must hold the L1 ID of the request, and its low byte must
+  // be the tag the chip sent, less its offset, three cycles earlier.
+  bound_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apply_valid && (apply_rsp.result == BindBound) |-> entry_open[apply_req.entry] &&
+      (entry_l1id[apply_req.entry] == apply_req.l1id) &&
+      (apply_req.l1id[TagW-1:0] == $past(
+      relative_tag, ApplyLatency - 1
+  )) && (apply_req.chip == $past(
+      grant_chip, ApplyLatency - 1
+  )));
 `endif
 
 endmodule

@@ -1,12 +1,15 @@
-// Event core internal formats, matcher to table
+// Event core types
 package gld_event_pkg;
 
   import gld_pkg::*;
 
-  // Free-running time, one bit wider than the timeout
+  // Free-running time
   localparam int unsigned TimeW = TimeoutW + 1;
 
-  // Bind request as the table applies it
+  // Configuration copies
+  localparam int unsigned Epochs = 2;
+
+  // Applied bind request
   typedef struct packed {
     logic [ChipW-1:0] chip;
     logic [L1IdW-1:0] l1id;
@@ -18,7 +21,7 @@ package gld_event_pkg;
     logic excluded;
   } gld_apply_req_t;
 
-  // Merged outcome of one applied request
+  // Bind outcome
   typedef struct packed {
     gld_bind_result_e result;
     logic [EntryW-1:0] entry;

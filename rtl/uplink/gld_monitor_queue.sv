@@ -1,10 +1,8 @@
-// Monitoring class of the uplink: chip readbacks and the periodic status record
+// Uplink monitoring class
 //
-// Each chip's readbacks wait in a queue of four, and a readback that finds its queue full is
-// dropped and counted. The four queues and the status record are served by round robin, one
-// packet at a time, when the formatter takes the offered packet. A status record becomes due
-// every status_period cycles. It captures the status at that moment, and while one is still
-// waiting a later period end only refreshes its contents.
+// Each chip's readbacks wait in a short queue and are dropped and counted when it is full.
+// The queues and the periodic status record share the formatter by round robin, and a status
+// record still waiting only has its contents refreshed at the next period end.
 module gld_monitor_queue
   import gld_pkg::*;
   import gld_uplink_pkg::*;
@@ -13,21 +11,21 @@ module gld_monitor_queue
     parameter type counts_t   = gld_chip_counts_t,
     parameter type monitor_t  = gld_monitor_packet_t
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic        [           15:0] status_period,
-    input  logic        [   NumChips-1:0] readback_valid,
-    input  readback_t   [   NumChips-1:0] readback,
-    input  gld_health_e [   NumChips-1:0] health,
-    input  logic        [   NumChips-1:0] link_locked,
-    input  logic                          busy,
-    input  logic        [ PageCountW-1:0] used_pages,
-    input  logic        [EntryCountW-1:0] open_entries,
-    input  logic        [   CounterW-1:0] events_sent,
-    output logic                          packet_valid,
-    input  logic                          packet_ready,
-    output monitor_t                      packet,
-    output counts_t     [   NumChips-1:0] counts
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic        [StatusPeriodW-1:0] status_period,
+    input  logic        [     NumChips-1:0] readback_valid,
+    input  readback_t   [     NumChips-1:0] readback,
+    input  gld_health_e [     NumChips-1:0] health,
+    input  logic        [     NumChips-1:0] link_locked,
+    input  logic                            busy,
+    input  logic        [   PageCountW-1:0] used_pages,
+    input  logic        [  EntryCountW-1:0] open_entries,
+    input  logic        [     CounterW-1:0] events_sent,
+    output logic                            packet_valid,
+    input  logic                            packet_ready,
+    output monitor_t                        packet,
+    output counts_t     [     NumChips-1:0] counts
 );
 
   localparam int unsigned Sources = NumChips + 1;
@@ -69,17 +67,17 @@ module gld_monitor_queue
   end
 
   // Status period
-  logic [   15:0] status_count;
-  logic           status_due;
-  logic           status_pending;
-  logic           status_taken;
-  logic [UpW-1:0] status_state;
-  logic [UpW-1:0] status_occupancy;
-  logic [UpW-1:0] status_events;
-  logic [UpW-1:0] state_now;
-  logic [UpW-1:0] occupancy_now;
+  logic [StatusPeriodW-1:0] status_count;
+  logic                     status_due;
+  logic                     status_pending;
+  logic                     status_taken;
+  logic [          UpW-1:0] status_state;
+  logic [          UpW-1:0] status_occupancy;
+  logic [          UpW-1:0] status_events;
+  logic [          UpW-1:0] state_now;
+  logic [          UpW-1:0] occupancy_now;
 
-  assign status_due = (status_period != '0) && (status_count >= status_period - 16'd1);
+  assign status_due = (status_period != '0) && (status_count >= status_period - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,23 +85,23 @@ module gld_monitor_queue
     end else if (status_period == '0 || status_due) begin
       status_count <= '0;
     end else begin
-      status_count <= status_count + 16'd1;
+      status_count <= status_count + 1'b1;
     end
   end
 
   always_comb begin
     state_now = '0;
     for (int unsigned chip = 0; chip < NumChips; chip++) begin
-      state_now[2*chip+:2] = health[chip];
+      state_now[HealthW*chip+:HealthW] = health[chip];
     end
-    state_now[8+:NumChips] = link_locked;
-    state_now[12] = busy;
+    state_now[StatusLockedLsb+:NumChips] = link_locked;
+    state_now[StatusBusyBit] = busy;
     occupancy_now = '0;
     occupancy_now[0+:PageCountW] = used_pages;
-    occupancy_now[16+:EntryCountW] = open_entries;
+    occupancy_now[OccupancyEntriesLsb+:EntryCountW] = open_entries;
   end
 
-  // A due record while one waits is not repeated, its contents move to the latest values
+  // Status record refresh
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_pending <= 1'b0;
@@ -122,7 +120,7 @@ module gld_monitor_queue
     end
   end
 
-  // Round robin over the four queues and the status record
+  // Source round robin
   logic [Sources-1:0] request;
   logic [Sources-1:0] grant;
   logic [SourceW-1:0] grant_index;
@@ -169,21 +167,62 @@ module gld_monitor_queue
   end
 
 `ifndef SYNTHESIS
-  // Assertions
-  offer_stable_a :
-  assert property (@(posedge clk) disable iff (!rst_n) packet_valid |-> request[grant_index]);
+  // Source wait bound
+  // We count the packets taken from other sources while a source waits, which round robin
+  // keeps below the number of sources.
+  logic [Sources-1:0][SourceW:0] passed_over;
 
-  status_taken_pending_a :
-  assert property (@(posedge clk) disable iff (!rst_n) status_taken |-> status_pending);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_over <= '0;
+    end else begin
+      for (int unsigned source = 0; source < Sources; source++) begin
+        if (!request[source] || (take && grant[source])) begin
+          passed_over[source] <= '0;
+        end else if (take) begin
+          passed_over[source] <= passed_over[source] + 1'b1;
+        end
+      end
+    end
+  end
 
-  overflow_only_full_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    overflow != '0 |-> (overflow & ~readback_valid) == '0);
-
-  for (genvar chip = 0; chip < NumChips; chip++) begin : g_queue_checks
-    overflow_full_a :
+  for (genvar source = 0; source < Sources; source++) begin : g_source_checks
+    source_wait_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      overflow[chip] |-> queue_count[chip] == QueueCountW'(QueueDepth));
+      passed_over[source] < (SourceW + 1)'(Sources));
+  end
+
+  // Readback scoreboard
+  // A model queue per chip holds the readbacks that were kept, so a dropped readback that
+  // reached the packet or a drop with room left is caught.
+  readback_t kept[NumChips][$];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned chip = 0; chip < NumChips; chip++) begin
+        kept[chip].delete();
+      end
+    end else begin
+      for (int unsigned chip = 0; chip < NumChips; chip++) begin
+        occupancy_model_a : assert (kept[chip].size() == int'(queue_count[chip]));
+
+        overflow_full_a :
+        assert (overflow[chip] == (readback_valid[chip] && (kept[chip].size() >= QueueDepth)));
+
+        if (queue_pop[chip]) begin
+          readback_order_a :
+          assert ((kept[chip].size() != 0) && (packet.body[1] == kept[chip][0].data) &&
+                  (packet.body[0][0+:ReadbackAddrW] == kept[chip][0].address));
+          if (kept[chip].size() != 0) begin
+            void'(kept[chip].pop_front());
+          end
+        end
+
+        if (readback_valid[chip] && !overflow[chip]) begin
+          kept[chip].push_back(readback[chip]);
+        end
+      end
+    end
   end
 `endif
 

@@ -1,12 +1,8 @@
 // Uplink packet formatter and class arbiter
 //
-// Between packets a deficit round robin in words picks the event class or the monitoring
-// class, and the first word of the chosen packet is loaded in the same cycle, so packets
-// follow each other with no idle cycle. The event deficit is charged with the packet length
-// on the edge after the packet start, well before the next pick. An event packet is built from the job at the head
-// of the job queue and from the payload stream of the buffer reader, a monitoring packet
-// from the body taken at its start. The CRC absorbs every word as it enters the output
-// register, so the finished CRC is ready for the last word one cycle after the length word.
+// A deficit round robin in words picks the event or the monitoring class between packets,
+// and the first word of the winner is loaded in the same cycle. The CRC takes each word as
+// it enters the output register.
 module gld_uplink_formatter
   import gld_pkg::*;
   import gld_uplink_pkg::*;
@@ -35,7 +31,7 @@ module gld_uplink_formatter
 );
 
   localparam int unsigned DeficitEventW = PacketLengthW + 1;
-  localparam int unsigned DeficitMonitorW = 5;
+  localparam int unsigned DeficitMonitorW = $clog2(MonitorQuantumWords + StatusPacketWords);
   localparam logic [DeficitEventW-1:0] EventCredit = DeficitEventW'(EventQuantumWords);
   localparam logic [DeficitMonitorW-1:0] MonitorCredit = DeficitMonitorW'(MonitorQuantumWords);
   localparam logic [PacketLengthW-1:0] ReadbackLength = PacketLengthW'(ReadbackPacketWords);
@@ -74,7 +70,7 @@ module gld_uplink_formatter
   logic                                             out_last;
   class_e                                           out_class;
   logic                                             out_epoch;
-  logic             [                31:0]          crc;
+  logic             [            CrcW-1:0]          crc;
 
   assign load = !up_valid || up_ready;
 
@@ -107,8 +103,9 @@ module gld_uplink_formatter
   assign event_fits_topped = event_size <= deficit_event_topped;
   assign monitor_fits = monitor_size <= deficit_monitor;
 
-  // A monitoring packet always fits once its quantum is added, so at most one turn is skipped.
-  // A class alone on the uplink goes ahead with both deficits at zero.
+  // Class pick
+  // A monitoring packet fits once its quantum is added, which skips at most one turn. A class
+  // alone on the uplink goes ahead with both deficits at zero.
   always_comb begin
     pick_valid = job_valid || monitor_valid;
     pick = ClassEvent;
@@ -164,7 +161,7 @@ module gld_uplink_formatter
     flags_word = '0;
     flags_word[0+:BcidW] = job.bcid;
     for (int unsigned c = 0; c < NumChips; c++) begin
-      flags_word[BcidW+5*c+:5] = job.fragment[c].flags;
+      flags_word[BcidW+FlagsW*c+:FlagsW] = job.fragment[c].flags;
     end
   end
 
@@ -176,10 +173,10 @@ module gld_uplink_formatter
     if (!active) begin
       produce = load && pick_valid;
       if (pick == ClassEvent) begin
-        word[PacketTypeLsb+:4] = PacketEvent;
+        word[PacketTypeLsb+:PacketTypeW] = PacketEvent;
         word[0+:PacketLengthW] = job.length;
       end else begin
-        word[PacketTypeLsb+:4] = monitor.kind;
+        word[PacketTypeLsb+:PacketTypeW] = monitor.kind;
         word[0+:PacketLengthW] = (monitor.kind == PacketStatus) ? StatusLength : ReadbackLength;
       end
     end else begin
@@ -297,8 +294,9 @@ module gld_uplink_formatter
     end
   end
 
-  // Event deficit, charged from the registered packet length so that the descriptor
-  // answered in the start cycle reaches only the compare
+  // Event deficit
+  // We charge the registered packet length to keep the descriptor answered in the start cycle
+  // on the compare path only.
   assign start = produce && !active;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -383,8 +381,25 @@ module gld_uplink_formatter
   ));
 
   payload_in_event_a :
+  assert property (@(posedge clk) disable iff (!rst_n) payload_pop |-> packet_class == ClassEvent);
+
+  // Payload words per event
+  logic [PacketLengthW-1:0] payload_words;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      payload_words <= '0;
+    end else if (start) begin
+      payload_words <= '0;
+    end else if (payload_pop) begin
+      payload_words <= payload_words + 1'b1;
+    end
+  end
+
+  payload_total_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    payload_pop |-> payload_valid && packet_class == ClassEvent);
+    active && (packet_class == ClassEvent) && (step == StepLength) |->
+      payload_words == packet_length - PacketLengthW'(EventBaseWords));
 
   job_pop_valid_a :
   assert property (@(posedge clk) disable iff (!rst_n) job_pop |-> job_valid);
@@ -402,7 +417,8 @@ module gld_uplink_formatter
 
   charge_in_event_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    charge_event |-> active && packet_class == ClassEvent && DeficitEventW'(packet_length) <= deficit_event);
+    charge_event |-> active && packet_class == ClassEvent &&
+      DeficitEventW'(packet_length) <= deficit_event);
 
   payload_words_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,19 +1,32 @@
-// Uplink scheduler types shared by the scheduler, its formatter and the monitoring queues
+// Uplink types
 package gld_uplink_pkg;
 
   import gld_pkg::*;
 
   localparam int unsigned PacketLengthW = 16;
   localparam int unsigned PacketTypeLsb = 28;
+  localparam int unsigned PacketTypeW = $bits(gld_packet_type_e);
+  localparam int unsigned FlagsW = $bits(gld_chip_flags_t);
+  localparam int unsigned CrcW = 32;
   localparam int unsigned MonitorBodyWords = 3;
 
-  // Event length without payload: three header words, four fragment headers, two trailer words
+  // Event words before payload
   localparam int unsigned EventBaseWords = EventHeaderWords + NumChips + TrailerWords;
 
-  // Deficit round robin quanta in words, the package's 15 to 1 share in steps of 16 words
+  // Round robin quanta in words
   localparam int unsigned QuantumStepWords = 16;
   localparam int unsigned EventQuantumWords = EventQuantum * QuantumStepWords;
   localparam int unsigned MonitorQuantumWords = MonitorQuantum * QuantumStepWords;
+
+  // Configuration copies
+  localparam int unsigned Epochs = 2;
+
+  // Status record layout
+  localparam int unsigned StatusPeriodW = 16;
+  localparam int unsigned HealthW = $bits(gld_health_e);
+  localparam int unsigned StatusLockedLsb = 8;
+  localparam int unsigned StatusBusyBit = 12;
+  localparam int unsigned OccupancyEntriesLsb = 16;
 
   // One fragment of a formatted event
   typedef struct packed {
@@ -31,7 +44,7 @@ package gld_uplink_pkg;
     gld_uplink_fragment_t [NumChips-1:0] fragment;
   } gld_uplink_job_t;
 
-  // A readback or status packet, header and trailer added by the formatter
+  // Monitoring packet body
   typedef struct packed {
     gld_packet_type_e kind;
     logic [MonitorBodyWords-1:0][UpW-1:0] body;

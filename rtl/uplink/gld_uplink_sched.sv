@@ -1,10 +1,8 @@
 // Uplink scheduler
 //
-// We take the oldest complete event from the table, read the descriptor of every done chip one
-// request a cycle, and queue a buffer read command for every fragment with payload. The event
-// is accepted once its last descriptor has answered and waits in a short job queue while the
-// formatter sends the one ahead, so the next event's reads are out before its turn comes. With
-// the formatter idle, a job is offered to it in the cycle it is accepted.
+// We read the descriptors of the oldest complete event and queue one buffer read per fragment
+// with payload. A short job queue lets the next event's reads go out while the formatter sends
+// the current one.
 module gld_uplink_sched
   import gld_pkg::*;
   import gld_uplink_pkg::*;
@@ -46,7 +44,7 @@ module gld_uplink_sched
     output logic        [        UpW-1:0] up_data,
     output logic                          up_valid,
     input  logic                          up_ready,
-    output logic        [            1:0] epoch_busy,
+    output logic        [     Epochs-1:0] epoch_busy,
     output logic                          event_sent,
     output logic                          uplink_word,
     output logic                          monitor_packet,
@@ -59,7 +57,9 @@ module gld_uplink_sched
   localparam int unsigned JobCountW = $clog2(JobDepth + 1);
   localparam int unsigned CommandCountW = $clog2(CommandDepth + 1);
   localparam int unsigned ReadCountW = $clog2(ReadDepth + 1);
-  localparam int unsigned EpochCountW = $clog2(JobDepth + 2);
+  // Queued jobs and one last word in the output register
+  localparam int unsigned EpochEvents = JobDepth + 1;
+  localparam int unsigned EpochCountW = $clog2(EpochEvents + 1);
   localparam int unsigned DescLatency = 2;
 
   // Chips to read
@@ -100,7 +100,7 @@ module gld_uplink_sched
   assign answer = lookup_valid[DescLatency-1];
   assign answer_chip = lookup_chip[DescLatency-1];
 
-  // Every read in flight may still add a command, so each one holds a command slot
+  // Each read in flight holds a command slot because its answer may add a command.
   always_comb begin
     command_claim = (CommandCountW + 1)'(command_count);
     for (int unsigned stage = 0; stage < DescLatency; stage++) begin
@@ -261,7 +261,7 @@ module gld_uplink_sched
       .count    (command_count)
   );
 
-  // Payload words, buffered so that the buffer's read data lands in flops
+  // Payload queue
   logic                  payload_valid;
   logic                  payload_pop;
   logic [       UpW-1:0] payload;
@@ -346,10 +346,10 @@ module gld_uplink_sched
     end
   end
 
-  // Events of each epoch between acceptance and their last word
-  logic [1:0][EpochCountW-1:0] epoch_count;
+  // Events per epoch in flight
+  logic [Epochs-1:0][EpochCountW-1:0] epoch_count;
 
-  for (genvar e = 0; e < 2; e++) begin : g_epoch
+  for (genvar e = 0; e < Epochs; e++) begin : g_epoch
     logic epoch_in;
     logic epoch_out;
 
@@ -383,9 +383,10 @@ module gld_uplink_sched
   desc_answer_timing_a :
   assert property (@(posedge clk) disable iff (!rst_n) desc_rsp_valid == answer);
 
-  desc_req_done_chip_a :
+  // Answer for the head event
+  answer_for_head_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    desc_req_valid |-> release_valid && release_event.state[desc_req.chip] == ChipDone);
+    answer |-> release_valid && release_event.state[answer_chip] == ChipDone);
 
   release_after_descriptors_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -403,11 +404,30 @@ module gld_uplink_sched
   command_not_empty_a :
   assert property (@(posedge clk) disable iff (!rst_n) read_cmd_valid |-> read_cmd.words != '0);
 
-  job_count_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n) job_count <= JobCountW'(JobDepth));
+  // Read command hold
+  read_cmd_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    read_cmd_valid && !read_cmd_ready |=> read_cmd_valid && $stable(
+      read_cmd
+  ));
 
-  payload_count_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n) payload_count <= ReadCountW'(ReadDepth));
+  // Queued jobs counted in their epochs
+  epoch_covers_jobs_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (EpochCountW + 1)'(job_count) <= (EpochCountW + 1)'(epoch_count[0]) + (EpochCountW + 1)'(
+      epoch_count[1]
+  ));
+
+  // Payload only under a job
+  payload_has_job_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (payload_count != '0) |-> job_valid);
+
+  // Job hold until popped
+  job_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && !job_pop |=> job_valid && $stable(
+      job_head
+  ));
 `endif
 
 endmodule
