@@ -1,9 +1,9 @@
-// Gilding-EVB shared widths, formats, configuration and unit-boundary structs
+// Shared types
 package gld_pkg;
 
   // Sizes
   localparam int unsigned NumChips = 4;
-  localparam int unsigned ChipW = 2;
+  localparam int unsigned ChipW = $clog2(NumChips);
   localparam int unsigned LinkW = 16;
   localparam int unsigned SyncW = 2;
   localparam int unsigned PayloadW = 64;
@@ -13,14 +13,14 @@ package gld_pkg;
   localparam int unsigned TagW = 8;
   localparam int unsigned MatchIdW = 16;
   localparam int unsigned Entries = 64;
-  localparam int unsigned EntryW = 6;
-  localparam int unsigned EntryCountW = 7;
+  localparam int unsigned EntryW = $clog2(Entries);
+  localparam int unsigned EntryCountW = $clog2(Entries + 1);
   localparam int unsigned Pages = 512;
-  localparam int unsigned PageW = 9;
-  localparam int unsigned PageCountW = 10;
+  localparam int unsigned PageW = $clog2(Pages);
+  localparam int unsigned PageCountW = $clog2(Pages + 1);
   localparam int unsigned BufWordW = 128;
   localparam int unsigned WordsPerPage = 4;
-  localparam int unsigned BufAddrW = 11;
+  localparam int unsigned BufAddrW = $clog2(Pages * WordsPerPage);
   localparam int unsigned UpW = 32;
   localparam int unsigned RegionAddrW = 15;
   localparam int unsigned HitMapW = 8;
@@ -35,15 +35,22 @@ package gld_pkg;
   localparam int unsigned CounterW = 32;
   localparam int unsigned ApbAddrW = 12;
   localparam int unsigned ApbDataW = 32;
+  localparam int unsigned ByteW = 8;
+  localparam int unsigned ApbStrobeW = ApbDataW / ByteW;
   localparam int unsigned CamEntries = 64;
-  localparam int unsigned CamIndexW = 6;
+  localparam int unsigned CamIndexW = $clog2(CamEntries);
   localparam int unsigned CamStaged = 8;
   localparam int unsigned ReadbackAddrW = 16;
   localparam int unsigned ReadbackDataW = 32;
   localparam int unsigned CreditRateW = 12;
   localparam int unsigned CreditDepthW = 16;
+  localparam int unsigned PoolAlphaW = 3;
+  localparam int unsigned HealthWindowW = 16;
+  localparam int unsigned HealthErrorsW = 4;
+  localparam int unsigned LockLossLimitW = 16;
+  localparam int unsigned MaskedCountW = 4;
 
-  // Chip link sync headers, written as received: bit 0 is the first bit on the link
+  // Sync headers, bit 0 first
   localparam logic [SyncW-1:0] SyncData = 2'b10;
   localparam logic [SyncW-1:0] SyncControl = 2'b01;
 
@@ -120,7 +127,7 @@ package gld_pkg;
     logic [TotW-1:0] tot_threshold;
     logic [FragRegionsW-1:0] region_cap;
     logic [PageW-1:0] guarantee_pages;
-    logic [2:0] pool_alpha_log2;
+    logic [PoolAlphaW-1:0] pool_alpha_log2;
     logic [CreditRateW-1:0] credit_rate;
     logic [CreditDepthW-1:0] credit_depth;
     logic [PageCountW-1:0] busy_pages_high;
@@ -128,9 +135,9 @@ package gld_pkg;
     logic [EntryCountW-1:0] busy_entries_high;
     logic [EntryCountW-1:0] busy_entries_low;
     logic [15:0] status_period;
-    logic [15:0] health_window;
-    logic [3:0] health_errors;
-    logic [15:0] lock_loss_limit;
+    logic [HealthWindowW-1:0] health_window;
+    logic [HealthErrorsW-1:0] health_errors;
+    logic [LockLossLimitW-1:0] lock_loss_limit;
   } gld_cfg_t;
 
   localparam gld_cfg_t CfgReset = '{
@@ -166,7 +173,7 @@ package gld_pkg;
     gld_cam_entry_t entry;
   } gld_cam_write_t;
 
-  // Registers to filters at a commit, with the epoch that the writes belong to
+  // CAM load at commit
   typedef struct packed {
     logic epoch;
     gld_cam_write_t [CamStaged-1:0] writes;
@@ -184,7 +191,7 @@ package gld_pkg;
     logic bit_error;
   } gld_link_status_t;
 
-  // A region record with one ToT nibble per pixel, zero where the hit map bit is clear
+  // Region record
   typedef struct packed {
     logic [RegionAddrW-1:0] address;
     logic [HitMapW-1:0] hit_map;
@@ -215,14 +222,14 @@ package gld_pkg;
     logic [BcidW-1:0] bcid;
   } gld_bind_req_t;
 
-  // Matcher to filter, one answer per request, in request order
+  // Bind answer, in request order
   typedef struct packed {
     gld_bind_result_e result;
     logic [EntryW-1:0] entry;
     logic epoch;
   } gld_bind_rsp_t;
 
-  // Chip register readback, parser to the monitoring path
+  // Chip readback
   typedef struct packed {
     logic [ReadbackAddrW-1:0] address;
     logic [ReadbackDataW-1:0] data;
@@ -234,7 +241,7 @@ package gld_pkg;
     logic [BcidW-1:0] bcid;
   } gld_trigger_t;
 
-  // Writer to table, after the descriptor is written
+  // Done notice
   typedef struct packed {
     logic [EntryW-1:0] entry;
     logic [ChipW-1:0]  chip;
@@ -275,7 +282,7 @@ package gld_pkg;
     logic bit_error;
     logic crc_error;
     logic region_received;
-    logic [3:0] regions_masked;
+    logic [MaskedCountW-1:0] regions_masked;
     logic [TrailerCountW-1:0] regions_truncated;
     logic [TrailerCountW-1:0] regions_dropped;
     logic fragment_late;
@@ -302,28 +309,37 @@ package gld_pkg;
 
   // Per-chip counter index, register offset is index times four
   typedef enum logic [4:0] {
-    CntLockLosses         = 5'd0,
-    CntBitErrors          = 5'd1,
-    CntCrcErrors          = 5'd2,
-    CntRegionsReceived    = 5'd3,
-    CntRegionsMasked      = 5'd4,
-    CntRegionsTruncated   = 5'd5,
-    CntRegionsDropped     = 5'd6,
-    CntFragmentsLate      = 5'd7,
-    CntFragmentsDuplicate = 5'd8,
-    CntFragmentsUnmatched = 5'd9,
-    CntFragmentsDesync    = 5'd10,
-    CntFragmentsQuarant   = 5'd11,
-    CntFragmentsTruncated = 5'd12,
-    CntFragmentsLost      = 5'd13,
-    CntDataOutside        = 5'd14,
-    CntTimeouts           = 5'd15,
-    CntQuarantines        = 5'd16,
-    CntReadbackOverflows  = 5'd17
+    CntLockLosses           = 5'd0,
+    CntBitErrors            = 5'd1,
+    CntCrcErrors            = 5'd2,
+    CntRegionsReceived      = 5'd3,
+    CntRegionsMasked        = 5'd4,
+    CntRegionsTruncated     = 5'd5,
+    CntRegionsDropped       = 5'd6,
+    CntFragmentsLate        = 5'd7,
+    CntFragmentsDuplicate   = 5'd8,
+    CntFragmentsUnmatched   = 5'd9,
+    CntFragmentsDesync      = 5'd10,
+    CntFragmentsQuarantined = 5'd11,
+    CntFragmentsTruncated   = 5'd12,
+    CntFragmentsLost        = 5'd13,
+    CntDataOutside          = 5'd14,
+    CntTimeouts             = 5'd15,
+    CntQuarantines          = 5'd16,
+    CntReadbackOverflows    = 5'd17
   } gld_chip_counter_e;
 
-  localparam int unsigned ChipCounters = 18;
-  localparam int unsigned GlobalCounters = 6;
+  localparam int unsigned ChipCounters = int'(CntReadbackOverflows) + 1;
+  localparam int unsigned GlobalCounters = $bits(gld_global_counts_t);
+
+  // Counter sources, one gld_chip_counts_t per unit
+  localparam int unsigned SourceLink = 0;
+  localparam int unsigned SourceParser = 1;
+  localparam int unsigned SourceFilter = 2;
+  localparam int unsigned SourceCore = 3;
+  localparam int unsigned SourceBuffer = 4;
+  localparam int unsigned SourceUplink = 5;
+  localparam int unsigned CounterSources = 6;
 
   // Helpers
   function automatic logic [RecordLenW-1:0] record_length(input logic [HitMapW-1:0] hit_map);

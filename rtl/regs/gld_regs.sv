@@ -1,11 +1,9 @@
 // Registers and counters
 //
-// An APB4 slave with no wait state. Configuration writes land in a shadow copy, and a commit
-// copies the shadow into the epoch bank not in use and into cfg_now. The commit then stays
-// pending until the event core has switched epochs and no event of the old epoch is left in
-// the table or the uplink scheduler. CAM writes collect in a staging queue of eight that the
-// commit broadcasts to the filters, and a CAM read lays the staged writes over the filter's
-// own view of its CAM.
+// An APB4 slave with no wait state. Configuration writes land in a shadow that a commit copies
+// into the idle epoch bank, and CAM writes are staged until the same commit. The commit stays
+// pending until the event core has switched epochs and the old epoch has left the table and the
+// uplink scheduler.
 module gld_regs
   import gld_pkg::*;
 #(
@@ -14,7 +12,7 @@ module gld_regs
     parameter type global_counts_t = gld_pkg::gld_global_counts_t,
     parameter type cam_entry_t = gld_pkg::gld_cam_entry_t,
     parameter type cam_load_t = gld_pkg::gld_cam_load_t,
-    parameter int unsigned CountSources = 6
+    parameter int unsigned CountSources = CounterSources
 ) (
     input  logic                                            clk,
     input  logic                                            rst_n,
@@ -23,7 +21,7 @@ module gld_regs
     input  logic                                            pwrite,
     input  logic           [    ApbAddrW-1:0]               paddr,
     input  logic           [    ApbDataW-1:0]               pwdata,
-    input  logic           [  ApbDataW/8-1:0]               pstrb,
+    input  logic           [  ApbStrobeW-1:0]               pstrb,
     output logic           [    ApbDataW-1:0]               prdata,
     output logic                                            pready,
     output logic                                            pslverr,
@@ -71,7 +69,7 @@ module gld_regs
   localparam logic [ApbAddrW-1:0] AddrCamEnd = 12'h800;
   localparam logic [ApbDataW-1:0] BlockId = 32'h474C_4401;
   localparam int unsigned MaxGuarantee = Pages / NumChips;
-  localparam logic [2:0] IllegalPoolAlpha = 3'd7;
+  localparam logic [PoolAlphaW-1:0] IllegalPoolAlpha = PoolAlphaW'(7);
 
   // CTRL fields
   localparam int unsigned CtrlCommit = 0;
@@ -80,39 +78,68 @@ module gld_regs
   localparam int unsigned CtrlForceQuarantineLsb = 16;
   localparam int unsigned CtrlReleaseLsb = 20;
 
+  // STATUS and OCCUPANCY fields
+  localparam int unsigned StatusCommitPendingBit = 0;
+  localparam int unsigned StatusBusyBit = 1;
+  localparam int unsigned StatusEpochBit = 2;
+  localparam int unsigned StatusLockedLsb = 8;
+  localparam int unsigned StatusHealthLsb = 16;
+  localparam int unsigned HealthW = $bits(gld_health_e);
+  localparam int unsigned OccupancyUsedPagesLsb = 16;
+
+  // Configuration fields above bit 0
+  localparam int unsigned FilterRegionCapLsb = 16;
+  localparam int unsigned QuotaPoolAlphaLsb = 16;
+  localparam int unsigned CreditDepthLsb = 16;
+  localparam int unsigned BusyPagesLowLsb = 16;
+  localparam int unsigned BusyEntriesLowLsb = 16;
+  localparam int unsigned HealthErrorsLsb = 16;
+
+  // CAM entry fields
+  localparam int unsigned CamPixelMaskLsb = 16;
+  localparam int unsigned CamValidBit = ApbDataW - 1;
+
+  // Address fields
+  localparam int unsigned WordLsb = 2;
+  localparam int unsigned GlobalIndexW = $clog2(GlobalCounters);
+  localparam int unsigned GlobalBlockLsb = WordLsb + GlobalIndexW;
+  localparam int unsigned CounterIndexW = $bits(gld_chip_counter_e);
+  localparam int unsigned CounterChipLsb = 7;
+  localparam int unsigned CamChipLsb = 8;
+
   // Configuration register layouts
   function automatic logic [ApbDataW-1:0] cfg_word(input cfg_t cfg,
                                                    input logic [ApbAddrW-1:0] address);
     logic [ApbDataW-1:0] word;
     word = '0;
     case (address)
-      AddrTimeout: word[15:0] = cfg.timeout;
+      AddrTimeout: word[$bits(cfg.timeout)-1:0] = cfg.timeout;
       AddrFilter: begin
-        word[3:0]   = cfg.tot_threshold;
-        word[27:16] = cfg.region_cap;
+        word[$bits(cfg.tot_threshold)-1:0] = cfg.tot_threshold;
+        word[FilterRegionCapLsb+:$bits(cfg.region_cap)] = cfg.region_cap;
       end
       AddrQuota: begin
-        word[8:0]   = cfg.guarantee_pages;
-        word[18:16] = cfg.pool_alpha_log2;
+        word[$bits(cfg.guarantee_pages)-1:0] = cfg.guarantee_pages;
+        word[QuotaPoolAlphaLsb+:$bits(cfg.pool_alpha_log2)] = cfg.pool_alpha_log2;
       end
       AddrCredit: begin
-        word[11:0]  = cfg.credit_rate;
-        word[31:16] = cfg.credit_depth;
+        word[$bits(cfg.credit_rate)-1:0] = cfg.credit_rate;
+        word[CreditDepthLsb+:$bits(cfg.credit_depth)] = cfg.credit_depth;
       end
       AddrBusyPages: begin
-        word[9:0]   = cfg.busy_pages_high;
-        word[25:16] = cfg.busy_pages_low;
+        word[$bits(cfg.busy_pages_high)-1:0] = cfg.busy_pages_high;
+        word[BusyPagesLowLsb+:$bits(cfg.busy_pages_low)] = cfg.busy_pages_low;
       end
       AddrBusyEntries: begin
-        word[6:0]   = cfg.busy_entries_high;
-        word[22:16] = cfg.busy_entries_low;
+        word[$bits(cfg.busy_entries_high)-1:0] = cfg.busy_entries_high;
+        word[BusyEntriesLowLsb+:$bits(cfg.busy_entries_low)] = cfg.busy_entries_low;
       end
-      AddrStatusPeriod: word[15:0] = cfg.status_period;
+      AddrStatusPeriod: word[$bits(cfg.status_period)-1:0] = cfg.status_period;
       AddrHealth: begin
-        word[15:0]  = cfg.health_window;
-        word[19:16] = cfg.health_errors;
+        word[$bits(cfg.health_window)-1:0] = cfg.health_window;
+        word[HealthErrorsLsb+:$bits(cfg.health_errors)] = cfg.health_errors;
       end
-      AddrLockLossLimit: word[15:0] = cfg.lock_loss_limit;
+      AddrLockLossLimit: word[$bits(cfg.lock_loss_limit)-1:0] = cfg.lock_loss_limit;
       default: word = '0;
     endcase
     return word;
@@ -123,40 +150,39 @@ module gld_regs
     cfg_t result;
     result = cfg;
     case (address)
-      AddrTimeout: result.timeout = word[15:0];
+      AddrTimeout: result.timeout = word[$bits(cfg.timeout)-1:0];
       AddrFilter: begin
-        result.tot_threshold = word[3:0];
-        result.region_cap = word[27:16];
+        result.tot_threshold = word[$bits(cfg.tot_threshold)-1:0];
+        result.region_cap = word[FilterRegionCapLsb+:$bits(cfg.region_cap)];
       end
       AddrQuota: begin
-        result.guarantee_pages = word[8:0];
-        result.pool_alpha_log2 = word[18:16];
+        result.guarantee_pages = word[$bits(cfg.guarantee_pages)-1:0];
+        result.pool_alpha_log2 = word[QuotaPoolAlphaLsb+:$bits(cfg.pool_alpha_log2)];
       end
       AddrCredit: begin
-        result.credit_rate  = word[11:0];
-        result.credit_depth = word[31:16];
+        result.credit_rate  = word[$bits(cfg.credit_rate)-1:0];
+        result.credit_depth = word[CreditDepthLsb+:$bits(cfg.credit_depth)];
       end
       AddrBusyPages: begin
-        result.busy_pages_high = word[9:0];
-        result.busy_pages_low  = word[25:16];
+        result.busy_pages_high = word[$bits(cfg.busy_pages_high)-1:0];
+        result.busy_pages_low  = word[BusyPagesLowLsb+:$bits(cfg.busy_pages_low)];
       end
       AddrBusyEntries: begin
-        result.busy_entries_high = word[6:0];
-        result.busy_entries_low  = word[22:16];
+        result.busy_entries_high = word[$bits(cfg.busy_entries_high)-1:0];
+        result.busy_entries_low  = word[BusyEntriesLowLsb+:$bits(cfg.busy_entries_low)];
       end
-      AddrStatusPeriod: result.status_period = word[15:0];
+      AddrStatusPeriod: result.status_period = word[$bits(cfg.status_period)-1:0];
       AddrHealth: begin
-        result.health_window = word[15:0];
-        result.health_errors = word[19:16];
+        result.health_window = word[$bits(cfg.health_window)-1:0];
+        result.health_errors = word[HealthErrorsLsb+:$bits(cfg.health_errors)];
       end
-      AddrLockLossLimit: result.lock_loss_limit = word[15:0];
+      AddrLockLossLimit: result.lock_loss_limit = word[$bits(cfg.lock_loss_limit)-1:0];
       default: result = cfg;
     endcase
     return result;
   endfunction
 
-  // The shadow is always legal, so checking the whole candidate checks the written register
-  // Only the fields that have illegal values are read
+  // Checking the whole candidate is enough because the shadow stays legal
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic cfg_legal(input cfg_t cfg);
     return (cfg.timeout != '0) && (cfg.guarantee_pages <= PageW'(MaxGuarantee))
@@ -166,58 +192,59 @@ module gld_regs
   // verilator lint_on UNUSEDSIGNAL
 
   // Access decode
-  logic                 access;
-  logic                 aligned;
-  logic                 is_id;
-  logic                 is_ctrl;
-  logic                 is_status;
-  logic                 is_occupancy;
-  logic                 is_cfg;
-  logic                 is_global_counter;
-  logic                 is_chip_counter;
-  logic                 is_cam;
-  logic                 mapped;
-  logic                 read_only;
-  logic [    ChipW-1:0] counter_chip;
-  logic [          4:0] counter_index;
-  logic [          2:0] global_index;
-  logic [    ChipW-1:0] cam_chip;
-  logic [CamIndexW-1:0] cam_index;
-  logic [ ApbDataW-1:0] cam_word;
-  logic [ ApbDataW-1:0] strobe_mask;
-  logic [ ApbDataW-1:0] ctrl_word;
-  logic [ ApbDataW-1:0] written_word;
-  logic                 commit_bit;
-  logic [ ApbDataW-1:0] current_word;
-  logic                 illegal;
-  logic                 staging_full;
-  logic                 error;
-  logic                 write_ok;
+  logic                     access;
+  logic                     aligned;
+  logic                     is_id;
+  logic                     is_ctrl;
+  logic                     is_status;
+  logic                     is_occupancy;
+  logic                     is_cfg;
+  logic                     is_global_counter;
+  logic                     is_chip_counter;
+  logic                     is_cam;
+  logic                     mapped;
+  logic                     read_only;
+  logic [        ChipW-1:0] counter_chip;
+  logic [CounterIndexW-1:0] counter_index;
+  logic [ GlobalIndexW-1:0] global_index;
+  logic [        ChipW-1:0] cam_chip;
+  logic [    CamIndexW-1:0] cam_index;
+  logic [     ApbDataW-1:0] cam_word;
+  logic [     ApbDataW-1:0] strobe_mask;
+  logic [     ApbDataW-1:0] ctrl_word;
+  logic [     ApbDataW-1:0] written_word;
+  logic                     commit_bit;
+  logic [     ApbDataW-1:0] current_word;
+  logic                     illegal;
+  logic                     staging_full;
+  logic                     error;
+  logic                     write_ok;
 
   assign pready = rst_n;
   assign access = psel && penable && rst_n;
-  assign aligned = paddr[1:0] == 2'b00;
+  assign aligned = paddr[WordLsb-1:0] == '0;
   assign is_id = paddr == AddrId;
   assign is_ctrl = paddr == AddrCtrl;
   assign is_status = paddr == AddrStatus;
   assign is_occupancy = paddr == AddrOccupancy;
   assign is_cfg = aligned && (paddr >= AddrTimeout) && (paddr <= AddrLockLossLimit);
-  assign global_index = paddr[4:2];
-  assign is_global_counter = aligned && (paddr[ApbAddrW-1:5] == AddrGlobalCounters[ApbAddrW-1:5])
-      && (global_index < 3'(GlobalCounters));
-  assign counter_chip = ChipW'(paddr[9:7] - 3'd2);
-  assign counter_index = paddr[6:2];
+  assign global_index = paddr[WordLsb+:GlobalIndexW];
+  assign is_global_counter = aligned
+      && (paddr[ApbAddrW-1:GlobalBlockLsb] == AddrGlobalCounters[ApbAddrW-1:GlobalBlockLsb])
+      && (global_index < GlobalIndexW'(GlobalCounters));
+  assign counter_chip = ChipW'((paddr - AddrChipCounters) >> CounterChipLsb);
+  assign counter_index = paddr[WordLsb+:CounterIndexW];
   assign is_chip_counter = aligned && (paddr >= AddrChipCounters) && (paddr < AddrChipCountersEnd)
-      && (counter_index < 5'(ChipCounters));
-  assign cam_chip = paddr[9:8];
-  assign cam_index = paddr[7:2];
+      && (counter_index < CounterIndexW'(ChipCounters));
+  assign cam_chip = paddr[CamChipLsb+:ChipW];
+  assign cam_index = paddr[WordLsb+:CamIndexW];
   assign is_cam = aligned && (paddr >= AddrCam) && (paddr < AddrCamEnd);
   assign mapped = is_id || is_ctrl || is_status || is_occupancy || is_cfg || is_global_counter
       || is_chip_counter || is_cam;
   assign read_only = is_id || is_status || is_occupancy || is_global_counter || is_chip_counter;
 
   always_comb begin
-    for (int unsigned byte_index = 0; byte_index < ApbDataW / 8; byte_index++) begin
+    for (int unsigned byte_index = 0; byte_index < ApbStrobeW; byte_index++) begin
       strobe_mask[byte_index*8+:8] = {8{pstrb[byte_index]}};
     end
   end
@@ -261,7 +288,7 @@ module gld_regs
   // CAM staging queue
   //
   // The queue is broadcast as cam_load in the cycle after the commit and emptied on that edge.
-  // No access can complete in that cycle, as an APB access phase always follows a setup phase.
+  // No access can complete in that cycle because an APB access phase follows a setup phase.
   localparam int unsigned StagedCountW = $clog2(CamStaged + 1);
   localparam int unsigned SlotW = $clog2(CamStaged);
 
@@ -288,15 +315,15 @@ module gld_regs
   always_comb begin
     cam_word = '0;
     cam_word[RegionAddrW-1:0] = cam_view.address;
-    cam_word[16+:HitMapW] = cam_view.mask;
-    cam_word[ApbDataW-1] = cam_view.valid;
+    cam_word[CamPixelMaskLsb+:HitMapW] = cam_view.mask;
+    cam_word[CamValidBit] = cam_view.valid;
   end
 
   always_comb begin
     cam_written = '0;
     cam_written.address = written_word[RegionAddrW-1:0];
-    cam_written.mask = written_word[16+:HitMapW];
-    cam_written.valid = written_word[ApbDataW-1];
+    cam_written.mask = written_word[CamPixelMaskLsb+:HitMapW];
+    cam_written.valid = written_word[CamValidBit];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -362,8 +389,8 @@ module gld_regs
     end
   end
 
-  // The old epoch must stay drained for two cycles, so that an event passing from the table
-  // to the scheduler is never missed between the two busy signals.
+  // We wait two drained cycles because an event moving from the table to the scheduler can be
+  // missing from both busy signals for one cycle.
   assign drained = commit_pending && (epoch != commit_epoch) && !old_epoch_open
       && !sched_epoch_busy[commit_epoch];
 
@@ -411,29 +438,29 @@ module gld_regs
     end else if (is_ctrl) begin
       read_word = ctrl_word;
     end else if (is_status) begin
-      read_word[0] = commit_pending;
-      read_word[1] = busy;
-      read_word[2] = epoch;
-      read_word[11:8] = link_locked;
+      read_word[StatusCommitPendingBit] = commit_pending;
+      read_word[StatusBusyBit] = busy;
+      read_word[StatusEpochBit] = epoch;
+      read_word[StatusLockedLsb+:NumChips] = link_locked;
       for (int unsigned chip = 0; chip < NumChips; chip++) begin
-        read_word[16+2*chip+:2] = health[chip];
+        read_word[StatusHealthLsb+HealthW*chip+:HealthW] = health[chip];
       end
     end else if (is_occupancy) begin
       read_word[EntryCountW-1:0] = open_entries;
-      read_word[16+:PageCountW]  = used_pages;
+      read_word[OccupancyUsedPagesLsb+:PageCountW] = used_pages;
     end else if (is_cfg) begin
       read_word = cfg_word(shadow, paddr);
     end else if (is_cam) begin
       read_word = cam_word;
     end else if (is_global_counter) begin
       for (int unsigned counter = 0; counter < GlobalCounters; counter++) begin
-        if (global_index == 3'(counter)) begin
+        if (global_index == GlobalIndexW'(counter)) begin
           read_word = global_value[counter];
         end
       end
     end else if (is_chip_counter) begin
       for (int unsigned counter = 0; counter < ChipCounters; counter++) begin
-        if (counter_index == 5'(counter)) begin
+        if (counter_index == CounterIndexW'(counter)) begin
           read_word = chip_value[counter_chip][counter];
         end
       end
@@ -447,11 +474,15 @@ module gld_regs
   apb_enable_with_select_a :
   assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
 
-  pslverr_only_in_access_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
+  // A refused access changes no register and starts no pulse
+  error_changes_nothing_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |=> $stable(
+      {shadow, cfg_now, cfg_epoch, chip_reset, force_quarantine, staged_count}
+  ) && !commit_request && !counter_clear && (release_request == '0));
 
-  commit_only_when_idle_a :
-  assert property (@(posedge clk) disable iff (!rst_n) commit |-> !commit_pending);
+  // Outside a commit the epoch in use runs on cfg_now
+  idle_bank_matches_now_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !commit_pending |-> cfg_epoch[epoch] == cfg_now);
 
   commit_request_pulse_a :
   assert property (@(posedge clk) disable iff (!rst_n) commit_request |=> !commit_request);

@@ -1,15 +1,14 @@
 // Per-chip and global event counters
 //
-// Every unit reports its increments each cycle. We add the sources of each counter into a
-// registered step and add that step to the 32-bit counter on the next edge, so a counter moves
-// one edge after its sources report. The clear is taken on that same edge, which drops exactly
-// the increments reported in the cycle of the clear write.
+// Each unit reports its increments every cycle. We sum them into a registered step and add the
+// step on the next edge, and a clear drops the increments reported in the cycle of the clear
+// write.
 module gld_regs_counters
   import gld_pkg::*;
 #(
     parameter type counts_t = gld_pkg::gld_chip_counts_t,
     parameter type global_counts_t = gld_pkg::gld_global_counts_t,
-    parameter int unsigned CountSources = 6
+    parameter int unsigned CountSources = CounterSources
 ) (
     input  logic                                                                clk,
     input  logic                                                                rst_n,
@@ -42,7 +41,7 @@ module gld_regs_counters
     steps[CntFragmentsDuplicate] = TrailerCountW'(counts.fragment_duplicate);
     steps[CntFragmentsUnmatched] = TrailerCountW'(counts.fragment_unmatched);
     steps[CntFragmentsDesync] = TrailerCountW'(counts.fragment_desync);
-    steps[CntFragmentsQuarant] = TrailerCountW'(counts.fragment_quarantined);
+    steps[CntFragmentsQuarantined] = TrailerCountW'(counts.fragment_quarantined);
     steps[CntFragmentsTruncated] = TrailerCountW'(counts.fragment_truncated);
     steps[CntFragmentsLost] = TrailerCountW'(counts.fragment_lost);
     steps[CntDataOutside] = TrailerCountW'(counts.data_outside);
@@ -54,9 +53,9 @@ module gld_regs_counters
 
   // Counter plus step. The carry out of the lower sum toggles each upper bit whose lower upper
   // bits are all ones. We spell this out bit by bit because synthesis folds a plain increment
-  // back into one 32-bit carry chain.
+  // back into one carry chain.
   function automatic logic [CounterW-1:0] counter_add(input logic [CounterW-1:0] value,
-                                                     input logic [StepW-1:0] step);
+                                                      input logic [StepW-1:0] step);
     logic [LowW:0] low_sum;
     logic [HighW-1:0] high;
     logic [HighW-1:0] high_next;
@@ -117,9 +116,8 @@ module gld_regs_counters
     end else begin
       for (int unsigned chip = 0; chip < NumChips; chip++) begin
         for (int unsigned counter = 0; counter < ChipCounters; counter++) begin
-          chip_value[chip][counter] <= counter_add(
-              chip_value[chip][counter], chip_step[chip][counter]
-          );
+          chip_value[chip][counter] <=
+              counter_add(chip_value[chip][counter], chip_step[chip][counter]);
         end
       end
       for (int unsigned counter = 0; counter < GlobalCounters; counter++) begin
@@ -129,10 +127,42 @@ module gld_regs_counters
   end
 
 `ifndef SYNTHESIS
-  clear_zeroes_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      clear |=> (chip_value == '0) && (global_value == '0));
+  // Model counters with a plain add, which also checks the bit-by-bit carry
+  for (genvar chip = 0; chip < NumChips; chip++) begin : g_chip_check
+    for (genvar counter = 0; counter < ChipCounters; counter++) begin : g_counter_check
+      logic [CounterW-1:0] model_value;
 
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          model_value <= '0;
+        end else if (clear) begin
+          model_value <= '0;
+        end else begin
+          model_value <= model_value + CounterW'(chip_step[chip][counter]);
+        end
+      end
+
+      chip_counter_matches_model_a :
+      assert property (@(posedge clk) disable iff (!rst_n) chip_value[chip][counter] == model_value);
+    end
+  end
+
+  for (genvar counter = 0; counter < GlobalCounters; counter++) begin : g_global_check
+    logic [CounterW-1:0] model_value;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        model_value <= '0;
+      end else if (clear) begin
+        model_value <= '0;
+      end else begin
+        model_value <= model_value + CounterW'(global_step[counter]);
+      end
+    end
+
+    global_counter_matches_model_a :
+    assert property (@(posedge clk) disable iff (!rst_n) global_value[counter] == model_value);
+  end
 `endif
 
 endmodule
