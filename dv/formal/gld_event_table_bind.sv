@@ -1,5 +1,7 @@
 // Event table checker on every table
-bind gld_event_table gld_event_table_props u_event_table_props (
+bind gld_event_table gld_event_table_props #(
+    .NumEntries(NumEntries)
+) u_event_table_props (
     .clk             (clk),
     .rst_n           (rst_n),
     .allocate        (allocate),
@@ -15,5 +17,8 @@ bind gld_event_table gld_event_table_props u_event_table_props (
     .apply_req       (apply_req),
     .commit_request  (commit_request),
     .commit_pending_q(commit_pending_q),
-    .new_timeout     (new_timeout)
+    .new_timeout     (new_timeout),
+    .now_q           (now_q),
+    .deadline_q      (deadline_q),
+    .expired_q       (expired_q)
 );

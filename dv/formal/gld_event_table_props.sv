@@ -1,34 +1,43 @@
-// Event table checker: release order, release only when complete, bound until done and the deadline
+// Event table checker for release order, complete release, bound until done and the deadline
 module gld_event_table_props
   import gld_pkg::*;
   import gld_event_pkg::*;
-(
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        allocate,
-    input logic                                        release_fire,
-    input logic            [         EntryW-1:0]       head_q,
-    input logic            [         EntryW-1:0]       tail_q,
-    input gld_release_t                                release_event,
-    input logic            [        Entries-1:0]       open_q,
-    input gld_chip_state_e [        Entries-1:0][NumChips-1:0] state_q,
-    input logic                                        done_valid,
-    input gld_done_t                                   done,
-    input logic                                        apply_valid,
-    input gld_apply_req_t                              apply_req,
-    input logic                                        commit_request,
-    input logic                                        commit_pending_q,
-    input logic            [       TimeoutW-1:0]       new_timeout
+#(
+    parameter  int unsigned NumEntries = Entries,
+    localparam int unsigned IndexW     = $clog2(NumEntries),
+    localparam int unsigned CountW     = $clog2(NumEntries + 1)
+) (
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           allocate,
+    input logic                                           release_fire,
+    input logic            [    IndexW-1:0]               head_q,
+    input logic            [    IndexW-1:0]               tail_q,
+    input gld_release_t                                   release_event,
+    input logic            [NumEntries-1:0]               open_q,
+    input gld_chip_state_e [NumEntries-1:0][NumChips-1:0] state_q,
+    input logic                                           done_valid,
+    input gld_done_t                                      done,
+    input logic                                           apply_valid,
+    input gld_apply_req_t                                 apply_req,
+    input logic                                           commit_request,
+    input logic                                           commit_pending_q,
+    input logic            [  TimeoutW-1:0]               new_timeout,
+    input logic            [     TimeW-1:0]               now_q,
+    input logic            [NumEntries-1:0][   TimeW-1:0] deadline_q,
+    input logic            [NumEntries-1:0]               expired_q
 );
 
-  localparam int unsigned SequenceW = EntryCountW + 1;
+  localparam int unsigned SequenceW = CountW + 1;
+  // A timeout of 0 or 1 expires the entry at its allocation
+  localparam int unsigned MinLiveTimeout = 2;
 
   // Allocation order and age of every entry
   logic [SequenceW-1:0] allocated_count;
   logic [SequenceW-1:0] released_count;
-  logic [Entries-1:0][SequenceW-1:0] sequence_q;
-  logic [Entries-1:0][TimeW-1:0] age_q;
-  logic [Entries-1:0][TimeoutW-1:0] limit_q;
+  logic [NumEntries-1:0][SequenceW-1:0] sequence_q;
+  logic [NumEntries-1:0][TimeW-1:0] age_q;
+  logic [NumEntries-1:0][TimeoutW-1:0] limit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -39,9 +48,9 @@ module gld_event_table_props
       limit_q <= '0;
     end else begin
       allocated_count <= allocated_count + SequenceW'(allocate);
-      released_count <= released_count + SequenceW'(release_fire);
-      for (int unsigned e = 0; e < Entries; e++) begin
-        if (allocate && (tail_q == EntryW'(e))) begin
+      released_count  <= released_count + SequenceW'(release_fire);
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        if (allocate && (tail_q == IndexW'(e))) begin
           sequence_q[e] <= allocated_count;
           age_q[e] <= '0;
           limit_q[e] <= new_timeout;
@@ -52,17 +61,24 @@ module gld_event_table_props
     end
   end
 
+  // Entry numbers of the struct ports, low bits below full size
+  logic [IndexW-1:0] done_entry;
+  logic [IndexW-1:0] apply_entry;
+
+  assign done_entry  = done.entry[IndexW-1:0];
+  assign apply_entry = apply_req.entry[IndexW-1:0];
+
   // Previous cycle's bound chips that saw no done
-  logic [Entries-1:0][NumChips-1:0] held_bound_q;
+  logic [NumEntries-1:0][NumChips-1:0] held_bound_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_bound_q <= '0;
     end else begin
-      for (int unsigned e = 0; e < Entries; e++) begin
+      for (int unsigned e = 0; e < NumEntries; e++) begin
         for (int unsigned c = 0; c < NumChips; c++) begin
           held_bound_q[e][c] <= open_q[e] && (state_q[e][c] == ChipBound) &&
-              !(done_valid && (done.entry == EntryW'(e)) && (done.chip == ChipW'(c)));
+              !(done_valid && (done_entry == IndexW'(e)) && (done.chip == ChipW'(c)));
         end
       end
     end
@@ -73,6 +89,8 @@ module gld_event_table_props
   logic release_complete;
   logic bound_kept;
   logic deadline_met;
+  logic deadline_tracked;
+  logic expired_closed;
 
   always_comb begin
     release_in_order = !release_fire || (sequence_q[head_q] == released_count);
@@ -83,16 +101,40 @@ module gld_event_table_props
         release_complete = 1'b0;
       end
     end
-    bound_kept = 1'b1;
+    bound_kept   = 1'b1;
     deadline_met = 1'b1;
-    for (int unsigned e = 0; e < Entries; e++) begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
       for (int unsigned c = 0; c < NumChips; c++) begin
         if (held_bound_q[e][c] && !(open_q[e] && (state_q[e][c] == ChipBound))) begin
           bound_kept = 1'b0;
         end
         // The deadline edge is the timeout's count of edges after the accept edge
-        if (open_q[e] && (TimeW'(age_q[e]) >= TimeW'(limit_q[e])) && (state_q[e][c] == ChipWaiting)) begin
+        if (open_q[e] && (TimeW'(age_q[e]) >= TimeW'(limit_q[e])) &&
+            (state_q[e][c] == ChipWaiting)) begin
           deadline_met = 1'b0;
+        end
+      end
+    end
+  end
+
+  // The deadline rule in a form that holds from one cycle to the next. An open entry short of
+  // its deadline has a timeout of at least two and stands exactly its remaining time before
+  // the compare, and an expired open entry has no waiting chip.
+  always_comb begin
+    deadline_tracked = 1'b1;
+    expired_closed   = 1'b1;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (open_q[e] && !expired_q[e]) begin
+        if ((limit_q[e] < TimeoutW'(MinLiveTimeout)) ||
+            (age_q[e] > TimeW'(limit_q[e]) - TimeW'(MinLiveTimeout)) ||
+            (deadline_q[e] - now_q != TimeW'(limit_q[e]) - TimeW'(MinLiveTimeout) - age_q[e]))
+        begin
+          deadline_tracked = 1'b0;
+        end
+      end
+      for (int unsigned c = 0; c < NumChips; c++) begin
+        if (open_q[e] && expired_q[e] && (state_q[e][c] == ChipWaiting)) begin
+          expired_closed = 1'b0;
         end
       end
     end
@@ -102,8 +144,8 @@ module gld_event_table_props
   // Contracts of the writers, the matcher and the registers
   always @(*) begin
     if (rst_n) begin
-      assume (!done_valid || (open_q[done.entry] && (state_q[done.entry][done.chip] == ChipBound)));
-      assume (!(apply_valid && apply_req.hit && !apply_req.stale) || open_q[apply_req.entry]);
+      assume (!done_valid || (open_q[done_entry] && (state_q[done_entry][done.chip] == ChipBound)));
+      assume (!(apply_valid && apply_req.hit && !apply_req.stale) || open_q[apply_entry]);
       assume (!commit_request || !commit_pending_q);
     end
   end
@@ -117,6 +159,8 @@ module gld_event_table_props
 `endif
 `ifdef EVENT_DEADLINE
       deadline_met_f : assert (deadline_met);
+      deadline_tracked_f : assert (deadline_tracked);
+      expired_closed_f : assert (expired_closed);
 `endif
     end
   end
@@ -134,6 +178,12 @@ module gld_event_table_props
 
   deadline_met_a :
   assert property (@(posedge clk) disable iff (!rst_n) deadline_met);
+
+  deadline_tracked_a :
+  assert property (@(posedge clk) disable iff (!rst_n) deadline_tracked);
+
+  expired_closed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) expired_closed);
 `endif
 
 endmodule

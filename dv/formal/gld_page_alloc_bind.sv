@@ -1,5 +1,7 @@
 // Page allocator checker
-bind gld_page_alloc gld_page_alloc_props u_page_alloc_props (
+bind gld_page_alloc gld_page_alloc_props #(
+    .NumPages(NumPages)
+) u_page_alloc_props (
     .clk               (clk),
     .rst_n             (rst_n),
     .page_grant        (page_grant),

@@ -2,77 +2,98 @@
 module gld_page_alloc_props
   import gld_pkg::*;
   import gld_buf_pkg::*;
-(
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic           [      NumChips-1:0] page_grant,
-    input logic           [         PageW-1:0] page_granted,
-    input logic                                 release_valid,
-    input logic                                 release_ready,
-    input gld_page_free_t                       release_page,
-    input logic           [      NumChips-1:0] spare_return_valid,
-    input logic           [      NumChips-1:0] spare_return_ready,
-    input logic           [NumChips-1:0][PageW-1:0] spare_return_page,
-    input logic           [    PageCountW-1:0] free_pages
+#(
+    parameter int unsigned NumPages = Pages
+) (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic           [  NumChips-1:0]            page_grant,
+    input logic           [     PageW-1:0]            page_granted,
+    input logic                                       release_valid,
+    input logic                                       release_ready,
+    input gld_page_free_t                             release_page,
+    input logic           [  NumChips-1:0]            spare_return_valid,
+    input logic           [  NumChips-1:0]            spare_return_ready,
+    input logic           [  NumChips-1:0][PageW-1:0] spare_return_page,
+    input logic           [PageCountW-1:0]            free_pages
 );
 
-  // Grants and the pages taken back this cycle
+  localparam int unsigned CountW = $clog2(NumPages + 1);
+  localparam logic [NumPages-1:0] FirstPage = NumPages'(1'b1);
+
+  // Page masks. A page number past the last page gives an empty mask.
   logic grant_any;
-  logic [Pages-1:0] returned;
-  logic [PageCountW-1:0] returned_count;
-  logic return_owned;
+  logic [NumPages-1:0] granted;
+  logic [NumPages-1:0] release_mask;
+  logic [NumChips-1:0][NumPages-1:0] spare_mask;
 
   assign grant_any = |page_grant;
+  assign granted = grant_any ? (FirstPage << page_granted) : '0;
+  assign release_mask = FirstPage << release_page.page;
+
+  for (genvar chip = 0; chip < NumChips; chip++) begin : g_spare_mask
+    assign spare_mask[chip] = FirstPage << spare_return_page[chip];
+  end
+
+  // Pages out of the allocator: spares, chains and pages being read
+  logic [NumPages-1:0] out_q;
+  logic [  CountW-1:0] out_count_q;
+
+  // Pages taken back this cycle
+  logic [NumPages-1:0] returned;
+  logic [  CountW-1:0] returned_count;
 
   always_comb begin
     returned = '0;
     returned_count = '0;
     if (release_valid && release_ready) begin
-      returned[release_page.page] = 1'b1;
+      returned = returned | release_mask;
       returned_count = returned_count + 1'b1;
     end
-    for (int unsigned c = 0; c < NumChips; c++) begin
-      if (spare_return_valid[c] && spare_return_ready[c]) begin
-        returned[spare_return_page[c]] = 1'b1;
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      if (spare_return_valid[chip] && spare_return_ready[chip]) begin
+        returned = returned | spare_mask[chip];
         returned_count = returned_count + 1'b1;
       end
     end
   end
-
-  // Pages out of the allocator: spares, chains and pages being read
-  logic [Pages-1:0] out_q;
-  logic [PageCountW-1:0] out_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_q <= '0;
       out_count_q <= '0;
     end else begin
-      out_q <= (out_q & ~returned) | (grant_any ? (Pages'(1'b1) << page_granted) : '0);
-      out_count_q <= out_count_q + PageCountW'(grant_any) - returned_count;
+      out_q <= (out_q & ~returned) | granted;
+      out_count_q <= out_count_q + CountW'(grant_any) - returned_count;
     end
   end
 
+  logic grant_in_range;
   logic grant_exclusive;
+  logic return_owned;
   logic pages_conserved;
   logic out_counted;
 
-  assign grant_exclusive = !grant_any || !out_q[page_granted];
-  assign return_owned = ((returned & ~out_q) == '0) && (returned_count == PageCountW'($countones(returned)));
-  assign pages_conserved = (32'(out_count_q) + 32'(free_pages) == Pages);
+  assign grant_in_range = !grant_any || (granted != '0);
+  assign grant_exclusive = (granted & out_q) == '0;
+  assign return_owned = ((returned & ~out_q) == '0) && (returned_count == CountW'($countones(
+      returned
+  )));
+  assign pages_conserved = (32'(out_count_q) + 32'(free_pages) == NumPages);
   assign out_counted = (32'(out_count_q) == 32'($countones(out_q)));
 
 `ifdef FORMAL
   // Writers and the reader hand back only pages they hold, each on one port at a time
   always @(*) begin
     if (rst_n) begin
-      assume (!release_valid || out_q[release_page.page]);
-      for (int unsigned c = 0; c < NumChips; c++) begin
-        assume (!spare_return_valid[c] || out_q[spare_return_page[c]]);
-        assume (!(release_valid && spare_return_valid[c]) || (release_page.page != spare_return_page[c]));
-        for (int unsigned d = c + 1; d < NumChips; d++) begin
-          assume (!(spare_return_valid[c] && spare_return_valid[d]) ||
-                  (spare_return_page[c] != spare_return_page[d]));
+      assume (!release_valid || ((release_mask & out_q) != '0));
+      for (int unsigned chip = 0; chip < NumChips; chip++) begin
+        assume (!spare_return_valid[chip] || ((spare_mask[chip] & out_q) != '0));
+        assume (!(release_valid && spare_return_valid[chip])
+                || (release_page.page != spare_return_page[chip]));
+        for (int unsigned other = chip + 1; other < NumChips; other++) begin
+          assume (!(spare_return_valid[chip] && spare_return_valid[other])
+                  || (spare_return_page[chip] != spare_return_page[other]));
         end
       end
     end
@@ -80,14 +101,18 @@ module gld_page_alloc_props
 
   always @(posedge clk) begin
     if (rst_n) begin
+      grant_in_range_f : assert (grant_in_range);
       grant_exclusive_f : assert (grant_exclusive);
       pages_conserved_f : assert (pages_conserved);
       out_counted_f : assert (out_counted);
     end
   end
 `else
+  grant_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_in_range);
+
   grant_exclusive_a :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_any |-> !out_q[page_granted]);
+  assert property (@(posedge clk) disable iff (!rst_n) grant_exclusive);
 
   return_owned_a :
   assert property (@(posedge clk) disable iff (!rst_n) return_owned);

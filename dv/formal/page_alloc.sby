@@ -6,8 +6,8 @@ depth 12
 smtbmc yices
 
 [script]
-read_slang --ignore-assertions --top gld_page_alloc gld_pkg.sv gld_buf_pkg.sv gld_rr_arb.sv gld_fifo.sv gld_ram_2p.sv gld_sram_model_formal.sv RM_IHPSG13_2P_512x16_c2_bm_bist.sv gld_page_alloc.sv
-read_slang -D FORMAL --top page_alloc_top gld_pkg.sv gld_buf_pkg.sv gld_page_alloc_props.sv page_alloc_top.sv
+# SYNTHESIS leaves out the RTL's own assertions, which the frontend does not read
+read_slang -D SYNTHESIS -D FORMAL --top page_alloc_top gld_pkg.sv gld_buf_pkg.sv gld_rr_arb.sv gld_fifo.sv gld_ram_2p.sv gld_sram_model_formal.sv RM_IHPSG13_2P_512x16_c2_bm_bist.sv gld_page_alloc.sv gld_page_alloc_props.sv page_alloc_top.sv
 prep -top page_alloc_top
 
 [files]

@@ -28,6 +28,7 @@ for sby in "$here"/*.sby; do
   depth=$(awk '$1 == "depth" {print $2}' "$sby")
   scope="unbounded"
   [ "$mode" = "bmc" ] && scope="bounded, depth ${depth:-20}"
+  [ "$mode" = "cover" ] && scope="depth ${depth:-20}"
   reason=""
   [ -n "$known" ] && [ -f "$known" ] && reason=$(awk -v n="$name" '$1 == n {$1 = ""; print substr($0, 2)}' "$known")
   if [ "$status" = "PASS" ]; then

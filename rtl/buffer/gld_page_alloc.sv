@@ -1,15 +1,17 @@
 // Page allocator
 //
-// Pages come from a fresh-page counter until each of the 512 has been handed out once, then
-// from a FIFO of returned pages kept in a two-port RAM, so reset needs no sweep. One spare page
-// is granted per cycle by round robin among the writers. A writer charges a page to its chip
-// when it takes its spare into a chain, and the reader's release uncharges it, which gives the
-// per-chip counts behind the guarantee and the shared pool.
+// Pages come from a fresh-page counter until every page has been handed out once, then from a
+// FIFO of returned pages in a two-port RAM, so reset needs no sweep. One spare page is granted
+// per cycle by round robin among the writers. A writer charges a page to its chip when it takes
+// its spare into a chain and the reader's release uncharges it, which gives the per-chip counts
+// behind the guarantee and the shared pool.
 module gld_page_alloc
   import gld_pkg::*;
   import gld_buf_pkg::*;
 #(
-    parameter type cfg_t = gld_cfg_t
+    parameter type cfg_t = gld_cfg_t,
+    // Proofs use a smaller power of two. Page numbers then sit in the low bits of the ports.
+    parameter int unsigned NumPages = Pages
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,38 +39,51 @@ module gld_page_alloc
     output logic [PageCountW-1:0] free_pages
 );
 
+  localparam int unsigned PageIndexW = $clog2(NumPages);
+  localparam int unsigned CountW = $clog2(NumPages + 1);
+  localparam logic [CountW-1:0] AllPages = CountW'(NumPages);
   localparam int unsigned Sources = NumChips + 1;
   localparam int unsigned SourceW = $clog2(Sources);
   localparam int unsigned PrefetchDepth = 2;
   localparam int unsigned PrefetchCountW = $clog2(PrefetchDepth + 1);
-  localparam int unsigned PoolTotalW = PageCountW + 2;
-  localparam int unsigned ScaledW = PageCountW + 7;
-  localparam logic [PageCountW-1:0] AllPages = PageCountW'(Pages);
+  localparam logic [NumChips-1:0] FirstChip = NumChips'(1'b1);
+
+  // The FIFO pointers wrap at a power of two
+  if (NumPages != (1 << PageIndexW) || NumPages > Pages) begin : g_size_check
+    $fatal(1, "gld_page_alloc: NumPages must be a power of two up to %0d", Pages);
+  end
+
+  // Quota widths
+  localparam int unsigned QuotaW = (CountW > PageW) ? CountW : PageW;
+  localparam int unsigned PoolTotalW = QuotaW + ChipW;
+  localparam int unsigned AlphaFractionW = 3;
+  localparam int unsigned AlphaLog2Max = 7;
+  localparam int unsigned ScaledW = CountW + AlphaLog2Max;
+  localparam int unsigned CompareW = ScaledW + AlphaFractionW;
 
   // Fresh pages
-  logic [PageCountW-1:0] fresh_next;
+  logic [CountW-1:0] fresh_next;
   logic fresh_left;
 
   // Returned-page FIFO
-  logic [PageW-1:0] ram_write_pointer;
-  logic [PageW-1:0] ram_read_pointer;
-  logic [PageCountW-1:0] ram_count;
+  logic [PageIndexW-1:0] ram_write_pointer;
+  logic [PageIndexW-1:0] ram_read_pointer;
+  logic [CountW-1:0] ram_count;
   logic ram_write;
-  logic [PageW-1:0] ram_write_page;
+  logic [PageIndexW-1:0] ram_write_page;
   logic ram_read;
-  logic [PageW-1:0] ram_read_data;
+  logic [PageIndexW-1:0] ram_read_data;
   logic fetch_inflight;
   logic prefetch_in_ready;
   logic prefetch_valid;
   logic prefetch_pop;
-  logic [PageW-1:0] prefetch_page;
+  logic [PageIndexW-1:0] prefetch_page;
   logic [PrefetchCountW-1:0] prefetch_count;
 
   // Grants
   logic offer_valid;
   logic grant_any;
   logic [$clog2(NumChips)-1:0] grant_index;
-  logic grant_valid;
 
   // Releases and returns
   logic [Sources-1:0] source_request;
@@ -78,9 +93,11 @@ module gld_page_alloc
   gld_page_free_t released;
 
   // Quota
-  logic [NumChips-1:0][PageCountW-1:0] chip_used;
-  logic [NumChips-1:0][PageCountW-1:0] pool_used;
+  logic [NumChips-1:0][CountW-1:0] chip_used;
+  logic [NumChips-1:0][CountW-1:0] pool_used;
   logic [NumChips-1:0] below_guarantee;
+  logic [QuotaW-1:0] guarantee;
+  logic [PoolTotalW-1:0] guaranteed_total;
   logic [PoolTotalW-1:0] pool_total;
   logic [PoolTotalW-1:0] pool_size;
   logic [PoolTotalW-1:0] pool_free;
@@ -89,7 +106,7 @@ module gld_page_alloc
   // Page on offer
   assign fresh_left = (fresh_next != AllPages);
   assign offer_valid = fresh_left || prefetch_valid;
-  assign page_granted = fresh_left ? fresh_next[PageW-1:0] : prefetch_page;
+  assign page_granted = fresh_left ? fresh_next[PageIndexW-1:0] : prefetch_page;
   assign page_available = offer_valid || fetch_inflight || (ram_count != '0);
 
   gld_rr_arb #(
@@ -101,11 +118,8 @@ module gld_page_alloc
       .advance    (1'b1),
       .grant      (page_grant),
       .grant_index(grant_index),
-      .grant_valid(grant_valid)
+      .grant_valid(grant_any)
   );
-
-  assign grant_any = grant_valid;
-  assign prefetch_pop = grant_any && !fresh_left;
 
   // Releases and spare returns share the FIFO's write port
   assign source_request = {spare_return_valid, release_valid};
@@ -135,15 +149,16 @@ module gld_page_alloc
   end
 
   assign ram_write = source_valid;
-  assign ram_write_page = released.page;
+  assign ram_write_page = released.page[PageIndexW-1:0];
 
   // Read ahead into the prefetch FIFO, one page in flight
+  assign prefetch_pop = grant_any && !fresh_left;
   assign ram_read = (ram_count != '0)
       && ((32'(prefetch_count) + 32'(fetch_inflight) - 32'(prefetch_pop)) < PrefetchDepth);
 
   gld_ram_2p #(
-      .WIDTH(PageW),
-      .DEPTH(Pages)
+      .WIDTH(PageIndexW),
+      .DEPTH(NumPages)
   ) u_returned_pages (
       .clk          (clk),
       .write_enable (ram_write),
@@ -155,7 +170,7 @@ module gld_page_alloc
   );
 
   gld_fifo #(
-      .T    (logic [PageW-1:0]),
+      .T    (logic [PageIndexW-1:0]),
       .DEPTH(PrefetchDepth)
   ) u_prefetch (
       .clk      (clk),
@@ -187,14 +202,14 @@ module gld_page_alloc
       if (ram_read) begin
         ram_read_pointer <= ram_read_pointer + 1'b1;
       end
-      ram_count <= ram_count + PageCountW'(ram_write) - PageCountW'(ram_read);
+      ram_count <= ram_count + CountW'(ram_write) - CountW'(ram_read);
       fetch_inflight <= ram_read;
       used_pages <= used_pages + PageCountW'(grant_any) - PageCountW'(ram_write);
     end
   end
 
-  assign free_pages = (AllPages - fresh_next) + ram_count + PageCountW'(prefetch_count)
-      + PageCountW'(fetch_inflight);
+  assign free_pages = (AllPages - fresh_next) + ram_count + CountW'(prefetch_count)
+      + CountW'(fetch_inflight);
 
   // Pages charged to each chip
   always_ff @(posedge clk or negedge rst_n) begin
@@ -202,13 +217,15 @@ module gld_page_alloc
       chip_used <= '0;
     end else begin
       for (int unsigned chip = 0; chip < NumChips; chip++) begin
-        chip_used[chip] <= chip_used[chip] + PageCountW'(page_take[chip])
-            - PageCountW'(ram_write && released.charged && (released.owner == ChipW'(chip)));
+        chip_used[chip] <= chip_used[chip] + CountW'(page_take[chip])
+            - CountW'(ram_write && released.charged && (released.owner == ChipW'(chip)));
       end
     end
   end
 
   // Quota, two register stages, so a decision sees counts up to two cycles old
+  assign guarantee = QuotaW'(cfg_now.guarantee_pages);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pool_used <= '0;
@@ -217,10 +234,10 @@ module gld_page_alloc
     end else begin
       automatic logic [PoolTotalW-1:0] total = '0;
       for (int unsigned chip = 0; chip < NumChips; chip++) begin
-        below_guarantee[chip] <= (chip_used[chip] < PageCountW'(cfg_now.guarantee_pages));
-        if (chip_used[chip] >= PageCountW'(cfg_now.guarantee_pages)) begin
-          pool_used[chip] <= chip_used[chip] - PageCountW'(cfg_now.guarantee_pages);
-          total = total + PoolTotalW'(chip_used[chip] - PageCountW'(cfg_now.guarantee_pages));
+        below_guarantee[chip] <= (chip_used[chip] < guarantee);
+        if (chip_used[chip] >= guarantee) begin
+          pool_used[chip] <= chip_used[chip] - guarantee;
+          total = total + PoolTotalW'(chip_used[chip] - guarantee);
         end else begin
           pool_used[chip] <= '0;
         end
@@ -229,33 +246,45 @@ module gld_page_alloc
     end
   end
 
-  assign pool_size = (PoolTotalW'({cfg_now.guarantee_pages, 2'b00}) >= PoolTotalW'(Pages)) ? '0
-      : PoolTotalW'(Pages) - PoolTotalW'({cfg_now.guarantee_pages, 2'b00});
+  assign guaranteed_total = PoolTotalW'(NumChips) * PoolTotalW'(guarantee);
+  assign pool_size = (guaranteed_total >= PoolTotalW'(NumPages)) ? '0
+      : PoolTotalW'(NumPages) - guaranteed_total;
   assign pool_free = (pool_size > pool_total) ? pool_size - pool_total : '0;
   assign pool_free_scaled = ScaledW'(pool_free) << cfg_now.pool_alpha_log2;
 
-  // Pool pages times eight against free pool pages times 2^POOL_ALPHA, so no divide
+  // Alpha is 2^POOL_ALPHA eighths. We compare eight times the pool pages with the free pool
+  // pages shifted by POOL_ALPHA, so no divide is needed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quota_ok <= '0;
     end else begin
       for (int unsigned chip = 0; chip < NumChips; chip++) begin
         quota_ok[chip] <= below_guarantee[chip]
-            || ({ScaledW'(pool_used[chip]), 3'b000} < {3'b000, pool_free_scaled});
+            || ((CompareW'(pool_used[chip]) << AlphaFractionW) < CompareW'(pool_free_scaled));
       end
     end
   end
 
 `ifndef SYNTHESIS
+  logic [PoolTotalW-1:0] charged_total;
+
+  always_comb begin
+    charged_total = '0;
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      charged_total = charged_total + PoolTotalW'(chip_used[chip]);
+    end
+  end
+
   cfg_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(cfg_now));
 
   grant_index_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_valid |-> page_grant == ({{(NumChips - 1) {1'b0}}, 1'b1} << grant_index));
+      page_grant == (grant_any ? (FirstChip << grant_index) : '0));
 
   page_conservation_a :
-  assert property (@(posedge clk) disable iff (!rst_n) used_pages + free_pages == AllPages);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      used_pages + free_pages == PageCountW'(NumPages));
 
   prefetch_push_a :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_inflight |-> prefetch_in_ready);
@@ -266,10 +295,7 @@ module gld_page_alloc
   returned_count_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) ram_count <= AllPages);
 
-  grant_onehot_a :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(page_grant));
-
-  for (genvar chip = 0; chip < NumChips; chip++) begin : gen_chip_checks
+  for (genvar chip = 0; chip < NumChips; chip++) begin : g_chip_checks
     charge_no_underflow_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         ram_write && released.charged && (released.owner == ChipW'(unsigned'(chip)))
@@ -277,9 +303,7 @@ module gld_page_alloc
   end
 
   charged_within_used_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(chip_used[0]) + 32'(chip_used[1]) + 32'(chip_used[2]) + 32'(chip_used[3])
-      <= 32'(used_pages));
+  assert property (@(posedge clk) disable iff (!rst_n) charged_total <= PoolTotalW'(used_pages));
 
   release_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)

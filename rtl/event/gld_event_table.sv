@@ -1,23 +1,23 @@
 // Event table
 //
-// A ring of 64 entries, allocated at the tail on every accepted trigger and
-// released in order from the head once no chip is waiting or bound. The table
-// is the only place where entry state changes. Each cycle it merges the
-// deadline, quarantine, skip, bind and done requests in that order, and it
-// answers the bind with the merged outcome. Every open entry compares its
-// deadline with the time counter each cycle and keeps a sticky expired bit, so
-// the deadline takes effect on its exact edge in every entry and no stall can
-// wrap the comparison.
+// A ring of entries, allocated at the tail for every accepted trigger and released in order
+// from the head once no chip of the entry is waiting or bound. Each cycle the table merges the
+// deadline, quarantine, skip, bind and done requests in that order and answers the bind with
+// the merged outcome. Every open entry compares its deadline with the time counter and keeps
+// a sticky expired bit, so a long stall cannot wrap the compare.
 module gld_event_table
   import gld_pkg::*;
   import gld_event_pkg::*;
 #(
-    parameter type trigger_t   = gld_trigger_t,
-    parameter type done_t      = gld_done_t,
-    parameter type release_t   = gld_release_t,
-    parameter type cfg_t       = gld_cfg_t,
-    parameter type apply_req_t = gld_apply_req_t,
-    parameter type apply_rsp_t = gld_apply_rsp_t
+    parameter  int unsigned NumEntries  = Entries,
+    localparam int unsigned IndexW      = $clog2(NumEntries),
+    localparam int unsigned CountW      = $clog2(NumEntries + 1),
+    parameter  type         trigger_t   = gld_trigger_t,
+    parameter  type         done_t      = gld_done_t,
+    parameter  type         release_t   = gld_release_t,
+    parameter  type         cfg_t       = gld_cfg_t,
+    parameter  type         apply_req_t = gld_apply_req_t,
+    parameter  type         apply_rsp_t = gld_apply_rsp_t
 ) (
     input logic clk,
     // The assertions sample the reset in their disable condition
@@ -32,24 +32,24 @@ module gld_event_table
     output logic       old_epoch_open,
 
     // Triggers
-    input  logic                       trigger_valid,
-    input  trigger_t                   trigger,
-    output logic                       trigger_accepted,
-    output logic                       trigger_rejected,
-    output logic     [EntryCountW-1:0] open_entries,
+    input  logic                  trigger_valid,
+    input  trigger_t              trigger,
+    output logic                  trigger_accepted,
+    output logic                  trigger_rejected,
+    output logic     [CountW-1:0] open_entries,
 
     // Matcher view of the entries
-    output logic [Entries-1:0]            entry_open,
-    output logic [Entries-1:0][L1IdW-1:0] entry_l1id,
-    output logic [Entries-1:0][BcidW-1:0] entry_bcid,
-    output logic [ EntryW-1:0]            head_entry,
-    output logic [ EntryW-1:0]            tail_entry,
-    output logic                          allocate,
-    output logic                          release_fire,
-    output logic [  L1IdW-1:0]            newest_l1id,
+    output logic [NumEntries-1:0]            entry_open,
+    output logic [NumEntries-1:0][L1IdW-1:0] entry_l1id,
+    output logic [NumEntries-1:0][BcidW-1:0] entry_bcid,
+    output logic [    IndexW-1:0]            head_entry,
+    output logic [    IndexW-1:0]            tail_entry,
+    output logic                             allocate,
+    output logic                             release_fire,
+    output logic [     L1IdW-1:0]            newest_l1id,
 
     // Bind lookup, one cycle ahead of the apply
-    input logic [EntryW-1:0] lookup_entry,
+    input logic [IndexW-1:0] lookup_entry,
     input logic [ ChipW-1:0] lookup_chip,
 
     // Bind apply
@@ -64,7 +64,7 @@ module gld_event_table
 
     // Writers
     input  logic  [NumChips-1:0]             writer_active,
-    input  logic  [NumChips-1:0][EntryW-1:0] writer_entry,
+    input  logic  [NumChips-1:0][IndexW-1:0] writer_entry,
     output logic  [NumChips-1:0]             writer_truncate,
     input  logic                             done_valid,
     input  done_t                            done,
@@ -75,27 +75,28 @@ module gld_event_table
     output release_t release_event
 );
 
-  localparam int unsigned PendingW = EntryCountW + 1;
-  localparam logic [EntryCountW-1:0] FullCount = EntryCountW'(Entries);
+  localparam logic [CountW-1:0] FullCount = CountW'(NumEntries);
+  localparam int unsigned PendingLimit = 2 * NumEntries;
+  localparam int unsigned PendingW = $clog2(PendingLimit + 1);
 
   // Time
   logic [TimeW-1:0] now_q;
 
   // Ring
-  logic [EntryW-1:0] head_q;
-  logic [EntryW-1:0] tail_q;
-  logic [EntryCountW-1:0] count_q;
+  logic [IndexW-1:0] head_q;
+  logic [IndexW-1:0] tail_q;
+  logic [CountW-1:0] count_q;
   logic full;
 
-  // Entries: control state is reset, fields are qualified by the open bit
-  logic [Entries-1:0] open_q;
-  logic [Entries-1:0] expired_q;
-  logic [Entries-1:0] epoch_bit_q;
-  gld_chip_state_e [Entries-1:0][NumChips-1:0] state_q;
-  gld_chip_state_e [Entries-1:0][NumChips-1:0] state_d;
-  logic [Entries-1:0][L1IdW-1:0] l1id_q;
-  logic [Entries-1:0][BcidW-1:0] bcid_q;
-  logic [Entries-1:0][TimeW-1:0] deadline_q;
+  // Entries
+  logic [NumEntries-1:0] open_q;
+  logic [NumEntries-1:0] expired_q;
+  logic [NumEntries-1:0] epoch_bit_q;
+  gld_chip_state_e [NumEntries-1:0][NumChips-1:0] state_q;
+  gld_chip_state_e [NumEntries-1:0][NumChips-1:0] state_d;
+  logic [NumEntries-1:0][L1IdW-1:0] l1id_q;
+  logic [NumEntries-1:0][BcidW-1:0] bcid_q;
+  logic [NumEntries-1:0][TimeW-1:0] deadline_q;
 
   // Trigger history
   logic [L1IdW-1:0] newest_trigger_q;
@@ -113,12 +114,12 @@ module gld_event_table
   logic [TimeW-1:0] new_deadline;
 
   // Deadline
-  logic [Entries-1:0] deadline_hit;
-  logic [Entries-1:0] expired_now;
+  logic [NumEntries-1:0] deadline_hit;
+  logic [NumEntries-1:0] expired_now;
 
   // Bind apply
   logic [ChipW-1:0] bind_chip;
-  logic [EntryW-1:0] bind_entry;
+  logic [IndexW-1:0] bind_entry;
   gld_chip_state_e bind_state;
   logic bind_expired;
   logic bind_live;
@@ -127,49 +128,50 @@ module gld_event_table
   logic bind_fire;
   logic bind_open;
   logic bind_slip;
-  logic [Entries-1:0] skip_mask;
+  logic [NumEntries-1:0] skip_mask;
   logic [NumChips-1:0] quarantine_mark;
 
-  // Bind lookup
+  // Bind lookup and done
+  logic [IndexW-1:0] done_entry;
   logic look_allocated;
   logic look_closing;
   logic look_skip;
   logic look_bound;
   logic look_done;
   logic look_deadline_next;
-  logic [EntryW-1:0] head_next;
-  logic [Entries-1:0] skip_mask_next;
+  logic [IndexW-1:0] head_next;
+  logic [NumEntries-1:0] skip_mask_next;
   gld_chip_state_e look_state_next;
   logic look_expired_next;
   gld_chip_state_e look_state_q;
   logic look_expired_q;
-  logic [Entries-1:0] skip_mask_q;
+  logic [NumEntries-1:0] skip_mask_q;
 
   // Release
-  logic [Entries-1:0] complete;
+  logic [NumEntries-1:0] complete;
 
   // Timeout counting
-  logic [NumChips-1:0][Entries-1:0] timeout_hit;
-  logic [NumChips-1:0][Entries-1:0] timeout_hit_q;
+  logic [NumChips-1:0][NumEntries-1:0] timeout_hit;
+  logic [NumChips-1:0][NumEntries-1:0] timeout_hit_q;
   logic [NumChips-1:0][PendingW-1:0] timeout_pending_q;
 
   // Entries from the head up to but not including the given one, on the ring
-  function automatic logic [Entries-1:0] ring_before(input logic [EntryW-1:0] head,
-                                                     input logic [EntryW-1:0] entry);
-    for (int unsigned e = 0; e < Entries; e++) begin
+  function automatic logic [NumEntries-1:0] ring_before(input logic [IndexW-1:0] head,
+                                                        input logic [IndexW-1:0] entry);
+    for (int unsigned e = 0; e < NumEntries; e++) begin
       if (head <= entry) begin
-        ring_before[e] = (EntryW'(e) >= head) && (EntryW'(e) < entry);
+        ring_before[e] = (IndexW'(e) >= head) && (IndexW'(e) < entry);
       end else begin
-        ring_before[e] = (EntryW'(e) >= head) || (EntryW'(e) < entry);
+        ring_before[e] = (IndexW'(e) >= head) || (IndexW'(e) < entry);
       end
     end
   endfunction
 
   // Next state of one chip in one entry, in the merge order
   function automatic gld_chip_state_e merged_state(
-      input gld_chip_state_e state, input logic allocated, input logic open,
-      input logic quarantine, input logic expired_at_birth, input logic expired,
-      input logic skip, input logic bound, input logic done_here);
+      input gld_chip_state_e state, input logic allocated, input logic open, input logic quarantine,
+      input logic expired_at_birth, input logic expired, input logic skip, input logic bound,
+      input logic done_here);
     merged_state = state;
     if (allocated) begin
       if (quarantine) begin
@@ -218,25 +220,30 @@ module gld_event_table
   assign commit_take = commit_wanted && (allocate || (count_q == '0));
   assign epoch_d = epoch_q ^ commit_take;
 
-  // The deadline edge is TIMEOUT after the accept edge, one edge before this one
+  // The stored deadline is one edge early, because the sticky bit is set on the edge after the
+  // compare. An entry then expires exactly TIMEOUT edges after its accept.
   assign new_timeout = cfg_epoch[epoch_d].timeout;
   assign born_expired = (new_timeout <= TimeoutW'(1'b1));
   assign new_deadline = now_q + TimeW'(new_timeout) - TimeW'(1'b1);
 
   // Deadline compare in every entry
   always_comb begin
-    for (int unsigned e = 0; e < Entries; e++) begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
       deadline_hit[e] = open_q[e] && (deadline_q[e] == now_q);
       expired_now[e]  = expired_q[e] || deadline_hit[e];
     end
   end
 
-  // Bind classification on the state before this edge and the requests of this edge
+  // The struct ports carry entry numbers of the package width, of which a smaller table
+  // takes the low bits and returns them zero-extended.
+  assign bind_entry = apply_req.entry[IndexW-1:0];
+  assign done_entry = done.entry[IndexW-1:0];
+
+  // Bind classification
   assign bind_chip = apply_req.chip;
-  assign bind_entry = apply_req.entry;
   assign bind_state = look_state_q;
   assign bind_expired = look_expired_q;
-  assign bind_live  = apply_req.hit && !apply_req.stale;
+  assign bind_live = apply_req.hit && !apply_req.stale;
   assign bind_older = $signed(apply_req.l1id - head_l1id_q) < 0;
 
   always_comb begin
@@ -261,8 +268,8 @@ module gld_event_table
     end
   end
 
-  // Bound and slip outcomes written out apart from the priority chain, so the age compare
-  // of a bind that missed stays off the entry state
+  // Bound and slip are decoded apart from the priority chain to keep the age compare of a
+  // missed bind off the entry state path.
   assign bind_open = apply_valid && !chip_excluded[bind_chip] && !apply_req.excluded && bind_live
       && (bind_state == ChipWaiting) && !bind_expired;
   assign bind_fire = bind_open && apply_req.bcid_match;
@@ -274,10 +281,10 @@ module gld_event_table
     apply_rsp.epoch  = bind_live ? epoch_bit_q[bind_entry] : epoch_q;
   end
 
-  // Entries older than the bound one, between the head and it on the ring, from the lookup
+  // Entries skipped by the bind
   assign skip_mask = skip_mask_q;
 
-  // A slip quarantines its chip in the same step
+  // Slip and quarantine
   always_comb begin
     for (int unsigned c = 0; c < NumChips; c++) begin
       slip[c] = bind_slip && (bind_chip == ChipW'(c));
@@ -285,22 +292,22 @@ module gld_event_table
     end
   end
 
-  // Entry state merge: deadline, quarantine, skip, bind, and done on bound chips
+  // Entry state merge
   always_comb begin
-    for (int unsigned e = 0; e < Entries; e++) begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
       for (int unsigned c = 0; c < NumChips; c++) begin
         state_d[e][c] = merged_state(
-            state_q[e][c],
-            allocate && (tail_q == EntryW'(e)),
-            open_q[e],
-            quarantine_mark[c],
-            born_expired,
-            expired_now[e],
-            bind_fire && skip_mask[e] && (bind_chip == ChipW'(c)),
-            bind_fire && (bind_entry == EntryW'(e)) && (bind_chip == ChipW'(c)),
-            done_valid && (done.entry == EntryW'(e)) && (done.chip == ChipW'(c))
+          state_q[e][c],
+          allocate && (tail_q == IndexW'(e)),
+          open_q[e],
+          quarantine_mark[c],
+          born_expired,
+          expired_now[e],
+          bind_fire && skip_mask[e] && (bind_chip == ChipW'(c)),
+          bind_fire && (bind_entry == IndexW'(e)) && (bind_chip == ChipW'(c)),
+          done_valid && (done_entry == IndexW'(e)) && (done.chip == ChipW'(c))
         );
-        if (allocate && (tail_q == EntryW'(e))) begin
+        if (allocate && (tail_q == IndexW'(e))) begin
           timeout_hit[c][e] = !quarantine_mark[c] && born_expired;
         end else begin
           timeout_hit[c][e] = open_q[e] && (state_q[e][c] == ChipWaiting) && expired_now[e];
@@ -309,13 +316,13 @@ module gld_event_table
     end
   end
 
-  // The next request's chip state and deadline, read a cycle ahead and merged with the
-  // requests of this edge, so the apply never indexes the table by its own entry.
+  // We read the next request's chip state and deadline a cycle ahead and merge in the
+  // requests of this edge, which keeps the table index off the apply path.
   assign look_allocated = allocate && (tail_q == lookup_entry);
   assign look_closing = release_fire && (head_q == lookup_entry);
   assign look_skip = bind_fire && skip_mask[lookup_entry] && (bind_chip == lookup_chip);
   assign look_bound = bind_fire && (bind_entry == lookup_entry) && (bind_chip == lookup_chip);
-  assign look_done = done_valid && (done.entry == lookup_entry) && (done.chip == lookup_chip);
+  assign look_done = done_valid && (done_entry == lookup_entry) && (done.chip == lookup_chip);
 
   assign look_state_next = merged_state(
       state_q[lookup_entry][lookup_chip],
@@ -355,9 +362,9 @@ module gld_event_table
     end
   end
 
-  // Release of the complete head
+  // Release
   always_comb begin
-    for (int unsigned e = 0; e < Entries; e++) begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
       complete[e] = 1'b1;
       for (int unsigned c = 0; c < NumChips; c++) begin
         if ((state_q[e][c] == ChipWaiting) || (state_q[e][c] == ChipBound)) begin
@@ -400,13 +407,13 @@ module gld_event_table
       end else if (release_fire && !allocate) begin
         count_q <= count_q - 1'b1;
       end
-      for (int unsigned e = 0; e < Entries; e++) begin
-        if (allocate && (tail_q == EntryW'(e))) begin
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        if (allocate && (tail_q == IndexW'(e))) begin
           open_q[e] <= 1'b1;
           expired_q[e] <= born_expired;
           epoch_bit_q[e] <= epoch_d;
         end else begin
-          if (release_fire && (head_q == EntryW'(e))) begin
+          if (release_fire && (head_q == IndexW'(e))) begin
             open_q[e] <= 1'b0;
           end
           expired_q[e] <= expired_now[e];
@@ -416,7 +423,7 @@ module gld_event_table
     end
   end
 
-  // Entry fields, written at allocation
+  // Entry fields are not reset, because every use is qualified by the open bit
   always_ff @(posedge clk) begin
     if (allocate) begin
       l1id_q[tail_q] <= trigger.l1id;
@@ -425,7 +432,7 @@ module gld_event_table
     end
   end
 
-  // Newest trigger, newest accept and the head L1 ID for the late test
+  // Trigger history and head L1 ID
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       newest_trigger_q <= '1;
@@ -440,7 +447,7 @@ module gld_event_table
       end
       if ((count_q == '0) && !allocate) begin
         head_l1id_q <= newest_accept_q + 1'b1;
-      end else if ((count_q == '0) || (release_fire && (count_q == EntryCountW'(1'b1)))) begin
+      end else if ((count_q == '0) || (release_fire && (count_q == CountW'(1'b1)))) begin
         // The new entry is the only open one
         head_l1id_q <= allocate ? trigger.l1id : newest_accept_q + 1'b1;
       end else if (release_fire) begin
@@ -460,10 +467,9 @@ module gld_event_table
     end
   end
 
-  assign old_epoch_open = |(open_q & (epoch_bit_q ^{Entries{epoch_q}}));
+  assign old_epoch_open = |(open_q & (epoch_bit_q ^{NumEntries{epoch_q}}));
 
-  // Timeouts can land in several entries on one edge, so they are summed and
-  // handed out one per cycle.
+  // Several entries can time out on one edge, so we count them and report one per cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timeout_hit_q <= '0;
@@ -483,7 +489,7 @@ module gld_event_table
     end
   end
 
-  // Writer truncation, a level while the entry is past its deadline or the chip is out
+  // Writer truncation
   always_comb begin
     for (int unsigned c = 0; c < NumChips; c++) begin
       writer_truncate[c] = writer_active[c] && (expired_q[writer_entry[c]] || chip_excluded[c]);
@@ -501,19 +507,28 @@ module gld_event_table
   assign newest_l1id = newest_trigger_q;
 
 `ifndef SYNTHESIS
+  // Ring size. The pointers wrap by overflow, and the struct ports can name at most Entries.
+  if ((NumEntries != 2 ** IndexW) || (NumEntries < 2) || (NumEntries > Entries)) begin : g_size
+    $error("NumEntries must be a power of two from 2 to Entries");
+  end
+
   // Ring
   count_matches_open_a :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q == EntryCountW'($unsigned(
+  assert property (@(posedge clk) disable iff (!rst_n) count_q == CountW'($unsigned(
       $countones(open_q)
   )));
 
-  no_allocate_when_full_a :
-  assert property (@(posedge clk) disable iff (!rst_n) allocate |-> !full && !open_q[tail_q]);
+  ring_open_a :
+  assert property (@(posedge clk) disable iff (!rst_n) open_q == (full ? '1 : ring_before(
+      head_q, tail_q
+  )));
 
-  // Release only the complete head, and hold it until taken
-  release_complete_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      release_fire |-> open_q[head_q] && complete[head_q] && (release_event.entry == head_q));
+  ring_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_q - head_q == IndexW'(count_q));
+
+  // Release the head, and hold it until taken
+  release_open_a :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> open_q[head_q]);
 
   release_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -524,15 +539,15 @@ module gld_event_table
   // Done only for a bound chip of an open entry
   done_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid |-> open_q[done.entry] && (state_q[done.entry][done.chip] == ChipBound));
+      done_valid |-> open_q[done_entry] && (state_q[done_entry][done.chip] == ChipBound));
 
   // A bound chip leaves bound only by its done
-  for (genvar e = 0; e < Entries; e++) begin : g_bound_check
+  for (genvar e = 0; e < NumEntries; e++) begin : g_bound_check
     for (genvar c = 0; c < NumChips; c++) begin : g_chip
       bound_until_done_a :
       assert property (@(posedge clk) disable iff (!rst_n)
           open_q[e] && (state_q[e][c] == ChipBound) &&
-          !(done_valid && (done.entry == EntryW'($unsigned(
+          !(done_valid && (done_entry == IndexW'($unsigned(
           e
       ))) && (done.chip == ChipW'($unsigned(
           c
@@ -543,7 +558,8 @@ module gld_event_table
   // A bind lands only on a waiting chip of an open entry
   bind_waiting_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bind_fire |-> open_q[bind_entry] && (bind_state == ChipWaiting) && !expired_now[bind_entry]);
+      bind_fire |-> open_q[bind_entry] && (state_q[bind_entry][bind_chip] == ChipWaiting)
+      && !expired_now[bind_entry]);
 
   // The looked-up state and deadline agree with the table
   lookup_forward_a :
@@ -566,7 +582,7 @@ module gld_event_table
   for (genvar c = 0; c < NumChips; c++) begin : g_pending_check
     timeout_pending_bound_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        timeout_pending_q[c] <= PendingW'(2 * Entries));
+        timeout_pending_q[c] <= PendingW'(PendingLimit));
   end
 `endif
 

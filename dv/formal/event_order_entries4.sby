@@ -1,0 +1,17 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL -D EVENT_ORDER --top event_table_top -G NumEntries=4 gld_pkg.sv gld_event_pkg.sv gld_event_table.sv gld_event_table_props.sv gld_event_table_bind.sv event_table_top.sv
+prep -top event_table_top
+
+[files]
+../../rtl/gld_pkg.sv
+../../rtl/event/gld_event_pkg.sv
+../../rtl/event/gld_event_table.sv
+gld_event_table_props.sv
+gld_event_table_bind.sv
+event_table_top.sv
