@@ -1,12 +1,11 @@
 Gilding-EVB microarchitecture
 =============================
 
-Gilding-EVB sits on the pixel module between four readout chips and one uplink. We give
-every chip a receive path of its own, so that a chip that misbehaves can only lose its own
-data: its path has its own buffer guarantee, its own state in every event, and a health state
-that lets the event builder stop waiting for it. Three resources are shared: the event table,
-the fragment buffer with its page allocator, and the uplink. Each is arbitrated with a bound
-that does not depend on what another chip sends.
+Gilding-EVB sits on the pixel module between four readout chips and one uplink. Each chip has a
+separate receive path, buffer guarantee and state in each event, and a chip that misbehaves can
+lose only its data. A health state lets the event builder stop waiting for it. Three resources
+are shared: the event table, the fragment buffer with its page allocator, and the uplink. Each
+is arbitrated with a bound that does not depend on what another chip sends.
 
 ::
 
@@ -32,8 +31,8 @@ their wiring and the trigger input register.
 Receive path
 ------------
 
-The link PHY hands over 16 bits a cycle with no flow control, so every per-chip stage keeps up
-with the link and never stalls it. A 66-bit block completes on 8 of every 33 cycles, and the
+The link PHY hands over 16 bits a cycle with no flow control, and each per-chip stage must keep
+up with the link and not stall it. A 66-bit block completes on 8 of every 33 cycles, and the
 payload carries at most 0.57 records a cycle at the shortest record length. One record a cycle
 in the parser therefore leaves margin.
 
@@ -43,53 +42,52 @@ and bit errors.
 
 ``gld_frag_parser`` decodes control blocks, runs the CRC-32 over the header and data payloads,
 and unpacks records from a bit accumulator that is refilled one data block at a time. It sends
-a bind request to the matcher for every header and pushes an ordered stream of tokens (one
-header, the records, one trailer) towards the filter. Every fragment it opens is closed with
-exactly one trailer token, also when it is cut short by a second header, a lock loss or a path
-reset. That rule keeps every later stage simple.
+a bind request to the matcher for each header and pushes an ordered stream of tokens (one
+header, the records, one trailer) towards the filter. Each fragment it opens is closed by a
+single trailer token, also when it is cut short by a second header, a lock loss or a path
+reset, which keeps the later stages simple.
 
-``gld_hit_filter`` holds the header token until the matcher answers. The bind answer can
-arrive before its header reaches the head of the token FIFO, so answers wait in a small queue
-of their own and pair with headers by order. The token FIFO in front of
-it covers the matcher's latency at full link rate. A bound fragment is filtered with the
-settings of its event's configuration epoch: hot pixels and low ToT hits are cleared, emptied
-records are dropped as masked, and records past the region cap are cut. An unbound fragment is
-dropped whole and its records are counted.
+``gld_hit_filter`` holds the header token until the matcher answers. The bind answer can arrive
+before its header reaches the head of the token FIFO. Answers therefore wait in a small queue
+and pair with headers in order. The token FIFO in front of the filter covers the matcher's
+latency at full link rate. A bound fragment is filtered with the settings of its event's
+configuration epoch. Hot pixels and low ToT hits are cleared, emptied records are dropped as
+masked, and records past the region cap are cut. An unbound fragment is dropped whole and its
+records are counted.
 
 
 Event table and matcher
 -----------------------
 
 The event table is a ring of 64 entries held in flops, allocated at the tail in accept order
-and released from the head, so events leave in L1 ID order without any sorting. The table is
+and released from the head. Events therefore leave in L1 ID order without sorting. The table is
 the only writer of entry state. The matcher, the writers, the deadline logic, the health state
 and the scheduler all send it requests, and it merges same-cycle requests on one entry in a
-fixed order (deadline, quarantine, skip, bind). The bind answer is the merged result, so the
-filter never learns of a bind that the table did not apply.
+fixed order (deadline, quarantine, skip, bind). The bind answer is the merged result, and the
+filter only learns of binds that the table applied.
 
-Rejected triggers leave gaps in the L1 IDs of the open entries, so the 8-bit tag alone is not
-unique. The matcher turns the tag back into a full L1 ID against the newest accept it has
-seen, rejected ones included, and compares it with all open entries in parallel on all 32
-bits. Extending
-against the newest accept rather than the chip's last bind matters after a long uplink stall:
-with 300 rejected triggers and no binds in between, a reference that stayed at the last bind
-would put every later tag 256 IDs too low, and healthy chips would never bind again.
+Rejected triggers leave gaps in the L1 IDs of the open entries, and the 8-bit tag alone is
+therefore not unique. The matcher turns the tag back into a full L1 ID against the newest
+accept it has seen, rejected ones included, and compares it with all open entries in parallel
+on all 32 bits. Extending against the newest accept rather than the chip's last bind matters
+after a long uplink stall: with 300 rejected triggers and no binds in between, a reference that
+stayed at the last bind would put each later tag 256 IDs too low, and healthy chips would not
+bind again.
 
 Because a chip sends its fragments in accept order, a bind also marks older entries still
 waiting for that chip as skipped. An event with one silent chip therefore closes as soon as
 that chip's next fragment binds, and at its deadline at the latest.
 
 Only a writer's done moves a chip out of bound. The deadline and a quarantine change waiting
-chips only, and tell a bound chip's writer to stop. This keeps every page chain owned by
-exactly one live entry: an entry can never be released while one of its fragments is still
-being written.
+chips only, and tell a bound chip's writer to stop. This ties each page chain to a single live
+entry, and an entry cannot be released while one of its fragments is still being written.
 
-Every open entry compares its 17-bit deadline with a free-running time counter on every
-cycle and sets a sticky expired bit on exactly its deadline edge. An uplink stall longer than
-the counter's range therefore cannot make an old deadline look fresh. We first planned a
-sweep that visits one entry a cycle, but a swept entry past its deadline could be marked
-skipped or quarantined before the sweep reached it, and its timeout would be lost. Sixty-four
-equality compares of 17 bits cost less than the bookkeeping that would avoid that.
+Each open entry compares its 17-bit deadline with a free-running time counter each cycle and
+sets a sticky expired bit on its deadline edge. An uplink stall longer than the counter's range
+therefore cannot make an old deadline look fresh. We first planned a sweep that visits one
+entry a cycle, but a swept entry past its deadline could be marked skipped or quarantined
+before the sweep reached it, and its timeout would be lost. Sixty-four equality compares of 17
+bits cost less than the bookkeeping that would avoid that.
 
 
 Fragment buffer
@@ -97,65 +95,67 @@ Fragment buffer
 
 The buffer is 512 pages of 64 bytes, stored as 2,048 words of 128 bits in two
 ``RM_IHPSG13_1P_2048x64`` macros side by side. The macro's read data arrives about 9.3 ns after
-the clock at the slow corner, so it goes straight into flops. The one port is shared by an
-arbiter: the reader has priority while its prefetch FIFO has room, and the writers, which need
-about half a word a cycle together, are served within a bound their write queues cover.
+the clock at the slow corner and is therefore registered straight away. The single port is
+shared by an arbiter. The reader has priority while its prefetch FIFO has room, and the
+writers, which need about half a word a cycle together, are served within a bound their write
+queues cover.
 
 Free pages come from a fresh-page counter until all 512 have been used once, and after that
 from a FIFO of returned pages. Reset therefore needs no initialization sweep. The link table
-holds the next page of every page. Both sit in two-port macros behind ``gld_ram_2p``, and their
-users never read and write one address in the same cycle.
+holds the next page of each page. Both sit in two-port macros behind ``gld_ram_2p``, and their
+users do not read and write one address in the same cycle.
 
 Each writer re-encodes the filtered records, packs them into 128-bit words and holds one spare
-page so that a page boundary never waits on the allocator. A chain starts only with its first
-word, so an empty fragment owns no page. At the end of a fragment the writer flushes its
-partial word, and only once its last word and link entry are in the macros does it queue its
-done request. The four writers' done requests drain by round robin into the descriptor store,
-and the table hears of a done only after the descriptor is written. The scheduler can therefore
-never read a stale descriptor.
+page so that a page boundary does not wait on the allocator. An empty fragment owns no page
+because a chain starts only with its first word. At the end of a fragment the writer flushes
+its partial word, and only once its last word and link entry are in the macros does it queue
+its done request. The four writers' done requests drain by round robin into the descriptor
+store, and the table hears of a done only after the descriptor is written. The scheduler
+therefore cannot read a stale descriptor.
 
 A chip reset does not close the writer's fragment. The parser still ends it with a trailer,
 marked truncated when the parser had the fragment open, and the writer keeps taking tokens but
-cuts every record it takes meanwhile. The fragment then closes on its trailer like any other,
-and is counted in ``FRAGMENTS_TRUNCATED`` by the unit that marked it: by the parser or the filter
-when the trailer arrives marked, else by the writer if it cut a record.
+cuts each record it takes meanwhile. The fragment then closes on its trailer like any other,
+and is counted in ``FRAGMENTS_TRUNCATED`` by the unit that marked it. The parser or the filter
+counts it when the trailer arrives marked, and the writer counts it otherwise if it cut a
+record.
 
 The page allocator enforces the per-chip guarantee and the shared pool with its dynamic
 threshold, and each writer holds a share credit that keeps its chip to a fair part of the
-uplink. Both only ever cut the fragment of the chip that is short, never another chip's.
+uplink. Both cut only the fragment of the chip that is short.
 
 
 Uplink scheduler and formatter
 ------------------------------
 
 The scheduler takes the oldest complete event from the table, reads its four fragment
-descriptors, and formats the packet: header, the four fragments in chip order, and the
-trailer with the length and a CRC-32 computed one word a cycle. Descriptor reads, page-chain
-reads and the next event's set-up run ahead of the output, so the uplink carries a word on
-every cycle while packets are waiting. Monitoring packets (chip register readbacks and the
-periodic status record) share the uplink with events through a deficit round robin in words
-at 15 to 1. Packets are never split.
+descriptors, and formats the packet: header, the four fragments in chip order, and the trailer
+with the length and a CRC-32 computed one word a cycle. Descriptor reads, page-chain reads and
+the next event's set-up run ahead of the output to keep the uplink carrying a word each cycle
+while packets are waiting. Monitoring packets (chip register readbacks and the periodic status
+record) share the uplink with events through a deficit round robin in words at 15 to 1. Packets
+are not split.
 
 
 Registers, throttle and health
 ------------------------------
 
 Configuration is written into a shadow copy and made active by a commit. The settings that
-shape an event follow a configuration epoch: the table takes a commit at its next allocation,
-stores the epoch bit in the entry, and the bind answer and the release carry it, so the filter
-and formatter switch exactly at the first event of the new epoch. Two banks of
-``gld_cfg_t`` hold the epochs. A second commit waits until the old epoch has drained, which
-software sees as ``COMMIT_PENDING``.
+shape an event follow a configuration epoch. The table takes a commit at its next allocation
+and stores the epoch bit in the entry. The bind answer and the release carry the bit, and the
+filter and formatter switch at the first event of the new epoch. Two banks of ``gld_cfg_t``
+hold the epochs. A second commit waits until the old epoch has drained, which software sees as
+``COMMIT_PENDING``.
 
-The CAMs follow the same rule without a second copy. CAM writes collect in a staging queue
-of eight in the registers, and the commit broadcasts them to the four filters, which hold
-them as pending writes. A filter applies its pending writes on the edge where the first
-header of the new epoch enters its mask stage, so no record of an old-epoch fragment ever
-sees them. A chip that sends nothing in the new epoch applies them once the old epoch has
-drained. A CAM read returns the entry with the pending and staged writes laid over it.
+The CAMs follow the same rule without a second copy. CAM writes collect in a staging queue of
+eight in the registers, and the commit broadcasts them to the four filters, which hold them as
+pending writes. A filter applies its pending writes on the edge where the first header of the
+new epoch enters its mask stage, which keeps them from records of old-epoch fragments. A chip
+that sends nothing in the new epoch applies them once the old epoch has drained. A CAM read
+returns the entry with the pending and staged writes laid over it.
 
-Every unit reports counter increments in one ``gld_chip_counts_t`` per chip. The registers
-sum the increments of all sources, so no unit needs to know where its counts end up.
+Each unit reports counter increments in one ``gld_chip_counts_t`` per chip, and the registers
+sum the increments of all sources. No unit needs to know where its counts end up.
 
 The throttle raises ``busy`` on page or entry occupancy with hysteresis. The chip health state
 decides which chips the table waits for.

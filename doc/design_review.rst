@@ -1,10 +1,9 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and worked
-concrete cases through it. Every fault they could show is listed here with the fix that went
-into the design and the test or run that covers it. A second reading of the plan found four
-more cases, listed after the first table.
+The tables below list failure cases that were worked through the design before the RTL was
+written, each with the fix that went into the design and the test or run that covers it. The
+second table holds four cases found in a later reading.
 
 First review
 ------------
@@ -26,7 +25,8 @@ First review
      - Only a writer's done moves a chip out of bound. Deadline and quarantine change waiting
        chips only and tell the bound chip's writer to stop. An entry is complete only when no
        chip is waiting or bound.
-     - ``gld_top_quarantine_all``, ``gld_top_late_fragment``, ``gld_event_truncate``, the drain check of every top-level test, and the protocol models
+     - ``gld_top_quarantine_all``, ``gld_top_late_fragment``, ``gld_event_truncate``, the drain
+       check of each top-level test, and the protocol models
    * - R2
      - Two chips finish fragments for one entry in the same cycle. The entry is released and
        the formatter reads a descriptor before it is written.
@@ -36,19 +36,20 @@ First review
        only after its descriptor is written.
      - ``gld_top_same_cycle_trailers``, ``gld_frag_buffer_exact``, and the protocol models
    * - R3
-     - A threshold commit lands while one chip is inside a fragment and another is idle, so one
-       event mixes two settings.
+     - A threshold commit lands while one chip is inside a fragment and another is idle. One
+       event then mixes two settings.
      - medium
      - One configuration epoch per event, taken at the next allocation and carried in the
        bind answer. A second commit waits for the old epoch to drain.
      - ``gld_top_commit_midtraffic``, ``gld_event_epoch``, ``gld_hit_filter_unit``
    * - R4
      - A fragment with no records uses the writer's spare page as its head. The formatter reads
-       zero words and never frees it, and empty fragments drain the buffer.
+       zero words and does not free it, and empty fragments drain the buffer.
      - high
      - A chain exists only once its first word is written. A zero-word fragment owns no page
        and no chain is walked for it.
-     - ``gld_top_empty_masked``, ``gld_top_late_fragment``, ``gld_frag_buffer_exact``, and the protocol models
+     - ``gld_top_empty_masked``, ``gld_top_late_fragment``, ``gld_frag_buffer_exact``, and the
+       protocol models
    * - R5
      - After a long uplink stall with 256 or more rejected triggers, a good chip's header
        aliases an open entry with the same low byte and counts as a duplicate.
@@ -62,16 +63,17 @@ First review
      - high
      - A header whose entry holds the chip quarantined is dropped while quarantined with no
        health error.
-     - ``gld_top_backlog_rejoin``, ``gld_top_skip_trigger``, ``gld_top_quarantine_all``, ``gld_event_health``, and the protocol models
+     - ``gld_top_backlog_rejoin``, ``gld_top_skip_trigger``, ``gld_top_quarantine_all``,
+       ``gld_event_health``, and the protocol models
    * - R7
      - A header arrives one cycle after its chip timed out in an open entry and counts as a
        duplicate.
      - medium
-     - Timed out is a state of its own and the late test comes before the duplicate test.
+     - Timed out is a separate state and the late test comes before the duplicate test.
      - ``gld_top_late_fragment``, ``gld_event_deadline``, and the protocol models
    * - R8
      - A chip loses lock in mid-fragment and relocks inside it. The rest of the fragment
-       arrives outside a fragment and its regions are never counted.
+       arrives outside a fragment and its regions are not counted.
      - medium
      - After a lock loss the parser discards until the next header or trailer, and a trailer
        adds its missing regions to the truncated count.
@@ -83,8 +85,8 @@ First review
      - A per-chip share credit at the writer cuts that chip's fragments only.
      - ``gld_top_babble_short``, and ``gld_top_babble_long`` outside CI
    * - R10
-     - A chip misses an accept, so its next header carries the previous tag, and two events
-       wait for the deadline.
+     - A chip misses an accept. Its next header carries the previous tag, and two events wait
+       for the deadline.
      - high
      - On a BCID mismatch the BCID is compared with the next newer open entry. A match
        quarantines the chip at once and requests a resync.
@@ -103,14 +105,14 @@ Second review
      - Fix
      - Covered by
    * - S1
-     - With tags extended against each chip's last bind, 300 rejected triggers leave every
+     - With tags extended against each chip's last bind, 300 rejected triggers leave each
        reference 300 IDs behind, and no healthy chip can bind again.
      - high
      - Tags are extended against the newest accept received, rejected ones included.
      - ``gld_top_stall_reject``, ``gld_event_rejected``
    * - S2
-     - All four chips are quarantined together. Every new entry is complete at once and is
-       released before a rejoining chip's first header arrives, so no chip can rejoin.
+     - All four chips are quarantined together. Each new entry is complete at once and is
+       released before a rejoining chip's first header arrives. No chip can then rejoin.
      - high
      - A rejoining chip's header is matched by BCID against the 16 most recent accepts,
        whether their entries are still open or not.
@@ -124,7 +126,7 @@ Second review
      - ``gld_top_burst_24``, ``gld_frag_buffer_credit``
    * - S4
      - After a lock loss, the next fragment's trailer is taken for the lost one and its region
-       count is subtracted from the wrong fragment, so the truncated count goes backwards.
+       count is subtracted from the wrong fragment. The truncated count then goes backwards.
      - medium
      - The trailer carries the L1 tag. Its count is used only when the tag matches the closed
        fragment, and otherwise the fragment is counted as lost.

@@ -4,15 +4,14 @@ Gilding-EVB implementation
 Gilding-EVB is built for IHP SG13G2 with its SRAM macros and one 80 MHz clock (12.5 ns). We
 synthesize the whole block at the slow corner (1.08 V, 125 C), and we lay it out unit by unit
 at the slow and fast (1.32 V) corners. The commands of each tool stand in ``tools/``, whose
-README names the tools and their versions. This document covers the constraints, how each
-step runs, and what it measured.
+README names the tools and their versions.
 
 
 Constraints
 -----------
 
-``syn/gld_top.sdc`` is the one constraint file, for the top level and for every unit that is
-laid out alone. It creates ``clk`` at 12.5 ns and gives every port a maximum and a minimum
+``syn/gld_top.sdc`` is the one constraint file, for the top level and for each unit that is
+laid out alone. It creates ``clk`` at 12.5 ns and gives each port a maximum and a minimum
 delay.
 
 =======================  ==========  ==========================================================
@@ -27,12 +26,12 @@ Output delay, minimum    0.5 ns      the receiver asks 0.5 ns of hold
 =======================  ==========  ==========================================================
 
 ``rst_n`` gets the same input budget. At the top level it reaches only the two flops of the
-reset synchronizer, and a unit laid out alone receives it from that synchronizer, so its
-release is a timed event in both cases. Before placement the synchronized reset is one
-unbuffered net to every register, and a recovery check on it would only measure that net.
-Synthesis therefore times data pins only. It sets the Tcl variable ``before_placement``,
-under which the constraints cut the paths to asynchronous reset pins. The layout flow never
-sets it, so recovery and removal are timed there once placement has buffered the net.
+reset synchronizer, and a unit laid out alone receives it from that synchronizer. Its release
+is therefore a timed event in both cases. Before placement the synchronized reset is one
+unbuffered net to all registers, and a recovery check on it would only measure that net.
+Synthesis therefore times data pins only. It sets the Tcl variable ``before_placement``, under
+which the constraints cut the paths to asynchronous reset pins. The layout flow does not set
+it, and recovery and removal are therefore timed there once placement has buffered the net.
 
 The constraints hold no other exception and no multicycle path.
 
@@ -42,9 +41,9 @@ Synthesis
 
 ``make synth`` synthesizes ``gld_top`` from ``rtl/gld_top.f`` against the standard cell Liberty
 at the slow corner, followed by the slow Liberty of the four macro types. The technology LEF
-and cell LEF give the synthesis its wire estimate, so no wire-load model is used. Registers
-keep the polarity of the RTL, because the equivalence check pairs stored values. The cells
-that the kit's layout flow bars (``sg13g2_lgcp_1``, ``sg13g2_sighold``, ``sg13g2_slgcp_1`` and
+and cell LEF give the synthesis its wire estimate in place of a wire-load model. Registers keep
+the polarity of the RTL, because the equivalence check pairs stored values. The cells that the
+kit's layout flow bars (``sg13g2_lgcp_1``, ``sg13g2_sighold``, ``sg13g2_slgcp_1`` and
 ``sg13g2_dfrbp_2``) are barred here too. The netlist and reports land in ``build/syn/gld_top``,
 and ``summary.txt`` there holds the figures below. The target fails if either slack figure is
 negative.
@@ -70,29 +69,28 @@ Total negative slack, ideal clocks          0 ns
 
 Both setup figures meet the clock, but the ideal-clock margin is thin. The 200 worst endpoints
 with ideal clocks lie between +0.002 ns and +0.88 ns. Most of them (140) are configuration
-registers of ``gld_regs`` written from the APB address (``paddr``), which enters with the
-2.5 ns input budget. The rest are the CRC state of the uplink formatter (32), the fragment writers
-(21), and the APB outputs ``prdata`` and ``pslverr``. The record unpacker, the event table,
-the uplink class arbiter and the counters are not among them. The last three were fixed as
-follows.
+registers of ``gld_regs`` written from the APB address (``paddr``), which enters with the 2.5
+ns input budget. The rest are the CRC state of the uplink formatter (32), the fragment writers
+(21), and the APB outputs ``prdata`` and ``pslverr``. The record unpacker, the event table, the
+uplink class arbiter and the counters are not among them. The last three were fixed as follows.
 
 * The event table reads the bound entry's chip state, its expired bit and the mask of older
-  entries one cycle ahead, from the matcher's third stage, and merges the requests of that
-  edge into the registered copy. The apply then uses registers alone, and the bind latency
-  is unchanged.
-* The event deficit is charged with the registered packet length on the edge after the
-  packet start. The descriptor that answers in the start cycle then reaches only the
-  compare, and the next pick comes long after the charge.
-* The counters keep the registered step, and the upper 12 bits take the carry of the lower
-  sum bit by bit, so no 32-bit carry chain is left in the cycle.
+  entries one cycle ahead, from the matcher's third stage, and merges the requests of that edge
+  into the registered copy. The apply then uses registers alone, and the bind latency is
+  unchanged.
+* The event deficit is charged with the registered packet length on the edge after the packet
+  start. The descriptor that answers in the start cycle then reaches only the compare, and the
+  next pick comes long after the charge.
+* The counters keep the registered step, and the upper 12 bits take the carry of the lower sum
+  bit by bit, which leaves no 32-bit carry chain in the cycle.
 
 
 Layout
 ------
 
-The top level is far above 40,000 cells and holds six macros, so ``make pnr`` lays it out unit
-by unit. Every unit is synthesized alone with the same script, libraries and constraints, and
-then runs through the stock OpenROAD-flow-scripts flow for ``ihp-sg13g2`` from
+The top level is far above 40,000 cells and holds six macros. ``make pnr`` therefore lays it
+out unit by unit. Each unit is synthesized alone with the same script, libraries and
+constraints, and then runs through the stock OpenROAD-flow-scripts flow for ``ihp-sg13g2`` from
 ``syn/config.mk``. The routed design is then timed at both corners from its extracted
 parasitics by ``syn/signoff.tcl``, and the routed netlist is proved equal to the unit's RTL.
 
@@ -116,18 +114,18 @@ paths between units are covered only by the 2.5 ns port budgets, not by a layout
 ``syn/config.mk`` sets ``CORNERS = slow fast`` and a hold margin of 0.2 ns. Units without
 macros get 45% core utilization. The fragment buffer gets a 2000 x 1700 um die, the macros'
 LEF, Liberty (slow, typical and fast) and GDS, and the power grid of ``syn/pdn_macros.tcl``.
-That grid takes the kit's standard cell grid and adds Metal5 stripes over every macro, which
+That grid takes the kit's standard cell grid and adds Metal5 stripes over each macro, which
 join the macros' Metal4 pins ``VDD!``, ``VDDARRAY!`` and ``VSS!`` to ``VDD`` and ``VSS`` and
 reach TopMetal1.
 
-The targets are every net routed, no DRC violation after detailed routing, and no negative
-setup or hold slack at either corner.
+The targets are all nets routed, no DRC violation after detailed routing, and no negative setup
+or hold slack at either corner.
 
-The figures below were measured by ``make pnr`` on commit ``c640ca9``, with one unit named
-in ``PNR_UNITS`` per call, each from a clean export of that commit. The RTL, constraints and
+The figures below were measured by ``make pnr`` on commit ``c640ca9``, with one unit named in
+``PNR_UNITS`` per call, each from a clean export of that commit. The RTL, constraints and
 layout settings are the same at ``9d8b3c2``, which changed only the equivalence hook. Slack is
-in ns, from the parasitics that the flow extracted after routing. Every unit met every target
-at the first run, so ``syn/config.mk`` was left as it was.
+in ns, from the parasitics that the flow extracted after routing. Each unit met its targets at
+the first run, and ``syn/config.mk`` was left as it was.
 
 =====================  ======  ======  ===========  ======  ======  ======  ======  ========  =====
 Unit                   Cells   Flops   Die (um)     Setup   Hold    Setup   Hold    Unrouted  DRC
@@ -147,20 +145,20 @@ the uplink scheduler missed the clock with ideal clocks (-0.62 ns into the page 
 used-page count, and -0.37 ns into the formatter's CRC state). Both paths start at an input
 port with the 2.5 ns budget, and both units met the clock with margin after placement and
 repair. The hold repair aims at 0.2 ns, and after routing the fast-corner hold slack ends
-slightly below that (+0.175 ns on the fragment buffer, +0.195 ns to +0.199 ns elsewhere),
-but none is negative. The flow's final report of every unit also shows positive slew and
-capacitance slack.
+slightly below that (+0.175 ns on the fragment buffer, +0.195 ns to +0.199 ns elsewhere), but
+none is negative. The flow's final report of each unit also shows positive slew and capacitance
+slack.
 
 
 Equivalence
 -----------
 
-Every netlist is checked against a reference of its RTL, with the SRAM macros compared at their
+Each netlist is checked against a reference of its RTL, with the SRAM macros compared at their
 pins as black boxes. The check runs on the routed netlist of each unit in ``make pnr`` and on
 the full-size synthesized netlist in ``make equiv``. Only a proof passes. The check runs in
-mode replace: every start state of the netlist must act as some start state of the RTL. Where
-the RTL can produce an x (an index past the end of an array), the netlist may give any value
-there.
+mode replace, in which each start state of the netlist must act as some start state of the RTL.
+Where the RTL can produce an x (an index past the end of an array), the netlist may give any
+value there.
 
 The routed netlists were checked by ``make pnr`` on commit ``c640ca9``, and the fragment
 buffer again on ``9d8b3c2`` with the same result. The full-size netlist was checked by
@@ -183,9 +181,9 @@ Netlist (make target)                          Result
 
 The synthesis stages guide the search, but they name the macros without declaring them. On
 ``c640ca9`` the check of the full-size netlist could not use them and ended without an answer
-(exit 2, after about 15 minutes), so it did not pass there. Since ``9d8b3c2`` the equivalence
-hook declares the macros in its copy of the stages, and the same netlist was proved in about
-two minutes. The stages are hints and are not believed, so the proof does not rest on them.
+(exit 2, after about 15 minutes) and did not pass there. Since ``9d8b3c2`` the equivalence hook
+declares the macros in its copy of the stages, and the same netlist was proved in about two
+minutes. Because the stages are hints and are not believed, the proof does not rest on them.
 
 
 Gate-level test
@@ -194,10 +192,10 @@ Gate-level test
 ``make gls`` runs ``gld_top_single_event`` (seed 1) from the test list on the synthesized
 netlist of ``make synth`` in place of the RTL. The standard cells run from the kit's Verilog
 models with timing off, and the macros from the project's models. The file list is written to
-``build/gls``. Every register starts at x, and ``dv/gls/gld_gls_known_check.sv`` is bound
-into the testbench. From the first edge after ``rst_n`` rises it fails the run on an unknown
-``busy``, ``up_valid``, ``pready``, ``pslverr`` or ``resync_req``, and it fails a run that never
-leaves reset.
+``build/gls``. All registers start at x, and ``dv/gls/gld_gls_known_check.sv`` is bound into
+the testbench. From the first edge after ``rst_n`` rises it fails the run on an unknown
+``busy``, ``up_valid``, ``pready``, ``pslverr`` or ``resync_req``, and it fails a run that does
+not leave reset.
 
 The figures below were measured by ``make gls`` on commit ``9d8b3c2``.
 
@@ -215,6 +213,6 @@ Not run
 * The top level as one layout, and the paths between units after layout.
 * Layout of ``gld_trigger_throttle`` alone.
 * Gate-level runs of the other top-level tests, and of the routed netlists.
-* DRC and LVS of the merged GDS with the kit's sign-off rule decks. Only the router's own DRC
-  was read.
+* DRC and LVS of the merged GDS with the kit's sign-off rule decks. Only the router's DRC was
+  read.
 * Timing at the typical corner.

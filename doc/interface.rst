@@ -3,9 +3,7 @@ Gilding-EVB interface specification
 
 Gilding-EVB takes the readout of four pixel chips on four 1.28 Gb/s links, matches their
 fragments to the L1 accepts of the timing system, and sends whole events on one 2.56 Gb/s
-uplink. This document fixes what is seen at the ports: the signals, the chip stream, the
-uplink packets, the registers, and the rules that decide what each event contains. It is
-written so that a testbench and a reference model can be built from it alone.
+uplink. A testbench and a reference model can be built from this specification alone.
 
 Everything runs on one clock, ``clk``, at 80 MHz. A cycle below is one ``clk`` period and an
 edge is a rising edge of ``clk``. An event time is 80 cycles, the mean spacing of L1 accepts
@@ -41,7 +39,7 @@ slice (``link_data[c]`` is chip ``c``'s word).
    * - ``link_valid``
      - in
      - 4
-     - a word is presented on this edge; there is no backpressure
+     - a word is presented on this edge, with no backpressure
    * - ``resync_req``
      - out
      - 4
@@ -49,7 +47,7 @@ slice (``link_data[c]`` is chip ``c``'s word).
    * - ``l1a_valid``
      - in
      - 1
-     - L1 accept on this edge; there is no backpressure
+     - L1 accept on this edge, with no backpressure
    * - ``l1a_id``
      - in
      - 32
@@ -105,38 +103,38 @@ slice (``link_data[c]`` is chip ``c``'s word).
 
 A transfer on the uplink happens on an edge where ``up_valid`` and ``up_ready`` are both high.
 While ``up_valid`` is high and ``up_ready`` is low, ``up_data`` and ``up_valid`` hold. The APB
-port follows AMBA APB4 and completes every transfer with no wait state, so ``pready`` is high
-in every access phase once the block is out of reset.
+port follows AMBA APB4 and completes each transfer with no wait state. ``pready`` is therefore
+high in each access phase once the block is out of reset.
 
 
 Reset
 -----
 
-``rst_n`` resets the whole block asynchronously. Its release is synchronized inside the
-block, so the logic leaves reset on the second edge after ``rst_n`` rises. Until then, and
-while ``rst_n`` is low, the block accepts no transfer: ``pready`` and ``up_valid`` are low,
+``rst_n`` resets the whole block asynchronously. Its release is synchronized inside the block,
+and the logic leaves reset on the second edge after ``rst_n`` rises. Until then, and while
+``rst_n`` is low, the block accepts no transfer: ``pready`` and ``up_valid`` are low,
 ``l1a_valid`` and ``link_valid`` are ignored, and ``busy`` is high. On the first edge after
-that, every port works normally, so an APB access, an L1 accept and a link word on that edge
-are all taken.
+that, all ports work normally, and an APB access, an L1 accept and a link word on that edge are
+all taken.
 
-After reset every register holds its reset value, every counter is zero, all 512 buffer
-pages are free, the event table is empty, no chip is locked, every chip is in the normal
-health state with a tag offset of zero, and both configuration epochs hold the reset values.
+After reset the registers hold their reset values, the counters are zero, all 512 buffer pages
+are free, the event table is empty, no chip is locked, all chips are in the normal health state
+with a tag offset of zero, and both configuration epochs hold the reset values.
 
 Each chip's receive path can also be held in reset alone by ``CTRL.CHIP_RESET[c]``. While the
-bit is set, chip ``c``'s link words are ignored, its block lock is lost (this is not counted
-as a lock loss), any fragment it has open is closed as truncated, and nothing else in the
-block is disturbed. Events still wait for the chip and time out as usual, so software that
-resets a chip for long should also quarantine it. When the bit is cleared the chip hunts for
-block lock from scratch.
+bit is set, chip ``c``'s link words are ignored, its block lock is lost (this is not counted as
+a lock loss), any fragment it has open is closed as truncated, and nothing else in the block is
+disturbed. Events still wait for the chip and time out as usual. Software that resets a chip
+for long should therefore also quarantine it. When the bit is cleared the chip hunts for block
+lock from scratch.
 
 
 Chip link
 ---------
 
-Each link carries a continuous bit stream of 66-bit blocks. The deserializer hands over 16
-bits per valid edge, earliest bit in ``link_data[c][0]``. Block boundaries are not aligned
-to words, so the block builder finds them by itself (see Block lock).
+Each link carries a continuous bit stream of 66-bit blocks. The deserializer hands over 16 bits
+per valid edge, earliest bit in ``link_data[c][0]``. Block boundaries are not aligned to words,
+and the block builder finds them by itself (see Block lock).
 
 Blocks
 ~~~~~~
@@ -164,8 +162,8 @@ after it starts are unreliable. The chip model starts its scrambler with all one
 Control blocks
 ~~~~~~~~~~~~~~
 
-Payload byte 0 of a control block is its type. Multi-byte fields are little-endian, so their
-lowest byte comes first. Reserved bytes are sent as zero and ignored on receipt.
+Payload byte 0 of a control block is its type. Multi-byte fields are little-endian (lowest byte
+first). Reserved bytes are sent as zero and ignored on receipt.
 
 .. list-table::
    :header-rows: 1
@@ -199,9 +197,9 @@ A chip sends one fragment per L1 accept it received, in accept order: a header b
 or more data blocks, and a trailer block. Idle and readback blocks can stand anywhere, also
 inside a fragment, and do not belong to it.
 
-The payload of the data blocks of a fragment is one stream of region records. A record is
-the 15-bit region address, the 8-bit hit map and one 4-bit ToT for every set hit map bit, in
-ascending pixel order, so it is 27 to 55 bits long. Every field is sent least significant bit
+The payload of the data blocks of a fragment is one stream of region records. A record is the
+15-bit region address, the 8-bit hit map and one 4-bit ToT for each set hit map bit, in
+ascending pixel order, so it is 27 to 55 bits long. Each field is sent least significant bit
 first. For example, region ``0x1234`` with hit map ``0x05`` (pixels 0 and 2) and ToT values 9
 and 3 is the 31-bit sequence address bits 0 to 14, then ``1, 0, 1, 0, 0, 0, 0, 0``, then
 ``1, 0, 0, 1``, then ``1, 1, 0, 0``.
@@ -220,68 +218,67 @@ trailer arrives is discarded, and the fragment is marked with a CRC error.
 
 The trailer's region count is the number of records the chip sent in the fragment, padding
 excluded. Its CRC is zlib's CRC-32 (``crc32(0, buf, len)``) over the 8 payload bytes of the
-header block followed by the 8 payload bytes of every data block of the fragment, in link
-order. The CRC field holds it little-endian. A fragment whose CRC, region count (modulo
-65,536) or trailer tag disagrees with what was received is marked with a CRC error. Its
-records are still delivered.
+header block followed by the 8 payload bytes of each data block of the fragment, in link order.
+The CRC field holds it little-endian. A fragment whose CRC, region count (modulo 65,536) or
+trailer tag disagrees with what was received is marked with a CRC error. Its records are still
+delivered.
 
 Block lock
 ~~~~~~~~~~
 
 The receiver is locked after 32 valid sync headers in a row at one alignment. While it hunts,
-every invalid sync header makes it slip by one bit and start counting again. Once locked,
-every invalid sync header counts as a bit error, and if 16 invalid headers fall in one window
-of 64 blocks the lock is lost, the lock loss is counted, and the receiver hunts again from
-the alignment where lock was lost. Windows are counted from the moment of lock. While the
-receiver is not locked, no block is decoded. The first block decoded is the one after the
-32nd valid header, and a block with an invalid header is never decoded. ``link_valid`` may
-drop at any time, and words that are not valid are simply absent from the bit stream.
+each invalid sync header makes it slip by one bit and start counting again. Once locked, each
+invalid sync header counts as a bit error, and if 16 invalid headers fall in one window of 64
+blocks the lock is lost, the lock loss is counted, and the receiver hunts again from the
+alignment where lock was lost. Windows are counted from the moment of lock. While the receiver
+is not locked, no block is decoded. The first block decoded is the one after the 32nd valid
+header, and a block with an invalid header is not decoded. ``link_valid`` may drop at any time,
+and words that are not valid are simply absent from the bit stream.
 
 
 Fragment reception
 ------------------
 
-The receive path of a chip handles its fragments one after another at full link rate. It never
-stops the link. Each region a chip sends is counted as received when its record is unpacked
-inside a fragment, and it then ends exactly once as kept (it appears on the uplink), masked,
-truncated or dropped, as described below. The counters named here are listed under Registers.
+The receive path of a chip handles its fragments one after another at full link rate. It does
+not stop the link. Each region a chip sends is counted as received when its record is unpacked
+inside a fragment, and it then ends once, as kept (it appears on the uplink), masked, truncated
+or dropped, as described below. The counters named here are listed under Registers.
 
 Framing errors
 ~~~~~~~~~~~~~~
 
 * A data block outside a fragment is dropped and counted in ``DATA_OUTSIDE``. So is a trailer
   outside a fragment.
-* A header while a fragment is open closes the open fragment as truncated and starts a new
-  one. The closed fragment's missing regions are unknown and are not counted.
-* A lock loss while a fragment is open closes it as truncated. The path then discards every
-  block until the next header or trailer. A header ends the discard, counts the closed
+* A header while a fragment is open closes the open fragment as truncated and starts a new one.
+  The closed fragment's missing regions are unknown and are not counted.
+* A lock loss while a fragment is open closes it as truncated. The path then discards all
+  blocks until the next header or trailer. A header ends the discard, counts the closed
   fragment in ``FRAGMENTS_LOST`` and starts a new fragment. A trailer ends the discard. If its
   L1 tag equals the tag of the closed fragment, its region count minus the regions received
   before the lock loss is added to ``REGIONS_TRUNCATED`` (nothing if negative). Otherwise the
   closed fragment is counted in ``FRAGMENTS_LOST`` and the trailer's region count is added to
   ``REGIONS_DROPPED``, because those regions belong to a fragment whose header was not seen.
 
-Blocks discarded after a lock loss are not counted in ``DATA_OUTSIDE``, and readback blocks
-are delivered in every state. A path reset (``CTRL.CHIP_RESET``) during the discard ends it
-without counting a lost fragment.
+Blocks discarded after a lock loss are not counted in ``DATA_OUTSIDE``, and readback blocks are
+delivered in all states. A path reset (``CTRL.CHIP_RESET``) during the discard ends it without
+counting a lost fragment.
 
-Every fragment closed as truncated is counted once in ``FRAGMENTS_TRUNCATED``, whatever the
-cause.
+A fragment closed as truncated is counted once in ``FRAGMENTS_TRUNCATED``, whatever the cause.
 
 Hit filter
 ~~~~~~~~~~
 
 Records are filtered in this order:
 
-#. The hot-pixel CAM of the chip holds 64 entries, each a region address, an 8-bit pixel
-   mask and a valid bit. The masks of all valid entries whose address equals the record's
-   are ORed, and the masked pixels are cleared from the hit map along with their ToT.
-#. Hits whose ToT is below ``FILTER.TOT_THRESHOLD`` are cleared. With the reset value 0
-   nothing is cleared.
+#. The hot-pixel CAM of the chip holds 64 entries, each a region address, an 8-bit pixel mask
+   and a valid bit. The masks of all valid entries whose address equals the record's are ORed,
+   and the masked pixels are cleared from the hit map along with their ToT.
+#. Hits whose ToT is below ``FILTER.TOT_THRESHOLD`` are cleared. With the reset value 0 nothing
+   is cleared.
 #. A record left with an empty hit map is dropped and counted in ``REGIONS_MASKED``.
-#. The first ``FILTER.REGION_CAP`` surviving records of a fragment are kept. Every later one
-   is counted in ``REGIONS_TRUNCATED`` and the fragment is marked truncated. A cap of zero
-   keeps no record.
+#. The first ``FILTER.REGION_CAP`` surviving records of a fragment are kept. Each later one is
+   counted in ``REGIONS_TRUNCATED`` and the fragment is marked truncated. A cap of zero keeps
+   no record.
 
 A record that loses some but not all hits keeps its place and is re-encoded with its
 shorter length.
@@ -289,22 +286,22 @@ shorter length.
 Buffer space and share credit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Kept records are stored in the shared fragment buffer of 512 pages of 64 bytes. A record
-needs buffer space and share credit. If either is short, that record and every later record
-of the fragment are counted in ``REGIONS_TRUNCATED`` and the fragment is marked truncated.
-Kept records are therefore always a prefix of the fragment's surviving records.
+Kept records are stored in the shared fragment buffer of 512 pages of 64 bytes. A record needs
+buffer space and share credit. If either is short, that record and all later records of the
+fragment are counted in ``REGIONS_TRUNCATED`` and the fragment is marked truncated. Kept
+records are therefore always a prefix of the fragment's surviving records.
 
-Each chip is guaranteed ``QUOTA.GUARANTEE`` pages (48 after reset). The pages above ``4 x
-GUARANTEE`` form a shared pool. A chip that holds its guaranteed number of pages may take a
-pool page only while its pool pages number fewer than alpha times the free pool pages, with
+Each chip is guaranteed ``QUOTA.GUARANTEE`` pages (48 after reset). The pages above
+``4 x GUARANTEE`` form a shared pool. A chip that holds its guaranteed number of pages may take
+a pool page only while its pool pages number fewer than alpha times the free pool pages, with
 alpha = 2^(``QUOTA.POOL_ALPHA`` - 3) from 1/8 to 8 (1 after reset). For the quota, a page
-counts from the moment a fragment's first record needs it until its last word has been read
-for the uplink. A fragment with no kept record takes no page. The quota decision may use
-counts up to two cycles old, and while the pool is empty the spare pages that writers hold
-can leave a chip up to three pages short of its guarantee.
+counts from the moment a fragment's first record needs it until its last word has been read for
+the uplink. A fragment with no kept record takes no page. The quota decision may use counts up
+to two cycles old, and while the pool is empty the spare pages that writers hold can leave a
+chip up to three pages short of its guarantee.
 
-The used pages that ``OCCUPANCY``, the status packet and the throttle see are every page that
-is not free: pages in a fragment, pages being read, and the spare page each writer holds while
+The used pages that ``OCCUPANCY``, the status packet and the throttle see are all pages that
+are not free: pages in a fragment, pages being read, and the spare page each writer holds while
 it has a fragment open. A page is free again once its last word has been read.
 
 The share credit keeps one chip to its part of the uplink. Each chip has a balance in
@@ -315,8 +312,8 @@ length in bits times 16. A record is kept only if the balance covers it. The res
 1024 words) let a chip send bursts of 24 triggers of 15 words each without loss, while a chip
 sending at full link rate is held to about 19 words per event time.
 
-Whether a given record fits depends on timing, so the reference model can only check that
-kept records form a prefix and that every cut record is counted.
+Because whether a given record fits depends on timing, the reference model can only check that
+kept records form a prefix and that each cut record is counted.
 
 
 Event building
@@ -325,14 +322,14 @@ Event building
 Event table
 ~~~~~~~~~~~
 
-Every L1 accept on an edge where the block is out of reset allocates one entry in a ring of 64,
-in accept order. An accept that finds 64 entries open is rejected: it is counted in
+Each L1 accept on an edge where the block is out of reset allocates one entry in a ring of 64,
+in accept order. An accept that finds 64 entries open is rejected. It is counted in
 ``TRIGGERS_REJECTED``, and no event is built for it. An accept on the edge where the oldest
 entry of a full table is released is still rejected, because the slot is free only after that
-edge. Accepts at least two cycles apart are required (one bunch crossing). ``busy`` does not change what the table does; the timing
-system is expected to hold accepts while it is high.
+edge. Accepts at least two cycles apart are required (one bunch crossing). ``busy`` does not
+change what the table does. The timing system is expected to hold accepts while it is high.
 
-An entry holds the L1 ID, the BCID, the deadline, the configuration epoch, and for every chip
+An entry holds the L1 ID, the BCID, the deadline, the configuration epoch, and for each chip
 one of these states:
 
 .. list-table::
@@ -354,28 +351,28 @@ one of these states:
    * - quarantined
      - the chip was quarantined while waiting, or when the entry was allocated
 
-An entry starts with every chip waiting, except a chip that is quarantined at that moment,
-which starts quarantined. An entry is complete when no chip is waiting or bound. Entries leave
-the table from the oldest, one at a time, when the oldest is complete and the formatter takes
-it, so events reach the uplink in accept order. The formatter takes the next event while it
-is still sending the current one, so an entry stays open until its event is about to be sent,
-not until it has left. ``OCCUPANCY`` counts open entries.
+An entry starts with all chips waiting, except a chip that is quarantined at that moment, which
+starts quarantined. An entry is complete when no chip is waiting or bound. Entries leave the
+table from the oldest, one at a time, when the oldest is complete and the formatter takes it.
+Events therefore reach the uplink in accept order. Because the formatter takes the next event
+while it is still sending the current one, an entry stays open until its event is about to be
+sent, not until it has left. ``OCCUPANCY`` counts open entries.
 
 The deadline of an entry is ``TIMEOUT`` cycles after the edge of its L1 accept. On that edge
-every waiting chip becomes timed out and is counted in that chip's ``TIMEOUTS``, and a chip
+each waiting chip becomes timed out and is counted in that chip's ``TIMEOUTS``, and a chip
 still bound has its fragment truncated (see below). ``TIMEOUT`` ranges from 1 to 65,535 with
 2,000 after reset. The deadline holds however long the uplink stalls.
 
 Matching
 ~~~~~~~~
 
-Each fragment header is matched to an entry. Its tag minus the chip's tag offset is extended
-to a full L1 ID against the newest L1 accept received, rejected ones included: the result is
-the newest L1 ID whose low byte equals the tag and that is not newer than that accept. This
-is right as long as the chip lags the timing system by fewer than 256 accepts. After reset
-the newest accept counts as L1 ID ``0xFFFFFFFF``. The head below is the oldest open entry, or
-when no entry is open, the L1 ID after the newest accept. L1 IDs are compared on all 32 bits,
-so entries that span more than 65,536 IDs after a long stall cannot alias.
+Each fragment header is matched to an entry. Its tag minus the chip's tag offset is extended to
+a full L1 ID against the newest L1 accept received, rejected ones included. The result is the
+newest L1 ID whose low byte equals the tag and that is not newer than that accept. This is
+right as long as the chip lags the timing system by fewer than 256 accepts. After reset the
+newest accept counts as L1 ID ``0xFFFFFFFF``. The head below is the oldest open entry, or when
+no entry is open, the L1 ID after the newest accept. Because L1 IDs are compared on all 32
+bits, entries that span more than 65,536 IDs after a long stall cannot alias.
 
 The header is then classified by the first rule that applies:
 
@@ -412,37 +409,36 @@ The header is then classified by the first rule that applies:
      - bound
      -
 
-A bound fragment moves its chip to bound in the entry. In the same step every older entry
-still waiting for that chip marks it skipped, because a chip sends its fragments in accept
-order and that fragment will not come. All other outcomes drop the fragment, and every one of
-its records is counted in ``REGIONS_DROPPED`` (none as masked). ``CRC_ERRORS`` counts every
-fragment whose checks failed, bound or not.
+A bound fragment moves its chip to bound in the entry. In the same step each older entry still
+waiting for that chip marks it skipped, because a chip sends its fragments in accept order and
+that fragment will not come. All other outcomes drop the fragment, and all of its records are
+counted in ``REGIONS_DROPPED`` (none as masked). ``CRC_ERRORS`` counts each fragment whose
+checks failed, bound or not.
 
-A desync whose BCID equals the BCID of the next newer open entry means that the chip has
-missed an accept. When the next newer accept was rejected, there is no such entry and the
-header is only a desync. It is counted as a desync, the chip is quarantined on the same edge (so
-every entry still waiting for it marks it quarantined), and a resync is requested. A chip
-counts as quarantined in rule 1 while it is quarantined or resyncing and while
-``FORCE_QUARANTINE`` is set, so the header that lets a resyncing chip rejoin is itself
-dropped while quarantined. A header whose entry is released while it is being matched is
-late.
+A desync whose BCID equals the BCID of the next newer open entry means that the chip has missed
+an accept. When the next newer accept was rejected, there is no such entry and the header is
+only a desync. It is counted as a desync, the chip is quarantined on the same edge (each entry
+still waiting for it then marks it quarantined), and a resync is requested. A chip counts as
+quarantined in rule 1 while it is quarantined or resyncing and while ``FORCE_QUARANTINE`` is
+set. The header that lets a resyncing chip rejoin is therefore itself dropped while
+quarantined. A header whose entry is released while it is being matched is late.
 
-The table is the only place that changes entry state. When requests meet on one entry and
-chip in one cycle, they are applied in this order, the first winning: deadline, quarantine,
-skip, bind. So a header that reaches the table in its deadline cycle is late, and one that
-meets its chip's quarantine is dropped while quarantined. A writer's done never conflicts
+The table is the only place that changes entry state. When requests meet on one entry and chip
+in one cycle, they are applied in this order, the first winning: deadline, quarantine, skip,
+bind. A header that reaches the table in its deadline cycle is therefore late, and one that
+meets its chip's quarantine is dropped while quarantined. A writer's done does not conflict
 with these, because it only moves a bound chip to done, and the others only change waiting
-chips. A deadline or quarantine that meets a done in the same cycle cuts nothing. Every header
-gets exactly one outcome, and outcomes are given one per cycle in header order. An entry
-allocated on an edge takes the chip states written on that edge, so a quarantine or a rejoin
-on that edge already applies to it.
+chips. A deadline or quarantine that meets a done in the same cycle cuts nothing. Each header
+gets a single outcome, and outcomes are given one per cycle in header order. An entry allocated
+on an edge takes the chip states written on that edge. A quarantine or a rejoin on that edge
+therefore already applies to it.
 
 Truncation of a bound fragment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Only the chip's own writer moves a bound chip to done. When the deadline passes or the chip
-is quarantined while its fragment is bound, the writer is told to stop. It keeps the records
-it has stored, counts the rest of the fragment in ``REGIONS_TRUNCATED``, marks the fragment
+Only the chip's writer moves a bound chip to done. When the deadline passes or the chip is
+quarantined while its fragment is bound, the writer is told to stop. It keeps the records it
+has stored, counts the rest of the fragment in ``REGIONS_TRUNCATED``, marks the fragment
 truncated and finishes within 5 cycles. The event then closes as usual with this chip present
 and truncated.
 
@@ -466,17 +462,17 @@ the first edge on which ``up_valid`` is high with it.
   correct.
 * With the uplink idle and this event the oldest, its first uplink word appears at most 32
   cycles after the edge of the link word that carries the last bit of its last trailer.
-* An event whose chips are all done or final except a silent chip leaves at its deadline:
-  with the uplink idle its first uplink word appears at most 16 cycles after ``D``.
-* A bind makes older waiting entries skipped in the same step, so an event with one silent
+* An event whose chips are all done or final except a silent chip leaves at its deadline. With
+  the uplink idle, its first uplink word appears at most 16 cycles after ``D``.
+* Because a bind makes older waiting entries skipped in the same step, an event with one silent
   chip closes as soon as that chip's next fragment is bound.
 
 
 Uplink
 ------
 
-The uplink carries packets of 32-bit words. The first word of every packet gives its type and
-length, so the stream can be parsed with no other framing. Packets are never interleaved.
+The uplink carries packets of 32-bit words. The first word of each packet gives its type and
+length, which lets the stream be parsed with no other framing. Packets are not interleaved.
 
 .. list-table::
    :header-rows: 1
@@ -491,9 +487,9 @@ length, so the stream can be parsed with no other framing. Packets are never int
    * - 15:0
      - packet length in words, this word and the trailer included
 
-Every packet ends with a two-word trailer. The first trailer word repeats the packet length.
-The second is zlib's CRC-32 over every earlier word of the packet, from word 0 to the first
-trailer word, each word taken as four bytes with bits 7:0 first.
+Each packet ends with a two-word trailer. The first trailer word repeats the packet length. The
+second is zlib's CRC-32 over all earlier words of the packet, from word 0 to the first trailer
+word, each word taken as four bytes with bits 7:0 first.
 
 Event packet
 ~~~~~~~~~~~~
@@ -518,8 +514,8 @@ Event packet
 A chip's five flags are, from its lowest bit: present, missing, truncated, CRC error,
 quarantined.
 
-Every chip has a fragment in every event, even when it has no data. A fragment is one header
-word and its payload words:
+Each chip has a fragment in each event, even when it has no data. A fragment is one header word
+and its payload words:
 
 .. list-table::
    :header-rows: 1
@@ -566,10 +562,10 @@ Sharing the uplink
 Event packets and monitoring packets form two classes. When both have packets waiting, a
 deficit round robin in words with quanta of 240 for events and 16 for monitoring gives the
 monitoring class at least one sixteenth of the uplink. A class with nothing waiting gives its
-share to the other, and its deficit returns to zero. Events always leave in accept order,
-and monitoring packets never split an event.
+share to the other, and its deficit returns to zero. Events always leave in accept order, and
+monitoring packets do not split an event.
 
-With packets waiting the uplink word is valid on every cycle; there is no idle cycle between
+With packets waiting, the uplink word is valid on each cycle. There is no idle cycle between
 packets or inside one.
 
 
@@ -577,32 +573,32 @@ Chip health
 -----------
 
 Each chip is normal, suspect, quarantined or resyncing. A lock loss, a bit error, a CRC error,
-a desync, a duplicate and a timeout are health errors, and each source counts separately
-when several come in one cycle. The first error moves a normal chip to suspect and opens a
-window of ``HEALTH.WINDOW`` cycles. ``HEALTH.ERRORS`` errors within one window quarantine the
-chip (an ERRORS value of 0 acts as 1). A window that ends with no error in it returns the chip
-to normal, and otherwise a new window opens. A lock loss quarantines the chip when the link
-is still unlocked on the ``LOCK_LOSS_LIMIT + 1``-th edge after it. A missed accept (see
-Matching) and ``CTRL.FORCE_QUARANTINE`` also quarantine the chip. ``QUARANTINES`` counts every
-move into the quarantined state.
+a desync, a duplicate and a timeout are health errors, and each source counts separately when
+several come in one cycle. The first error moves a normal chip to suspect and opens a window of
+``HEALTH.WINDOW`` cycles. ``HEALTH.ERRORS`` errors within one window quarantine the chip (an
+ERRORS value of 0 acts as 1). A window that ends with no error in it returns the chip to
+normal, and otherwise a new window opens. A lock loss quarantines the chip when the link is
+still unlocked on the ``LOCK_LOSS_LIMIT + 1``-th edge after it. A missed accept (see Matching)
+and ``CTRL.FORCE_QUARANTINE`` also quarantine the chip. ``QUARANTINES`` counts each move into
+the quarantined state.
 
-When a chip is quarantined, every open entry still waiting for it marks it quarantined, its
-bound fragment is truncated, and every later header is dropped while quarantined. The block
-pulses ``resync_req[c]`` for one cycle and the chip becomes resyncing on the next edge. Once
-the link is locked again, the first header from the chip is compared by BCID with the 16 most
-recent L1 accepts, rejected ones included, whether their entries are still open or not. A unique match sets the chip's tag
-offset and the chip returns to normal for every entry allocated after that moment. Entries
-allocated before still hold it quarantined, so the chip's older fragments are dropped while
-quarantined, or counted late once their entries have left the table, and cause no health
-error. Without a unique match the chip stays resyncing and
-tries again with its next header. Because the offset is taken from the first header that
-arrives after the resync request, a chip must not change its tag counter for fragments it has
-already queued when it resyncs, or it must send no such fragment after the request. A header
-that was on its way when the request went out would otherwise set a wrong offset, and the
-chip would be missing from later events until its health quarantines it again. A chip quarantined by ``FORCE_QUARANTINE`` stays quarantined
-while the bit is set and after it is cleared, until software writes ``CTRL.RELEASE[c]``, which
-moves it to resyncing and pulses ``resync_req[c]``. A release while the bit is still set is
-ignored.
+When a chip is quarantined, each open entry still waiting for it marks it quarantined, its
+bound fragment is truncated, and later headers are dropped while quarantined. The block pulses
+``resync_req[c]`` for one cycle and the chip becomes resyncing on the next edge. Once the link
+is locked again, the first header from the chip is compared by BCID with the 16 most recent L1
+accepts, rejected ones included, whether their entries are still open or not. A unique match
+sets the chip's tag offset and the chip returns to normal for each entry allocated after that
+moment. Entries allocated before still hold it quarantined. The chip's older fragments are
+therefore dropped while quarantined, or counted late once their entries have left the table,
+and cause no health error. Without a unique match the chip stays resyncing and tries again with
+its next header. Because the offset is taken from the first header that arrives after the
+resync request, a chip must not change its tag counter for fragments it has already queued when
+it resyncs, or it must send no such fragment after the request. A header that was on its way
+when the request went out would otherwise set a wrong offset, and the chip would be missing
+from later events until its health quarantines it again. A chip quarantined by
+``FORCE_QUARANTINE`` stays quarantined while the bit is set and after it is cleared, until
+software writes ``CTRL.RELEASE[c]``, which moves it to resyncing and pulses ``resync_req[c]``.
+A release while the bit is still set is ignored.
 
 
 Trigger throttle
@@ -610,7 +606,7 @@ Trigger throttle
 
 ``busy`` rises on the edge after the used pages reach ``BUSY_PAGES.HIGH`` or the open entries
 reach ``BUSY_ENTRIES.HIGH``, and falls on the edge after both are at or below their LOW marks.
-It is high during reset and counted in ``BUSY_CYCLES`` every cycle it is high after reset.
+It is high during reset and counted in ``BUSY_CYCLES`` in each cycle it is high after reset.
 
 
 Registers
@@ -620,22 +616,21 @@ The APB port addresses 32-bit registers at word-aligned byte addresses. A transf
 address not listed, a misaligned address, a write to a read-only register, or a write of a
 value the table calls illegal completes with ``pslverr`` high and changes nothing (a refused
 ``CTRL`` write changes none of its fields). Reads of such addresses return zero. Reserved bits
-read as zero and are ignored on writes. Byte strobes apply to writes; unstrobed bytes keep their value,
-and the legality check applies to the resulting value.
+read as zero and are ignored on writes. Byte strobes apply to writes. Unstrobed bytes keep
+their value, and the legality check applies to the resulting value.
 
 Configuration and epochs
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Configuration registers (``TIMEOUT`` to ``LOCK_LOSS_LIMIT`` and the CAM) are written into a
 shadow copy, and reads return the shadow. ``CTRL`` is not shadowed, and its fields act on the
-edge after the write. Writing
-1 to ``CTRL.COMMIT`` makes the shadow active:
+edge after the write. Writing 1 to ``CTRL.COMMIT`` makes the shadow active:
 
-* ``TIMEOUT``, ``FILTER`` and the CAM shape events, so they follow the configuration epoch. The
-  table takes the commit at its next L1 accept, or at once when no entry is open. An accept on
-  the edge that completes the commit write, or later, belongs to the new epoch, and every
-  earlier accept keeps the old one, on every chip. ``STATUS.EPOCH`` toggles when the commit is
-  taken.
+* ``TIMEOUT``, ``FILTER`` and the CAM shape events and therefore follow the configuration
+  epoch. The table takes the commit at its next L1 accept, or at once when no entry is open. An
+  accept on the edge that completes the commit write, or later, belongs to the new epoch, and
+  each earlier accept keeps the old one, on all chips. ``STATUS.EPOCH`` toggles when the commit
+  is taken.
 * All other configuration registers take effect within two edges after the commit write.
 
 ``STATUS.COMMIT_PENDING`` is set by the commit and clears when the last event of the previous
@@ -646,14 +641,14 @@ CAM entries are written into a staging queue of eight writes that the commit mov
 CAMs at the epoch boundary. A ninth CAM write before a commit completes with ``pslverr``.
 A CAM read returns the entry as it will be after the pending writes.
 
-Every accepted CAM write takes a place in the queue, also one that repeats an entry or has no
+Each accepted CAM write takes a place in the queue, also one that repeats an entry or has no
 strobe set, and the later of two writes to one entry wins. A write with partial strobes merges
 with the entry as a read returns it, and reserved bits are stored as zero. The queue is empty
-again from the access after the commit, so writes for the next commit can be staged while the
-commit is pending. Each chip's CAM takes the committed writes as the header of the first bound
-fragment of the new epoch reaches its mask stage. A chip that sends no such fragment takes them
-when ``STATUS.COMMIT_PENDING`` clears, since no fragment of the old epoch is left in it by
-then. A commit with no CAM writes leaves the CAMs as they are.
+again from the access after the commit, which lets writes for the next commit be staged while
+the commit is pending. Each chip's CAM takes the committed writes as the header of the first
+bound fragment of the new epoch reaches its mask stage. A chip that sends no such fragment
+takes them when ``STATUS.COMMIT_PENDING`` clears, since no fragment of the old epoch is left in
+it by then. A commit with no CAM writes leaves the CAMs as they are.
 
 Counters
 ~~~~~~~~
@@ -763,7 +758,7 @@ Access types: RW read and write, RO read only, W1 write 1 to act (reads zero).
      - ``UPLINK_WORDS``
      - RO
      - 0
-     - counter, words sent of every packet type
+     - counter, words sent of all packet types
    * - 0x090
      - ``BUSY_CYCLES``
      - RO
@@ -849,7 +844,8 @@ Chip ``c``'s counters sit at ``0x100 + 0x80 c + 4 n``:
      - ``READBACK_OVERFLOWS``
      - readbacks dropped on a full queue
 
-Region accounting holds per chip once the block is idle: ``REGIONS_RECEIVED`` plus the
-amounts taken from trailers after a lock loss equals the records kept on the uplink plus
+Region accounting holds per chip once the block is idle: ``REGIONS_RECEIVED`` plus the amounts
+taken from trailers after a lock loss equals the records kept on the uplink plus
 ``REGIONS_MASKED``, ``REGIONS_TRUNCATED`` and ``REGIONS_DROPPED``. The trailer amounts are
-regions the chip sent that were never received (see Framing errors). Software sees the register map in the C header ``gld_regs.h``.
+regions the chip sent that were not received (see Framing errors). Software sees the register
+map in the C header ``gld_regs.h``.

@@ -11,18 +11,18 @@ not from the RTL.
 
 Both models check the same properties:
 
-* every accepted trigger gives exactly one uplink event, and events leave in L1 ID order;
-* every page is free, a writer's spare, or in exactly one chain (being written, waiting in a
-  done request or a descriptor, or being read), which we check by counting the references to
-  each page in every state;
-* every region a chip sends is delivered once in its own event or counted as truncated or
-  dropped, and every page the reader walks belongs to the event and chip it is reading;
-* every classification is correct for what the chip really sent: a header is bound only to
-  its own trigger, counted duplicate only if the chip repeated it, late only if its entry has
-  left or timed out for that chip, unmatched only if its trigger was rejected, and a desync
-  only if the chip's tag is really off;
-* no entry waits for a quarantined chip;
-* no deadlock, checked differently in each model (see below).
+* Each accepted trigger gives a single uplink event, and events leave in L1 ID order.
+* Each page is free, a writer's spare, or in a single chain (being written, waiting in a done
+  request or a descriptor, or being read). We check this by counting the references to each
+  page in each state.
+* Each region a chip sends is delivered once in its event or counted as truncated or dropped,
+  and each page the reader walks belongs to the event and chip it is reading.
+* Each classification is correct for what the chip really sent. A header is bound only to its
+  trigger, counted duplicate only if the chip repeated it, late only if its entry has left or
+  timed out for that chip, unmatched only if its trigger was rejected, and a desync only if the
+  chip's tag is really off.
+* No entry waits for a quarantined chip.
+* There is no deadlock, which is checked differently in each model (see below).
 
 Message model
 -------------
@@ -36,23 +36,23 @@ Each rule of ``gld_events.m`` is one message or one step of one unit:
    * - Rule
      - What it does
    * - trigger
-     - allocates an entry at the tail or rejects the trigger; each chip takes it or, once,
+     - allocates an entry at the tail or rejects the trigger. Each chip takes it or, once,
        the faulty chip misses it (slip)
    * - chip sends fragment
      - the oldest pending fragment, with 0 to 2 regions, is classified by the matcher
        against the table as it is at that moment
    * - chip sends duplicate header
-     - the faulty chip repeats a header; the first copy keeps one region and the rest goes
+     - the faulty chip repeats a header. The first copy keeps one region and the rest goes
        with the copy
    * - chip is silent
-     - the faulty chip never sends one fragment
+     - the faulty chip does not send one fragment
    * - table answers bind
      - the table applies a bind request, skips older waiting entries, and answers with the
        merged state
    * - deadline
      - the oldest entry that has not expired times out
    * - software forces quarantine, resync and relock
-     - health moves between normal, quarantined and relearning; the first header while
+     - health moves between normal, quarantined and relearning. The first header while
        relearning sets the tag offset by BCID and is dropped while quarantined
    * - writer step
      - takes an answered fragment, writes one record into a page, closes the fragment and
@@ -60,15 +60,15 @@ Each rule of ``gld_events.m`` is one message or one step of one unit:
    * - descriptor write and table done
      - the done request is written to the descriptor store and the chip becomes done
    * - release head entry, reader walks chains
-     - the scheduler reads the descriptors, frees the slot, walks every chain, frees the
+     - the scheduler reads the descriptors, frees the slot, walks each chain, frees the
        pages and sends the event
 
-No-deadlock is shown with a progress measure. Every rule except the idle one at the end must
+No-deadlock is shown with a progress measure. Each rule except the idle one at the end must
 lower a bounded weighted count of the work left (triggers to come, fragments pending and in
 flight, open entries, unexpired deadlines, health steps), and the verifier's deadlock check
-fails any state other than the drained end state in which no rule is enabled. So every run
-drains within a bounded number of steps. We started with rumur's liveness property instead,
-but its proof took several times longer than the search itself.
+fails any state other than the drained end state in which no rule is enabled. Each run
+therefore drains within a bounded number of steps. We started with rumur's liveness property
+instead, but its proof took several times longer than the search itself.
 
 Cycle model
 -----------
@@ -85,7 +85,7 @@ quarantine. The pipeline is:
    * - Cycle
      - Work
    * - h
-     - the header arrives; it is registered for the matcher, and its records join the
+     - the header arrives. It is registered for the matcher, and its records join the
        writer's FIFO
    * - h+1
      - the matcher extends the tag and classifies against the table registers of this cycle
@@ -93,25 +93,25 @@ quarantine. The pipeline is:
      - the table applies the merged requests of this cycle and registers the answer, also
        for a header that the matcher dropped
    * - h+3
-     - the writer sees the answer; it then writes one record a cycle, flushes, and queues
+     - the writer sees the answer. It then writes one record a cycle, flushes, and queues
        done the cycle after its last write
    * - done
-     - done requests drain by round robin into the descriptor store, one a cycle; the table
+     - done requests drain by round robin into the descriptor store, one a cycle. The table
        marks the chip done one cycle after the descriptor write
    * - release
      - the scheduler sees the head complete, reads one descriptor a cycle, frees the slot on
        the edge after the last read, then walks one page a cycle
 
 The table merges, per entry and chip, in this order: deadline, quarantine, skip, bind. A done
-only changes a bound chip. Health changes on the edge of the slip or forced quarantine, and
-the table applies the quarantine one cycle later. The interface specification applies both
-on the same edge; the model's extra cycle lets a bind request meet the quarantine in the
-table, which the merge order then resolves. The page allocator grants one page a cycle
-by round robin to writers that have no spare.
+only changes a bound chip. Health changes on the edge of the slip or forced quarantine, and the
+table applies the quarantine one cycle later. The interface specification applies both on the
+same edge. The model's extra cycle lets a bind request meet the quarantine in the table, which
+the merge order then resolves. The page allocator grants one page a cycle by round robin to
+writers that have no spare.
 
-No-deadlock is checked in every state: with all inputs held idle, the model must reach, within
-24 cycles, a state where no work is left inside the block and every open entry waits only for
-a header or its deadline. The deadline is an input, so a silent chip's entry always closes.
+No-deadlock is checked in each state. With all inputs held idle, the model must reach, within
+24 cycles, a state where no work is left inside the block and each open entry waits only for a
+header or its deadline. Because the deadline is an input, a silent chip's entry always closes.
 
 Sizes and results
 -----------------
@@ -145,26 +145,26 @@ compiling the two verifiers takes another minute or so.
 What the models leave out
 -------------------------
 
-* Larger sizes. The message model at three entries and four triggers ran past 100 million
-  states, and the cycle model at three triggers past 4 million in 15 minutes, so we cut them
-  to the sizes above. The cycle model therefore never fills the ring, and a trigger rejected
-  on the release edge is checked only in the message model, where release and allocation
-  never meet in one step.
+* Larger sizes. We cut the models to the sizes above because the message model at three entries
+  and four triggers ran past 100 million states, and the cycle model at three triggers past 4
+  million in 15 minutes. The cycle model therefore does not fill the ring, and a trigger
+  rejected on the release edge is checked only in the message model, where release and
+  allocation do not meet in one step.
 * Two faults in one run, faults of the good chip, and a second slip.
-* Tag wrap. Tags are small integers, and the extension is exact while a chip lags by fewer
-  than 256 triggers, which these sizes never reach.
-* BCID collisions. Every trigger has its own BCID, so the history match is always unique.
+* Tag wrap. Tags are small integers, and the extension is exact while a chip lags by fewer than
+  256 triggers, which these sizes do not reach.
+* BCID collisions. Each trigger has a distinct BCID, which makes the history match unique.
 * Lock loss inside a fragment and the trailer tag rule. They only decide how the lost regions
   are counted in the parser and do not touch the table or the pages.
-* Quotas, the share credit and the region cap. In the models a page request is denied only
-  when no page is free, and each of these only truncates, as a denial does.
+* Quotas, the share credit and the region cap. In the models a page request is denied only when
+  no page is free, and each of these only truncates, as a denial does.
 * Health windows. Duplicates and desyncs are health errors, but only a slip or software
   quarantines the chip.
 * Configuration epochs, the SRAM port arbiter and the uplink formatter. In the message model a
-  record and its link entry are written in one step; the cycle model writes them one cycle
+  record and its link entry are written in one step. The cycle model writes them one cycle
   before done is queued.
-* Latency. Neither model checks that skip closes an event early: a test bug that never
-  skips passed the message model (5,977,062 states), because skip only shortens latency.
+* Latency. Neither model checks that skip closes an event early. A test bug that does not skip
+  passed the message model (5,977,062 states), because skip only shortens latency.
 
 What they found
 ---------------
@@ -174,18 +174,17 @@ Two counterexamples changed the protocol:
 1. Bind to a released slot (message model). Chip 1 sends the header of trigger 0, and the
    matcher finds entry 0 waiting and sends a bind request. The deadline times out both chips,
    the entry is complete and released, and the bind request then reaches a free slot, which a
-   later trigger could have taken. Fix: the bind request carries the full L1 ID, and the
-   table answers late when the slot no longer holds that ID. In the cycle model the latency
-   from classification to table is fixed and this cannot happen (an assertion there checks
-   it), but the compare is kept, because it costs little and stays correct if that latency
-   grows.
+   later trigger could have taken. Fix: the bind request carries the full L1 ID, and the table
+   answers late when the slot no longer holds that ID. In the cycle model the latency from
+   classification to table is fixed and this cannot happen (an assertion there checks it), but
+   the compare is kept, because it costs little and stays correct if that latency grows.
 2. Lost bind answer (cycle model). Chip 0 sends a header for trigger 0 and repeats it on the
-   next cycle. In the cycle where the table answers the first header (bound), the matcher
-   drops the repeat as a duplicate and answers it directly. Both answers target the one
-   answer register, the drop is lost, and chip 0's writer waits for it forever. The no-input
-   drain check failed after three cycles. Fix: every header is answered by the table stage,
-   one answer a cycle, in header order, so a dropped header passes through the table stage
-   with its drop outcome.
+   next cycle. In the cycle where the table answers the first header (bound), the matcher drops
+   the repeat as a duplicate and answers it directly. Both answers target the one answer
+   register, the drop is lost, and chip 0's writer waits for it forever. The no-input drain
+   check failed after three cycles. Fix: each header is answered by the table stage, one answer
+   a cycle, in header order, and a dropped header passes through the table stage with its drop
+   outcome.
 
 While building the models we also hit errors in the models themselves, not in the protocol:
 a lookup that read an undefined entry when the L1 ID was not in the table, a duplicate check
@@ -196,8 +195,8 @@ missed chains during the descriptor reads. Each was fixed in the model.
 Deliberate test bugs
 --------------------
 
-To make sure the checks can fail, we applied these deliberate test bugs to copies of the
-models (never to the models in ``dv/protocol``) and ran them at the sizes above:
+To make sure the checks can fail, we applied these deliberate test bugs to copies of the models
+(not to the models in ``dv/protocol``) and ran them at the sizes above:
 
 .. list-table::
    :header-rows: 1
@@ -214,7 +213,7 @@ models (never to the models in ``dv/protocol``) and ran them at the sizes above:
      - the chip is marked done when the writer closes, before the descriptor is written
      - stale descriptor read at release
    * - R7
-     - a timed-out chip is not tested in the late rule, so it falls to the duplicate rule
+     - a timed-out chip is not tested in the late rule and falls to the duplicate rule
      - duplicate without a repeated header
    * - R1
      - a quarantine moves a bound chip to quarantined at once
@@ -235,13 +234,13 @@ models (never to the models in ``dv/protocol``) and ran them at the sizes above:
      - a page freed on an edge can be granted on the same edge
      - page ownership
    * - progress
-     - a deadline that does not mark its entry expired, so it can fire again
+     - a deadline that does not mark its entry expired, which lets it fire again
      - rule made no progress (message model, two triggers)
 
 One further test bug passed: marking the chip done in the same cycle as its descriptor write
-(916,502 states, no error). The scheduler reads a descriptor at least one cycle after it has
-seen the entry complete, so the extra cycle is not needed for correctness. We keep it, as the
-architecture says.
+(916,502 states, no error). Because the scheduler reads a descriptor at least one cycle after
+it has seen the entry complete, the extra cycle is not needed for correctness. We keep it, as
+the architecture says.
 
 Rules the specification must state
 ----------------------------------
@@ -250,32 +249,32 @@ Some of these are already in the interface specification (sections "Event table"
 "Matching"), and the models confirm them. The others are new.
 
 1. A bind request carries the full L1 ID. If its slot no longer holds that ID when the request
-   reaches the table, the header is late (already stated as "a header whose entry is
-   released while it is being matched is late").
-2. The table stage gives every header exactly one answer, in header order, one a cycle,
-   including the headers that the matcher drops. (New.)
+   reaches the table, the header is late (already stated as "a header whose entry is released
+   while it is being matched is late").
+2. The table stage gives each header a single answer, in header order, one a cycle, including
+   the headers that the matcher drops. (New.)
 3. Requests on one entry and chip in one cycle merge in the order deadline, quarantine, skip,
    bind, and the bind answer is the merged result (already stated).
 4. A deadline or quarantine that meets a done for the same chip in the same cycle sends no
-   truncate order. A truncate order that reaches a writer whose fragment is already closed
-   is ignored and never applied to a later fragment of the same slot. (New.)
-5. An entry allocated on an edge takes the chip health written on that edge, so a
-   quarantine or a rejoin on the allocation edge applies to the new entry. (New. The
-   specification says "allocated after that moment", which leaves the edge itself open.)
-6. A trigger on the edge where the head is released still finds the ring full and is
-   rejected (already stated).
-7. A writer without a spare requests a page on every cycle until it is granted. A record that
+   truncate order. A truncate order that reaches a writer whose fragment is already closed is
+   ignored and not applied to a later fragment of the same slot. (New.)
+5. An entry allocated on an edge takes the chip health written on that edge. A quarantine or a
+   rejoin on the allocation edge therefore applies to the new entry. (New. The specification
+   says "allocated after that moment", which leaves the edge itself open.)
+6. A trigger on the edge where the head is released still finds the ring full and is rejected
+   (already stated).
+7. A writer without a spare requests a page on each cycle until it is granted. A record that
    needs a page while the writer has no spare truncates the fragment. A page freed on an edge
    can be granted from the next edge. (New.)
-8. With no entry open, the head is the L1 ID after the newest accept, so every header is then
+8. With no entry open, the head is the L1 ID after the newest accept, and each header is then
    late or unmatched (already stated).
-9. A resync does not change the chip's tag counter between fragments it has already queued,
-   so the offset learned from a backlog header also holds for the newer ones. If a chip
-   resets its counter at resync, the offset must be learned from a header of a trigger
-   received after the resync. (New, a requirement on the chip model.)
-10. A slip is confirmed only when the next newer entry is open. If the trigger after the
-    missed one was rejected, the slip shows as a desync, the following header is dropped as
-    unmatched, and the chip is quarantined only through its health window. (New.)
+9. A resync does not change the chip's tag counter between fragments it has already queued, and
+   the offset learned from a backlog header therefore also holds for the newer ones. If a chip
+   resets its counter at resync, the offset must be learned from a header of a trigger received
+   after the resync. (New, a requirement on the chip model.)
+10. A slip is confirmed only when the next newer entry is open. If the trigger after the missed
+    one was rejected, the slip shows as a desync, the following header is dropped as unmatched,
+    and the chip is quarantined only through its health window. (New.)
 
 Cases for the testbench
 -----------------------
@@ -303,7 +302,7 @@ Each counterexample and each deliberate test bug above gives one directed test.
    * - empty fragment
      - Header and trailer with no records from each chip, also fully masked and cut to
        zero by the region cap.
-     - Every chip is present with zero words, and the free page count returns to 512 at idle.
+     - Each chip is present with zero words, and the free page count returns to 512 at idle.
    * - done from two chips
      - Chips 0 and 2 close fragments of one event on the same cycle while the reader is
        busy.
@@ -311,7 +310,7 @@ Each counterexample and each deliberate test bug above gives one directed test.
    * - header after timeout
      - A header one cycle after its chip timed out in the head entry, and again after the
        event has left.
-     - Late both times, never duplicate, and no health error.
+     - Late both times, not duplicate, and no health error.
    * - quarantine while bound
      - Force quarantine of a chip in the middle of a bound fragment of the head entry.
      - The event waits for that writer, the fragment is present and truncated, and the

@@ -4,7 +4,7 @@ Gilding-EVB top-level test plan
 The top-level testbench drives ``gld_top`` through its ports only and checks it against a
 transaction-level reference model in C, written from the Gilding-EVB interface specification.
 It uses plain SystemVerilog classes (no UVM), runs in the simulator and also builds under
-Verilator with ``--binary --timing --assert`` for coverage. Every run uses a fixed seed, and
+Verilator with ``--binary --timing --assert`` for coverage. Each run uses a fixed seed, and
 ``$urandom`` is the only source of randomness.
 
 Testbench
@@ -26,40 +26,39 @@ Testbench
    * - ``dv/model/gld_model.c``
      - the reference model over DPI, with zlib's ``crc32`` for both CRCs
 
-One loop drives every input half a cycle before an edge and samples every output just before
-that edge, so a handshake is seen exactly as the block sees it. Edges are numbered from the
-start of simulation, and every time below (accept ``a``, header ``h``, trailer, first uplink
-word) is such an edge number.
+One loop drives all inputs half a cycle before an edge and samples all outputs just before that
+edge. A handshake is therefore seen as the block sees it. Edges are numbered from the start of
+simulation, and each time below (accept ``a``, header ``h``, trailer, first uplink word) is
+such an edge number.
 
 Chip model
 ~~~~~~~~~~
 
-Each chip keeps its own trigger counter and tags each fragment with ``(counter + offset) mod
-256``, so a chip that misses an accept carries the wrong tag from then on, as a real chip would.
-Its fragments come from a hit model, are packed, framed and scrambled exactly as the
-specification's Chip link section says, and are sent at 16 bits a cycle with idle blocks
-between fragments.
+Each chip keeps a trigger counter and tags each fragment with ``(counter + offset) mod 256``. A
+chip that misses an accept therefore carries the wrong tag from then on, as a real chip would.
+Its fragments come from a hit model, are packed, framed and scrambled as the specification's
+Chip link section says, and are sent at 16 bits a cycle with idle blocks between fragments.
 
 * Nominal occupancy: a Poisson number of regions per fragment with mean 4, a random 15-bit
   address, a random non-zero hit map and a random ToT of 0 to 15 per hit. That is about 160
   bits, or three data blocks, per fragment, and about 29 uplink words per event with all four
   chips, against the 80 words an event time the uplink carries.
-* Packing: records run across data blocks, a record starts only where 23 bits remain, and
-  with a 10% chance a padding record (zero hit map) ends a block early. The last block is
-  padded with zeros.
+* Packing: records run across data blocks, a record starts only where 23 bits remain, and with
+  a 10% chance a padding record (zero hit map) ends a block early. The last block is padded
+  with zeros.
 * Link: sync headers ``01`` (data) and ``10`` (control) in arrival order, the x^58 + x^39 + 1
   scrambler started with all ones, bit 0 of a word earliest.
-* Readout latency: uniform 20 to 60 cycles after the accept, never before the chip's previous
+* Readout latency: uniform 20 to 60 cycles after the accept, not before the chip's previous
   fragment.
 * Error knobs: a wrong CRC, a skipped accept, a silent fragment, a duplicated fragment with an
   invalid sync header on an idle block before the copy, a babbling chip (17 records of eight
   hits per accept, about 90% of the link at 1 MHz), a lock loss inside a fragment (31 blocks
   with invalid sync headers, then 400 idle blocks for the path to relock), a lock loss whose
-  trailer never comes, one whose trailer survives, and one that runs into the next fragment
-  so that a trailer with another tag ends the discard, a late fragment (latency set against
-  the deadline), register readback blocks, and ``link_valid`` gaps.
+  trailer does not come, one whose trailer survives, and one that runs into the next fragment
+  so that a trailer with another tag ends the discard, a late fragment (latency set against the
+  deadline), register readback blocks, and ``link_valid`` gaps.
 * On ``resync_req`` the chip drops the fragments it has not started and counts from a new
-  random value, so its tag offset must be learned again.
+  random value. Its tag offset must then be learned again.
 
 The model is told, for each fragment, the data blocks the receiver will see, the header and
 trailer edges, and the lock-loss kind. It unpacks the blocks by the specification's rules and
@@ -69,77 +68,77 @@ computes the fragment CRC with zlib over the received payload bytes.
 Timing model
 ~~~~~~~~~~~~
 
-L1 accepts come at a 1 MHz average: exponential gaps with a mean of 80 cycles, never closer
-than 2 cycles. The L1 ID increments by one for every accept, rejected or not, from
-``0x00001000`` (``0xFFFFFF40`` in the tag wrap test, so the 32-bit ID wraps too). The BCID is
-the edge number divided by 2, modulo 3,564, so two accepts never share a BCID within an orbit.
-The timing system honours ``busy`` with a latency of 2 cycles: an accept is held while
-``busy`` was high on either of the two previous edges. Tests that must overfill the table turn
-this off. Every accept goes to all four chip models, and to the reference model when the
-block is out of reset.
+L1 accepts come at a 1 MHz average. The gaps are exponential with a mean of 80 cycles and are
+not closer than 2 cycles. The L1 ID increments by one for each accept, rejected or not, from
+``0x00001000`` (``0xFFFFFF40`` in the tag wrap test, where the 32-bit ID wraps too). The BCID
+is the edge number divided by 2, modulo 3,564, and two accepts therefore do not share a BCID
+within an orbit. The timing system honours ``busy`` with a latency of 2 cycles. An accept is
+held while ``busy`` was high on either of the two previous edges. Tests that must overfill the
+table turn this off. Each accept goes to all four chip models, and to the reference model when
+the block is out of reset.
 
 Serializer and APB
 ~~~~~~~~~~~~~~~~~~
 
 ``up_ready`` is always high, random (60% or another set share), long stalls (runs of 100 to
 1,500 ready cycles between stalls of 200 to 2,000), or held low by the test. The APB driver
-runs APB4 transfers with byte strobes and no idle cycle between them. Every write's
-``pslverr`` is predicted by the model, every configuration and CAM read is predicted exactly,
-and status and counter reads are checked for their response.
+runs APB4 transfers with byte strobes and no idle cycle between them. The model predicts the
+``pslverr`` of each write and the exact value of each configuration and CAM read, and status
+and counter reads are checked for their response.
 
 Reference model and scoreboard
 ------------------------------
 
-The scoreboard cuts the uplink stream into packets by word 0, checks the trailer length and
-the zlib CRC of every packet, and hands each event packet to the model. The model predicts
-the whole packet: L1 ID, BCID, the five flags of each chip, each chip's fragment header, the
-kept records after the CAM, ToT threshold and region cap of the event's configuration epoch,
-re-packed back to back, the length and the trailer CRC. The scoreboard then compares every
-word. Readback packets are matched to the readback blocks the chips sent, in order, and
-status packets are checked for length and plausible fields.
+The scoreboard cuts the uplink stream into packets by word 0, checks the trailer length and the
+zlib CRC of each packet, and hands each event packet to the model. The model predicts the whole
+packet: L1 ID, BCID, the five flags of each chip, each chip's fragment header, the kept records
+after the CAM, ToT threshold and region cap of the event's configuration epoch, re-packed back
+to back, the length and the trailer CRC. The scoreboard then compares each word. Readback
+packets are matched to the readback blocks the chips sent, in order, and status packets are
+checked for length and plausible fields.
 
 Where the specification lets the outcome depend on timing, the model accepts either outcome
 but checks it is self-consistent:
 
 * A header with ``h + 16 < D`` is bound if its chip is waiting, one with ``h + 4 >= D`` is
   late, and in between either is accepted.
-* Buffer space and share credit may cut a fragment in every test that sets it non-strict.
-  The kept records must then be a prefix of the surviving records and the fragment must be
-  flagged truncated. Tests at nominal occupancy are strict and accept no such cut.
-* A fragment still open within 40 cycles of its deadline, or when its chip is quarantined,
-  may be cut to a prefix.
-* A trigger with no event is accepted as rejected only if at least 64 triggers were
-  outstanding (accepted by the timing system less events fully sent) at its accept.
+* Buffer space and share credit may cut a fragment in any test that sets it non-strict. The
+  kept records must then be a prefix of the surviving records and the fragment must be flagged
+  truncated. Tests at nominal occupancy are strict and accept no such cut.
+* A fragment still open within 40 cycles of its deadline, or when its chip is quarantined, may
+  be cut to a prefix.
+* A trigger with no event is accepted as rejected only if at least 64 triggers were outstanding
+  (accepted by the timing system less events fully sent) at its accept.
 * Around a quarantine (24 cycles after the cause), a rejoin (4 to 16 cycles after the header)
   and a ``CHIP_RESET`` window (up to 2,500 cycles after release for the path to relock), an
-  entry's chip may be quarantined, missing or bound.
-  A chip waits until its header reaches the table or its deadline passes, so a quarantine
-  window that holds the deadline also allows the chip to be missing. This is common, because
-  the timeout that quarantines a chip is that very deadline.
-* A resyncing chip rejoins only at a header whose BCID matches exactly one of the 16 most
+  entry's chip may be quarantined, missing or bound. Because a chip waits until its header
+  reaches the table or its deadline passes, a quarantine window that holds the deadline also
+  allows the chip to be missing. This is common, because the timeout that quarantines a chip is
+  that very deadline.
+* A resyncing chip rejoins only at a header whose BCID has a unique match among the 16 most
   recent accepts. A babbling chip's first header after ``resync_req`` is often one it queued
-  before, for an accept long gone, and the chip then rejoins at its next header. An accept
-  that arrives between such a header and its arrival at the table and changes the match is
-  reported as a model error, because the testbench has already taken its decision.
+  before, for an accept long gone, and the chip then rejoins at its next header. An accept that
+  arrives between such a header and its arrival at the table and changes the match is reported
+  as a model error, because the testbench has already taken its decision.
 
 Invariants
 ~~~~~~~~~~
 
-* Every accepted trigger yields exactly one event packet, in L1 ID order, and no event comes
-  for a trigger that was not accepted.
-* Every region a chip sends is received and then kept, masked, truncated or dropped, once. At
+* Each accepted trigger yields a single event packet, in L1 ID order, and no event comes for a
+  trigger that was not accepted.
+* Each region a chip sends is received and then kept, masked, truncated or dropped, once. At
   the end of each test the model reads all counters over APB, checks ``REGIONS_RECEIVED``
-  exactly, and checks that kept (counted on the uplink) plus ``REGIONS_MASKED``,
-  ``REGIONS_TRUNCATED`` and ``REGIONS_DROPPED`` equals it plus the regions that a lock-loss
-  trailer added without their being received.
-* Every header that was not bound is counted once as late, duplicate, unmatched, desync or
+  against the exact count, and checks that kept (counted on the uplink) plus
+  ``REGIONS_MASKED``, ``REGIONS_TRUNCATED`` and ``REGIONS_DROPPED`` equals it plus the regions
+  that a lock-loss trailer added without their being received.
+* Each header that was not bound is counted once as late, duplicate, unmatched, desync or
   quarantined, and the other chip counters fall in the ranges the model works out.
 * ``TRIGGERS_ACCEPTED``, ``TRIGGERS_REJECTED``, ``EVENTS_SENT``, ``UPLINK_WORDS`` and
   ``MONITOR_PACKETS`` match what the scoreboard saw.
-* After every test the block drains to no open entry and no used page (``OCCUPANCY`` is zero),
-  which also shows that every page came back to the free list.
-* A word offered on the uplink holds until taken. During reset ``busy`` is high and
-  ``pready`` and ``up_valid`` are low. Out of reset no control output is unknown.
+* After each test the block drains to no open entry and no used page (``OCCUPANCY`` is zero),
+  which also shows that all pages came back to the free list.
+* A word offered on the uplink holds until taken. During reset ``busy`` is high and ``pready``
+  and ``up_valid`` are low. Out of reset no control output is unknown.
 * Chips that should stay healthy are in the normal state at the end.
 
 For a chip whose counters cannot be predicted (a chip held in ``CHIP_RESET``, quarantined, or
@@ -195,7 +194,7 @@ Each test is a line in ``dv/tests.txt`` (``gld_top_NAME``) and runs with ``make 
      - chip 1 misses one accept
      - R10, desync, resync and rejoin
    * - ``lockloss_lost``
-     - lock loss after the first data block of chip 0, trailer never sent
+     - lock loss after the first data block of chip 0, trailer not sent
      - R8
    * - ``lockloss_survives``
      - the same, with the rest of the fragment and its trailer after relock
@@ -210,7 +209,7 @@ Each test is a line in ``dv/tests.txt`` (``gld_top_NAME``) and runs with ``make 
      - duplicate after a bit error
    * - ``crc_errors``
      - two fragments with a bad CRC from each chip in turn, the others nominal
-     - CRC error flag and counter on every chip
+     - CRC error flag and counter on each chip
    * - ``buffer_fill``
      - mean 18 regions per chip, uplink ready 40%, ``busy`` ignored, non-strict truncation
      - buffer filling as fragments land, accounting
@@ -225,7 +224,7 @@ Each test is a line in ``dv/tests.txt`` (``gld_top_NAME``) and runs with ``make 
      - six commits of ``FILTER``, ``TIMEOUT`` and a CAM entry during 1,200 triggers
      - R3, epochs
    * - ``burst_24``
-     - 24 triggers 41 cycles apart, 12 records of four hits (15 words) on every chip, reset
+     - 24 triggers 41 cycles apart, 12 records of four hits (15 words) on each chip, reset
        credit settings, strict
      - second review (3)
    * - ``quarantine_all``
@@ -254,37 +253,38 @@ Each test is a line in ``dv/tests.txt`` (``gld_top_NAME``) and runs with ``make 
        still, chip 1 misses an accept, resyncs and rejoins with 13 headers still to send
      - R6 with a backlog
    * - ``backlog_rejoin_released``
-     - the same without the slower chip 3, so the entries holding chip 1 quarantined have left
-       the table when its backlog arrives (``+entries_released``)
+     - the same without the slower chip 3. The entries holding chip 1 quarantined have then
+       left the table when its backlog arrives (``+entries_released``)
      - R6, matching of released entries
    * - ``resync_stale_header``
      - chip 2 forced into quarantine, then ``CTRL.RELEASE[2]`` written on the edge before the
-       last word of one of its headers, so ``resync_req`` follows a header already on the link
+       last word of one of its headers, which makes ``resync_req`` follow a header already on
+       the link
      - rejoin rule, resync hazard
    * - ``clear_midtraffic``
      - ``COUNTER_CLEAR`` with fragments on the links of chips 0 to 2 and events open, the
        timing system and the uplink quiet for 8 cycles around the clear and chip 3's link idle
      - counter clear in traffic
    * - ``link_gaps``
-     - 800 triggers at 1 MHz, ``link_valid`` low on 15% of the cycles of every chip, random
+     - 800 triggers at 1 MHz, ``link_valid`` low on 15% of the cycles of each chip, random
        ``up_ready``
      - block lock and reception with gaps
    * - ``chip_reset_release``
      - ``CTRL.CHIP_RESET[1]`` set 24 cycles or more into a bound fragment, cleared ten event
-       times later with an L1 accept, an APB read of ``STATUS`` and link words on the first edge
-       after the clear
+       times later with an L1 accept, an APB read of ``STATUS`` and link words on the first
+       edge after the clear
      - per-chip reset, ``FRAGMENTS_TRUNCATED``
    * - ``status_fields``
-     - ``STATUS_PERIOD`` 300 with the block idle, then 150 triggers, then the uplink held behind
-       an event for three periods
+     - ``STATUS_PERIOD`` 300 with the block idle, then 150 triggers, then the uplink held
+       behind an event for three periods
      - status packet fields and period
    * - ``readback_flood``
      - 12 readbacks from chip 2 and 3 from each other chip behind a held event, six from chip 1
-       with the idle uplink held, then readbacks from every chip against a backlog of about 50
+       with the idle uplink held, then readbacks from each chip against a backlog of about 50
        events
      - readback queues, overflow count, sharing the uplink
 
-``gld_top_random_init`` runs ``random_traffic`` with every register of ``gld_top`` started from
+``gld_top_random_init`` runs ``random_traffic`` with all registers of ``gld_top`` started from
 random two-state values (the test line's ``random_init=gld_top`` option), on seeds 1 and 2.
 
 Review findings
@@ -298,7 +298,7 @@ Review findings
      - Test
    * - R1
      - ``quarantine_all`` (forced quarantine with fragments bound), ``late_fragment`` (headers
-       at D-1, D and D+1), and the drain check of every test (no used page at the end)
+       at D-1, D and D+1), and the drain check of each test (no used page at the end)
    * - R2
      - ``same_cycle_trailers``
    * - R3
@@ -323,53 +323,54 @@ Review findings
 Weak spots
 ~~~~~~~~~~
 
-The first version of this plan left seven cases open. Each now has a test, and the checks
-are as follows.
+Seven cases need directed tests beyond the random runs. Their tests and checks are as follows.
 
-* R6 with a backlog (``backlog_rejoin``): the rejoin header's accept is the 13th newest when
-  it reaches the table. ``STATUS`` is polled every 20 cycles after the rejoin and must show
-  chip 1 normal. Headers of entries allocated before the rejoin must be counted in
+* R6 with a backlog (``backlog_rejoin``): the rejoin header's accept is the 13th newest when it
+  reaches the table. ``STATUS`` is polled every 20 cycles after the rejoin and must show chip 1
+  normal. Headers of entries allocated before the rejoin must be counted in
   ``FRAGMENTS_QUARANTINED`` (the exact number from the chip model, with one either way for an
-  accept inside the rejoin window), ``FRAGMENTS_LATE`` must stay zero, the only health error
-  is the one desync, and chip 1 must be present in every event allocated after the rejoin.
+  accept inside the rejoin window), ``FRAGMENTS_LATE`` must stay zero, the only health error is
+  the one desync, and chip 1 must be present in each event allocated after the rejoin.
 * Released entries (``backlog_rejoin_released``): the matching table only drops a header as
   quarantined while its entry holds the chip quarantined. Once the entry has left, rule 2
-  applies and the header is late, although the Chip health section calls these fragments
-  dropped while quarantined. The test checks only that late and quarantined headers together
-  match the backlog and that the chip stays normal, since neither outcome is a health error.
+  applies and the header is late, although the interface specification (Chip health) calls
+  these fragments dropped while quarantined. The test checks only that late and quarantined
+  headers together match the backlog and that the chip stays normal, since neither outcome is a
+  health error.
 * Resync hazard (``resync_stale_header``): the release write completes one edge before the
-  header's last word, and ``resync_req`` follows one edge after that word, so the header
-  reaches the table while the chip is resyncing. The rejoin rule takes the first header after
-  that moment, so it predicts that the chip rejoins with its old tag offset while the chip
+  header's last word, and ``resync_req`` follows one edge after that word. The header therefore
+  reaches the table while the chip is resyncing. Because the rejoin rule takes the first header
+  after that moment, it predicts that the chip rejoins with its old tag offset while the chip
   counts from a new value. The test checks that the chip is normal 24 cycles after the header
-  and that it is missing from every event allocated after that until software quarantines it
-  again, after which a release with no header in flight brings it back. This is a weakness of the protocol, not of the block: nothing in a header tells the
-  block whether it was sent before or after ``resync_req``.
+  and that it is missing from each event allocated after that until software quarantines it
+  again, after which a release with no header in flight brings it back. This is a weakness of
+  the protocol, not of the block, because nothing in a header tells the block whether it was
+  sent before or after ``resync_req``.
 * Counter clear in traffic (``clear_midtraffic``): the model counts an increment after the
-  clear only if every moment at which the block may make it falls after the clear edge, and
+  clear only if all moments at which the block may make it fall after the clear edge, and
   counts it as possible if any moment does. With chip 3's link idle for 60 cycles before the
   clear and until its next fragment, its counters come out exact, and so do
   ``TRIGGERS_ACCEPTED``, ``EVENTS_SENT``, ``UPLINK_WORDS`` and ``MONITOR_PACKETS``. The
   counters of chips 0 to 2 must fall in their ranges.
-* Link gaps (``link_gaps``): the chip model's gap knob on all four chips, with every check of
+* Link gaps (``link_gaps``): the chip model's gap knob on all four chips, with all checks of
   ``random_traffic``.
 * Chip reset release (``chip_reset_release``): the cut fragment's event must show chip 1
   present and truncated, ``FRAGMENTS_TRUNCATED`` must equal the number of events with chip 1
   truncated, ``LOCK_LOSSES`` stays zero, and ``STATUS.LOCKED`` read in the first access after
-  the clear must show chip 1 hunting. The other three chips must show every counter zero
-  except ``REGIONS_RECEIVED``, which must equal the regions each chip sent.
+  the clear must show chip 1 hunting. The other three chips must show all counters zero except
+  ``REGIONS_RECEIVED``, which must equal the regions each chip sent.
 * Status packets (``status_fields``): with the block idle, five packets in five periods, the
-  first at most 16 cycles after it is due, consecutive ones exactly one period apart, and the
-  words ``0x00000F00``, 0 and the events sent so far. The specification gives no delay from
-  the due cycle to the first word, so the 16 cycles are our allowance. In traffic, word 1
-  must show every chip normal and locked and word 3 must lie between the events sent one
-  period before the packet and those sent when it appeared. After a hold of three periods exactly one packet must
-  follow, holding the values of the last due cycle.
-* Readback flood (``readback_flood``): behind a held event no readback can start, so chip 2
-  must keep its first four readbacks and count eight overflows, and the other chips none.
-  With the idle uplink held the offered readback may or may not count as started, so one or
-  two overflows of six are accepted. With events backlogged the shares are measured over
-  whole rounds, from the end of the first monitoring turn to the end of the last one: in
+  first at most 16 cycles after it is due, consecutive ones one period apart, and the words
+  ``0x00000F00``, 0 and the events sent so far. The 16 cycles are our allowance because the
+  specification gives no delay from the due cycle to the first word. In traffic, word 1 must
+  show all chips normal and locked and word 3 must lie between the events sent one period
+  before the packet and those sent when it appeared. After a hold of three periods a single
+  packet must follow, holding the values of the last due cycle.
+* Readback flood (``readback_flood``): behind a held event no readback can start. Chip 2 must
+  therefore keep its first four readbacks and count eight overflows, and the other chips none.
+  With the idle uplink held the offered readback may or may not count as started, and one or
+  two overflows of six are therefore accepted. With events backlogged the shares are measured
+  over whole rounds, from the end of the first monitoring turn to the end of the last one. In
   ``N`` rounds the monitoring class must send ``16 N`` words within 4 and the event class
   ``240 N`` words within its longest packet.
 
@@ -392,7 +393,7 @@ rules count it.
      - Tests
    * - ``latency_max_cycles``
      - at most 32, (a)
-     - every test, over events with all four chips present and the uplink idle
+     - all tests, over events with all four chips present and the uplink idle
    * - ``backlog_uplink_busy_percent``
      - at least 95, (b)
      - ``stall_reject``
@@ -409,14 +410,14 @@ rules count it.
 Cover points
 ------------
 
-The testbench's covergroups sample every event chip outcome (present, present and truncated,
-present with a CRC error, missing, missing and quarantined) crossed with the chip number,
-every packet type (event, readback, status), an uplink word held by ``up_ready``, and ``busy``
-high out of reset. The figures above also record that 64 entries were open at once
+The testbench's covergroups sample each event chip outcome (present, present and truncated,
+present with a CRC error, missing, missing and quarantined) crossed with the chip number, each
+packet type (event, readback, status), an uplink word held by ``up_ready``, and ``busy`` high
+out of reset. The figures above also record that 64 entries were open at once
 (``tag_wrap_peak_entries``), that four trailers met on one edge
 (``same_cycle_trailer_cycles``), the peak of used pages (``buffer_peak_pages``) and readback
 overflows (``monitoring``). The weak-spot tests print the headers dropped after a rejoin
 (``backlog_rejoin_dropped_headers``), the events lost to a stale rejoin
 (``resync_stale_events_lost``) and the words of each class over whole rounds
-(``readback_flood_monitor_words``). ``+trace_packets`` lists every uplink packet with its
-type, length and edges.
+(``readback_flood_monitor_words``). ``+trace_packets`` lists each uplink packet with its type,
+length and edges.

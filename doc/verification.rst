@@ -1,11 +1,11 @@
 Gilding-EVB verification
 ========================
 
-The block is verified in simulation against a C reference model, measured for line, branch
-and cover point coverage under Verilator, and its ordering and ownership rules are proved
-with SymbiYosys. The top-level testbench and its model are described in the test plan. The
-hardest units (link front end, fragment parser, hit filter, event core, fragment buffer,
-uplink scheduler, registers) also have testbenches of their own under ``dv/unit``.
+The block is verified in simulation against a C reference model, measured for line, branch and
+cover point coverage under Verilator, and its ordering and ownership rules are proved with
+SymbiYosys. The top-level testbench and its model are described in the test plan. The hardest
+units (link front end, fragment parser, hit filter, event core, fragment buffer, uplink
+scheduler, registers) also have unit testbenches under ``dv/unit``.
 
 Make targets
 ------------
@@ -17,16 +17,17 @@ Make targets
    * - Target
      - What it runs
    * - ``make lint``
-     - Verilator ``-Wall`` and slang on the shipped build, every waiver with its reason
+     - Verilator ``-Wall`` and slang on the shipped build, each waiver with its reason
    * - ``make test``
-     - every test of ``dv/tests.txt`` on its listed seeds in the simulator, assertions on
+     - the tests of ``dv/tests.txt``, each on its listed seeds in the simulator, assertions on
    * - ``make elab``
-     - synthesis reads the design and refuses latches, loops, undriven and multiply driven nets
+     - synthesis reads the design and refuses latches, loops, undriven and multiply driven nets,
+       and array reads whose index can pass the end of the array
    * - ``make coverage``
      - the same test list under Verilator with line, branch and covergroup coverage, merged
        with ``verilator_coverage``
    * - ``make formal``
-     - every proof in ``dv/formal``, in parallel
+     - all proofs in ``dv/formal``, in parallel
 
 CI (``.ci/run``) runs lint, test, elab, coverage and formal in that order, then the joined
 mutants.
@@ -39,15 +40,16 @@ that build, ``nproc`` at a time. A test listed in ``dv/known_failures.txt`` is s
 named. The target fails if a build or a run fails, if RTL line or branch coverage is under
 90%, or if a required cover point is unhit and not listed as a known gap.
 
-Only files under ``rtl/`` count. A line counts as hit when a line or branch point that spans
-it was hit in any instance and any run. Every branch arm that Verilator instruments counts on
-its own. Exclusions are listed, each with its reason, in ``dv/coverage_waivers.txt``. The
-required cover points are in ``dv/cover_points.txt``: every bin of the testbench's covergroups
-that the test plan (Cover points) names, read from the merged coverage database.
+Only files under ``rtl/`` count. A line counts as hit when a line or branch point that spans it
+was hit in any instance and any run. Each branch arm that Verilator instruments counts
+separately. Exclusions are listed, each with its reason, in ``dv/coverage_waivers.txt``. The
+required cover points, listed in ``dv/cover_points.txt``, are the bins of the testbench's
+covergroups that the test plan (Cover points) names, and they are read from the merged coverage
+database.
 
 The runs start from zeroed state (``+verilator+rand+reset+0``), except a test that asks for a
-random start (``random_init``), which gets random values everywhere. The simulator's own runs
-in ``make test`` start from unknown values.
+random start (``random_init``), which gets random values everywhere. The simulator's runs in
+``make test`` start from unknown values.
 
 .. list-table:: Figures measured by ``make coverage``
    :header-rows: 1
@@ -62,7 +64,7 @@ in ``make test`` start from unknown values.
    * - Required cover points hit
      - 34 of 34
    * - Runs merged
-     - 158 (every test and seed of the list, no known failure)
+     - 158 (all tests and seeds of the list, no known failure)
    * - Wall time on 8 cores
      - 334 s
 
@@ -104,10 +106,10 @@ run reaches are these (line numbers as measured):
 Formal proofs
 -------------
 
-The proofs, their harnesses and the contracts they assume are described in
-``dv/formal/README.rst``. Each property is also a concurrent assertion in simulation: the
-``*_sva`` tests of the test list run the unit and top-level testbenches with the checkers
-bound in.
+The proofs, their harnesses and the contracts they assume are described in the Formal proofs
+README (``dv/formal``). Each property is also a concurrent assertion in simulation. The
+``*_sva`` tests of the test list run the unit and top-level testbenches with the checkers bound
+in.
 
 .. list-table:: Results of ``make formal``
    :header-rows: 1
@@ -155,51 +157,47 @@ bound in.
 Known issues
 ------------
 
-* The coverage runs start from zeroed state, apart from the ``random_init`` tests. Starting
-  every run from Verilator's random values has not been tried on the whole list.
-* A coverage build needs the forced include ``dv/coverage_forward.h``, because the classes
-  that Verilator generates for the testbench package name the interface class before it is
-  declared.
-* The event table and page allocator proofs are bounded (depths 16 and 12). The page
-  allocator's depth does not reach a reused page (see the formal README).
+* The coverage runs start from zeroed state, apart from the ``random_init`` tests. Starting all
+  runs from Verilator's random values has not been tried on the whole list.
+* A coverage build needs the forced include ``dv/coverage_forward.h``, because the classes that
+  Verilator generates for the testbench package name the interface class before it is declared.
+* The event table and page allocator are proved unbounded at 4 entries and 8 pages. At full
+  size their proofs are bounded (depths 16 and 12) and reach neither a ring wrap nor a reused
+  page. That the small sizes stand for the full ones is argued, not proved (Formal proofs
+  README, section Limits).
 
 Mutation testing
 ----------------
 
-We check the tests themselves by planting one-line faults in the RTL and
-making sure that a test catches each one. These are deliberate test bugs.
-Each is applied to a copy of the RTL under ``build/mutants/`` and never to
-the design in ``rtl/``.
+We check the tests themselves by planting one-line faults in the RTL and making sure that a
+test catches each one. These are deliberate test bugs. Each is applied to a copy of the RTL
+under ``build/mutants/`` and not to the design in ``rtl/``.
 
-The faults stand in ``dv/mutants/mutants.tsv``, one row each with the file,
-the line, the old and new text, the unit and the test that must catch it.
-``dv/mutants/draw.sh`` draws the lines with ``shuf``, whose random bytes come
-from a fixed key (``dv/mutants/seed.txt`` and the number of rows already in
-the table), so a draw can be repeated. It draws from every unit RTL file
-except the packages and the top level, with the common cells and RAM
-wrappers counted as one unit. Half of a draw comes from control logic, which
-is any line inside an ``always_ff`` or ``always_comb`` block that assigns or
-tests a condition. The other half comes from the remaining lines with an
-operator. Assertions and the simulation-only blocks are never drawn. The
-fault on each line is picked by ``dv/mutants/candidates.py`` from a fixed
-list of operators (comparison and logic operators swapped, ``+`` and ``-``
-swapped, ``<`` widened to ``<=``, constants flipped, an inversion dropped, an
-index moved by one, or a register holding its value).
+The faults stand in ``dv/mutants/mutants.tsv``, one row each with the file, the line, the old
+and new text, the unit and the test that must catch it. ``dv/mutants/draw.sh`` draws the lines
+with ``shuf``, whose random bytes come from a fixed key (``dv/mutants/seed.txt`` and the number
+of rows already in the table), which makes a draw repeatable. It draws from all unit RTL files
+except the packages and the top level, with the common cells and RAM wrappers counted as one
+unit. Half of a draw comes from control logic, which is any line inside an ``always_ff`` or
+``always_comb`` block that assigns or tests a condition. The other half comes from the
+remaining lines with an operator. Assertions and the simulation-only blocks are not drawn. The
+fault on each line is picked by ``dv/mutants/candidates.py`` from a fixed list of operators
+(comparison and logic operators swapped, ``+`` and ``-`` swapped, ``<`` widened to ``<=``,
+constants flipped, an inversion dropped, an index moved by one, or a register holding its
+value).
 
-The table was drawn and committed with its catching tests before any
-mutant was run, and the tests were chosen by reading the line. A row leaves
-the table only if it does not build or its line is gone, and then it stays
-as a comment with the reason. Later draws only add rows. When edits above a
-line move it, ``dv/mutants/run.sh`` follows the old text to the nearest line
+The table was drawn and committed with its catching tests before any mutant was run, and the
+tests were chosen by reading the line. A row leaves the table only if it does not build or its
+line is gone, and then it stays as a comment with the reason. Later draws only add rows. When
+edits above a line move it, ``dv/mutants/run.sh`` follows the old text to the nearest line
 within 50 that holds it alone.
 
-A mutant counts as killed only when its test fails by its own checks, an
-assertion or its cycle watchdog. A build error or a wall-clock time-out is
-not a kill. ``make mutants-ci`` runs every row of the units listed in
-``dv/mutants/joined_units.txt`` (now all seven) eight at a time and fails on
-any survivor that is not waived in ``dv/mutants/waivers.txt``. The run of
-``make mutants-ci`` took 79 s of wall clock on 8 cores, while other jobs
-were loading the machine.
+A mutant counts as killed only when its test fails by its checks, an assertion or its cycle
+watchdog. A build error or a wall-clock time-out is not a kill. ``make mutants-ci`` runs all
+rows of the units listed in ``dv/mutants/joined_units.txt`` (now all seven) eight at a time and
+fails on any survivor that is not waived in ``dv/mutants/waivers.txt``. The run of
+``make mutants-ci`` took 79 s of wall clock on 8 cores, while other jobs were loading the
+machine.
 
 Mutation results
 ~~~~~~~~~~~~~~~~
@@ -434,12 +432,10 @@ figures are from ``make mutants-ci``, which took 43 s of wall clock on 8 cores.
      - gld_frag_buffer_credit
      - killed
 
-Seven rows survived their first test. M007 and M024 were then caught by
-other unit tests (``gld_event_random`` and ``gld_frag_buffer_pressure``).
-M010, M011, M012 and M018 survived every fragment buffer test and the
-top-level tests we tried, so we wrote directed checks for them in
-``dv/unit/mutants/tb_gld_frag_buffer_checks.sv``, which run in ``make test``
-as well:
+Seven rows survived their first test. M007 and M024 were then caught by other unit tests
+(``gld_event_random`` and ``gld_frag_buffer_pressure``). M010, M011, M012 and M018 survived all
+fragment buffer tests and the top-level tests we tried. We wrote directed checks for them in
+``dv/unit/mutants/tb_gld_frag_buffer_checks.sv``, which run in ``make test`` as well:
 
 .. list-table::
    :header-rows: 1
@@ -448,8 +444,8 @@ as well:
      - What it checks
      - Catches
    * - gld_frag_buffer_reset_state
-     - Every output of the fragment buffer and every register that a writer
-       resets is known after reset, with no traffic.
+     - All outputs of the fragment buffer and all registers that a writer
+       resets are known after reset, with no traffic.
      - M010, M011
    * - gld_frag_buffer_credit_refill
      - With a credit refill above the cost of a record, no record of a
@@ -463,21 +459,21 @@ as well:
        within 200 cycles.
      - M012
 
-The existing credit test runs with no refill and the exact test with the
-largest refill, so neither could see a wrong refill sum (M018). No existing
-test closed a fragment by its deadline while the write queue was full, so
-the deferred flush in M012 was never exercised.
+The existing credit test runs with no refill and the exact test with the largest refill, and
+neither could therefore see a wrong refill sum (M018). Because no existing test closed a
+fragment by its deadline while the write queue was full, the deferred flush in M012 was not
+exercised.
 
 Waivers
 ~~~~~~~
 
 M027 ties the BIST memory enable of the descriptor RAM macro high. The macro reads that pin
 only while its BIST enable is high, which is tied low and checked by the macro model's
-assertion (that check kills M023), so no functional test can see the pin.
+assertion (that check kills M023). No functional test can therefore see the pin.
 
 M033 widens a loop over the chips to read a fifth chip past the end of the state array. The
-four-state simulator gives X there, the condition is not taken and the table behaves as
-before, so no test in that simulator can see it. In a netlist the read could return any
-value, which is why the original bound matters.
+four-state simulator gives X there, the condition is not taken and the table behaves as before.
+No test in that simulator can therefore see it. In a netlist the read could return any value,
+which is why the original bound matters.
 
 No mutant run showed a fault in the RTL itself.

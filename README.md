@@ -2,10 +2,10 @@
 
 Gilding-EVB is a four-chip pixel data aggregator and event builder for a 130 nm
 data-concentrator ASIC (IHP SG13G2, one 80 MHz clock). It takes four 1.28 Gb/s chip links,
-matches each chip's fragments to the L1 accepts of the timing system, and sends whole events
-in L1 ID order on one 2.56 Gb/s uplink. A chip that misbehaves costs only its own data: it has
-its own buffer guarantee, its own state in every event and a health state that lets the event
-builder stop waiting for it.
+matches each chip's fragments to the L1 accepts of the timing system, and sends whole events in
+L1 ID order on one 2.56 Gb/s uplink. A chip that misbehaves loses only its data. Each chip has
+a buffer guarantee and a state in each event, and a health state lets the event builder stop
+waiting for it.
 
 ```
  link[c] 16b  +-----------+   +---------+   +--------+   +-------------+
@@ -42,9 +42,9 @@ builder stop waiting for it.
 - APB4 registers with shadowed configuration applied per event, and per-chip and global
   counters. The C register header is `sw/gld_regs.h`.
 
-The specification is `doc/interface.rst`. The microarchitecture, the design review, the
-protocol models, the test plan, and the verification and implementation results are the
-other documents in `doc/`.
+The block is specified by the Gilding-EVB interface specification. The microarchitecture, the
+design review, the protocol models, the test plan, and the verification and implementation
+results are the other documents in `doc/`.
 
 ## Building and testing
 
@@ -56,7 +56,7 @@ the mutants. The make targets can also be run one by one:
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the whole design |
 | `make test` | unit and top-level tests on fixed seeds in the simulator, assertions on |
-| `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
+| `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets, and reads that can pass the end of an array |
 | `make coverage` | the test list under Verilator with line, branch and cover point coverage |
 | `make formal` | SymbiYosys proofs of the FIFO, the event table and the page allocator |
 | `make mutants-ci` | the 30 deliberate one-line faults of the mutation table, each against its test |
@@ -84,17 +84,18 @@ each step, their versions and their commands are in `tools/README.rst`.
 | Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units | `make pnr` |
 | Equivalence of routed and synthesized netlists | proved | proved for all seven units and the full-size netlist | `make pnr`, `make equiv` |
 
-`doc/verification.rst` and `doc/implementation.rst` give the details and say what was not run.
+The verification and implementation documents give the details and say what was not run.
 
 ## Known issues
 
 - The top level has not been laid out as a whole. Each unit is laid out alone from one
   configuration and one constraint file, and the paths between units are covered only by the
-  port budgets of that file. No DRC or LVS beyond the router's own checks has been run.
+  port budgets of that file. No DRC or LVS beyond the router's checks has been run.
 - A header that is on its way when a resync request goes out can set a wrong tag offset at
   rejoin. The specification puts the remedy on the chip (keep the tag counter for queued
   fragments), and `gld_top_resync_stale_header` shows the effect.
-- The page allocator proof is bounded at depth 12 and does not reach a reused page. The event
-  table proofs are bounded at depth 16.
-- Two mutants are waived with their reasons in `doc/verification.rst`.
+- The event table and page allocator are proved unbounded at 4 entries and 8 pages only. At
+  full size their proofs are bounded (depths 16 and 12) and reach neither a ring wrap nor a
+  reused page.
+- Two mutants are waived with their reasons in the verification document (section Waivers).
 - Coverage runs start from zeroed registers except in the random-start tests.
