@@ -15,7 +15,6 @@ module gld_fifo #(
 );
 
   localparam int unsigned PointerWidth = $clog2(DEPTH);
-  localparam int unsigned PointerValues = 2 ** PointerWidth;
   localparam int unsigned CountWidth = $clog2(DEPTH + 1);
   localparam logic [PointerWidth-1:0] LastSlot = PointerWidth'(DEPTH - 1);
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(DEPTH);
@@ -35,15 +34,16 @@ module gld_fifo #(
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
 
-  // Read mux over every pointer value. Values past the last entry never occur, but we wrap
-  // them onto real entries so that no read leaves the array, where synthesis may pick any value.
-  T read_slots[PointerValues];
-
-  for (genvar slot = 0; slot < PointerValues; slot++) begin : gen_read_slot
-    assign read_slots[slot] = storage[slot%DEPTH];
+  // Pointer values past the last entry never occur, but we send them to the first entry so
+  // that no read leaves the array, where synthesis may pick any value.
+  always_comb begin
+    out_data = storage[0];
+    for (int unsigned slot = 1; slot < DEPTH; slot++) begin
+      if (read_pointer == PointerWidth'(slot)) begin
+        out_data = storage[slot];
+      end
+    end
   end
-
-  assign out_data = read_slots[read_pointer];
 
   // Pointers and occupancy
   always_ff @(posedge clk or negedge rst_n) begin
