@@ -48,6 +48,15 @@ if ! (cd "$flow_dir" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" \
   echo "PNR-HOOK: sign-off timing failed to run for $unit"
   exit 2
 fi
+# Spacing of the copies of each protected bit in the routed layout
+if ! (cd "$flow_dir" && make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" \
+    LAYOUT_UNIT="$unit" LAYOUT_NETLIST="$out_dir/syn/$unit.v" \
+    OPENROAD_EXE="$laypnr_exe" WORK_HOME="$flow_dir" run RUN_SCRIPT="$repo/syn/tmr_distance.tcl" \
+    RUN_LOG_NAME_STEM=tmr_distance) > "$out_dir/tmr_distance.log" 2>&1; then
+  tail -20 "$out_dir/tmr_distance.log"
+  echo "PNR-HOOK: the copy distance failed to run for $unit"
+  exit 2
+fi
 "$here/equiv.sh" "$out_dir/equiv" "$unit" "$file_list" "$results/6_final.v" "$out_dir/syn/stages" "$@"
 equiv_status=$?
 
@@ -64,14 +73,18 @@ drc=$(grep -c -E 'violation type' "$drc_report" || true)
 {
   sed 's/^/synthesis_/' "$out_dir/syn/summary.txt"
   grep -E '^signoff ' "$out_dir/signoff.log" | sed 's/^signoff //'
+  grep -E '^tmr ' "$out_dir/tmr_distance.log" | sed 's/^tmr //'
   echo "route_drc_violations $drc"
   echo "equivalence_exit $equiv_status"
 } > "$out_dir/summary.txt"
 cat "$out_dir/summary.txt"
-for figure in setup_wns_slow_ns hold_wns_slow_ns setup_wns_fast_ns hold_wns_fast_ns unrouted_nets; do
+for figure in setup_wns_slow_ns hold_wns_slow_ns setup_wns_fast_ns hold_wns_fast_ns unrouted_nets \
+    tmr_placed_bits tmr_placed_groups_short tmr_copy_distance_min_um; do
   grep -q "^$figure " "$out_dir/summary.txt" || { echo "PNR-HOOK: no figure $figure"; exit 2; }
 done
-awk '$1 ~ /^(setup|hold)_wns_/ && $2 < 0 {bad = 1} $1 == "unrouted_nets" && $2 > 0 {bad = 1} END {exit bad}' \
+awk '$1 ~ /^(setup|hold)_wns_/ && $2 < 0 {bad = 1} $1 == "unrouted_nets" && $2 > 0 {bad = 1}
+  $1 ~ /^(synthesis_tmr_groups_short|synthesis_tmr_groups_shared_data|tmr_placed_groups_short)$/ && $2 > 0 {bad = 1}
+  END {exit bad}' \
   "$out_dir/summary.txt" || status=1
 [[ $drc -eq 0 && $equiv_status -eq 0 ]] || status=1
 echo "PNR-HOOK: $unit exit $status"

@@ -3,8 +3,9 @@
 # Usage: tools/synth.sh OUTDIR TOP FILELIST SDC [KEY VALUE ...]
 # The keys after SDC go to tools/synth.tcl (lib, lef, dont_use, blackbox, define).
 # Writes OUTDIR/TOP.v, the reports, OUTDIR/stages for the equivalence checker and
-# OUTDIR/summary.txt. Exit status: 0 synthesized and met the clock, 1 synthesized
-# with negative setup slack, 2 the run or its reports failed.
+# OUTDIR/summary.txt. Exit status: 0 synthesized and met the clock with every
+# copy of the triple-redundant registers kept, 1 synthesized with negative setup
+# slack or merged copies, 2 the run or its reports failed.
 set -u
 out_dir=$1 top=$2 file_list=$3 sdc=$4
 shift 4
@@ -12,6 +13,19 @@ here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$out_dir"
 rm -rf "$out_dir/stages" "$out_dir/summary.txt"
 
+# Listing of the design for the widths of the triple-redundant registers. It
+# runs just before gatesyn so that both read the same sources.
+defines=()
+keys=("$@")
+for ((i = 0; i + 1 < ${#keys[@]}; i += 2)); do
+  [[ ${keys[i]} == define ]] && defines+=("-D${keys[i+1]}")
+done
+if ! slang --timescale 1ns/1ps --top "$top" -f "$file_list" -DSYNTHESIS "${defines[@]}" \
+    --ignore-unknown-modules -q --ast-json "$out_dir/elaboration.json" > "$out_dir/elaboration.log" 2>&1; then
+  tail -20 "$out_dir/elaboration.log"
+  echo "SYNTH-HOOK: slang could not list the design, see $out_dir/elaboration.log"
+  exit 2
+fi
 if ! gatesyn "$here/synth.tcl" top "$top" filelist "$file_list" sdc "$sdc" out "$out_dir" \
     stages "$out_dir/stages" "$@" > "$out_dir/synth.log" 2>&1; then
   tail -20 "$out_dir/synth.log"
@@ -36,6 +50,16 @@ else
   estimate_wns=""
 fi
 macros=$(grep -c -E '^\s*RM_IHPSG13_' "$out_dir/$top.v" || true)
+
+# Triple-redundant state in the netlist. gatesyn names a flop after its RTL
+# bit and appends the kind of register after a dollar sign.
+tmr_lines=$(python3 "$here/../syn/tmr_census.py" --netlist "$out_dir/$top.v" --top "$top" \
+  --listing "$out_dir/elaboration.json" --name-suffix '\$_\w+$' --details "$out_dir/tmr_census.txt")
+tmr_status=$?
+if [[ $tmr_status -ge 2 ]]; then
+  echo "SYNTH-HOOK: the census of the triple-redundant registers did not run"
+  exit 2
+fi
 for figure in cells registers area ideal_wns ideal_tns estimate_wns; do
   if [[ -z ${!figure} ]]; then
     echo "SYNTH-HOOK: no figure for $figure (FLOW-040: ${flow040:-missing})"
@@ -52,11 +76,17 @@ done
   echo "setup_wns_estimate_ns $estimate_wns"
   echo "setup_wns_ideal_ns $ideal_wns"
   echo "setup_tns_ideal_ns $ideal_tns"
+  echo "$tmr_lines"
 } > "$out_dir/summary.txt"
 cat "$out_dir/summary.txt"
 
+status=0
 if awk -v a="$estimate_wns" -v b="$ideal_wns" 'BEGIN {exit !(a < 0 || b < 0)}'; then
   echo "SYNTH-HOOK: negative setup slack, see $out_dir/setup.rpt"
-  exit 1
+  status=1
 fi
-exit 0
+if [[ $tmr_status -ne 0 ]]; then
+  echo "SYNTH-HOOK: copies of a triple-redundant register were merged or lost, see $out_dir/tmr_census.txt"
+  status=1
+fi
+exit $status
