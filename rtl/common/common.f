@@ -1,3 +1,4 @@
+rtl/common/gld_tmr_reg.sv
 rtl/common/gld_reset_sync.sv
 rtl/common/gld_fifo.sv
 rtl/common/gld_rr_arb.sv

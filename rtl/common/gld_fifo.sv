@@ -1,7 +1,12 @@
 // Flop-based first-word-fall-through FIFO
+//
+// Pointers and occupancy are protected registers. With PROTECT_DATA set the
+// slots are protected too, for FIFOs that carry entries, pages, lengths or
+// valid bits. tmr_mismatch is the OR of the copies' mismatch flags.
 module gld_fifo #(
     parameter type T = logic [7:0],
-    parameter int unsigned DEPTH = 4
+    parameter int unsigned DEPTH = 4,
+    parameter bit PROTECT_DATA = 1'b0
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -11,7 +16,8 @@ module gld_fifo #(
     output logic                       out_valid,
     input  logic                       out_ready,
     output T                           out_data,
-    output logic [$clog2(DEPTH+1)-1:0] count
+    output logic [$clog2(DEPTH+1)-1:0] count,
+    output logic                       tmr_mismatch
 );
 
   localparam int unsigned PointerWidth = $clog2(DEPTH);
@@ -23,14 +29,23 @@ module gld_fifo #(
     $fatal(1, "gld_fifo: DEPTH must be at least 2");
   end
 
-  T                        storage       [DEPTH];
-  logic [PointerWidth-1:0] write_pointer;
-  logic [PointerWidth-1:0] read_pointer;
-  logic                    push;
-  logic                    pop;
+  typedef struct packed {
+    logic [PointerWidth-1:0] write_pointer;
+    logic [PointerWidth-1:0] read_pointer;
+    logic [CountWidth-1:0]   count;
+  } control_t;
 
-  assign in_ready = (count != FullCount);
-  assign out_valid = (count != '0);
+  control_t           control;
+  control_t           control_next;
+  logic               control_mismatch;
+  logic [DEPTH-1:0]   slot_mismatch;
+  T                   storage          [DEPTH];
+  logic               push;
+  logic               pop;
+
+  assign count = control.count;
+  assign in_ready = (control.count != FullCount);
+  assign out_valid = (control.count != '0);
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
 
@@ -39,39 +54,67 @@ module gld_fifo #(
   always_comb begin
     out_data = storage[0];
     for (int unsigned slot = 1; slot < DEPTH; slot++) begin
-      if (read_pointer == PointerWidth'(slot)) begin
+      if (control.read_pointer == PointerWidth'(slot)) begin
         out_data = storage[slot];
       end
     end
   end
 
   // Pointers and occupancy
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_pointer <= '0;
-      read_pointer <= '0;
-      count <= '0;
-    end else begin
-      if (push) begin
-        write_pointer <= (write_pointer == LastSlot) ? '0 : write_pointer + 1'b1;
-      end
-      if (pop) begin
-        read_pointer <= (read_pointer == LastSlot) ? '0 : read_pointer + 1'b1;
-      end
-      if (push && !pop) begin
-        count <= count + 1'b1;
-      end else if (pop && !push) begin
-        count <= count - 1'b1;
-      end
+  always_comb begin
+    control_next = control;
+    if (push) begin
+      control_next.write_pointer = (control.write_pointer == LastSlot) ? '0 :
+          control.write_pointer + 1'b1;
+    end
+    if (pop) begin
+      control_next.read_pointer = (control.read_pointer == LastSlot) ? '0 :
+          control.read_pointer + 1'b1;
+    end
+    if (push && !pop) begin
+      control_next.count = control.count + 1'b1;
+    end else if (pop && !push) begin
+      control_next.count = control.count - 1'b1;
     end
   end
 
-  // Storage, not reset
-  always_ff @(posedge clk) begin
-    if (push) begin
-      storage[write_pointer] <= in_data;
+  gld_tmr_reg #(
+      .T(control_t)
+  ) u_tmr_control (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (control_next),
+      .value   (control),
+      .mismatch(control_mismatch)
+  );
+
+  // Storage
+  if (PROTECT_DATA) begin : gen_protected_storage
+    for (genvar slot = 0; slot < DEPTH; slot++) begin : gen_slot
+      gld_tmr_reg #(
+          .T(T)
+      ) u_tmr_slot (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .load    (push && control.write_pointer == PointerWidth'(slot)),
+          .next    (in_data),
+          .value   (storage[slot]),
+          .mismatch(slot_mismatch[slot])
+      );
     end
+  end else begin : gen_plain_storage
+    // Payload, not reset
+    always_ff @(posedge clk) begin
+      if (push) begin
+        storage[control.write_pointer] <= in_data;
+      end
+    end
+
+    assign slot_mismatch = '0;
   end
+
+  assign tmr_mismatch = control_mismatch || (slot_mismatch != '0);
 
 `ifndef SYNTHESIS
   count_bound_a :

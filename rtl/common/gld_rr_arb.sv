@@ -12,7 +12,8 @@ module gld_rr_arb #(
     input  logic                 advance,
     output logic [        N-1:0] grant,
     output logic [$clog2(N)-1:0] grant_index,
-    output logic                 grant_valid
+    output logic                 grant_valid,
+    output logic                 tmr_mismatch
 );
 
   localparam int unsigned IndexW = $clog2(N);
@@ -44,13 +45,17 @@ module gld_rr_arb #(
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_index <= IndexW'(N - 1);
-    end else if (advance && grant_valid) begin
-      last_index <= grant_index;
-    end
-  end
+  gld_tmr_reg #(
+      .T          (logic [IndexW-1:0]),
+      .RESET_VALUE(IndexW'(N - 1))
+  ) u_tmr_last_index (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (advance && grant_valid),
+      .next    (grant_index),
+      .value   (last_index),
+      .mismatch(tmr_mismatch)
+  );
 
 `ifndef SYNTHESIS
   // Grant held while the pointer stays

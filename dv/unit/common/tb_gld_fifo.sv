@@ -132,6 +132,7 @@ module tb_gld_fifo;
         end
       end
 
+      @(negedge clk);
       in_valid = 1'b0;
       out_ready = 1'b0;
       if (!reset_done) begin
