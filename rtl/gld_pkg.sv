@@ -305,6 +305,7 @@ package gld_pkg;
     logic uplink_word;
     logic busy_cycle;
     logic monitor_packet;
+    logic tmr_correction;
   } gld_global_counts_t;
 
   // Per-chip counter index, register offset is index times four

@@ -2,7 +2,8 @@
 //
 // Four chip receive paths feed the event core (table, matcher, health) and the shared
 // fragment buffer. The uplink scheduler formats released events and monitoring packets.
-// The registers drive both configuration epochs and collect every counter.
+// The registers drive both configuration epochs and collect every counter. Control state is
+// held in protected registers, and their upset flags are counted at the registers.
 module gld_top
   import gld_pkg::*;
 (
@@ -116,34 +117,65 @@ module gld_top
   gld_chip_counts_t [CountSources-1:0][NumChips-1:0] chip_counts;
   gld_global_counts_t global_counts;
 
+  // Upset flags
+  logic [NumChips-1:0] frontend_mismatch;
+  logic [NumChips-1:0] parser_mismatch;
+  logic [NumChips-1:0] filter_mismatch;
+  logic event_core_mismatch;
+  logic frag_buffer_mismatch;
+  logic uplink_mismatch;
+  logic throttle_mismatch;
+  logic regs_mismatch;
+  logic reset_sync_mismatch;
+  logic trigger_mismatch;
+  logic top_mismatch;
+  logic tmr_mismatch_units;
+
   gld_reset_sync u_reset_sync (
-      .clk      (clk),
-      .rst_n_in (rst_n),
-      .rst_n_out(core_rst_n)
+      .clk         (clk),
+      .rst_n_in    (rst_n),
+      .rst_n_out   (core_rst_n),
+      .tmr_mismatch(reset_sync_mismatch)
   );
 
-  // Trigger input, ignored in reset by the reset of this flop
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      trigger_valid <= 1'b0;
-      trigger <= '0;
-    end else begin
-      trigger_valid <= l1a_valid;
-      trigger <= '{l1id: l1a_id, bcid: l1a_bcid};
-    end
-  end
+  // Trigger input, ignored in reset by the reset of this register
+  typedef struct packed {
+    logic         valid;
+    gld_trigger_t trigger;
+  } trigger_input_t;
+
+  trigger_input_t trigger_input;
+  trigger_input_t trigger_input_next;
+
+  assign trigger_input_next.valid   = l1a_valid;
+  assign trigger_input_next.trigger = '{l1id: l1a_id, bcid: l1a_bcid};
+
+  gld_tmr_reg #(
+      .T(trigger_input_t)
+  ) u_tmr_trigger (
+      .clk     (clk),
+      .rst_n   (core_rst_n),
+      .load    (1'b1),
+      .next    (trigger_input_next),
+      .value   (trigger_input),
+      .mismatch(trigger_mismatch)
+  );
+
+  assign trigger_valid = trigger_input.valid;
+  assign trigger = trigger_input.trigger;
 
   // Per-chip receive paths
   for (genvar chip = 0; chip < NumChips; chip++) begin : g_chip
     gld_link_frontend u_frontend (
-        .clk        (clk),
-        .rst_n      (core_rst_n),
-        .chip_reset (chip_reset[chip]),
-        .link_data  (link_data[chip]),
-        .link_valid (link_valid[chip]),
-        .block_valid(block_valid[chip]),
-        .block      (block[chip]),
-        .status     (link_status[chip])
+        .clk         (clk),
+        .rst_n       (core_rst_n),
+        .chip_reset  (chip_reset[chip]),
+        .link_data   (link_data[chip]),
+        .link_valid  (link_valid[chip]),
+        .block_valid (block_valid[chip]),
+        .block       (block[chip]),
+        .status      (link_status[chip]),
+        .tmr_mismatch(frontend_mismatch[chip])
     );
 
     gld_frag_parser #(
@@ -166,7 +198,8 @@ module gld_top
         .token         (parse_token[chip]),
         .readback_valid(readback_valid[chip]),
         .readback      (readback[chip]),
-        .counts        (chip_counts[1][chip])
+        .counts        (chip_counts[1][chip]),
+        .tmr_mismatch  (parser_mismatch[chip])
     );
 
     gld_hit_filter #(
@@ -194,7 +227,8 @@ module gld_top
         .out_valid     (filter_token_valid[chip]),
         .out_ready     (filter_token_ready[chip]),
         .out_token     (filter_token[chip]),
-        .counts        (chip_counts[2][chip])
+        .counts        (chip_counts[2][chip]),
+        .tmr_mismatch  (filter_mismatch[chip])
     );
 
     assign link_locked[chip] = link_status[chip].locked;
@@ -255,7 +289,8 @@ module gld_top
       .open_entries    (open_entries),
       .trigger_accepted(trigger_accepted),
       .trigger_rejected(trigger_rejected),
-      .counts          (chip_counts[3])
+      .counts          (chip_counts[3]),
+      .tmr_mismatch    (event_core_mismatch)
   );
 
   // Shared fragment buffer
@@ -291,7 +326,8 @@ module gld_top
       .read_ready     (read_ready),
       .read_data      (read_data),
       .used_pages     (used_pages),
-      .counts         (chip_counts[4])
+      .counts         (chip_counts[4]),
+      .tmr_mismatch   (frag_buffer_mismatch)
   );
 
   // Uplink scheduler and formatter
@@ -334,7 +370,8 @@ module gld_top
       .event_sent    (event_sent),
       .uplink_word   (uplink_word),
       .monitor_packet(monitor_packet),
-      .counts        (chip_counts[5])
+      .counts        (chip_counts[5]),
+      .tmr_mismatch  (uplink_mismatch)
   );
 
   // Trigger throttle
@@ -346,7 +383,8 @@ module gld_top
       .cfg_now     (cfg_now),
       .used_pages  (used_pages),
       .open_entries(open_entries),
-      .busy        (busy)
+      .busy        (busy),
+      .tmr_mismatch(throttle_mismatch)
   );
 
   always_comb begin
@@ -359,6 +397,19 @@ module gld_top
     global_counts.monitor_packet = monitor_packet;
   end
 
+  // Upset report of the top's own registers and the reset synchronizer
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      top_mismatch <= 1'b0;
+    end else begin
+      top_mismatch <= trigger_mismatch || reset_sync_mismatch;
+    end
+  end
+
+  assign tmr_mismatch_units = (frontend_mismatch != '0) || (parser_mismatch != '0)
+      || (filter_mismatch != '0) || event_core_mismatch || frag_buffer_mismatch
+      || uplink_mismatch || throttle_mismatch || regs_mismatch || top_mismatch;
+
   // Registers and counters
   gld_regs #(
       .cfg_t          (gld_cfg_t),
@@ -368,38 +419,40 @@ module gld_top
       .cam_load_t     (gld_cam_load_t),
       .CountSources   (CountSources)
   ) u_regs (
-      .clk             (clk),
-      .rst_n           (core_rst_n),
-      .psel            (psel),
-      .penable         (penable),
-      .pwrite          (pwrite),
-      .paddr           (paddr),
-      .pwdata          (pwdata),
-      .pstrb           (pstrb),
-      .prdata          (prdata),
-      .pready          (pready),
-      .pslverr         (pslverr),
-      .cfg_epoch       (cfg_epoch),
-      .cfg_now         (cfg_now),
-      .commit_request  (commit_request),
-      .commit_pending  (commit_pending),
-      .cam_read_index  (cam_read_index),
-      .cam_read_entry  (cam_read_entry),
-      .cam_load_valid  (cam_load_valid),
-      .cam_load        (cam_load),
-      .epoch           (epoch),
-      .old_epoch_open  (old_epoch_open),
-      .sched_epoch_busy(sched_epoch_busy),
-      .chip_reset      (chip_reset),
-      .force_quarantine(force_quarantine),
-      .release_request (release_request),
-      .busy            (busy),
-      .link_locked     (link_locked),
-      .health          (health),
-      .open_entries    (open_entries),
-      .used_pages      (used_pages),
-      .chip_counts     (chip_counts),
-      .global_counts   (global_counts)
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .cfg_epoch         (cfg_epoch),
+      .cfg_now           (cfg_now),
+      .commit_request    (commit_request),
+      .commit_pending    (commit_pending),
+      .cam_read_index    (cam_read_index),
+      .cam_read_entry    (cam_read_entry),
+      .cam_load_valid    (cam_load_valid),
+      .cam_load          (cam_load),
+      .epoch             (epoch),
+      .old_epoch_open    (old_epoch_open),
+      .sched_epoch_busy  (sched_epoch_busy),
+      .chip_reset        (chip_reset),
+      .force_quarantine  (force_quarantine),
+      .release_request   (release_request),
+      .busy              (busy),
+      .link_locked       (link_locked),
+      .health            (health),
+      .open_entries      (open_entries),
+      .used_pages        (used_pages),
+      .chip_counts       (chip_counts),
+      .global_counts     (global_counts),
+      .tmr_mismatch_units(tmr_mismatch_units),
+      .tmr_mismatch      (regs_mismatch)
   );
 
 `ifndef SYNTHESIS

@@ -1,4 +1,4 @@
-// Trigger throttle with high and low marks
+// Trigger throttle with high and low marks, busy in a protected register
 module gld_trigger_throttle
   import gld_pkg::*;
 #(
@@ -12,11 +12,16 @@ module gld_trigger_throttle
     // verilator lint_on UNUSEDSIGNAL
     input  logic [ PageCountW-1:0] used_pages,
     input  logic [EntryCountW-1:0] open_entries,
-    output logic                   busy
+    output logic                   busy,
+
+    // Upset report
+    output logic tmr_mismatch
 );
 
   logic reach_high;
   logic below_low;
+  logic busy_next;
+  logic busy_mismatch;
 
   assign reach_high = (used_pages >= cfg_now.busy_pages_high)
       || (open_entries >= cfg_now.busy_entries_high);
@@ -24,13 +29,33 @@ module gld_trigger_throttle
       && (open_entries <= cfg_now.busy_entries_low);
 
   // A high mark wins when both hold, which needs a low mark equal to its high mark
+  always_comb begin
+    busy_next = busy;
+    if (reach_high) begin
+      busy_next = 1'b1;
+    end else if (below_low) begin
+      busy_next = 1'b0;
+    end
+  end
+
+  gld_tmr_reg #(
+      .T          (logic),
+      .RESET_VALUE(1'b1)
+  ) u_tmr_busy (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (busy_next),
+      .value   (busy),
+      .mismatch(busy_mismatch)
+  );
+
+  // Upset report
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy <= 1'b1;
-    end else if (reach_high) begin
-      busy <= 1'b1;
-    end else if (below_low) begin
-      busy <= 1'b0;
+      tmr_mismatch <= 1'b0;
+    end else begin
+      tmr_mismatch <= busy_mismatch;
     end
   end
 

@@ -26,6 +26,7 @@
 #define GLD_UPLINK_WORDS_OFFSET      0x08Cu
 #define GLD_BUSY_CYCLES_OFFSET       0x090u
 #define GLD_MONITOR_PACKETS_OFFSET   0x094u
+#define GLD_TMR_CORRECTIONS_OFFSET   0x098u
 
 /* Chip counters: GLD_CHIP_COUNTER_OFFSET(chip, GLD_CNT_...) */
 #define GLD_NUM_CHIPS               4u
@@ -93,6 +94,9 @@
 #define GLD_STATUS_BUSY_MASK            0x00000002u
 #define GLD_STATUS_EPOCH_SHIFT          2u
 #define GLD_STATUS_EPOCH_MASK           0x00000004u
+/* TMR_UPSET is sticky until CTRL.COUNTER_CLEAR */
+#define GLD_STATUS_TMR_UPSET_SHIFT      3u
+#define GLD_STATUS_TMR_UPSET_MASK       0x00000008u
 #define GLD_STATUS_LOCKED_SHIFT         8u
 #define GLD_STATUS_LOCKED_MASK          0x00000F00u
 #define GLD_STATUS_HEALTH_SHIFT         16u

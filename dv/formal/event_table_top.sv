@@ -77,7 +77,8 @@ module event_table_top
       .done            (done),
       .release_valid   (),
       .release_ready   (release_ready),
-      .release_event   (release_event)
+      .release_event   (release_event),
+      .tmr_mismatch    ()
   );
 
 `ifdef EVENT_WRAP

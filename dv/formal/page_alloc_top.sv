@@ -45,7 +45,8 @@ module page_alloc_top
       .spare_return_ready(spare_return_ready),
       .spare_return_page (spare_return_page),
       .used_pages        (),
-      .free_pages        (free_pages)
+      .free_pages        (free_pages),
+      .tmr_mismatch      ()
   );
 
   gld_page_alloc_props #(
@@ -104,43 +105,48 @@ module page_alloc_top
     localparam logic [NumPages-1:0] FirstPage = NumPages'(1'b1);
 
     logic [NumPages-1:0] free_mask;
+    logic [PrefetchIndexW-1:0] prefetch_read;
+    logic [PrefetchIndexW-1:0] prefetch_write;
     logic fresh_bounded;
     logic returned_pointers;
     logic prefetch_pointers;
     logic free_located;
     logic free_distinct;
 
+    // Voted pointers of the prefetch FIFO
+    assign prefetch_read  = u_page_alloc.u_prefetch.control.read_pointer;
+    assign prefetch_write = u_page_alloc.u_prefetch.control.write_pointer;
+
     always_comb begin
       free_mask = '0;
       for (int unsigned page = 0; page < NumPages; page++) begin
-        if (CountW'(page) >= u_page_alloc.fresh_next) begin
+        if (CountW'(page) >= u_page_alloc.fresh_count) begin
           free_mask[page] = 1'b1;
         end
       end
       for (int unsigned slot = 0; slot < NumPages; slot++) begin
-        if (CountW'(slot) < u_page_alloc.ram_count) begin
+        if (CountW'(slot) < u_page_alloc.queue.count) begin
           free_mask = free_mask | (FirstPage << u_page_alloc.u_returned_pages.gen_flops.storage[
-              PageIndexW'(u_page_alloc.ram_read_pointer + PageIndexW'(slot))]);
+              PageIndexW'(u_page_alloc.queue.read_pointer + PageIndexW'(slot))]);
         end
       end
-      if (u_page_alloc.fetch_inflight) begin
+      if (u_page_alloc.queue.fetch_inflight) begin
         free_mask = free_mask | (FirstPage << u_page_alloc.ram_read_data);
       end
       for (int unsigned slot = 0; slot < PrefetchDepth; slot++) begin
         if (slot < 32'(u_page_alloc.u_prefetch.count)) begin
           free_mask = free_mask | (FirstPage << u_page_alloc.u_prefetch.storage[
-              PrefetchIndexW'(u_page_alloc.u_prefetch.read_pointer + PrefetchIndexW'(slot))]);
+              PrefetchIndexW'(prefetch_read + PrefetchIndexW'(slot))]);
         end
       end
     end
 
-    assign fresh_bounded = (u_page_alloc.fresh_next <= CountW'(NumPages));
-    assign returned_pointers = (32'(u_page_alloc.ram_count) <= NumPages)
-        && (u_page_alloc.ram_write_pointer
-            == PageIndexW'(u_page_alloc.ram_read_pointer + u_page_alloc.ram_count));
+    assign fresh_bounded = (u_page_alloc.fresh_count <= CountW'(NumPages));
+    assign returned_pointers = (32'(u_page_alloc.queue.count) <= NumPages)
+        && (u_page_alloc.queue.write_pointer
+            == PageIndexW'(u_page_alloc.queue.read_pointer + u_page_alloc.queue.count));
     assign prefetch_pointers = (32'(u_page_alloc.u_prefetch.count) <= PrefetchDepth)
-        && (u_page_alloc.u_prefetch.write_pointer
-            == PrefetchIndexW'(u_page_alloc.u_prefetch.read_pointer + u_page_alloc.u_prefetch.count));
+        && (prefetch_write == PrefetchIndexW'(prefetch_read + u_page_alloc.u_prefetch.count));
     assign free_located = (free_mask == ~u_props.out_q);
     assign free_distinct = (32'($countones(free_mask)) == 32'(free_pages));
 

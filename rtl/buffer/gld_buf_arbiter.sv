@@ -2,7 +2,7 @@
 //
 // A writer whose write queue is full or that is closing a fragment is urgent and goes first, by
 // round robin among the urgent writers. Otherwise the reader wins while it asks, and the other
-// writers share the remaining cycles by round robin.
+// writers share the remaining cycles by round robin. Control state is held in protected registers.
 module gld_buf_arbiter
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -25,7 +25,10 @@ module gld_buf_arbiter
     output logic                ram_enable,
     output logic                ram_write,
     output logic [BufAddrW-1:0] ram_address,
-    output logic [BufWordW-1:0] ram_write_data
+    output logic [BufWordW-1:0] ram_write_data,
+
+    // Upset report
+    output logic tmr_mismatch
 );
 
   logic [NumChips-1:0] urgent_request;
@@ -44,13 +47,14 @@ module gld_buf_arbiter
   gld_rr_arb #(
       .N(NumChips)
   ) u_writer_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (writer_request),
-      .advance    (writer_wins),
-      .grant      (writer_pick),
-      .grant_index(writer_index),
-      .grant_valid(writer_pick_valid)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (writer_request),
+      .advance     (writer_wins),
+      .grant       (writer_pick),
+      .grant_index (writer_index),
+      .grant_valid (writer_pick_valid),
+      .tmr_mismatch(tmr_mismatch)
   );
 
   assign writer_grant = writer_wins ? writer_pick : '0;

@@ -2,7 +2,7 @@
 //
 // Done requests drain by round robin into a RAM addressed by entry and chip. Each done reaches
 // the table on the edge after its descriptor is written, which keeps the table from marking a
-// chip done before the descriptor can be read.
+// chip done before the descriptor can be read. Control state is held in protected registers.
 module gld_desc_store
   import gld_pkg::*;
 #(
@@ -27,13 +27,27 @@ module gld_desc_store
     input  logic      desc_req_valid,
     input  desc_req_t desc_req,
     output logic      desc_rsp_valid,
-    output desc_t     desc_rsp
+    output desc_t     desc_rsp,
+
+    // Upset report
+    output logic tmr_mismatch
 );
 
   localparam int unsigned DescW = $bits(desc_t);
   localparam int unsigned DescAddrW = EntryW + ChipW;
   localparam int unsigned DescDepth = Entries * NumChips;
   localparam int unsigned ReadLatency = 2;
+
+  typedef struct packed {
+    logic  valid;
+    done_t done;
+  } done_stage_t;
+
+  typedef struct packed {
+    logic request_valid;
+    logic bypass;
+    logic response_valid;
+  } response_stage_t;
 
   logic [ChipW-1:0] grant_index;
   logic grant_valid;
@@ -42,20 +56,31 @@ module gld_desc_store
   logic collision;
   logic read_enable;
   logic [DescW-1:0] read_data;
-  logic stage_valid;
-  logic stage_bypass;
+  done_stage_t done_stage;
+  done_stage_t done_stage_next;
+  response_stage_t response;
+  response_stage_t response_next;
   desc_t bypass_desc;
+  desc_t desc_rsp_next;
+
+  // Upset flags
+  logic arb_mismatch;
+  logic done_mismatch;
+  logic response_mismatch;
+  logic bypass_mismatch;
+  logic desc_rsp_mismatch;
 
   gld_rr_arb #(
       .N(NumChips)
   ) u_done_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (done_request_valid),
-      .advance    (1'b1),
-      .grant      (done_request_ready),
-      .grant_index(grant_index),
-      .grant_valid(grant_valid)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (done_request_valid),
+      .advance     (1'b1),
+      .grant       (done_request_ready),
+      .grant_index (grant_index),
+      .grant_valid (grant_valid),
+      .tmr_mismatch(arb_mismatch)
   );
 
   assign write_address = {done_request_entry[grant_index], grant_index};
@@ -78,34 +103,78 @@ module gld_desc_store
       .read_data    (read_data)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_valid <= 1'b0;
-      done <= '0;
-      stage_valid <= 1'b0;
-      stage_bypass <= 1'b0;
-      desc_rsp_valid <= 1'b0;
-    end else begin
-      done_valid <= grant_valid;
-      if (grant_valid) begin
-        done.entry <= done_request_entry[grant_index];
-        done.chip  <= grant_index;
-      end
-      stage_valid <= desc_req_valid;
-      stage_bypass <= desc_req_valid && collision;
-      desc_rsp_valid <= stage_valid;
+  // Done to the table
+  always_comb begin
+    done_stage_next = done_stage;
+    done_stage_next.valid = grant_valid;
+    if (grant_valid) begin
+      done_stage_next.done.entry = done_request_entry[grant_index];
+      done_stage_next.done.chip  = grant_index;
     end
   end
 
-  // Response data, not reset
-  always_ff @(posedge clk) begin
-    if (desc_req_valid && collision) begin
-      bypass_desc <= done_request_desc[grant_index];
-    end
-    if (stage_valid) begin
-      desc_rsp <= stage_bypass ? bypass_desc : desc_t'(read_data);
-    end
+  gld_tmr_reg #(
+      .T(done_stage_t)
+  ) u_tmr_done (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (done_stage_next),
+      .value   (done_stage),
+      .mismatch(done_mismatch)
+  );
+
+  assign done_valid = done_stage.valid;
+  assign done = done_stage.done;
+
+  // Response pipeline
+  always_comb begin
+    response_next.request_valid = desc_req_valid;
+    response_next.bypass = desc_req_valid && collision;
+    response_next.response_valid = response.request_valid;
   end
+
+  gld_tmr_reg #(
+      .T(response_stage_t)
+  ) u_tmr_response (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (response_next),
+      .value   (response),
+      .mismatch(response_mismatch)
+  );
+
+  assign desc_rsp_valid = response.response_valid;
+
+  // The descriptor in the response carries the head page and the length of a read command, so
+  // its register and the bypass copy are protected, unlike the RAM behind them.
+  gld_tmr_reg #(
+      .T(desc_t)
+  ) u_tmr_bypass_desc (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (desc_req_valid && collision),
+      .next    (done_request_desc[grant_index]),
+      .value   (bypass_desc),
+      .mismatch(bypass_mismatch)
+  );
+
+  assign desc_rsp_next = response.bypass ? bypass_desc : desc_t'(read_data);
+
+  gld_tmr_reg #(
+      .T(desc_t)
+  ) u_tmr_desc_rsp (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (response.request_valid),
+      .next    (desc_rsp_next),
+      .value   (desc_rsp),
+      .mismatch(desc_rsp_mismatch)
+  );
+
+  assign tmr_mismatch = arb_mismatch || done_mismatch || response_mismatch || bypass_mismatch
+      || desc_rsp_mismatch;
 
 `ifndef SYNTHESIS
   // Descriptors written so far

@@ -2,7 +2,7 @@
 //
 // The writers pack their chips' records into page chains of one single-port SRAM, and the reader
 // walks the chains the scheduler asks for and frees their pages. The page allocator enforces the
-// per-chip quota.
+// per-chip quota. Control state is held in protected registers.
 module gld_frag_buffer
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -45,7 +45,10 @@ module gld_frag_buffer
     output logic      [UpW-1:0] read_data,
 
     output logic    [PageCountW-1:0] used_pages,
-    output counts_t [  NumChips-1:0] counts
+    output counts_t [  NumChips-1:0] counts,
+
+    // Upset report
+    output logic tmr_mismatch
 );
 
   // Allocator and writers
@@ -97,6 +100,15 @@ module gld_frag_buffer
   logic [NumChips-1:0] region_truncated;
   logic [NumChips-1:0] fragment_truncated;
 
+  // Upset flags
+  logic [NumChips-1:0] writer_mismatch;
+  logic alloc_mismatch;
+  logic link_arb_mismatch;
+  logic arbiter_mismatch;
+  logic reader_mismatch;
+  logic desc_mismatch;
+  logic mismatch_any;
+
   for (genvar chip = 0; chip < NumChips; chip++) begin : gen_writer
     gld_frag_writer #(
         .token_t(token_t),
@@ -135,7 +147,8 @@ module gld_frag_buffer
         .done_request_entry(done_request_entry[chip]),
         .done_request_desc (done_request_desc[chip]),
         .region_truncated  (region_truncated[chip]),
-        .fragment_truncated(fragment_truncated[chip])
+        .fragment_truncated(fragment_truncated[chip]),
+        .tmr_mismatch      (writer_mismatch[chip])
     );
 
     always_comb begin
@@ -164,20 +177,22 @@ module gld_frag_buffer
       .spare_return_ready(spare_return_ready),
       .spare_return_page (spare_return_page),
       .used_pages        (used_pages),
-      .free_pages        (free_pages)
+      .free_pages        (free_pages),
+      .tmr_mismatch      (alloc_mismatch)
   );
 
   // Link table writes by round robin
   gld_rr_arb #(
       .N(NumChips)
   ) u_link_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (link_write_valid),
-      .advance    (1'b1),
-      .grant      (link_write_ready),
-      .grant_index(link_index),
-      .grant_valid(link_write_any)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (link_write_valid),
+      .advance     (1'b1),
+      .grant       (link_write_ready),
+      .grant_index (link_index),
+      .grant_valid (link_write_any),
+      .tmr_mismatch(link_arb_mismatch)
   );
 
   gld_ram_2p #(
@@ -207,7 +222,8 @@ module gld_frag_buffer
       .ram_enable    (ram_enable),
       .ram_write     (ram_write),
       .ram_address   (ram_address),
-      .ram_write_data(ram_write_data)
+      .ram_write_data(ram_write_data),
+      .tmr_mismatch  (arbiter_mismatch)
   );
 
   gld_ram_1p #(
@@ -242,7 +258,8 @@ module gld_frag_buffer
       .buf_read_data   (ram_read_data),
       .release_valid   (release_valid),
       .release_ready   (release_ready),
-      .release_page    (release_page)
+      .release_page    (release_page),
+      .tmr_mismatch    (reader_mismatch)
   );
 
   gld_desc_store #(
@@ -261,8 +278,21 @@ module gld_frag_buffer
       .desc_req_valid    (desc_req_valid),
       .desc_req          (desc_req),
       .desc_rsp_valid    (desc_rsp_valid),
-      .desc_rsp          (desc_rsp)
+      .desc_rsp          (desc_rsp),
+      .tmr_mismatch      (desc_mismatch)
   );
+
+  // Upset report, a statistic and not protected
+  assign mismatch_any = (writer_mismatch != '0) || alloc_mismatch || link_arb_mismatch
+      || arbiter_mismatch || reader_mismatch || desc_mismatch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tmr_mismatch <= 1'b0;
+    end else begin
+      tmr_mismatch <= mismatch_any;
+    end
+  end
 
 `ifndef SYNTHESIS
   // Page count bounds

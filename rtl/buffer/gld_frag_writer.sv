@@ -3,7 +3,8 @@
 // We pack the chip's kept records into buffer words and chain the pages they fill. A record is
 // kept when the share credit, the page quota and the descriptor's size limit allow it, and the
 // done request goes up once the last word and link entry are written. A chip reset keeps the
-// fragment open and cuts its records, because the parser still sends the trailer.
+// fragment open and cuts its records, because the parser still sends the trailer. Control state
+// is held in protected registers.
 module gld_frag_writer
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -58,7 +59,10 @@ module gld_frag_writer
 
     // Counter increments
     output logic region_truncated,
-    output logic fragment_truncated
+    output logic fragment_truncated,
+
+    // Upset report
+    output logic tmr_mismatch
 );
 
   localparam int unsigned WriteQueueDepth = 2;
@@ -75,6 +79,70 @@ module gld_frag_writer
     WriterOpen  = 2'd1,
     WriterClose = 2'd2
   } gld_writer_state_e;
+
+  // Protected groups
+  typedef struct packed {
+    gld_writer_state_e state;
+    logic truncate_armed;
+    logic frag_cut;
+    logic count_pending;
+    logic flush_due;
+    logic final_link_due;
+  } writer_fsm_t;
+
+  typedef struct packed {
+    logic chain_valid;
+    logic [PageW-1:0] head_page;
+    logic [PageW-1:0] current_page;
+    logic [PageRoomW-1:0] page_room;
+  } chain_t;
+
+  typedef struct packed {
+    logic [FragBitsW-1:0] frag_bits;
+    logic [FragRegionsW-1:0] frag_regions;
+  } length_t;
+
+  typedef struct packed {
+    logic header_pending;
+    logic [EntryW-1:0] pending_entry;
+  } queued_t;
+
+  typedef struct packed {
+    logic spare_valid;
+    logic [PageW-1:0] spare_page;
+  } spare_t;
+
+  typedef struct packed {
+    logic [CreditW-1:0] credit_limit;
+    logic [CreditW-1:0] credit_rate;
+    logic credit_stale;
+    logic [CreditW-1:0] credit_balance;
+    logic [CreditW-1:0] credit_refill;
+    logic [CreditW-1:0] credit_excess;
+  } credit_t;
+
+  typedef struct packed {
+    logic link_pending;
+    gld_link_write_t link_pending_write;
+  } link_t;
+
+  typedef struct packed {
+    logic pack_valid;
+    logic pack_flush;
+    logic [WordBitW-1:0] pack_offset;
+    logic pack_word_done;
+    logic [BufAddrW-1:0] pack_address;
+  } pack_t;
+
+  // The balance resets above any depth
+  localparam credit_t CreditReset = '{
+      credit_limit: CreditTop,
+      credit_rate: '0,
+      credit_stale: 1'b1,
+      credit_balance: CreditTop,
+      credit_refill: CreditTop,
+      credit_excess: '0
+  };
 
   // Record-length units, saturated
   function automatic logic [RecordLenW-1:0] length_units(input logic [CreditW-1:0] value);
@@ -94,6 +162,15 @@ module gld_frag_writer
   endfunction
 
   // Fragment state
+  writer_fsm_t fsm;
+  writer_fsm_t fsm_next;
+  chain_t chain;
+  chain_t chain_next;
+  length_t length;
+  length_t length_next;
+  queued_t queued;
+  queued_t queued_next;
+  logic [EntryW-1:0] frag_entry_next;
   gld_writer_state_e state;
   logic [EntryW-1:0] frag_entry;
   logic truncate_armed;
@@ -111,12 +188,17 @@ module gld_frag_writer
   logic final_link_due;
   desc_t close_desc;
   desc_t close_desc_next;
+  desc_t desc_at_close;
 
   // Spare page
+  spare_t spare;
+  spare_t spare_next;
   logic spare_valid;
   logic [PageW-1:0] spare_page;
 
   // Share credit in sixteenths of a bit
+  credit_t credit;
+  credit_t credit_next;
   logic [CreditW-1:0] credit_balance;
   logic [CreditW-1:0] credit_refill;
   logic signed [CreditW-1:0] credit_excess;
@@ -177,6 +259,8 @@ module gld_frag_writer
   logic count_resolve;
 
   // Pack stage
+  pack_t pack;
+  pack_t pack_next;
   logic pack_valid;
   logic pack_flush;
   logic [RecordMaxW-1:0] pack_record;
@@ -192,8 +276,15 @@ module gld_frag_writer
   logic queue_in_ready;
   logic [QueueCountW-1:0] queue_count;
   logic queue_room;
+  logic [BufAddrW-1:0] write_address;
+  logic [BufWordW-1:0] write_data;
+  logic data_in_ready;
+  logic data_out_valid;
+  logic [QueueCountW-1:0] data_count;
 
   // Link write
+  link_t link;
+  link_t link_next;
   logic link_pending;
   gld_link_write_t link_pending_write;
   logic link_room;
@@ -201,6 +292,20 @@ module gld_frag_writer
   logic link_final_issue;
 
   logic done_accept;
+
+  // Copy mismatches
+  logic fsm_mismatch;
+  logic chain_mismatch;
+  logic length_mismatch;
+  logic frag_entry_mismatch;
+  logic queued_mismatch;
+  logic done_request_mismatch;
+  logic spare_mismatch;
+  logic credit_mismatch;
+  logic link_mismatch;
+  logic pack_mismatch;
+  logic write_queue_mismatch;
+  logic write_data_mismatch;
 
   assign is_header   = (token.kind == TokenHeader);
   assign is_record   = (token.kind == TokenRecord);
@@ -325,13 +430,13 @@ module gld_frag_writer
 
   // Closing descriptor
   always_comb begin
-    close_desc_next = '0;
-    close_desc_next.head_page = chain_valid ? head_page : '0;
-    close_desc_next.words = FragWordsW'((frag_bits + FragBitsW'(UpW - 1)) >> UpShift);
-    close_desc_next.regions = frag_regions;
-    close_desc_next.truncated = frag_cut || close_deadline || close_header
+    desc_at_close = '0;
+    desc_at_close.head_page = chain_valid ? head_page : '0;
+    desc_at_close.words = FragWordsW'((frag_bits + FragBitsW'(UpW - 1)) >> UpShift);
+    desc_at_close.regions = frag_regions;
+    desc_at_close.truncated = frag_cut || close_deadline || close_header
         || (close_trailer && token.truncated);
-    close_desc_next.crc_error = close_trailer && token.crc_error;
+    desc_at_close.crc_error = close_trailer && token.crc_error;
   end
 
   assign done_request_valid = (state == WriterClose) && !flush_due && !final_link_due
@@ -344,167 +449,285 @@ module gld_frag_writer
   assign writer_entry = frag_entry;
 
   // Fragment state machine
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state <= WriterIdle;
-      frag_entry <= '0;
-      truncate_armed <= 1'b0;
-      chain_valid <= 1'b0;
-      head_page <= '0;
-      current_page <= '0;
-      page_room <= '0;
-      frag_bits <= '0;
-      frag_regions <= '0;
-      frag_cut <= 1'b0;
-      count_pending <= 1'b0;
-      header_pending <= 1'b0;
-      pending_entry <= '0;
-      flush_due <= 1'b0;
-      final_link_due <= 1'b0;
-      close_desc <= '0;
-    end else begin
-      if (state == WriterOpen) begin
-        truncate_armed <= 1'b1;
-      end
+  always_comb begin
+    fsm_next = fsm;
+    chain_next = chain;
+    length_next = length;
+    frag_entry_next = frag_entry;
+    queued_next = queued;
+    close_desc_next = close_desc;
 
-      // Kept record
-      if (keep_record) begin
-        frag_bits <= frag_bits_after;
-        frag_regions <= frag_regions + 1'b1;
-        if (take_page) begin
-          chain_valid <= 1'b1;
-          current_page <= spare_page;
-          page_room <= page_room + PageRoomW'(PageBits) - PageRoomW'(record_len);
-          if (!chain_valid) begin
-            head_page <= spare_page;
-          end
-        end else begin
-          page_room <= page_room - PageRoomW'(record_len);
+    if (state == WriterOpen) begin
+      fsm_next.truncate_armed = 1'b1;
+    end
+
+    // Kept record
+    if (keep_record) begin
+      length_next.frag_bits = frag_bits_after;
+      length_next.frag_regions = frag_regions + 1'b1;
+      if (take_page) begin
+        chain_next.chain_valid = 1'b1;
+        chain_next.current_page = spare_page;
+        chain_next.page_room = page_room + PageRoomW'(PageBits) - PageRoomW'(record_len);
+        if (!chain_valid) begin
+          chain_next.head_page = spare_page;
         end
-      end
-      if (cut_record && (state == WriterOpen)) begin
-        frag_cut <= 1'b1;
-      end
-
-      // Close
-      if (close_now) begin
-        state <= WriterClose;
-        flush_due <= partial_word && !flush_issue;
-        final_link_due <= chain_valid && !link_final_issue;
-        header_pending <= close_header;
-        pending_entry <= token.entry;
-        close_desc <= close_desc_next;
-        if (close_deadline) begin
-          count_pending <= 1'b1;
-        end
-      end
-      if ((state == WriterClose) && flush_issue) begin
-        flush_due <= 1'b0;
-      end
-      if ((state == WriterClose) && link_final_issue) begin
-        final_link_due <= 1'b0;
-      end
-      if (count_clear) begin
-        count_pending <= 1'b0;
-      end
-
-      // Open from idle or on a header close
-      if (((state == WriterIdle) && token_taken && is_header) || (done_accept && header_pending)) begin
-        state <= WriterOpen;
-        frag_entry <= (state == WriterIdle) ? token.entry : pending_entry;
-        truncate_armed <= 1'b0;
-        chain_valid <= 1'b0;
-        page_room <= '0;
-        frag_bits <= '0;
-        frag_regions <= '0;
-        frag_cut <= 1'b0;
-        header_pending <= 1'b0;
-      end else if (done_accept) begin
-        state <= WriterIdle;
+      end else begin
+        chain_next.page_room = page_room - PageRoomW'(record_len);
       end
     end
+    if (cut_record && (state == WriterOpen)) begin
+      fsm_next.frag_cut = 1'b1;
+    end
+
+    // Close
+    if (close_now) begin
+      fsm_next.state = WriterClose;
+      fsm_next.flush_due = partial_word && !flush_issue;
+      fsm_next.final_link_due = chain_valid && !link_final_issue;
+      queued_next.header_pending = close_header;
+      queued_next.pending_entry = token.entry;
+      close_desc_next = desc_at_close;
+      if (close_deadline) begin
+        fsm_next.count_pending = 1'b1;
+      end
+    end
+    if ((state == WriterClose) && flush_issue) begin
+      fsm_next.flush_due = 1'b0;
+    end
+    if ((state == WriterClose) && link_final_issue) begin
+      fsm_next.final_link_due = 1'b0;
+    end
+    if (count_clear) begin
+      fsm_next.count_pending = 1'b0;
+    end
+
+    // Open from idle or on a header close
+    if (((state == WriterIdle) && token_taken && is_header) || (done_accept && header_pending)) begin
+      fsm_next.state = WriterOpen;
+      frag_entry_next = (state == WriterIdle) ? token.entry : pending_entry;
+      fsm_next.truncate_armed = 1'b0;
+      chain_next.chain_valid = 1'b0;
+      chain_next.page_room = '0;
+      length_next.frag_bits = '0;
+      length_next.frag_regions = '0;
+      fsm_next.frag_cut = 1'b0;
+      queued_next.header_pending = 1'b0;
+    end else if (done_accept) begin
+      fsm_next.state = WriterIdle;
+    end
   end
+
+  gld_tmr_reg #(
+      .T(writer_fsm_t)
+  ) u_tmr_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (fsm_next),
+      .value   (fsm),
+      .mismatch(fsm_mismatch)
+  );
+
+  gld_tmr_reg #(
+      .T(chain_t)
+  ) u_tmr_chain (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (chain_next),
+      .value   (chain),
+      .mismatch(chain_mismatch)
+  );
+
+  gld_tmr_reg #(
+      .T(length_t)
+  ) u_tmr_length (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (length_next),
+      .value   (length),
+      .mismatch(length_mismatch)
+  );
+
+  gld_tmr_reg #(
+      .T(logic [EntryW-1:0])
+  ) u_tmr_frag_entry (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (frag_entry_next),
+      .value   (frag_entry),
+      .mismatch(frag_entry_mismatch)
+  );
+
+  gld_tmr_reg #(
+      .T(queued_t)
+  ) u_tmr_queued_request (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (queued_next),
+      .value   (queued),
+      .mismatch(queued_mismatch)
+  );
+
+  gld_tmr_reg #(
+      .T(desc_t)
+  ) u_tmr_done_request (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (close_desc_next),
+      .value   (close_desc),
+      .mismatch(done_request_mismatch)
+  );
+
+  assign state = fsm.state;
+  assign truncate_armed = fsm.truncate_armed;
+  assign frag_cut = fsm.frag_cut;
+  assign count_pending = fsm.count_pending;
+  assign flush_due = fsm.flush_due;
+  assign final_link_due = fsm.final_link_due;
+  assign chain_valid = chain.chain_valid;
+  assign head_page = chain.head_page;
+  assign current_page = chain.current_page;
+  assign page_room = chain.page_room;
+  assign frag_bits = length.frag_bits;
+  assign frag_regions = length.frag_regions;
+  assign header_pending = queued.header_pending;
+  assign pending_entry = queued.pending_entry;
 
   // Spare page
   assign page_request = (state == WriterOpen) && !spare_valid && !frag_cut;
   assign spare_return_valid = spare_valid && (state != WriterOpen);
   assign spare_return_page = spare_page;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spare_valid <= 1'b0;
-      spare_page  <= '0;
-    end else begin
-      if (page_grant) begin
-        spare_valid <= 1'b1;
-        spare_page  <= page_granted;
-      end else if (take_page || (spare_return_valid && spare_return_ready)) begin
-        spare_valid <= 1'b0;
-      end
+  always_comb begin
+    spare_next = spare;
+    if (page_grant) begin
+      spare_next.spare_valid = 1'b1;
+      spare_next.spare_page  = page_granted;
+    end else if (take_page || (spare_return_valid && spare_return_ready)) begin
+      spare_next.spare_valid = 1'b0;
     end
   end
 
+  gld_tmr_reg #(
+      .T(spare_t)
+  ) u_tmr_spare (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (spare_next),
+      .value   (spare),
+      .mismatch(spare_mismatch)
+  );
+
+  assign spare_valid = spare.spare_valid;
+  assign spare_page  = spare.spare_page;
+
   // Share credit
-  // The balance resets above any depth. After a depth or rate change the refill and excess are
-  // rebuilt from the balance for one stale cycle while records wait.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      credit_limit <= CreditTop;
-      credit_rate <= '0;
-      credit_stale <= 1'b1;
-      credit_balance <= CreditTop;
-      credit_refill <= CreditTop;
-      credit_excess <= '0;
-    end else begin
-      credit_limit <= credit_limit_next;
-      credit_rate <= credit_rate_next;
-      credit_stale <= credit_config_change;
-      credit_balance <= credit_balance_next;
-      credit_refill <= credit_refill_next;
-      credit_excess <= credit_excess_next;
-    end
+  // After a depth or rate change the refill and excess are rebuilt from the balance for one stale
+  // cycle while records wait.
+  always_comb begin
+    credit_next.credit_limit = credit_limit_next;
+    credit_next.credit_rate = credit_rate_next;
+    credit_next.credit_stale = credit_config_change;
+    credit_next.credit_balance = credit_balance_next;
+    credit_next.credit_refill = credit_refill_next;
+    credit_next.credit_excess = unsigned'(credit_excess_next);
   end
+
+  gld_tmr_reg #(
+      .T(credit_t),
+      .RESET_VALUE(CreditReset)
+  ) u_tmr_credit (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (credit_next),
+      .value   (credit),
+      .mismatch(credit_mismatch)
+  );
+
+  assign credit_limit = credit.credit_limit;
+  assign credit_rate = credit.credit_rate;
+  assign credit_stale = credit.credit_stale;
+  assign credit_balance = credit.credit_balance;
+  assign credit_refill = credit.credit_refill;
+  assign credit_excess = signed'(credit.credit_excess);
 
   // Link write
   assign link_write_valid = link_pending;
   assign link_write = link_pending_write;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      link_pending <= 1'b0;
-      link_pending_write <= '0;
-    end else begin
-      if (link_take_issue) begin
-        link_pending <= 1'b1;
-        link_pending_write <= '{
-            page: current_page,
-            entry: '{owner: ChipIndex, next: spare_page}
-        };
-      end else if (link_final_issue) begin
-        link_pending <= 1'b1;
-        link_pending_write <= '{page: current_page, entry: '{owner: ChipIndex, next: '0}};
-      end else if (link_write_ready) begin
-        link_pending <= 1'b0;
-      end
+  always_comb begin
+    link_next = link;
+    if (link_take_issue) begin
+      link_next.link_pending = 1'b1;
+      link_next.link_pending_write = '{
+          page: current_page,
+          entry: '{owner: ChipIndex, next: spare_page}
+      };
+    end else if (link_final_issue) begin
+      link_next.link_pending = 1'b1;
+      link_next.link_pending_write = '{
+          page: current_page,
+          entry: '{owner: ChipIndex, next: '0}
+      };
+    end else if (link_write_ready) begin
+      link_next.link_pending = 1'b0;
     end
   end
 
+  gld_tmr_reg #(
+      .T(link_t)
+  ) u_tmr_link (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (link_next),
+      .value   (link),
+      .mismatch(link_mismatch)
+  );
+
+  assign link_pending = link.link_pending;
+  assign link_pending_write = link.link_pending_write;
+
   // Pack stage
+  always_comb begin
+    pack_next.pack_valid = keep_record || flush_issue;
+    pack_next.pack_flush = flush_issue;
+    pack_next.pack_offset = word_offset;
+    pack_next.pack_word_done = word_done;
+    pack_next.pack_address = {current_page, frag_bits[WordBitW+:WordIndexW]};
+  end
+
+  gld_tmr_reg #(
+      .T(pack_t)
+  ) u_tmr_pack (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (pack_next),
+      .value   (pack),
+      .mismatch(pack_mismatch)
+  );
+
+  assign pack_valid = pack.pack_valid;
+  assign pack_flush = pack.pack_flush;
+  assign pack_offset = pack.pack_offset;
+  assign pack_word_done = pack.pack_word_done;
+  assign pack_address = pack.pack_address;
+
+  // Record bits, payload
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pack_valid <= 1'b0;
-      pack_flush <= 1'b0;
       pack_record <= '0;
-      pack_offset <= '0;
-      pack_word_done <= 1'b0;
-      pack_address <= '0;
     end else begin
-      pack_valid <= keep_record || flush_issue;
-      pack_flush <= flush_issue;
       pack_record <= record_bits;
-      pack_offset <= word_offset;
-      pack_word_done <= word_done;
-      pack_address <= {current_page, frag_bits[WordBitW+:WordIndexW]};
     end
   end
 
@@ -527,24 +750,46 @@ module gld_frag_writer
     end
   end
 
+  // Write queue
+  // Addresses and data go in two queues that push and pop together, so that only the addresses
+  // take the protected slots and the 128-bit data stays plain.
   gld_fifo #(
-      .T    (gld_buf_write_t),
-      .DEPTH(WriteQueueDepth)
+      .T           (logic [BufAddrW-1:0]),
+      .DEPTH       (WriteQueueDepth),
+      .PROTECT_DATA(1'b1)
   ) u_write_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (pack_push),
-      .in_ready (queue_in_ready),
-      .in_data  (pack_write),
-      .out_valid(buf_write_valid),
-      .out_ready(buf_write_ready),
-      .out_data (buf_write),
-      .count    (queue_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (pack_push),
+      .in_ready    (queue_in_ready),
+      .in_data     (pack_write.address),
+      .out_valid   (buf_write_valid),
+      .out_ready   (buf_write_ready),
+      .out_data    (write_address),
+      .count       (queue_count),
+      .tmr_mismatch(write_queue_mismatch)
   );
 
+  gld_fifo #(
+      .T    (logic [BufWordW-1:0]),
+      .DEPTH(WriteQueueDepth)
+  ) u_write_data (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (pack_push),
+      .in_ready    (data_in_ready),
+      .in_data     (pack_write.data),
+      .out_valid   (data_out_valid),
+      .out_ready   (buf_write_ready),
+      .out_data    (write_data),
+      .count       (data_count),
+      .tmr_mismatch(write_data_mismatch)
+  );
+
+  assign buf_write = '{address: write_address, data: write_data};
   assign buf_write_urgent = (32'(queue_count) == WriteQueueDepth) || (state == WriterClose);
 
-  // Counter increments
+  // Counter increments, statistics
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       region_truncated   <= 1'b0;
@@ -554,6 +799,11 @@ module gld_frag_writer
       fragment_truncated <= count_now || count_resolve;
     end
   end
+
+  // Upset report
+  assign tmr_mismatch = fsm_mismatch || chain_mismatch || length_mismatch || frag_entry_mismatch
+      || queued_mismatch || done_request_mismatch || spare_mismatch || credit_mismatch
+      || link_mismatch || pack_mismatch || write_queue_mismatch || write_data_mismatch;
 
 `ifndef SYNTHESIS
   cfg_known_a :
@@ -636,6 +886,12 @@ module gld_frag_writer
   zero_words_no_chain_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       done_request_valid |-> (done_request_desc.words == '0) == (done_request_desc.regions == '0));
+
+  // Address and data queues in step
+  write_queues_aligned_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (data_count == queue_count) && (data_in_ready == queue_in_ready)
+      && (data_out_valid == buf_write_valid));
 `endif
 
 endmodule

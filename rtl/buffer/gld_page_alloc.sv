@@ -4,7 +4,7 @@
 // FIFO of returned pages in a two-port RAM, so reset needs no sweep. One spare page is granted
 // per cycle by round robin among the writers. A writer charges a page to its chip when it takes
 // its spare into a chain and the reader's release uncharges it, which gives the per-chip counts
-// behind the guarantee and the shared pool.
+// behind the guarantee and the shared pool. Control state is held in protected registers.
 module gld_page_alloc
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -36,7 +36,10 @@ module gld_page_alloc
     input  logic [NumChips-1:0][PageW-1:0] spare_return_page,
 
     output logic [PageCountW-1:0] used_pages,
-    output logic [PageCountW-1:0] free_pages
+    output logic [PageCountW-1:0] free_pages,
+
+    // Upset report
+    output logic tmr_mismatch
 );
 
   localparam int unsigned PageIndexW = $clog2(NumPages);
@@ -61,19 +64,32 @@ module gld_page_alloc
   localparam int unsigned ScaledW = CountW + AlphaLog2Max;
   localparam int unsigned CompareW = ScaledW + AlphaFractionW;
 
+  typedef struct packed {
+    logic [PageIndexW-1:0] write_pointer;
+    logic [PageIndexW-1:0] read_pointer;
+    logic [CountW-1:0]     count;
+    logic                  fetch_inflight;
+  } queue_t;
+
+  typedef struct packed {
+    logic [CountW-1:0] charged;
+    logic [CountW-1:0] pool_used;
+    logic              below_guarantee;
+    logic              quota_ok;
+  } chip_quota_t;
+
   // Fresh pages
-  logic [CountW-1:0] fresh_next;
+  logic [CountW-1:0] fresh_count;
+  logic [CountW-1:0] fresh_count_next;
   logic fresh_left;
 
   // Returned-page FIFO
-  logic [PageIndexW-1:0] ram_write_pointer;
-  logic [PageIndexW-1:0] ram_read_pointer;
-  logic [CountW-1:0] ram_count;
+  queue_t queue;
+  queue_t queue_next;
   logic ram_write;
   logic [PageIndexW-1:0] ram_write_page;
   logic ram_read;
   logic [PageIndexW-1:0] ram_read_data;
-  logic fetch_inflight;
   logic prefetch_in_ready;
   logic prefetch_valid;
   logic prefetch_pop;
@@ -92,33 +108,48 @@ module gld_page_alloc
   logic source_valid;
   gld_page_free_t released;
 
+  // Pages out
+  logic [PageCountW-1:0] used_pages_next;
+
   // Quota
-  logic [NumChips-1:0][CountW-1:0] chip_used;
-  logic [NumChips-1:0][CountW-1:0] pool_used;
-  logic [NumChips-1:0] below_guarantee;
+  chip_quota_t [NumChips-1:0] quota;
+  chip_quota_t [NumChips-1:0] quota_next;
+  logic [NumChips-1:0] uncharge;
   logic [QuotaW-1:0] guarantee;
   logic [PoolTotalW-1:0] guaranteed_total;
   logic [PoolTotalW-1:0] pool_total;
+  logic [PoolTotalW-1:0] pool_total_next;
   logic [PoolTotalW-1:0] pool_size;
   logic [PoolTotalW-1:0] pool_free;
   logic [ScaledW-1:0] pool_free_scaled;
 
+  // Upset flags
+  logic fresh_mismatch;
+  logic queue_mismatch;
+  logic used_mismatch;
+  logic [NumChips-1:0] quota_mismatch;
+  logic pool_mismatch;
+  logic grant_arb_mismatch;
+  logic release_arb_mismatch;
+  logic prefetch_mismatch;
+
   // Page on offer
-  assign fresh_left = (fresh_next != AllPages);
+  assign fresh_left = (fresh_count != AllPages);
   assign offer_valid = fresh_left || prefetch_valid;
-  assign page_granted = fresh_left ? fresh_next[PageIndexW-1:0] : prefetch_page;
-  assign page_available = offer_valid || fetch_inflight || (ram_count != '0);
+  assign page_granted = fresh_left ? fresh_count[PageIndexW-1:0] : prefetch_page;
+  assign page_available = offer_valid || queue.fetch_inflight || (queue.count != '0);
 
   gld_rr_arb #(
       .N(NumChips)
   ) u_grant_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (page_request & {NumChips{offer_valid}}),
-      .advance    (1'b1),
-      .grant      (page_grant),
-      .grant_index(grant_index),
-      .grant_valid(grant_any)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (page_request & {NumChips{offer_valid}}),
+      .advance     (1'b1),
+      .grant       (page_grant),
+      .grant_index (grant_index),
+      .grant_valid (grant_any),
+      .tmr_mismatch(grant_arb_mismatch)
   );
 
   // Releases and spare returns share the FIFO's write port
@@ -127,13 +158,14 @@ module gld_page_alloc
   gld_rr_arb #(
       .N(Sources)
   ) u_release_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (source_request),
-      .advance    (1'b1),
-      .grant      (source_grant),
-      .grant_index(source_index),
-      .grant_valid(source_valid)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (source_request),
+      .advance     (1'b1),
+      .grant       (source_grant),
+      .grant_index (source_index),
+      .grant_valid (source_valid),
+      .tmr_mismatch(release_arb_mismatch)
   );
 
   assign release_ready = source_grant[0];
@@ -153,8 +185,8 @@ module gld_page_alloc
 
   // Read ahead into the prefetch FIFO, one page in flight
   assign prefetch_pop = grant_any && !fresh_left;
-  assign ram_read = (ram_count != '0)
-      && ((32'(prefetch_count) + 32'(fetch_inflight) - 32'(prefetch_pop)) < PrefetchDepth);
+  assign ram_read = (queue.count != '0)
+      && ((32'(prefetch_count) + 32'(queue.fetch_inflight) - 32'(prefetch_pop)) < PrefetchDepth);
 
   gld_ram_2p #(
       .WIDTH(PageIndexW),
@@ -162,89 +194,87 @@ module gld_page_alloc
   ) u_returned_pages (
       .clk          (clk),
       .write_enable (ram_write),
-      .write_address(ram_write_pointer),
+      .write_address(queue.write_pointer),
       .write_data   (ram_write_page),
       .read_enable  (ram_read),
-      .read_address (ram_read_pointer),
+      .read_address (queue.read_pointer),
       .read_data    (ram_read_data)
   );
 
   gld_fifo #(
-      .T    (logic [PageIndexW-1:0]),
-      .DEPTH(PrefetchDepth)
+      .T           (logic [PageIndexW-1:0]),
+      .DEPTH       (PrefetchDepth),
+      .PROTECT_DATA(1'b1)
   ) u_prefetch (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (fetch_inflight),
-      .in_ready (prefetch_in_ready),
-      .in_data  (ram_read_data),
-      .out_valid(prefetch_valid),
-      .out_ready(prefetch_pop),
-      .out_data (prefetch_page),
-      .count    (prefetch_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (queue.fetch_inflight),
+      .in_ready    (prefetch_in_ready),
+      .in_data     (ram_read_data),
+      .out_valid   (prefetch_valid),
+      .out_ready   (prefetch_pop),
+      .out_data    (prefetch_page),
+      .count       (prefetch_count),
+      .tmr_mismatch(prefetch_mismatch)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fresh_next <= '0;
-      ram_write_pointer <= '0;
-      ram_read_pointer <= '0;
-      ram_count <= '0;
-      fetch_inflight <= 1'b0;
-      used_pages <= '0;
-    end else begin
-      if (grant_any && fresh_left) begin
-        fresh_next <= fresh_next + 1'b1;
-      end
-      if (ram_write) begin
-        ram_write_pointer <= ram_write_pointer + 1'b1;
-      end
-      if (ram_read) begin
-        ram_read_pointer <= ram_read_pointer + 1'b1;
-      end
-      ram_count <= ram_count + CountW'(ram_write) - CountW'(ram_read);
-      fetch_inflight <= ram_read;
-      used_pages <= used_pages + PageCountW'(grant_any) - PageCountW'(ram_write);
+  // Fresh-page counter
+  assign fresh_count_next = (grant_any && fresh_left) ? fresh_count + 1'b1 : fresh_count;
+
+  gld_tmr_reg #(
+      .T(logic [CountW-1:0])
+  ) u_tmr_fresh_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (fresh_count_next),
+      .value   (fresh_count),
+      .mismatch(fresh_mismatch)
+  );
+
+  // Returned-page pointers and count
+  always_comb begin
+    queue_next = queue;
+    if (ram_write) begin
+      queue_next.write_pointer = queue.write_pointer + 1'b1;
     end
+    if (ram_read) begin
+      queue_next.read_pointer = queue.read_pointer + 1'b1;
+    end
+    queue_next.count = queue.count + CountW'(ram_write) - CountW'(ram_read);
+    queue_next.fetch_inflight = ram_read;
   end
 
-  assign free_pages = (AllPages - fresh_next) + ram_count + CountW'(prefetch_count)
-      + CountW'(fetch_inflight);
+  gld_tmr_reg #(
+      .T(queue_t)
+  ) u_tmr_queue (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (queue_next),
+      .value   (queue),
+      .mismatch(queue_mismatch)
+  );
 
-  // Pages charged to each chip
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chip_used <= '0;
-    end else begin
-      for (int unsigned chip = 0; chip < NumChips; chip++) begin
-        chip_used[chip] <= chip_used[chip] + CountW'(page_take[chip])
-            - CountW'(ram_write && released.charged && (released.owner == ChipW'(chip)));
-      end
-    end
-  end
+  // Pages out
+  assign used_pages_next = used_pages + PageCountW'(grant_any) - PageCountW'(ram_write);
+
+  gld_tmr_reg #(
+      .T(logic [PageCountW-1:0])
+  ) u_tmr_used_pages (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (used_pages_next),
+      .value   (used_pages),
+      .mismatch(used_mismatch)
+  );
+
+  assign free_pages = (AllPages - fresh_count) + queue.count + CountW'(prefetch_count)
+      + CountW'(queue.fetch_inflight);
 
   // Quota, two register stages, so a decision sees counts up to two cycles old
   assign guarantee = QuotaW'(cfg_now.guarantee_pages);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pool_used <= '0;
-      below_guarantee <= '0;
-      pool_total <= '0;
-    end else begin
-      automatic logic [PoolTotalW-1:0] total = '0;
-      for (int unsigned chip = 0; chip < NumChips; chip++) begin
-        below_guarantee[chip] <= (chip_used[chip] < guarantee);
-        if (chip_used[chip] >= guarantee) begin
-          pool_used[chip] <= chip_used[chip] - guarantee;
-          total = total + PoolTotalW'(chip_used[chip] - guarantee);
-        end else begin
-          pool_used[chip] <= '0;
-        end
-      end
-      pool_total <= total;
-    end
-  end
 
   assign guaranteed_total = PoolTotalW'(NumChips) * PoolTotalW'(guarantee);
   assign pool_size = (guaranteed_total >= PoolTotalW'(NumPages)) ? '0
@@ -252,18 +282,57 @@ module gld_page_alloc
   assign pool_free = (pool_size > pool_total) ? pool_size - pool_total : '0;
   assign pool_free_scaled = ScaledW'(pool_free) << cfg_now.pool_alpha_log2;
 
-  // Alpha is 2^POOL_ALPHA eighths. We compare eight times the pool pages with the free pool
-  // pages shifted by POOL_ALPHA, so no divide is needed.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      quota_ok <= '0;
-    end else begin
-      for (int unsigned chip = 0; chip < NumChips; chip++) begin
-        quota_ok[chip] <= below_guarantee[chip]
-            || ((CompareW'(pool_used[chip]) << AlphaFractionW) < CompareW'(pool_free_scaled));
+  // Charged pages, pool use and decision per chip
+  always_comb begin
+    pool_total_next = '0;
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      uncharge[chip] = ram_write && released.charged && (released.owner == ChipW'(chip));
+      quota_next[chip].charged = quota[chip].charged + CountW'(page_take[chip])
+          - CountW'(uncharge[chip]);
+      quota_next[chip].below_guarantee = (quota[chip].charged < guarantee);
+      if (quota[chip].charged >= guarantee) begin
+        quota_next[chip].pool_used = quota[chip].charged - guarantee;
+        pool_total_next = pool_total_next + PoolTotalW'(quota[chip].charged - guarantee);
+      end else begin
+        quota_next[chip].pool_used = '0;
       end
+
+      // Alpha is 2^POOL_ALPHA eighths. We compare eight times the pool pages with the free pool
+      // pages shifted by POOL_ALPHA, so no divide is needed.
+      quota_next[chip].quota_ok = quota[chip].below_guarantee
+          || ((CompareW'(quota[chip].pool_used) << AlphaFractionW) < CompareW'(pool_free_scaled));
     end
   end
+
+  for (genvar chip = 0; chip < NumChips; chip++) begin : gen_chip_quota
+    gld_tmr_reg #(
+        .T(chip_quota_t)
+    ) u_tmr_quota (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (1'b1),
+        .next    (quota_next[chip]),
+        .value   (quota[chip]),
+        .mismatch(quota_mismatch[chip])
+    );
+
+    assign quota_ok[chip] = quota[chip].quota_ok;
+  end
+
+  gld_tmr_reg #(
+      .T(logic [PoolTotalW-1:0])
+  ) u_tmr_pool_total (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (pool_total_next),
+      .value   (pool_total),
+      .mismatch(pool_mismatch)
+  );
+
+  assign tmr_mismatch = fresh_mismatch || queue_mismatch || used_mismatch
+      || (quota_mismatch != '0) || pool_mismatch || grant_arb_mismatch || release_arb_mismatch
+      || prefetch_mismatch;
 
 `ifndef SYNTHESIS
   logic [PoolTotalW-1:0] charged_total;
@@ -271,7 +340,7 @@ module gld_page_alloc
   always_comb begin
     charged_total = '0;
     for (int unsigned chip = 0; chip < NumChips; chip++) begin
-      charged_total = charged_total + PoolTotalW'(chip_used[chip]);
+      charged_total = charged_total + PoolTotalW'(quota[chip].charged);
     end
   end
 
@@ -287,19 +356,19 @@ module gld_page_alloc
       used_pages + free_pages == PageCountW'(NumPages));
 
   prefetch_push_a :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_inflight |-> prefetch_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) queue.fetch_inflight |-> prefetch_in_ready);
 
   release_needs_used_a :
   assert property (@(posedge clk) disable iff (!rst_n) ram_write |-> used_pages != '0);
 
   returned_count_bound_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_count <= AllPages);
+  assert property (@(posedge clk) disable iff (!rst_n) queue.count <= AllPages);
 
   for (genvar chip = 0; chip < NumChips; chip++) begin : g_chip_checks
     charge_no_underflow_a :
     assert property (@(posedge clk) disable iff (!rst_n)
         ram_write && released.charged && (released.owner == ChipW'(unsigned'(chip)))
-        |-> chip_used[chip] != '0 || page_take[chip]);
+        |-> quota[chip].charged != '0 || page_take[chip]);
   end
 
   charged_within_used_a :

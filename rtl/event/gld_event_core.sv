@@ -4,6 +4,7 @@
 // entries, and the chip health monitor. Triggers allocate entries, headers are
 // applied by the table a fixed number of cycles after they are taken, and
 // complete entries leave in order towards the uplink scheduler.
+// Control state is held in protected registers.
 module gld_event_core
   import gld_pkg::*;
   import gld_event_pkg::*;
@@ -65,7 +66,10 @@ module gld_event_core
     output logic    [EntryCountW-1:0] open_entries,
     output logic                      trigger_accepted,
     output logic                      trigger_rejected,
-    output counts_t [   NumChips-1:0] counts
+    output counts_t [   NumChips-1:0] counts,
+
+    // Upset report
+    output logic tmr_mismatch
 );
 
   // Table view
@@ -102,6 +106,11 @@ module gld_event_core
   logic [NumChips-1:0] count_unmatched;
   logic [NumChips-1:0] count_desync;
   logic [NumChips-1:0] count_quarantined;
+
+  // Upset flags
+  logic table_mismatch;
+  logic matcher_mismatch;
+  logic health_mismatch;
 
   gld_event_table #(
       .trigger_t  (trigger_t),
@@ -145,7 +154,8 @@ module gld_event_core
       .done            (done),
       .release_valid   (release_valid),
       .release_ready   (release_ready),
-      .release_event   (release_event)
+      .release_event   (release_event),
+      .tmr_mismatch    (table_mismatch)
   );
 
   gld_event_matcher #(
@@ -185,7 +195,8 @@ module gld_event_core
       .count_duplicate  (count_duplicate),
       .count_unmatched  (count_unmatched),
       .count_desync     (count_desync),
-      .count_quarantined(count_quarantined)
+      .count_quarantined(count_quarantined),
+      .tmr_mismatch     (matcher_mismatch)
   );
 
   gld_chip_health #(
@@ -214,7 +225,8 @@ module gld_event_core
       .chip_excluded   (chip_excluded),
       .tag_offset      (tag_offset),
       .resync_req      (resync_req),
-      .quarantine_count(quarantine_count)
+      .quarantine_count(quarantine_count),
+      .tmr_mismatch    (health_mismatch)
   );
 
   // Counter increments
@@ -228,6 +240,15 @@ module gld_event_core
       counts[c].fragment_quarantined = count_quarantined[c];
       counts[c].timeout = timeout[c];
       counts[c].quarantine = quarantine_count[c];
+    end
+  end
+
+  // Upset report, a statistic and not protected
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tmr_mismatch <= 1'b0;
+    end else begin
+      tmr_mismatch <= table_mismatch || matcher_mismatch || health_mismatch;
     end
   end
 

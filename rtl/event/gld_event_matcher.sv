@@ -3,6 +3,7 @@
 // Binds one fragment header a cycle to its table entry, taking the chips by round robin.
 // We extend the tag to a full L1 ID, compare it with the open entries and read the BCIDs
 // in three register stages, and the table applies the result in the fourth.
+// Control state is held in protected registers.
 module gld_event_matcher
   import gld_pkg::*;
   import gld_event_pkg::*;
@@ -56,7 +57,10 @@ module gld_event_matcher
     output logic [NumChips-1:0] count_duplicate,
     output logic [NumChips-1:0] count_unmatched,
     output logic [NumChips-1:0] count_desync,
-    output logic [NumChips-1:0] count_quarantined
+    output logic [NumChips-1:0] count_quarantined,
+
+    // Upset report
+    output logic tmr_mismatch
 );
 
   localparam int unsigned HighW = L1IdW - TagW;
@@ -69,77 +73,130 @@ module gld_event_matcher
   logic [TagW-1:0] relative_tag;
   logic [HighW-1:0] newest_high;
   logic [TagW-1:0] newest_low;
-  logic [L1IdW-1:0] extended_l1id;
 
   // Stage 1, extended request
-  logic stage1_valid;
-  logic [ChipW-1:0] stage1_chip;
+  typedef struct packed {
+    logic valid;
+    logic [ChipW-1:0] chip;
+    logic [TagW-1:0] relative_tag;
+    logic previous;
+    logic [HighW-1:0] newest_high;
+    logic [HighW-1:0] previous_high;
+    logic [BcidW-1:0] bcid;
+    logic [TagW-1:0] tag;
+    logic excluded;
+  } stage1_t;
+
+  stage1_t stage1;
+  stage1_t stage1_next;
   logic [L1IdW-1:0] stage1_l1id;
-  logic [BcidW-1:0] stage1_bcid;
-  logic [TagW-1:0] stage1_tag;
-  logic stage1_excluded;
 
   // Stage 2, compared
+  typedef struct packed {
+    logic valid;
+    logic [ChipW-1:0] chip;
+    logic [L1IdW-1:0] l1id;
+    logic [BcidW-1:0] bcid;
+    logic excluded;
+    logic hit;
+    logic [EntryW-1:0] entry;
+    logic stale;
+  } stage2_t;
+
   logic [Entries-1:0] match;
   logic match_hit;
   logic [EntryW-1:0] match_entry;
-  logic stage2_valid;
-  logic [ChipW-1:0] stage2_chip;
-  logic [L1IdW-1:0] stage2_l1id;
-  logic [BcidW-1:0] stage2_bcid;
-  logic stage2_excluded;
-  logic stage2_hit;
-  logic [EntryW-1:0] stage2_entry;
-  logic stage2_stale;
+  stage2_t stage2;
+  stage2_t stage2_next;
 
   // Stage 3, BCIDs read
+  typedef struct packed {
+    logic valid;
+    apply_req_t req;
+  } stage3_t;
+
   logic [EntryW-1:0] next_entry;
   logic next_allocated;
   logic next_open;
   logic [BcidW-1:0] next_bcid;
-  logic stage3_valid;
-  apply_req_t stage3_req;
+  stage3_t stage3;
+  stage3_t stage3_next;
+
+  // Answers and counter increments
+  typedef struct packed {
+    logic [NumChips-1:0] rsp_valid;
+    logic [NumChips-1:0] late;
+    logic [NumChips-1:0] duplicate;
+    logic [NumChips-1:0] unmatched;
+    logic [NumChips-1:0] desync;
+    logic [NumChips-1:0] quarantined;
+  } answer_t;
+
+  logic [NumChips-1:0] answered;
+  answer_t answer;
+  answer_t answer_next;
+
+  // Mismatch flags
+  logic arb_mismatch;
+  logic stage1_mismatch;
+  logic stage2_mismatch;
+  logic stage3_mismatch;
+  logic answer_mismatch;
+  logic [NumChips-1:0] bind_rsp_mismatch;
 
   // Chip round robin
   gld_rr_arb #(
       .N(NumChips)
   ) u_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (bind_req_valid),
-      .advance    (1'b1),
-      .grant      (bind_req_ready),
-      .grant_index(grant_chip),
-      .grant_valid(grant_valid)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (bind_req_valid),
+      .advance     (1'b1),
+      .grant       (bind_req_ready),
+      .grant_index (grant_chip),
+      .grant_valid (grant_valid),
+      .tmr_mismatch(arb_mismatch)
   );
 
   // Tag extension
   // We take the newest L1 ID with the tag as its low byte that is not newer than the
-  // newest trigger.
+  // newest trigger. Both candidates for the high part are registered and chosen after the
+  // register, because synthesis otherwise merges the choice into a borrow that ripples
+  // through every high bit behind the arbiter and misses the clock.
   assign granted = bind_req[grant_chip];
   assign relative_tag = granted.tag - tag_offset[grant_chip];
   assign newest_high = newest_l1id[L1IdW-1:TagW];
   assign newest_low = newest_l1id[TagW-1:0];
-  assign extended_l1id = (relative_tag <= newest_low) ? {newest_high, relative_tag} :
-                                                         {newest_high - 1'b1, relative_tag};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage1_valid <= 1'b0;
-    end else begin
-      stage1_valid <= grant_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
+  always_comb begin
+    stage1_next = stage1;
+    stage1_next.valid = grant_valid;
     if (grant_valid) begin
-      stage1_chip <= grant_chip;
-      stage1_l1id <= extended_l1id;
-      stage1_bcid <= granted.bcid;
-      stage1_tag <= granted.tag;
-      stage1_excluded <= chip_excluded[grant_chip];
+      stage1_next.chip = grant_chip;
+      stage1_next.relative_tag = relative_tag;
+      stage1_next.previous = (relative_tag > newest_low);
+      stage1_next.newest_high = newest_high;
+      stage1_next.previous_high = newest_high - 1'b1;
+      stage1_next.bcid = granted.bcid;
+      stage1_next.tag = granted.tag;
+      stage1_next.excluded = chip_excluded[grant_chip];
     end
   end
+
+  gld_tmr_reg #(
+      .T(stage1_t)
+  ) u_tmr_stage1 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (stage1_next),
+      .value   (stage1),
+      .mismatch(stage1_mismatch)
+  );
+
+  assign stage1_l1id = {
+    stage1.previous ? stage1.previous_high : stage1.newest_high, stage1.relative_tag
+  };
 
   // Open entry compare
   always_comb begin
@@ -156,99 +213,133 @@ module gld_event_matcher
 
   assign match_hit = |match;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage2_valid <= 1'b0;
-    end else begin
-      stage2_valid <= stage1_valid;
+  // Stale flag for released entries
+  always_comb begin
+    stage2_next = stage2;
+    stage2_next.valid = stage1.valid;
+    if (stage1.valid) begin
+      stage2_next.chip = stage1.chip;
+      stage2_next.l1id = stage1_l1id;
+      stage2_next.bcid = stage1.bcid;
+      stage2_next.excluded = stage1.excluded;
+      stage2_next.hit = match_hit;
+      stage2_next.entry = match_entry;
+      stage2_next.stale = release_fire && (head_entry == match_entry);
     end
   end
 
-  // Stale flag for released entries
-  always_ff @(posedge clk) begin
-    if (stage1_valid) begin
-      stage2_chip <= stage1_chip;
-      stage2_l1id <= stage1_l1id;
-      stage2_bcid <= stage1_bcid;
-      stage2_excluded <= stage1_excluded;
-      stage2_hit <= match_hit;
-      stage2_entry <= match_entry;
-      stage2_stale <= release_fire && (head_entry == match_entry);
-    end
-  end
+  gld_tmr_reg #(
+      .T(stage2_t)
+  ) u_tmr_stage2 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (stage2_next),
+      .value   (stage2),
+      .mismatch(stage2_mismatch)
+  );
 
   // Entry and next BCID
   // The next entry can be allocated on this edge.
-  assign next_entry = stage2_entry + 1'b1;
+  assign next_entry = stage2.entry + 1'b1;
   assign next_allocated = allocate && (tail_entry == next_entry);
   assign next_open = (entry_open[next_entry] && (next_entry != tail_entry)) || next_allocated;
   assign next_bcid = next_allocated ? trigger_bcid : entry_bcid[next_entry];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage3_valid <= 1'b0;
-    end else begin
-      stage3_valid <= stage2_valid;
+  always_comb begin
+    stage3_next = stage3;
+    stage3_next.valid = stage2.valid;
+    if (stage2.valid) begin
+      stage3_next.req.chip = stage2.chip;
+      stage3_next.req.l1id = stage2.l1id;
+      stage3_next.req.hit = stage2.hit;
+      stage3_next.req.entry = stage2.entry;
+      stage3_next.req.stale = stage2.stale || (release_fire && (head_entry == stage2.entry));
+      stage3_next.req.bcid_match = (entry_bcid[stage2.entry] == stage2.bcid);
+      stage3_next.req.slip_match = next_open && (next_bcid == stage2.bcid);
+      stage3_next.req.excluded = stage2.excluded;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (stage2_valid) begin
-      stage3_req.chip <= stage2_chip;
-      stage3_req.l1id <= stage2_l1id;
-      stage3_req.hit <= stage2_hit;
-      stage3_req.entry <= stage2_entry;
-      stage3_req.stale <= stage2_stale || (release_fire && (head_entry == stage2_entry));
-      stage3_req.bcid_match <= (entry_bcid[stage2_entry] == stage2_bcid);
-      stage3_req.slip_match <= next_open && (next_bcid == stage2_bcid);
-      stage3_req.excluded <= stage2_excluded;
-    end
-  end
+  gld_tmr_reg #(
+      .T(stage3_t)
+  ) u_tmr_stage3 (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (stage3_next),
+      .value   (stage3),
+      .mismatch(stage3_mismatch)
+  );
 
-  assign lookup_entry = stage2_entry;
-  assign lookup_chip = stage2_chip;
-  assign apply_valid = stage3_valid;
-  assign apply_req = stage3_req;
+  assign lookup_entry = stage2.entry;
+  assign lookup_chip = stage2.chip;
+  assign apply_valid = stage3.valid;
+  assign apply_req = stage3.req;
 
   // Answer and counters
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bind_rsp_valid <= '0;
-      count_late <= '0;
-      count_duplicate <= '0;
-      count_unmatched <= '0;
-      count_desync <= '0;
-      count_quarantined <= '0;
-    end else begin
-      for (int unsigned c = 0; c < NumChips; c++) begin
-        bind_rsp_valid[c] <= apply_valid && (apply_req.chip == ChipW'(c));
-        count_late[c] <= apply_valid && (apply_req.chip == ChipW'(c)) &&
-            (apply_rsp.result == BindLate);
-        count_duplicate[c] <= apply_valid && (apply_req.chip == ChipW'(c)) &&
-            (apply_rsp.result == BindDuplicate);
-        count_unmatched[c] <= apply_valid && (apply_req.chip == ChipW'(c)) &&
-            (apply_rsp.result == BindRejected);
-        count_desync[c] <= apply_valid && (apply_req.chip == ChipW'(c)) &&
-            ((apply_rsp.result == BindDesync) || (apply_rsp.result == BindSlip));
-        count_quarantined[c] <= apply_valid && (apply_req.chip == ChipW'(c)) &&
-            (apply_rsp.result == BindQuarantined);
-      end
+  always_comb begin
+    for (int unsigned c = 0; c < NumChips; c++) begin
+      answered[c] = apply_valid && (apply_req.chip == ChipW'(c));
+      answer_next.rsp_valid[c] = answered[c];
+      answer_next.late[c] = answered[c] && (apply_rsp.result == BindLate);
+      answer_next.duplicate[c] = answered[c] && (apply_rsp.result == BindDuplicate);
+      answer_next.unmatched[c] = answered[c] && (apply_rsp.result == BindRejected);
+      answer_next.desync[c] = answered[c] &&
+          ((apply_rsp.result == BindDesync) || (apply_rsp.result == BindSlip));
+      answer_next.quarantined[c] = answered[c] && (apply_rsp.result == BindQuarantined);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (apply_valid) begin
-      bind_rsp[apply_req.chip].result <= apply_rsp.result;
-      bind_rsp[apply_req.chip].entry  <= apply_rsp.entry;
-      bind_rsp[apply_req.chip].epoch  <= apply_rsp.epoch;
+  gld_tmr_reg #(
+      .T(answer_t)
+  ) u_tmr_answer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (answer_next),
+      .value   (answer),
+      .mismatch(answer_mismatch)
+  );
+
+  assign bind_rsp_valid = answer.rsp_valid;
+  assign count_late = answer.late;
+  assign count_duplicate = answer.duplicate;
+  assign count_unmatched = answer.unmatched;
+  assign count_desync = answer.desync;
+  assign count_quarantined = answer.quarantined;
+
+  // Answer fields per chip
+  for (genvar c = 0; c < NumChips; c++) begin : g_bind_rsp
+    bind_rsp_t rsp_next;
+
+    always_comb begin
+      rsp_next = bind_rsp[c];
+      rsp_next.result = apply_rsp.result;
+      rsp_next.entry = apply_rsp.entry;
+      rsp_next.epoch = apply_rsp.epoch;
     end
+
+    gld_tmr_reg #(
+        .T(bind_rsp_t)
+    ) u_tmr_bind_rsp (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (answered[c]),
+        .next    (rsp_next),
+        .value   (bind_rsp[c]),
+        .mismatch(bind_rsp_mismatch[c])
+    );
   end
+
+  assign tmr_mismatch = arb_mismatch || stage1_mismatch || stage2_mismatch || stage3_mismatch ||
+      answer_mismatch || (bind_rsp_mismatch != '0);
 
   // Header for rejoin
-  assign header_valid = stage1_valid;
-  assign header_chip  = stage1_chip;
-  assign header_tag   = stage1_tag;
-  assign header_bcid  = stage1_bcid;
+  assign header_valid = stage1.valid;
+  assign header_chip = stage1.chip;
+  assign header_tag = stage1.tag;
+  assign header_bcid = stage1.bcid;
 
 `ifndef SYNTHESIS
   for (genvar c = 0; c < NumChips; c++) begin : g_chip_check

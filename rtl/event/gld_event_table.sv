@@ -4,7 +4,8 @@
 // from the head once no chip of the entry is waiting or bound. Each cycle the table merges the
 // deadline, quarantine, skip, bind and done requests in that order and answers the bind with
 // the merged outcome. Every open entry compares its deadline with the time counter and keeps
-// a sticky expired bit, so a long stall cannot wrap the compare.
+// a sticky expired bit, so a long stall cannot wrap the compare. Control state is held in
+// protected registers.
 module gld_event_table
   import gld_pkg::*;
   import gld_event_pkg::*;
@@ -72,43 +73,73 @@ module gld_event_table
     // Release
     output logic     release_valid,
     input  logic     release_ready,
-    output release_t release_event
+    output release_t release_event,
+
+    // Upset report
+    output logic tmr_mismatch
 );
 
   localparam logic [CountW-1:0] FullCount = CountW'(NumEntries);
   localparam int unsigned PendingLimit = 2 * NumEntries;
   localparam int unsigned PendingW = $clog2(PendingLimit + 1);
+  localparam logic [TimeoutW-1:0] NextEdgeTimeout = TimeoutW'(2);
+
+  // Entry control state
+  typedef struct packed {
+    logic open;
+    logic expired;
+    logic epoch;
+    gld_chip_state_e [NumChips-1:0] state;
+  } entry_state_t;
+
+  // Entry fields, written at allocation
+  typedef struct packed {
+    logic [L1IdW-1:0] l1id;
+    logic [BcidW-1:0] bcid;
+    logic [TimeW-1:0] deadline;
+  } entry_fields_t;
 
   // Time
   logic [TimeW-1:0] now_q;
+  logic [TimeW-1:0] now_next;
 
   // Ring
   logic [IndexW-1:0] head_q;
   logic [IndexW-1:0] tail_q;
+  logic [IndexW-1:0] tail_next;
   logic [CountW-1:0] count_q;
+  logic [CountW-1:0] count_next;
   logic full;
 
   // Entries
+  logic [NumEntries-1:0] allocate_at;
   logic [NumEntries-1:0] open_q;
+  logic [NumEntries-1:0] open_next;
   logic [NumEntries-1:0] expired_q;
+  logic [NumEntries-1:0] expired_next;
   logic [NumEntries-1:0] epoch_bit_q;
+  logic [NumEntries-1:0] epoch_bit_next;
   gld_chip_state_e [NumEntries-1:0][NumChips-1:0] state_q;
   gld_chip_state_e [NumEntries-1:0][NumChips-1:0] state_d;
   logic [NumEntries-1:0][L1IdW-1:0] l1id_q;
   logic [NumEntries-1:0][BcidW-1:0] bcid_q;
   logic [NumEntries-1:0][TimeW-1:0] deadline_q;
+  entry_fields_t fields_next;
 
   // Trigger history
   logic [L1IdW-1:0] newest_trigger_q;
   logic [L1IdW-1:0] newest_accept_q;
   logic [L1IdW-1:0] head_l1id_q;
+  logic [L1IdW-1:0] head_l1id_next;
 
   // Epoch
   logic epoch_q;
   logic commit_pending_q;
+  logic commit_pending_next;
   logic commit_wanted;
   logic commit_take;
   logic epoch_d;
+  logic new_epoch;
   logic [TimeoutW-1:0] new_timeout;
   logic born_expired;
   logic [TimeW-1:0] new_deadline;
@@ -154,6 +185,25 @@ module gld_event_table
   logic [NumChips-1:0][NumEntries-1:0] timeout_hit;
   logic [NumChips-1:0][NumEntries-1:0] timeout_hit_q;
   logic [NumChips-1:0][PendingW-1:0] timeout_pending_q;
+  logic [NumChips-1:0][PendingW-1:0] timeout_pending_next;
+
+  // Upset report
+  logic now_mismatch;
+  logic head_mismatch;
+  logic tail_mismatch;
+  logic count_mismatch;
+  logic [NumEntries-1:0] entry_state_mismatch;
+  logic [NumEntries-1:0] entry_fields_mismatch;
+  logic newest_trigger_mismatch;
+  logic newest_accept_mismatch;
+  logic head_l1id_mismatch;
+  logic epoch_mismatch;
+  logic commit_pending_mismatch;
+  logic look_state_mismatch;
+  logic look_expired_mismatch;
+  logic skip_mask_mismatch;
+  logic timeout_hit_mismatch;
+  logic timeout_pending_mismatch;
 
   // Entries from the head up to but not including the given one, on the ring
   function automatic logic [NumEntries-1:0] ring_before(input logic [IndexW-1:0] head,
@@ -201,13 +251,18 @@ module gld_event_table
   endfunction
 
   // Time counter
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      now_q <= '0;
-    end else begin
-      now_q <= now_q + 1'b1;
-    end
-  end
+  assign now_next = now_q + 1'b1;
+
+  gld_tmr_reg #(
+      .T(logic [TimeW-1:0])
+  ) u_tmr_now (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (now_next),
+      .value   (now_q),
+      .mismatch(now_mismatch)
+  );
 
   // Allocation and rejection
   assign full = (count_q == FullCount);
@@ -215,14 +270,24 @@ module gld_event_table
   assign trigger_accepted = allocate;
   assign trigger_rejected = trigger_valid && full;
 
+  always_comb begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      allocate_at[e] = allocate && (tail_q == IndexW'(e));
+    end
+  end
+
   // Epoch commit, taken at the next allocation or at once with the table empty
   assign commit_wanted = commit_request || commit_pending_q;
   assign commit_take = commit_wanted && (allocate || (count_q == '0));
   assign epoch_d = epoch_q ^ commit_take;
 
+  // An allocation always takes a wanted commit, so the epoch of a new entry does not wait for
+  // the trigger, which keeps the trigger off the deadline adder.
+  assign new_epoch = epoch_q ^ commit_wanted;
+
   // The stored deadline is one edge early, because the sticky bit is set on the edge after the
   // compare. An entry then expires exactly TIMEOUT edges after its accept.
-  assign new_timeout = cfg_epoch[epoch_d].timeout;
+  assign new_timeout = cfg_epoch[new_epoch].timeout;
   assign born_expired = (new_timeout <= TimeoutW'(1'b1));
   assign new_deadline = now_q + TimeW'(new_timeout) - TimeW'(1'b1);
 
@@ -298,7 +363,7 @@ module gld_event_table
       for (int unsigned c = 0; c < NumChips; c++) begin
         state_d[e][c] = merged_state(
           state_q[e][c],
-          allocate && (tail_q == IndexW'(e)),
+          allocate_at[e],
           open_q[e],
           quarantine_mark[c],
           born_expired,
@@ -307,7 +372,7 @@ module gld_event_table
           bind_fire && (bind_entry == IndexW'(e)) && (bind_chip == ChipW'(c)),
           done_valid && (done_entry == IndexW'(e)) && (done.chip == ChipW'(c))
         );
-        if (allocate && (tail_q == IndexW'(e))) begin
+        if (allocate_at[e]) begin
           timeout_hit[c][e] = !quarantine_mark[c] && born_expired;
         end else begin
           timeout_hit[c][e] = open_q[e] && (state_q[e][c] == ChipWaiting) && expired_now[e];
@@ -338,7 +403,9 @@ module gld_event_table
 
   always_comb begin
     if (look_allocated) begin
-      look_deadline_next = (new_deadline == now_q + 1'b1);
+      // The new deadline is the next time exactly for this timeout. Comparing the timeout keeps
+      // the deadline adder off the path from the trigger.
+      look_deadline_next = (new_timeout == NextEdgeTimeout);
       look_expired_next  = born_expired || look_deadline_next;
     end else begin
       look_deadline_next = open_q[lookup_entry] && !look_closing &&
@@ -350,17 +417,39 @@ module gld_event_table
   assign head_next = release_fire ? head_q + 1'b1 : head_q;
   assign skip_mask_next = ring_before(head_next, lookup_entry);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      look_state_q   <= ChipWaiting;
-      look_expired_q <= 1'b0;
-      skip_mask_q    <= '0;
-    end else begin
-      look_state_q   <= look_state_next;
-      look_expired_q <= look_expired_next;
-      skip_mask_q    <= skip_mask_next;
-    end
-  end
+  gld_tmr_reg #(
+      .T          (gld_chip_state_e),
+      .RESET_VALUE(ChipWaiting)
+  ) u_tmr_look_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (look_state_next),
+      .value   (look_state_q),
+      .mismatch(look_state_mismatch)
+  );
+
+  gld_tmr_reg #(
+      .T(logic)
+  ) u_tmr_look_expired (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (look_expired_next),
+      .value   (look_expired_q),
+      .mismatch(look_expired_mismatch)
+  );
+
+  gld_tmr_reg #(
+      .T(logic [NumEntries-1:0])
+  ) u_tmr_skip_mask (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (skip_mask_next),
+      .value   (skip_mask_q),
+      .mismatch(skip_mask_mismatch)
+  );
 
   // Release
   always_comb begin
@@ -385,103 +474,219 @@ module gld_event_table
     release_event.state = state_q[head_q];
   end
 
-  // Ring pointers, open bits and entry control state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_q <= '0;
-      tail_q <= '0;
-      count_q <= '0;
-      open_q <= '0;
-      expired_q <= '0;
-      epoch_bit_q <= '0;
-      state_q <= '0;
-    end else begin
-      if (allocate) begin
-        tail_q <= tail_q + 1'b1;
-      end
-      if (release_fire) begin
-        head_q <= head_q + 1'b1;
-      end
-      if (allocate && !release_fire) begin
-        count_q <= count_q + 1'b1;
-      end else if (release_fire && !allocate) begin
-        count_q <= count_q - 1'b1;
-      end
-      for (int unsigned e = 0; e < NumEntries; e++) begin
-        if (allocate && (tail_q == IndexW'(e))) begin
-          open_q[e] <= 1'b1;
-          expired_q[e] <= born_expired;
-          epoch_bit_q[e] <= epoch_d;
-        end else begin
-          if (release_fire && (head_q == IndexW'(e))) begin
-            open_q[e] <= 1'b0;
-          end
-          expired_q[e] <= expired_now[e];
-        end
-      end
-      state_q <= state_d;
+  // Ring pointers and count
+  assign tail_next = allocate ? tail_q + 1'b1 : tail_q;
+
+  always_comb begin
+    count_next = count_q;
+    if (allocate && !release_fire) begin
+      count_next = count_q + 1'b1;
+    end else if (release_fire && !allocate) begin
+      count_next = count_q - 1'b1;
     end
   end
 
-  // Entry fields are not reset, because every use is qualified by the open bit
-  always_ff @(posedge clk) begin
-    if (allocate) begin
-      l1id_q[tail_q] <= trigger.l1id;
-      bcid_q[tail_q] <= trigger.bcid;
-      deadline_q[tail_q] <= new_deadline;
+  gld_tmr_reg #(
+      .T(logic [IndexW-1:0])
+  ) u_tmr_head (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (head_next),
+      .value   (head_q),
+      .mismatch(head_mismatch)
+  );
+
+  gld_tmr_reg #(
+      .T(logic [IndexW-1:0])
+  ) u_tmr_tail (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (tail_next),
+      .value   (tail_q),
+      .mismatch(tail_mismatch)
+  );
+
+  gld_tmr_reg #(
+      .T(logic [CountW-1:0])
+  ) u_tmr_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (count_next),
+      .value   (count_q),
+      .mismatch(count_mismatch)
+  );
+
+  // Open, expired and epoch bits
+  always_comb begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      open_next[e] = open_q[e];
+      expired_next[e] = expired_now[e];
+      epoch_bit_next[e] = epoch_bit_q[e];
+      if (allocate_at[e]) begin
+        open_next[e] = 1'b1;
+        expired_next[e] = born_expired;
+        epoch_bit_next[e] = new_epoch;
+      end else if (release_fire && (head_q == IndexW'(e))) begin
+        open_next[e] = 1'b0;
+      end
     end
   end
 
-  // Trigger history and head L1 ID
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      newest_trigger_q <= '1;
-      newest_accept_q <= '1;
-      head_l1id_q <= '0;
-    end else begin
-      if (trigger_valid) begin
-        newest_trigger_q <= trigger.l1id;
-      end
-      if (allocate) begin
-        newest_accept_q <= trigger.l1id;
-      end
-      if ((count_q == '0) && !allocate) begin
-        head_l1id_q <= newest_accept_q + 1'b1;
-      end else if ((count_q == '0) || (release_fire && (count_q == CountW'(1'b1)))) begin
-        // The new entry is the only open one
-        head_l1id_q <= allocate ? trigger.l1id : newest_accept_q + 1'b1;
-      end else if (release_fire) begin
-        head_l1id_q <= l1id_q[head_q+1'b1];
-      end
+  assign fields_next.l1id = trigger.l1id;
+  assign fields_next.bcid = trigger.bcid;
+  assign fields_next.deadline = new_deadline;
+
+  // Entry registers
+  for (genvar e = 0; e < NumEntries; e++) begin : gen_entry
+    entry_state_t  state_next;
+    entry_state_t  state_value;
+    entry_fields_t fields_value;
+
+    assign state_next.open = open_next[e];
+    assign state_next.expired = expired_next[e];
+    assign state_next.epoch = epoch_bit_next[e];
+    assign state_next.state = state_d[e];
+
+    gld_tmr_reg #(
+        .T(entry_state_t)
+    ) u_tmr_entry_state (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (1'b1),
+        .next    (state_next),
+        .value   (state_value),
+        .mismatch(entry_state_mismatch[e])
+    );
+
+    assign open_q[e] = state_value.open;
+    assign expired_q[e] = state_value.expired;
+    assign epoch_bit_q[e] = state_value.epoch;
+    assign state_q[e] = state_value.state;
+
+    gld_tmr_reg #(
+        .T(entry_fields_t)
+    ) u_tmr_entry_fields (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (allocate_at[e]),
+        .next    (fields_next),
+        .value   (fields_value),
+        .mismatch(entry_fields_mismatch[e])
+    );
+
+    assign l1id_q[e] = fields_value.l1id;
+    assign bcid_q[e] = fields_value.bcid;
+    assign deadline_q[e] = fields_value.deadline;
+  end
+
+  // Trigger history
+  gld_tmr_reg #(
+      .T          (logic [L1IdW-1:0]),
+      .RESET_VALUE('1)
+  ) u_tmr_newest_trigger (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (trigger_valid),
+      .next    (trigger.l1id),
+      .value   (newest_trigger_q),
+      .mismatch(newest_trigger_mismatch)
+  );
+
+  gld_tmr_reg #(
+      .T          (logic [L1IdW-1:0]),
+      .RESET_VALUE('1)
+  ) u_tmr_newest_accept (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (allocate),
+      .next    (trigger.l1id),
+      .value   (newest_accept_q),
+      .mismatch(newest_accept_mismatch)
+  );
+
+  // Head L1 ID
+  always_comb begin
+    head_l1id_next = head_l1id_q;
+    if ((count_q == '0) && !allocate) begin
+      head_l1id_next = newest_accept_q + 1'b1;
+    end else if ((count_q == '0) || (release_fire && (count_q == CountW'(1'b1)))) begin
+      // The new entry is the only open one
+      head_l1id_next = allocate ? trigger.l1id : newest_accept_q + 1'b1;
+    end else if (release_fire) begin
+      head_l1id_next = l1id_q[head_q+1'b1];
     end
   end
+
+  gld_tmr_reg #(
+      .T(logic [L1IdW-1:0])
+  ) u_tmr_head_l1id (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (head_l1id_next),
+      .value   (head_l1id_q),
+      .mismatch(head_l1id_mismatch)
+  );
 
   // Epoch
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      epoch_q <= 1'b0;
-      commit_pending_q <= 1'b0;
-    end else begin
-      epoch_q <= epoch_d;
-      commit_pending_q <= commit_wanted && !commit_take;
-    end
-  end
+  assign commit_pending_next = commit_wanted && !commit_take;
+
+  gld_tmr_reg #(
+      .T(logic)
+  ) u_tmr_epoch (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (epoch_d),
+      .value   (epoch_q),
+      .mismatch(epoch_mismatch)
+  );
+
+  gld_tmr_reg #(
+      .T(logic)
+  ) u_tmr_commit_pending (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (commit_pending_next),
+      .value   (commit_pending_q),
+      .mismatch(commit_pending_mismatch)
+  );
 
   assign old_epoch_open = |(open_q & (epoch_bit_q ^{NumEntries{epoch_q}}));
 
   // Several entries can time out on one edge, so we count them and report one per cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      timeout_hit_q <= '0;
-      timeout_pending_q <= '0;
-    end else begin
-      timeout_hit_q <= timeout_hit;
-      for (int unsigned c = 0; c < NumChips; c++) begin
-        timeout_pending_q[c] <= timeout_pending_q[c] +
-            PendingW'($unsigned($countones(timeout_hit_q[c]))) - PendingW'(timeout[c]);
-      end
+  always_comb begin
+    for (int unsigned c = 0; c < NumChips; c++) begin
+      timeout_pending_next[c] = timeout_pending_q[c] +
+          PendingW'($unsigned($countones(timeout_hit_q[c]))) - PendingW'(timeout[c]);
     end
   end
+
+  gld_tmr_reg #(
+      .T(logic [NumChips-1:0][NumEntries-1:0])
+  ) u_tmr_timeout_hit (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (timeout_hit),
+      .value   (timeout_hit_q),
+      .mismatch(timeout_hit_mismatch)
+  );
+
+  gld_tmr_reg #(
+      .T(logic [NumChips-1:0][PendingW-1:0])
+  ) u_tmr_timeout_pending (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (timeout_pending_next),
+      .value   (timeout_pending_q),
+      .mismatch(timeout_pending_mismatch)
+  );
 
   always_comb begin
     for (int unsigned c = 0; c < NumChips; c++) begin
@@ -505,6 +710,26 @@ module gld_event_table
   assign head_entry = head_q;
   assign tail_entry = tail_q;
   assign newest_l1id = newest_trigger_q;
+
+  // Upset report
+  assign tmr_mismatch = |{
+    now_mismatch,
+    head_mismatch,
+    tail_mismatch,
+    count_mismatch,
+    entry_state_mismatch,
+    entry_fields_mismatch,
+    newest_trigger_mismatch,
+    newest_accept_mismatch,
+    head_l1id_mismatch,
+    epoch_mismatch,
+    commit_pending_mismatch,
+    look_state_mismatch,
+    look_expired_mismatch,
+    skip_mask_mismatch,
+    timeout_hit_mismatch,
+    timeout_pending_mismatch
+  };
 
 `ifndef SYNTHESIS
   // Ring size. The pointers wrap by overflow, and the struct ports can name at most Entries.

@@ -2,7 +2,9 @@
 //
 // Flop entries are compared in parallel with the region address and the masks of the valid
 // matches are ORed. Writes loaded at a commit wait in pending slots until the first header of
-// the new epoch passes, or until the old epoch drains if the chip sends none.
+// the new epoch passes, or until the old epoch drains if the chip sends none. Control state is
+// held in protected registers. The entries, pending ones included, are not, because software can
+// read them back and rewrite them.
 module gld_hot_pixel_cam
   import gld_pkg::*;
 #(
@@ -25,7 +27,8 @@ module gld_hot_pixel_cam
     input  logic                         commit_pending,
     // Register read
     input  logic       [  CamIndexW-1:0] read_index,
-    output cam_entry_t                   read_entry
+    output cam_entry_t                   read_entry,
+    output logic                         tmr_mismatch
 );
 
   cam_entry_t [CamEntries-1:0] entries;
@@ -42,33 +45,55 @@ module gld_hot_pixel_cam
   end
 
   // Pending writes of this chip
-  logic       [CamStaged-1:0] pending_valid;
-  logic       [CamIndexW-1:0] pending_index [CamStaged];
-  cam_entry_t                 pending_entry [CamStaged];
-  logic                       pending_epoch;
-  logic                       apply;
+  typedef struct packed {
+    logic [CamStaged-1:0] valid;
+    logic epoch;
+    logic [CamStaged-1:0][CamIndexW-1:0] index;
+  } staging_t;
+
+  staging_t                                  staging;
+  staging_t                                  staging_next;
+  logic       [CamStaged-1:0]                pending_valid;
+  logic       [CamStaged-1:0][CamIndexW-1:0] pending_index;
+  cam_entry_t                                pending_entry [CamStaged];
+  logic                                      pending_epoch;
+  logic                                      apply;
 
   assign apply = (pending_valid != '0)
       && (!commit_pending || (boundary_valid && (boundary_epoch == pending_epoch)));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_valid <= '0;
-      pending_epoch <= 1'b0;
-    end else if (load_valid) begin
+  always_comb begin
+    staging_next = staging;
+    if (load_valid) begin
       for (int unsigned slot = 0; slot < CamStaged; slot++) begin
-        pending_valid[slot] <= load.writes[slot].valid && (load.writes[slot].chip == ChipW'(Chip));
+        staging_next.valid[slot] = load.writes[slot].valid
+            && (load.writes[slot].chip == ChipW'(Chip));
+        staging_next.index[slot] = load.writes[slot].index;
       end
-      pending_epoch <= load.epoch;
+      staging_next.epoch = load.epoch;
     end else if (apply) begin
-      pending_valid <= '0;
+      staging_next.valid = '0;
     end
   end
+
+  gld_tmr_reg #(
+      .T(staging_t)
+  ) u_tmr_staging (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (staging_next),
+      .value   (staging),
+      .mismatch(tmr_mismatch)
+  );
+
+  assign pending_valid = staging.valid;
+  assign pending_epoch = staging.epoch;
+  assign pending_index = staging.index;
 
   always_ff @(posedge clk) begin
     if (load_valid) begin
       for (int unsigned slot = 0; slot < CamStaged; slot++) begin
-        pending_index[slot] <= load.writes[slot].index;
         pending_entry[slot] <= load.writes[slot].entry;
       end
     end

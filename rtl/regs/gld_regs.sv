@@ -3,7 +3,7 @@
 // An APB4 slave with no wait state. Configuration writes land in a shadow that a commit copies
 // into the idle epoch bank, and CAM writes are staged until the same commit. The commit stays
 // pending until the event core has switched epochs and the old epoch has left the table and the
-// uplink scheduler.
+// uplink scheduler. Control state is held in protected registers.
 module gld_regs
   import gld_pkg::*;
 #(
@@ -45,7 +45,11 @@ module gld_regs
     input  logic           [ EntryCountW-1:0]               open_entries,
     input  logic           [  PageCountW-1:0]               used_pages,
     input  counts_t        [CountSources-1:0][NumChips-1:0] chip_counts,
-    input  global_counts_t                                  global_counts
+    input  global_counts_t                                  global_counts,
+
+    // Upset report
+    input  logic tmr_mismatch_units,
+    output logic tmr_mismatch
 );
 
   // Register map
@@ -82,6 +86,7 @@ module gld_regs
   localparam int unsigned StatusCommitPendingBit = 0;
   localparam int unsigned StatusBusyBit = 1;
   localparam int unsigned StatusEpochBit = 2;
+  localparam int unsigned StatusTmrUpsetBit = 3;
   localparam int unsigned StatusLockedLsb = 8;
   localparam int unsigned StatusHealthLsb = 16;
   localparam int unsigned HealthW = $bits(gld_health_e);
@@ -292,15 +297,38 @@ module gld_regs
   localparam int unsigned StagedCountW = $clog2(CamStaged + 1);
   localparam int unsigned SlotW = $clog2(CamStaged);
 
-  cam_load_t                     staging;
-  logic       [StagedCountW-1:0] staged_count;
-  logic       [       SlotW-1:0] staged_slot;
-  cam_entry_t                    cam_view;
-  cam_entry_t                    cam_written;
+  typedef struct packed {
+    logic                    load_valid;
+    logic                    epoch;
+    logic [StagedCountW-1:0] count;
+  } staging_control_t;
 
+  typedef struct packed {
+    logic                 valid;
+    logic [ChipW-1:0]     chip;
+    logic [CamIndexW-1:0] index;
+  } slot_control_t;
+
+  cam_load_t                           staging;
+  staging_control_t                    staging_control;
+  staging_control_t                    staging_control_next;
+  slot_control_t                       slot_control         [CamStaged];
+  slot_control_t                       slot_control_next    [CamStaged];
+  cam_entry_t       [   CamStaged-1:0] staged_entry;
+  logic             [StagedCountW-1:0] staged_count;
+  logic             [       SlotW-1:0] staged_slot;
+  logic                                stage_write;
+  logic                                staging_mismatch;
+  logic             [   CamStaged-1:0] slot_mismatch;
+  cam_entry_t                          cam_view;
+  cam_entry_t                          cam_written;
+
+  assign staged_count = staging_control.count;
   assign staging_full = staged_count == StagedCountW'(CamStaged);
   assign staged_slot = staged_count[SlotW-1:0];
+  assign stage_write = !staging_control.load_valid && write_ok && is_cam;
   assign cam_read_index = cam_index;
+  assign cam_load_valid = staging_control.load_valid;
 
   always_comb begin
     cam_view = cam_read_entry[cam_chip];
@@ -326,67 +354,181 @@ module gld_regs
     cam_written.valid = written_word[CamValidBit];
   end
 
+  // Queue control
+  always_comb begin
+    staging_control_next = staging_control;
+    staging_control_next.load_valid = commit;
+    if (commit) begin
+      staging_control_next.epoch = !epoch;
+    end
+    if (staging_control.load_valid) begin
+      staging_control_next.count = '0;
+    end else if (stage_write) begin
+      staging_control_next.count = staging_control.count + 1'b1;
+    end
+  end
+
+  gld_tmr_reg #(
+      .T(staging_control_t)
+  ) u_tmr_staging (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (staging_control_next),
+      .value   (staging_control),
+      .mismatch(staging_mismatch)
+  );
+
+  // Slot chip, index and valid
+  always_comb begin
+    for (int unsigned slot = 0; slot < CamStaged; slot++) begin
+      slot_control_next[slot] = slot_control[slot];
+      if (staging_control.load_valid) begin
+        slot_control_next[slot].valid = 1'b0;
+      end else if (stage_write && (staged_slot == SlotW'(slot))) begin
+        slot_control_next[slot].valid = 1'b1;
+        slot_control_next[slot].chip  = cam_chip;
+        slot_control_next[slot].index = cam_index;
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < CamStaged; slot++) begin : gen_slot
+    gld_tmr_reg #(
+        .T(slot_control_t)
+    ) u_tmr_slot (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (1'b1),
+        .next    (slot_control_next[slot]),
+        .value   (slot_control[slot]),
+        .mismatch(slot_mismatch[slot])
+    );
+  end
+
+  // Staged entries, payload
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      staged_count <= '0;
-      staging <= '0;
-      cam_load_valid <= 1'b0;
-    end else begin
-      cam_load_valid <= commit;
-      if (commit) begin
-        staging.epoch <= !epoch;
-      end
-      if (cam_load_valid) begin
-        staged_count <= '0;
-        for (int unsigned slot = 0; slot < CamStaged; slot++) begin
-          staging.writes[slot].valid <= 1'b0;
-        end
-      end else if (write_ok && is_cam) begin
-        staged_count <= staged_count + 1'b1;
-        staging.writes[staged_slot].valid <= 1'b1;
-        staging.writes[staged_slot].chip <= cam_chip;
-        staging.writes[staged_slot].index <= cam_index;
-        staging.writes[staged_slot].entry <= cam_written;
-      end
+      staged_entry <= '0;
+    end else if (stage_write) begin
+      staged_entry[staged_slot] <= cam_written;
+    end
+  end
+
+  always_comb begin
+    staging = '0;
+    staging.epoch = staging_control.epoch;
+    for (int unsigned slot = 0; slot < CamStaged; slot++) begin
+      staging.writes[slot].valid = slot_control[slot].valid;
+      staging.writes[slot].chip  = slot_control[slot].chip;
+      staging.writes[slot].index = slot_control[slot].index;
+      staging.writes[slot].entry = staged_entry[slot];
     end
   end
 
   assign cam_load = staging;
 
   // Control register and pulses
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chip_reset <= '0;
-      force_quarantine <= '0;
-      release_request <= '0;
-      counter_clear <= 1'b0;
-      commit_request <= 1'b0;
-    end else begin
-      if (write_ok && is_ctrl) begin
-        chip_reset <= written_word[CtrlChipResetLsb+:NumChips];
-        force_quarantine <= written_word[CtrlForceQuarantineLsb+:NumChips];
-      end
-      release_request <= (write_ok && is_ctrl) ? written_word[CtrlReleaseLsb+:NumChips] : '0;
-      counter_clear   <= write_ok && is_ctrl && written_word[CtrlCounterClear];
-      commit_request  <= commit;
-    end
+  typedef struct packed {
+    logic [NumChips-1:0] chip_reset;
+    logic [NumChips-1:0] force_quarantine;
+  } ctrl_t;
+
+  typedef struct packed {
+    logic [NumChips-1:0] release_request;
+    logic                counter_clear;
+    logic                commit_request;
+  } pulses_t;
+
+  ctrl_t   ctrl;
+  ctrl_t   ctrl_next;
+  pulses_t pulses;
+  pulses_t pulses_next;
+  logic    ctrl_mismatch;
+  logic    pulses_mismatch;
+
+  always_comb begin
+    ctrl_next.chip_reset = written_word[CtrlChipResetLsb+:NumChips];
+    ctrl_next.force_quarantine = written_word[CtrlForceQuarantineLsb+:NumChips];
   end
 
+  gld_tmr_reg #(
+      .T(ctrl_t)
+  ) u_tmr_ctrl (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (write_ok && is_ctrl),
+      .next    (ctrl_next),
+      .value   (ctrl),
+      .mismatch(ctrl_mismatch)
+  );
+
+  always_comb begin
+    pulses_next.release_request = (write_ok && is_ctrl) ? written_word[CtrlReleaseLsb+:NumChips]
+        : '0;
+    pulses_next.counter_clear = write_ok && is_ctrl && written_word[CtrlCounterClear];
+    pulses_next.commit_request = commit;
+  end
+
+  gld_tmr_reg #(
+      .T(pulses_t)
+  ) u_tmr_pulses (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (pulses_next),
+      .value   (pulses),
+      .mismatch(pulses_mismatch)
+  );
+
+  assign chip_reset = ctrl.chip_reset;
+  assign force_quarantine = ctrl.force_quarantine;
+  assign release_request = pulses.release_request;
+  assign counter_clear = pulses.counter_clear;
+  assign commit_request = pulses.commit_request;
+
   // Shadow, banks and the commit
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shadow <= cfg_t'(CfgReset);
-      cfg_now <= cfg_t'(CfgReset);
-      cfg_epoch <= {cfg_t'(CfgReset), cfg_t'(CfgReset)};
-    end else begin
-      if (write_ok && is_cfg) begin
-        shadow <= cfg_written(shadow, paddr, written_word);
-      end
-      if (commit) begin
-        cfg_now <= shadow;
-        cfg_epoch[!epoch] <= shadow;
-      end
-    end
+  logic       shadow_mismatch;
+  logic       now_mismatch;
+  logic [1:0] bank_mismatch;
+
+  gld_tmr_reg #(
+      .T          (cfg_t),
+      .RESET_VALUE(cfg_t'(CfgReset))
+  ) u_tmr_shadow (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (write_ok && is_cfg),
+      .next    (candidate),
+      .value   (shadow),
+      .mismatch(shadow_mismatch)
+  );
+
+  gld_tmr_reg #(
+      .T          (cfg_t),
+      .RESET_VALUE(cfg_t'(CfgReset))
+  ) u_tmr_cfg_now (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (commit),
+      .next    (shadow),
+      .value   (cfg_now),
+      .mismatch(now_mismatch)
+  );
+
+  // The commit fills the bank of the epoch that is not running
+  for (genvar bank = 0; bank < 2; bank++) begin : gen_bank
+    gld_tmr_reg #(
+        .T          (cfg_t),
+        .RESET_VALUE(cfg_t'(CfgReset))
+    ) u_tmr_cfg_epoch (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (commit && (epoch != 1'(bank))),
+        .next    (shadow),
+        .value   (cfg_epoch[bank]),
+        .mismatch(bank_mismatch[bank])
+    );
   end
 
   // We wait two drained cycles because an event moving from the table to the scheduler can be
@@ -394,25 +536,53 @@ module gld_regs
   assign drained = commit_pending && (epoch != commit_epoch) && !old_epoch_open
       && !sched_epoch_busy[commit_epoch];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      commit_pending <= 1'b0;
-      commit_epoch   <= 1'b0;
-      drained_last   <= 1'b0;
-    end else begin
-      drained_last <= drained;
-      if (commit) begin
-        commit_pending <= 1'b1;
-        commit_epoch   <= epoch;
-      end else if (drained && drained_last) begin
-        commit_pending <= 1'b0;
-      end
+  typedef struct packed {
+    logic pending;
+    logic epoch;
+    logic drained_last;
+  } commit_state_t;
+
+  commit_state_t commit_state;
+  commit_state_t commit_state_next;
+  logic          commit_mismatch;
+
+  always_comb begin
+    commit_state_next = commit_state;
+    commit_state_next.drained_last = drained;
+    if (commit) begin
+      commit_state_next.pending = 1'b1;
+      commit_state_next.epoch   = epoch;
+    end else if (drained && drained_last) begin
+      commit_state_next.pending = 1'b0;
     end
   end
+
+  gld_tmr_reg #(
+      .T(commit_state_t)
+  ) u_tmr_commit (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (commit_state_next),
+      .value   (commit_state),
+      .mismatch(commit_mismatch)
+  );
+
+  assign commit_pending = commit_state.pending;
+  assign commit_epoch   = commit_state.epoch;
+  assign drained_last   = commit_state.drained_last;
 
   // Counters
   logic [NumChips-1:0][ChipCounters-1:0][CounterW-1:0] chip_value;
   logic [GlobalCounters-1:0][CounterW-1:0] global_value;
+  global_counts_t counted;
+  logic tmr_upset;
+
+  // The units' upset flags are counted with the global counts
+  always_comb begin
+    counted = global_counts;
+    counted.tmr_correction = tmr_mismatch_units;
+  end
 
   gld_regs_counters #(
       .counts_t       (counts_t),
@@ -422,10 +592,11 @@ module gld_regs
       .clk          (clk),
       .rst_n        (rst_n),
       .chip_counts  (chip_counts),
-      .global_counts(global_counts),
+      .global_counts(counted),
       .clear        (counter_clear),
       .chip_value   (chip_value),
-      .global_value (global_value)
+      .global_value (global_value),
+      .tmr_upset    (tmr_upset)
   );
 
   // Read data
@@ -441,6 +612,7 @@ module gld_regs
       read_word[StatusCommitPendingBit] = commit_pending;
       read_word[StatusBusyBit] = busy;
       read_word[StatusEpochBit] = epoch;
+      read_word[StatusTmrUpsetBit] = tmr_upset;
       read_word[StatusLockedLsb+:NumChips] = link_locked;
       for (int unsigned chip = 0; chip < NumChips; chip++) begin
         read_word[StatusHealthLsb+HealthW*chip+:HealthW] = health[chip];
@@ -469,6 +641,20 @@ module gld_regs
 
   assign prdata  = (access && !pwrite && !error) ? read_word : '0;
   assign pslverr = access && error;
+
+  // Upset report
+  logic any_mismatch;
+
+  assign any_mismatch = ctrl_mismatch || pulses_mismatch || shadow_mismatch || now_mismatch
+      || (bank_mismatch != '0) || commit_mismatch || staging_mismatch || (slot_mismatch != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tmr_mismatch <= 1'b0;
+    end else begin
+      tmr_mismatch <= any_mismatch;
+    end
+  end
 
 `ifndef SYNTHESIS
   apb_enable_with_select_a :

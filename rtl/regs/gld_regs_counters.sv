@@ -2,7 +2,8 @@
 //
 // Each unit reports its increments every cycle. We sum them into a registered step and add the
 // step on the next edge, and a clear drops the increments reported in the cycle of the clear
-// write.
+// write. The upset flag is a global count like the others, and tmr_upset is set with each of
+// its counts until the next clear.
 module gld_regs_counters
   import gld_pkg::*;
 #(
@@ -16,13 +17,15 @@ module gld_regs_counters
     input  global_counts_t                                                      global_counts,
     input  logic                                                                clear,
     output logic           [      NumChips-1:0][ChipCounters-1:0][CounterW-1:0] chip_value,
-    output logic           [GlobalCounters-1:0][    CounterW-1:0]               global_value
+    output logic           [GlobalCounters-1:0][    CounterW-1:0]               global_value,
+    output logic                                                                tmr_upset
 );
 
   localparam int unsigned SourceW = $clog2(CountSources);
   localparam int unsigned StepW = TrailerCountW + SourceW;
   localparam int unsigned LowW = StepW + 1;
   localparam int unsigned HighW = CounterW - LowW;
+  localparam int unsigned TmrCorrectionIndex = GlobalCounters - 1;
 
   typedef logic [ChipCounters-1:0][TrailerCountW-1:0] chip_steps_t;
 
@@ -95,6 +98,7 @@ module gld_regs_counters
     end else begin
       chip_step <= chip_step_sum;
       global_step <= {
+        global_counts.tmr_correction,
         global_counts.monitor_packet,
         global_counts.busy_cycle,
         global_counts.uplink_word,
@@ -123,6 +127,17 @@ module gld_regs_counters
       for (int unsigned counter = 0; counter < GlobalCounters; counter++) begin
         global_value[counter] <= counter_add(global_value[counter], StepW'(global_step[counter]));
       end
+    end
+  end
+
+  // Sticky upset flag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tmr_upset <= 1'b0;
+    end else if (clear) begin
+      tmr_upset <= 1'b0;
+    end else if (global_step[TmrCorrectionIndex]) begin
+      tmr_upset <= 1'b1;
     end
   end
 
@@ -163,6 +178,10 @@ module gld_regs_counters
     global_counter_matches_model_a :
     assert property (@(posedge clk) disable iff (!rst_n) global_value[counter] == model_value);
   end
+
+  tmr_upset_with_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      global_step[TmrCorrectionIndex] && !clear |=> tmr_upset);
 `endif
 
 endmodule

@@ -1,7 +1,8 @@
 // Sync-header block lock
 //
 // While hunting we slip one bit on each invalid sync header until enough valid ones arrive in
-// a row. Once locked, too many invalid headers inside one unlock window drop the lock.
+// a row. Once locked, too many invalid headers inside one unlock window drop the lock. Control
+// state is held in protected registers.
 module gld_block_lock
   import gld_pkg::*;
 (
@@ -17,7 +18,8 @@ module gld_block_lock
     output logic             deliver,
     output logic             locked,
     output logic             lock_lost,
-    output logic             bit_error
+    output logic             bit_error,
+    output logic             tmr_mismatch
 );
 
   localparam int unsigned GoodW = $clog2(LockGoodHeaders);
@@ -26,6 +28,18 @@ module gld_block_lock
   localparam logic [GoodW-1:0] LastGood = GoodW'(LockGoodHeaders - 1);
   localparam logic [WindowW-1:0] LastBlock = WindowW'(UnlockWindow - 1);
   localparam logic [BadW-1:0] LastBad = BadW'(UnlockBadHeaders - 1);
+
+  typedef struct packed {
+    logic locked;
+    logic [GoodW-1:0] good_count;
+    logic [WindowW-1:0] window_count;
+    logic [BadW-1:0] bad_count;
+    logic lock_lost;
+    logic bit_error;
+  } state_t;
+
+  state_t state;
+  state_t state_next;
 
   logic [GoodW-1:0] good_count;
   logic [WindowW-1:0] window_count;
@@ -38,53 +52,60 @@ module gld_block_lock
   assign deliver = raw_valid && locked && header_ok;
   assign lose = raw_valid && locked && !header_ok && (bad_count == LastBad);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      locked <= 1'b0;
-      good_count <= '0;
-      window_count <= '0;
-      bad_count <= '0;
-      lock_lost <= 1'b0;
-      bit_error <= 1'b0;
-    end else if (chip_reset) begin
-      locked <= 1'b0;
-      good_count <= '0;
-      window_count <= '0;
-      bad_count <= '0;
-      lock_lost <= 1'b0;
-      bit_error <= 1'b0;
+  always_comb begin
+    state_next = state;
+    if (chip_reset) begin
+      state_next = '0;
     end else begin
-      lock_lost <= lose;
-      bit_error <= raw_valid && locked && !header_ok;
+      state_next.lock_lost = lose;
+      state_next.bit_error = raw_valid && locked && !header_ok;
 
       // Hunting
       if (raw_valid && !locked) begin
         if (!header_ok) begin
-          good_count <= '0;
+          state_next.good_count = '0;
         end else if (good_count == LastGood) begin
-          locked <= 1'b1;
-          good_count <= '0;
-          window_count <= '0;
-          bad_count <= '0;
+          state_next.locked = 1'b1;
+          state_next.good_count = '0;
+          state_next.window_count = '0;
+          state_next.bad_count = '0;
         end else begin
-          good_count <= good_count + 1'b1;
+          state_next.good_count = good_count + 1'b1;
         end
       end
 
       // Locked, unlock window
       if (raw_valid && locked) begin
         if (lose) begin
-          locked <= 1'b0;
+          state_next.locked = 1'b0;
         end else if (window_count == LastBlock) begin
-          window_count <= '0;
-          bad_count <= '0;
+          state_next.window_count = '0;
+          state_next.bad_count = '0;
         end else begin
-          window_count <= window_count + 1'b1;
-          bad_count <= bad_count + BadW'(!header_ok);
+          state_next.window_count = window_count + 1'b1;
+          state_next.bad_count = bad_count + BadW'(!header_ok);
         end
       end
     end
   end
+
+  gld_tmr_reg #(
+      .T(state_t)
+  ) u_tmr_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (state_next),
+      .value   (state),
+      .mismatch(tmr_mismatch)
+  );
+
+  assign locked = state.locked;
+  assign good_count = state.good_count;
+  assign window_count = state.window_count;
+  assign bad_count = state.bad_count;
+  assign lock_lost = state.lock_lost;
+  assign bit_error = state.bit_error;
 
 `ifndef SYNTHESIS
   // Reference counts

@@ -3,7 +3,8 @@
 // The block decoder keeps the framing state of the chip (no fragment, open fragment, or
 // discarding after a lock loss), runs the fragment CRC and turns each framing and data block
 // into a work order for the record unpacker, which emits the token stream in link order.
-// Bind requests and readbacks leave straight from the decoder.
+// Bind requests and readbacks leave straight from the decoder. Control state is held in protected
+// registers.
 module gld_frag_parser
   import gld_pkg::*;
   import gld_rx_pkg::*;
@@ -30,7 +31,10 @@ module gld_frag_parser
     output token_t     token,
     output logic       readback_valid,
     output readback_t  readback,
-    output counts_t    counts
+    output counts_t    counts,
+
+    // Upset report
+    output logic tmr_mismatch
 );
 
   // Covers a 16-cycle matcher stall
@@ -43,8 +47,29 @@ module gld_frag_parser
     FrameDiscard = 2'd2
   } frame_state_e;
 
+  typedef struct packed {
+    frame_state_e state;
+    logic [TagW-1:0] tag;
+  } frame_t;
+
+  // Counter increments that the parser drives
+  typedef struct packed {
+    logic bit_error;
+    logic data_outside;
+    logic crc_error;
+    logic region_received;
+    logic [TrailerCountW-1:0] regions_truncated;
+    logic [TrailerCountW-1:0] regions_dropped;
+    logic fragment_truncated;
+    logic fragment_lost;
+  } increments_t;
+
+  localparam frame_t FrameReset = '{state: FrameIdle, tag: '0};
+
+  frame_t frame;
+  frame_t frame_next;
   frame_state_e frame_state;
-  frame_state_e frame_next;
+  frame_state_e frame_state_next;
   logic [TagW-1:0] frame_tag;
 
   logic accept;
@@ -86,6 +111,16 @@ module gld_frag_parser
   logic unpack_fragment_truncated;
   logic unpack_fragment_lost;
 
+  increments_t increments;
+  increments_t increments_next;
+
+  logic frame_mismatch;
+  logic cmd_mismatch;
+  logic unpacker_mismatch;
+  logic bind_mismatch;
+  logic readback_mismatch;
+  logic increments_mismatch;
+
   // Block decode
   assign accept = block_valid && locked && !chip_reset && !lock_lost;
   assign block_type = gld_block_type_e'(block.payload[TypeLsb+:BlockTypeW]);
@@ -118,27 +153,27 @@ module gld_frag_parser
 
   // Framing
   always_comb begin
-    frame_next = frame_state;
+    frame_state_next = frame_state;
     cmd_push = 1'b0;
     cmd_in = '0;
     cmd_in.payload = block.payload;
     data_outside = 1'b0;
 
     if (chip_reset) begin
-      frame_next = FrameIdle;
+      frame_state_next = FrameIdle;
       if (frame_state == FrameOpen) begin
         cmd_push = 1'b1;
         cmd_in.kind = CmdClose;
       end
     end else if (lock_lost) begin
       if (frame_state == FrameOpen) begin
-        frame_next = FrameDiscard;
+        frame_state_next = FrameDiscard;
         cmd_push = 1'b1;
         cmd_in.kind = CmdClose;
         cmd_in.lock_loss = 1'b1;
       end
     end else if (is_header) begin
-      frame_next = FrameOpen;
+      frame_state_next = FrameOpen;
       cmd_push = 1'b1;
       cmd_in.kind = CmdHeader;
       cmd_in.close_open = (frame_state == FrameOpen);
@@ -151,7 +186,7 @@ module gld_frag_parser
         data_outside = 1'b1;
       end
     end else if (is_trailer) begin
-      frame_next = FrameIdle;
+      frame_state_next = FrameIdle;
       if (frame_state == FrameOpen) begin
         cmd_push = 1'b1;
         cmd_in.kind = CmdTrailer;
@@ -166,32 +201,45 @@ module gld_frag_parser
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frame_state <= FrameIdle;
-      frame_tag   <= '0;
-    end else begin
-      frame_state <= frame_next;
-      if (is_header) begin
-        frame_tag <= header_tag;
-      end
+  always_comb begin
+    frame_next = frame;
+    frame_next.state = frame_state_next;
+    if (is_header) begin
+      frame_next.tag = header_tag;
     end
   end
 
+  gld_tmr_reg #(
+      .T          (frame_t),
+      .RESET_VALUE(FrameReset)
+  ) u_tmr_frame (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (frame_next),
+      .value   (frame),
+      .mismatch(frame_mismatch)
+  );
+
+  assign frame_state = frame.state;
+  assign frame_tag   = frame.tag;
+
   // Work orders for the unpacker
   gld_fifo #(
-      .T    (gld_rx_cmd_t),
-      .DEPTH(CmdDepth)
+      .T           (gld_rx_cmd_t),
+      .DEPTH       (CmdDepth),
+      .PROTECT_DATA(1'b1)
   ) u_cmd_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (cmd_push),
-      .in_ready (cmd_push_ready),
-      .in_data  (cmd_in),
-      .out_valid(cmd_valid),
-      .out_ready(cmd_ready),
-      .out_data (cmd_out),
-      .count    (cmd_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (cmd_push),
+      .in_ready    (cmd_push_ready),
+      .in_data     (cmd_in),
+      .out_valid   (cmd_valid),
+      .out_ready   (cmd_ready),
+      .out_data    (cmd_out),
+      .count       (cmd_count),
+      .tmr_mismatch(cmd_mismatch)
   );
 
   gld_record_unpacker #(
@@ -209,7 +257,8 @@ module gld_frag_parser
       .regions_truncated (unpack_regions_truncated),
       .regions_dropped   (unpack_regions_dropped),
       .fragment_truncated(unpack_fragment_truncated),
-      .fragment_lost     (unpack_fragment_lost)
+      .fragment_lost     (unpack_fragment_lost),
+      .tmr_mismatch      (unpacker_mismatch)
   );
 
   // Bind requests
@@ -222,48 +271,86 @@ module gld_frag_parser
   end
 
   gld_fifo #(
-      .T    (bind_req_t),
-      .DEPTH(BindDepth)
+      .T           (bind_req_t),
+      .DEPTH       (BindDepth),
+      .PROTECT_DATA(1'b1)
   ) u_bind_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (bind_push),
-      .in_ready (bind_push_ready),
-      .in_data  (bind_in),
-      .out_valid(bind_req_valid),
-      .out_ready(bind_req_ready),
-      .out_data (bind_req),
-      .count    (bind_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (bind_push),
+      .in_ready    (bind_push_ready),
+      .in_data     (bind_in),
+      .out_valid   (bind_req_valid),
+      .out_ready   (bind_req_ready),
+      .out_data    (bind_req),
+      .count       (bind_count),
+      .tmr_mismatch(bind_mismatch)
   );
 
-  // Readbacks
+  // Readbacks, the address and data unprotected
+  gld_tmr_reg #(
+      .T(logic)
+  ) u_tmr_readback_valid (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (is_readback),
+      .value   (readback_valid),
+      .mismatch(readback_mismatch)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      readback_valid <= 1'b0;
       readback <= '0;
-    end else begin
-      readback_valid <= is_readback;
-      if (is_readback) begin
-        readback.address <= block.payload[ReadbackAddrLsb+:ReadbackAddrW];
-        readback.data <= block.payload[ReadbackDataLsb+:ReadbackDataW];
-      end
+    end else if (is_readback) begin
+      readback.address <= block.payload[ReadbackAddrLsb+:ReadbackAddrW];
+      readback.data <= block.payload[ReadbackDataLsb+:ReadbackDataW];
     end
   end
 
   // Counter increments
+  always_comb begin
+    increments_next = '0;
+    increments_next.bit_error = is_unknown;
+    increments_next.data_outside = data_outside;
+    increments_next.crc_error = unpack_crc_error;
+    increments_next.region_received = unpack_region_received;
+    increments_next.regions_truncated = unpack_regions_truncated;
+    increments_next.regions_dropped = unpack_regions_dropped;
+    increments_next.fragment_truncated = unpack_fragment_truncated;
+    increments_next.fragment_lost = unpack_fragment_lost;
+  end
+
+  gld_tmr_reg #(
+      .T(increments_t)
+  ) u_tmr_increments (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (increments_next),
+      .value   (increments),
+      .mismatch(increments_mismatch)
+  );
+
+  always_comb begin
+    counts = '0;
+    counts.bit_error = increments.bit_error;
+    counts.data_outside = increments.data_outside;
+    counts.crc_error = increments.crc_error;
+    counts.region_received = increments.region_received;
+    counts.regions_truncated = increments.regions_truncated;
+    counts.regions_dropped = increments.regions_dropped;
+    counts.fragment_truncated = increments.fragment_truncated;
+    counts.fragment_lost = increments.fragment_lost;
+  end
+
+  // Upset report
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      counts <= '0;
+      tmr_mismatch <= 1'b0;
     end else begin
-      counts <= '0;
-      counts.bit_error <= is_unknown;
-      counts.data_outside <= data_outside;
-      counts.crc_error <= unpack_crc_error;
-      counts.region_received <= unpack_region_received;
-      counts.regions_truncated <= unpack_regions_truncated;
-      counts.regions_dropped <= unpack_regions_dropped;
-      counts.fragment_truncated <= unpack_fragment_truncated;
-      counts.fragment_lost <= unpack_fragment_lost;
+      tmr_mismatch <= frame_mismatch || cmd_mismatch || unpacker_mismatch || bind_mismatch
+          || readback_mismatch || increments_mismatch;
     end
   end
 

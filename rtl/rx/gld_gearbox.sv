@@ -2,7 +2,8 @@
 //
 // Link words are appended behind the bits still held, and a block is taken from the bottom
 // once a block's bits are there. A slip request makes the next block start one bit later,
-// which drops that bit from the stream. Words with link_valid low add nothing.
+// which drops that bit from the stream. Words with link_valid low add nothing. Control state is
+// held in protected registers.
 module gld_gearbox
   import gld_pkg::*;
 (
@@ -16,7 +17,8 @@ module gld_gearbox
     input  logic              link_valid,
     input  logic              slip,
     output logic              raw_valid,
-    output logic [BlockW-1:0] raw_block
+    output logic [BlockW-1:0] raw_block,
+    output logic              tmr_mismatch
 );
 
   // A slip pending at a full block can add one more word before the block is taken
@@ -24,6 +26,15 @@ module gld_gearbox
   localparam int unsigned FillW = $clog2(HoldW + 1);
   localparam logic [FillW-1:0] BlockBits = FillW'(BlockW);
   localparam logic [FillW-1:0] WordBits = FillW'(LinkW);
+
+  typedef struct packed {
+    logic [FillW-1:0] fill;
+    logic slip_pending;
+    logic raw_valid;
+  } control_t;
+
+  control_t control;
+  control_t control_next;
 
   logic [HoldW-1:0] hold;
   logic [FillW-1:0] fill;
@@ -64,26 +75,38 @@ module gld_gearbox
     fill_next = link_valid ? kept_fill + WordBits : kept_fill;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill <= '0;
-      slip_pending <= 1'b0;
-      raw_valid <= 1'b0;
-    end else if (chip_reset) begin
-      fill <= '0;
-      slip_pending <= 1'b0;
-      raw_valid <= 1'b0;
+  // Bit position and block valid
+  always_comb begin
+    control_next = control;
+    if (chip_reset) begin
+      control_next = '0;
     end else begin
-      fill <= fill_next;
-      raw_valid <= take;
+      control_next.fill = fill_next;
+      control_next.raw_valid = take;
       if (slip) begin
-        slip_pending <= 1'b1;
+        control_next.slip_pending = 1'b1;
       end else if (take) begin
-        slip_pending <= 1'b0;
+        control_next.slip_pending = 1'b0;
       end
     end
   end
 
+  gld_tmr_reg #(
+      .T(control_t)
+  ) u_tmr_control (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (control_next),
+      .value   (control),
+      .mismatch(tmr_mismatch)
+  );
+
+  assign fill = control.fill;
+  assign slip_pending = control.slip_pending;
+  assign raw_valid = control.raw_valid;
+
+  // Held bits and the block taken, payload
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold <= '0;

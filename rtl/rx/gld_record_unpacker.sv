@@ -2,6 +2,7 @@
 //
 // Cuts one region record a cycle from the data blocks of a fragment, carrying a record that
 // runs over into the next block. The cycle that ends a block already takes the next work order.
+// Control state is held in protected registers.
 module gld_record_unpacker
   import gld_pkg::*;
   import gld_rx_pkg::*;
@@ -23,7 +24,8 @@ module gld_record_unpacker
     output logic        [TrailerCountW-1:0] regions_truncated,
     output logic        [TrailerCountW-1:0] regions_dropped,
     output logic                            fragment_truncated,
-    output logic                            fragment_lost
+    output logic                            fragment_lost,
+    output logic                            tmr_mismatch
 );
 
   localparam int unsigned TotsW = HitMapW * TotW;
@@ -51,6 +53,45 @@ module gld_record_unpacker
     total = pair_sums[0];
     return total;
   endfunction
+
+  // Buffer fill, fragment state and region counts
+  typedef struct packed {
+    logic [UnpackCountW-1:0] fill;
+    logic running;
+    logic closed_first;
+    logic [TrailerCountW-1:0] received;
+    logic [TrailerCountW-1:0] lost_received;
+  } state_t;
+
+  // Token fields but the region, which is payload. Entry and epoch stay zero until the filter.
+  typedef struct packed {
+    logic valid;
+    gld_token_kind_e kind;
+    logic [TagW-1:0] tag;
+    logic [BcidW-1:0] bcid;
+    logic crc_error;
+    logic truncated;
+  } token_control_t;
+
+  typedef struct packed {
+    logic crc_error;
+    logic region_received;
+    logic [TrailerCountW-1:0] regions_truncated;
+    logic [TrailerCountW-1:0] regions_dropped;
+    logic fragment_truncated;
+    logic fragment_lost;
+  } increments_t;
+
+  state_t state;
+  state_t state_next;
+  token_control_t token_control;
+  token_control_t token_control_next;
+  increments_t increments;
+  increments_t increments_next;
+  gld_region_t token_region;
+  logic state_mismatch;
+  logic token_mismatch;
+  logic increments_mismatch;
 
   // Work buffer
   logic [UnpackW-1:0] work;
@@ -84,7 +125,10 @@ module gld_record_unpacker
   logic [TrailerCountW-1:0] received_next;
   logic [TrailerCountW-1:0] lost_received_next;
   logic token_valid_next;
+  // Entry and epoch are filled in by the filter
+  // verilator lint_off UNUSEDSIGNAL
   token_t token_next;
+  // verilator lint_on UNUSEDSIGNAL
   logic crc_error_next;
   logic [TrailerCountW-1:0] regions_truncated_next;
   logic [TrailerCountW-1:0] regions_dropped_next;
@@ -247,37 +291,106 @@ module gld_record_unpacker
     end
   end
 
+  // Fill and fragment state
+  always_comb begin
+    state_next = '0;
+    state_next.fill = fill_next;
+    state_next.running = running_next;
+    state_next.closed_first = closed_first_next;
+    state_next.received = received_next;
+    state_next.lost_received = lost_received_next;
+  end
+
+  gld_tmr_reg #(
+      .T(state_t)
+  ) u_tmr_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (state_next),
+      .value   (state),
+      .mismatch(state_mismatch)
+  );
+
+  assign fill = state.fill;
+  assign running = state.running;
+  assign closed_first = state.closed_first;
+  assign received = state.received;
+  assign lost_received = state.lost_received;
+
+  // Token
+  always_comb begin
+    token_control_next = '0;
+    token_control_next.valid = token_valid_next;
+    token_control_next.kind = token_next.kind;
+    token_control_next.tag = token_next.tag;
+    token_control_next.bcid = token_next.bcid;
+    token_control_next.crc_error = token_next.crc_error;
+    token_control_next.truncated = token_next.truncated;
+  end
+
+  gld_tmr_reg #(
+      .T(token_control_t)
+  ) u_tmr_token (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (token_control_next),
+      .value   (token_control),
+      .mismatch(token_mismatch)
+  );
+
+  always_comb begin
+    token = '0;
+    token.kind = token_control.kind;
+    token.region = token_region;
+    token.tag = token_control.tag;
+    token.bcid = token_control.bcid;
+    token.crc_error = token_control.crc_error;
+    token.truncated = token_control.truncated;
+  end
+
+  assign token_valid = token_control.valid;
+
+  // Counter increments
+  always_comb begin
+    increments_next = '0;
+    increments_next.crc_error = crc_error_next;
+    increments_next.region_received = emit;
+    increments_next.regions_truncated = regions_truncated_next;
+    increments_next.regions_dropped = regions_dropped_next;
+    increments_next.fragment_truncated = fragment_truncated_next;
+    increments_next.fragment_lost = fragment_lost_next;
+  end
+
+  gld_tmr_reg #(
+      .T(increments_t)
+  ) u_tmr_increments (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (increments_next),
+      .value   (increments),
+      .mismatch(increments_mismatch)
+  );
+
+  assign crc_error = increments.crc_error;
+  assign region_received = increments.region_received;
+  assign regions_truncated = increments.regions_truncated;
+  assign regions_dropped = increments.regions_dropped;
+  assign fragment_truncated = increments.fragment_truncated;
+  assign fragment_lost = increments.fragment_lost;
+
+  assign tmr_mismatch = state_mismatch || token_mismatch || increments_mismatch;
+
+  // Work buffer and region, payload
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       work <= '0;
-      fill <= '0;
-      running <= 1'b0;
-      closed_first <= 1'b0;
-      received <= '0;
-      lost_received <= '0;
-      token_valid <= 1'b0;
-      token <= '0;
-      crc_error <= 1'b0;
-      region_received <= 1'b0;
-      regions_truncated <= '0;
-      regions_dropped <= '0;
-      fragment_truncated <= 1'b0;
-      fragment_lost <= 1'b0;
+      token_region <= '0;
     end else begin
       work <= work_next;
-      fill <= fill_next;
-      running <= running_next;
-      closed_first <= closed_first_next;
-      received <= received_next;
-      lost_received <= lost_received_next;
-      token_valid <= token_valid_next;
-      token <= token_next;
-      crc_error <= crc_error_next;
-      region_received <= emit;
-      regions_truncated <= regions_truncated_next;
-      regions_dropped <= regions_dropped_next;
-      fragment_truncated <= fragment_truncated_next;
-      fragment_lost <= fragment_lost_next;
+      token_region <= token_next.region;
     end
   end
 

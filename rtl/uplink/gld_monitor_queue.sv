@@ -2,7 +2,8 @@
 //
 // Each chip's readbacks wait in a short queue and are dropped and counted when it is full.
 // The queues and the periodic status record share the formatter by round robin, and a status
-// record still waiting only has its contents refreshed at the next period end.
+// record still waiting only has its contents refreshed at the next period end. Control state is
+// held in protected registers.
 module gld_monitor_queue
   import gld_pkg::*;
   import gld_uplink_pkg::*;
@@ -25,7 +26,10 @@ module gld_monitor_queue
     output logic                            packet_valid,
     input  logic                            packet_ready,
     output monitor_t                        packet,
-    output counts_t     [     NumChips-1:0] counts
+    output counts_t     [     NumChips-1:0] counts,
+
+    // Upset report
+    output logic tmr_mismatch
 );
 
   localparam int unsigned Sources = NumChips + 1;
@@ -41,21 +45,23 @@ module gld_monitor_queue
   readback_t [NumChips-1:0]                  queue_head;
   logic      [NumChips-1:0][QueueCountW-1:0] queue_count;
   logic      [NumChips-1:0]                  overflow;
+  logic      [NumChips-1:0]                  queue_mismatch;
 
   for (genvar chip = 0; chip < NumChips; chip++) begin : g_queue
     gld_fifo #(
         .T    (readback_t),
         .DEPTH(QueueDepth)
     ) u_queue (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (readback_valid[chip]),
-        .in_ready (queue_in_ready[chip]),
-        .in_data  (readback[chip]),
-        .out_valid(queue_out_valid[chip]),
-        .out_ready(queue_pop[chip]),
-        .out_data (queue_head[chip]),
-        .count    (queue_count[chip])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in_valid    (readback_valid[chip]),
+        .in_ready    (queue_in_ready[chip]),
+        .in_data     (readback[chip]),
+        .out_valid   (queue_out_valid[chip]),
+        .out_ready   (queue_pop[chip]),
+        .out_data    (queue_head[chip]),
+        .count       (queue_count[chip]),
+        .tmr_mismatch(queue_mismatch[chip])
     );
 
     assign overflow[chip] = readback_valid[chip] && !queue_in_ready[chip];
@@ -68,26 +74,39 @@ module gld_monitor_queue
 
   // Status period
   logic [StatusPeriodW-1:0] status_count;
+  logic [StatusPeriodW-1:0] status_count_next;
   logic                     status_due;
   logic                     status_pending;
+  logic                     status_pending_next;
   logic                     status_taken;
   logic [          UpW-1:0] status_state;
   logic [          UpW-1:0] status_occupancy;
   logic [          UpW-1:0] status_events;
   logic [          UpW-1:0] state_now;
   logic [          UpW-1:0] occupancy_now;
+  logic                     count_mismatch;
+  logic                     pending_mismatch;
 
   assign status_due = (status_period != '0) && (status_count >= status_period - 1'b1);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      status_count <= '0;
-    end else if (status_period == '0 || status_due) begin
-      status_count <= '0;
+  always_comb begin
+    if (status_period == '0 || status_due) begin
+      status_count_next = '0;
     end else begin
-      status_count <= status_count + 1'b1;
+      status_count_next = status_count + 1'b1;
     end
   end
+
+  gld_tmr_reg #(
+      .T(logic [StatusPeriodW-1:0])
+  ) u_tmr_status_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (status_count_next),
+      .value   (status_count),
+      .mismatch(count_mismatch)
+  );
 
   always_comb begin
     state_now = '0;
@@ -102,21 +121,36 @@ module gld_monitor_queue
   end
 
   // Status record refresh
+  always_comb begin
+    status_pending_next = status_pending;
+    if (status_due) begin
+      status_pending_next = 1'b1;
+    end else if (status_taken) begin
+      status_pending_next = 1'b0;
+    end
+  end
+
+  gld_tmr_reg #(
+      .T(logic)
+  ) u_tmr_status_pending (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (status_pending_next),
+      .value   (status_pending),
+      .mismatch(pending_mismatch)
+  );
+
+  // Record contents
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      status_pending <= 1'b0;
       status_state <= '0;
       status_occupancy <= '0;
       status_events <= '0;
-    end else begin
-      if (status_due) begin
-        status_pending <= 1'b1;
-        status_state <= state_now;
-        status_occupancy <= occupancy_now;
-        status_events <= events_sent;
-      end else if (status_taken) begin
-        status_pending <= 1'b0;
-      end
+    end else if (status_due) begin
+      status_state <= state_now;
+      status_occupancy <= occupancy_now;
+      status_events <= events_sent;
     end
   end
 
@@ -126,6 +160,7 @@ module gld_monitor_queue
   logic [SourceW-1:0] grant_index;
   logic               grant_valid;
   logic               take;
+  logic               arbiter_mismatch;
 
   assign request = {status_pending, queue_out_valid};
   assign take = packet_valid && packet_ready;
@@ -133,13 +168,14 @@ module gld_monitor_queue
   gld_rr_arb #(
       .N(Sources)
   ) u_arbiter (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (request),
-      .advance    (take),
-      .grant      (grant),
-      .grant_index(grant_index),
-      .grant_valid(grant_valid)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (request),
+      .advance     (take),
+      .grant       (grant),
+      .grant_index (grant_index),
+      .grant_valid (grant_valid),
+      .tmr_mismatch(arbiter_mismatch)
   );
 
   assign queue_pop = take ? grant[NumChips-1:0] : '0;
@@ -165,6 +201,10 @@ module gld_monitor_queue
       packet.body[1] = chosen_readback.data;
     end
   end
+
+  // Upset report
+  assign tmr_mismatch = (queue_mismatch != '0) || count_mismatch || pending_mismatch ||
+      arbiter_mismatch;
 
 `ifndef SYNTHESIS
   // Source wait bound

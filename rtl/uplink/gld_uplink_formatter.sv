@@ -2,7 +2,7 @@
 //
 // A deficit round robin in words picks the event or the monitoring class between packets,
 // and the first word of the winner is loaded in the same cycle. The CRC takes each word as
-// it enters the output register.
+// it enters the output register. Control state is held in protected registers.
 module gld_uplink_formatter
   import gld_pkg::*;
   import gld_uplink_pkg::*;
@@ -27,7 +27,10 @@ module gld_uplink_formatter
     output logic               event_sent,
     output logic               sent_epoch,
     output logic               uplink_word,
-    output logic               monitor_sent
+    output logic               monitor_sent,
+
+    // Upset report
+    output logic tmr_mismatch
 );
 
   localparam int unsigned DeficitEventW = PacketLengthW + 1;
@@ -53,14 +56,37 @@ module gld_uplink_formatter
   } class_e;
 
   // Packet state
+  typedef struct packed {
+    logic             active;
+    class_e           packet_class;
+    step_e            step;
+    logic [ChipW-1:0] chip;
+    gld_packet_type_e monitor_kind;
+  } packet_t;
+
+  localparam packet_t PacketReset = '{
+      active: 1'b0,
+      packet_class: ClassEvent,
+      step: StepWord1,
+      chip: '0,
+      monitor_kind: PacketReadback
+  };
+
+  packet_t                                          packet;
+  packet_t                                          packet_next;
   logic                                             active;
   class_e                                           packet_class;
   step_e                                            step;
   logic             [           ChipW-1:0]          chip;
   logic             [      FragWordsW-1:0]          remaining;
+  logic             [      FragWordsW-1:0]          remaining_next;
   logic             [   PacketLengthW-1:0]          packet_length;
+  logic             [   PacketLengthW-1:0]          packet_length_next;
   gld_packet_type_e                                 monitor_kind;
   logic             [MonitorBodyWords-1:0][UpW-1:0] monitor_body;
+  logic                                             packet_mismatch;
+  logic                                             remaining_mismatch;
+  logic                                             length_mismatch;
 
   // Output stage
   logic                                             load;
@@ -75,24 +101,39 @@ module gld_uplink_formatter
   assign load = !up_valid || up_ready;
 
   // Class arbiter
-  class_e                       turn;
-  logic   [  DeficitEventW-1:0] deficit_event;
-  logic   [DeficitMonitorW-1:0] deficit_monitor;
-  logic   [  DeficitEventW-1:0] event_size;
-  logic   [DeficitMonitorW-1:0] monitor_size;
-  logic   [  DeficitEventW-1:0] deficit_event_topped;
-  logic   [DeficitMonitorW-1:0] deficit_monitor_topped;
-  logic                         event_fits;
-  logic                         event_fits_topped;
-  logic                         monitor_fits;
-  logic                         pick_valid;
-  class_e                       pick;
-  class_e                       turn_next;
-  logic   [  DeficitEventW-1:0] deficit_event_next;
-  logic   [DeficitMonitorW-1:0] deficit_monitor_next;
-  logic                         charge_next;
-  logic                         charge_event;
-  logic                         start;
+  typedef struct packed {
+    class_e                     turn;
+    logic [DeficitEventW-1:0]   deficit_event;
+    logic [DeficitMonitorW-1:0] deficit_monitor;
+    logic                       charge_event;
+  } arbiter_t;
+
+  arbiter_t                       arbiter;
+  arbiter_t                       arbiter_next;
+  logic                           arbiter_mismatch;
+  class_e                         turn;
+  logic     [  DeficitEventW-1:0] deficit_event;
+  logic     [DeficitMonitorW-1:0] deficit_monitor;
+  logic     [  DeficitEventW-1:0] event_size;
+  logic     [DeficitMonitorW-1:0] monitor_size;
+  logic     [  DeficitEventW-1:0] deficit_event_topped;
+  logic     [DeficitMonitorW-1:0] deficit_monitor_topped;
+  logic                           event_fits;
+  logic                           event_fits_topped;
+  logic                           monitor_fits;
+  logic                           pick_valid;
+  class_e                         pick;
+  class_e                         turn_next;
+  logic     [  DeficitEventW-1:0] deficit_event_next;
+  logic     [DeficitMonitorW-1:0] deficit_monitor_next;
+  logic                           charge_next;
+  logic                           charge_event;
+  logic                           start;
+
+  assign turn = arbiter.turn;
+  assign deficit_event = arbiter.deficit_event;
+  assign deficit_monitor = arbiter.deficit_monitor;
+  assign charge_event = arbiter.charge_event;
 
   assign event_size = DeficitEventW'(job.length);
   assign monitor_size = (monitor.kind == PacketStatus) ? DeficitMonitorW'(StatusPacketWords)
@@ -217,101 +258,141 @@ module gld_uplink_formatter
   assign monitor_take = produce && !active && (pick == ClassMonitor);
 
   // Packet walk
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active <= 1'b0;
-      packet_class <= ClassEvent;
-      step <= StepWord1;
-      chip <= '0;
-      remaining <= '0;
-      packet_length <= '0;
-      monitor_kind <= PacketReadback;
-      turn <= ClassEvent;
-      deficit_monitor <= '0;
-    end else if (produce) begin
+  assign active = packet.active;
+  assign packet_class = packet.packet_class;
+  assign step = packet.step;
+  assign chip = packet.chip;
+  assign monitor_kind = packet.monitor_kind;
+
+  always_comb begin
+    packet_next = packet;
+    remaining_next = remaining;
+    packet_length_next = packet_length;
+    if (produce) begin
       if (!active) begin
-        active <= 1'b1;
-        packet_class <= pick;
-        step <= StepWord1;
-        chip <= '0;
-        turn <= turn_next;
-        deficit_monitor <= deficit_monitor_next;
+        packet_next.active = 1'b1;
+        packet_next.packet_class = pick;
+        packet_next.step = StepWord1;
+        packet_next.chip = '0;
         if (pick == ClassEvent) begin
-          packet_length <= job.length;
+          packet_length_next = job.length;
         end else begin
-          monitor_kind  <= monitor.kind;
-          packet_length <= (monitor.kind == PacketStatus) ? StatusLength : ReadbackLength;
+          packet_next.monitor_kind = monitor.kind;
+          packet_length_next = (monitor.kind == PacketStatus) ? StatusLength : ReadbackLength;
         end
       end else begin
         case (step)
           StepWord1: begin
-            step <= StepWord2;
+            packet_next.step = StepWord2;
           end
           StepWord2: begin
             if (packet_class == ClassEvent) begin
-              step <= StepFragment;
+              packet_next.step = StepFragment;
             end else if (monitor_kind == PacketStatus) begin
-              step <= StepWord3;
+              packet_next.step = StepWord3;
             end else begin
-              step <= StepLength;
+              packet_next.step = StepLength;
             end
           end
           StepWord3: begin
-            step <= StepLength;
+            packet_next.step = StepLength;
           end
           StepFragment: begin
             if (fragment.words != '0) begin
-              step <= StepPayload;
-              remaining <= fragment.words;
+              packet_next.step = StepPayload;
+              remaining_next   = fragment.words;
             end else if (last_chip) begin
-              step <= StepLength;
+              packet_next.step = StepLength;
             end else begin
-              chip <= chip + 1'b1;
+              packet_next.chip = chip + 1'b1;
             end
           end
           StepPayload: begin
-            remaining <= remaining - 1'b1;
+            remaining_next = remaining - 1'b1;
             if (remaining == FragWordsW'(1'b1)) begin
               if (last_chip) begin
-                step <= StepLength;
+                packet_next.step = StepLength;
               end else begin
-                step <= StepFragment;
-                chip <= chip + 1'b1;
+                packet_next.step = StepFragment;
+                packet_next.chip = chip + 1'b1;
               end
             end
           end
           StepLength: begin
-            step <= StepCrc;
+            packet_next.step = StepCrc;
           end
           StepCrc: begin
-            active <= 1'b0;
+            packet_next.active = 1'b0;
           end
           default: begin
-            active <= 1'b0;
+            packet_next.active = 1'b0;
           end
         endcase
       end
     end
   end
 
+  gld_tmr_reg #(
+      .T          (packet_t),
+      .RESET_VALUE(PacketReset)
+  ) u_tmr_packet (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (packet_next),
+      .value   (packet),
+      .mismatch(packet_mismatch)
+  );
+
+  gld_tmr_reg #(
+      .T(logic [PacketLengthW-1:0])
+  ) u_tmr_length (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (packet_length_next),
+      .value   (packet_length),
+      .mismatch(length_mismatch)
+  );
+
+  gld_tmr_reg #(
+      .T(logic [FragWordsW-1:0])
+  ) u_tmr_word_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (remaining_next),
+      .value   (remaining),
+      .mismatch(remaining_mismatch)
+  );
+
   // Event deficit
   // We charge the registered packet length to keep the descriptor answered in the start cycle
   // on the compare path only.
   assign start = produce && !active;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      deficit_event <= '0;
-      charge_event  <= 1'b0;
-    end else begin
-      charge_event <= start && charge_next;
-      if (start) begin
-        deficit_event <= deficit_event_next;
-      end else if (charge_event) begin
-        deficit_event <= deficit_event - DeficitEventW'(packet_length);
-      end
+  always_comb begin
+    arbiter_next = arbiter;
+    arbiter_next.charge_event = start && charge_next;
+    if (start) begin
+      arbiter_next.turn = turn_next;
+      arbiter_next.deficit_monitor = deficit_monitor_next;
+      arbiter_next.deficit_event = deficit_event_next;
+    end else if (charge_event) begin
+      arbiter_next.deficit_event = deficit_event - DeficitEventW'(packet_length);
     end
   end
+
+  gld_tmr_reg #(
+      .T(arbiter_t)
+  ) u_tmr_arbiter (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (arbiter_next),
+      .value   (arbiter),
+      .mismatch(arbiter_mismatch)
+  );
 
   // Monitoring body, taken at the packet start
   always_ff @(posedge clk) begin
@@ -339,29 +420,60 @@ module gld_uplink_formatter
   );
 
   // Output register
+  typedef struct packed {
+    logic   last;
+    class_e word_class;
+    logic   epoch;
+  } tag_t;
+
+  tag_t   word_tag;
+  tag_t   out_tag;
   logic   word_epoch;
   class_e word_class;
+  logic   up_valid_mismatch;
+  logic   up_data_mismatch;
+  logic   tag_mismatch;
 
   assign word_class = active ? packet_class : pick;
   assign word_epoch = job.epoch;
+  assign word_tag   = '{last: word_last, word_class: word_class, epoch: word_epoch};
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      up_valid  <= 1'b0;
-      up_data   <= '0;
-      out_last  <= 1'b0;
-      out_class <= ClassEvent;
-      out_epoch <= 1'b0;
-    end else if (load) begin
-      up_valid <= produce;
-      if (produce) begin
-        up_data   <= word;
-        out_last  <= word_last;
-        out_class <= word_class;
-        out_epoch <= word_epoch;
-      end
-    end
-  end
+  gld_tmr_reg #(
+      .T(logic)
+  ) u_tmr_up_valid (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (load),
+      .next    (produce),
+      .value   (up_valid),
+      .mismatch(up_valid_mismatch)
+  );
+
+  gld_tmr_reg #(
+      .T(logic [UpW-1:0])
+  ) u_tmr_up_data (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (load && produce),
+      .next    (word),
+      .value   (up_data),
+      .mismatch(up_data_mismatch)
+  );
+
+  gld_tmr_reg #(
+      .T(tag_t)
+  ) u_tmr_out_tag (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (load && produce),
+      .next    (word_tag),
+      .value   (out_tag),
+      .mismatch(tag_mismatch)
+  );
+
+  assign out_last  = out_tag.last;
+  assign out_class = out_tag.word_class;
+  assign out_epoch = out_tag.epoch;
 
   // Pulses
   logic sent;
@@ -371,6 +483,10 @@ module gld_uplink_formatter
   assign event_sent = sent && out_last && (out_class == ClassEvent);
   assign monitor_sent = sent && out_last && (out_class == ClassMonitor);
   assign sent_epoch = out_epoch;
+
+  // Upset report
+  assign tmr_mismatch = packet_mismatch || length_mismatch || remaining_mismatch ||
+      arbiter_mismatch || up_valid_mismatch || up_data_mismatch || tag_mismatch;
 
 `ifndef SYNTHESIS
   // Assertions

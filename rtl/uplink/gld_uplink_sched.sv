@@ -2,7 +2,7 @@
 //
 // We read the descriptors of the oldest complete event and queue one buffer read per fragment
 // with payload. A short job queue lets the next event's reads go out while the formatter sends
-// the current one.
+// the current one. Control state is held in protected registers.
 module gld_uplink_sched
   import gld_pkg::*;
   import gld_uplink_pkg::*;
@@ -48,7 +48,10 @@ module gld_uplink_sched
     output logic                          event_sent,
     output logic                          uplink_word,
     output logic                          monitor_packet,
-    output counts_t     [   NumChips-1:0] counts
+    output counts_t     [   NumChips-1:0] counts,
+
+    // Upset report
+    output logic tmr_mismatch
 );
 
   localparam int unsigned JobDepth = 2;
@@ -61,6 +64,7 @@ module gld_uplink_sched
   localparam int unsigned EpochEvents = JobDepth + 1;
   localparam int unsigned EpochCountW = $clog2(EpochEvents + 1);
   localparam int unsigned DescLatency = 2;
+  localparam logic [PacketLengthW-1:0] BaseLength = PacketLengthW'(EventBaseWords);
 
   // Chips to read
   logic [NumChips-1:0] done_mask;
@@ -88,14 +92,22 @@ module gld_uplink_sched
   end
 
   // Descriptor reads in flight, oldest in the last stage
-  logic [  DescLatency-1:0]            lookup_valid;
-  logic [  DescLatency-1:0][ChipW-1:0] lookup_chip;
-  logic                                answer;
-  logic [        ChipW-1:0]            answer_chip;
-  logic [CommandCountW-1:0]            command_count;
-  logic [  CommandCountW:0]            command_claim;
-  logic                                command_room;
-  logic                                issue;
+  typedef struct packed {
+    logic [DescLatency-1:0]            valid;
+    logic [DescLatency-1:0][ChipW-1:0] chip;
+  } lookup_t;
+
+  lookup_t                                lookup;
+  lookup_t                                lookup_next;
+  logic                                   lookup_mismatch;
+  logic    [  DescLatency-1:0]            lookup_valid;
+  logic    [  DescLatency-1:0][ChipW-1:0] lookup_chip;
+  logic                                   answer;
+  logic    [        ChipW-1:0]            answer_chip;
+  logic    [CommandCountW-1:0]            command_count;
+  logic    [  CommandCountW:0]            command_claim;
+  logic                                   command_room;
+  logic                                   issue;
 
   assign answer = lookup_valid[DescLatency-1];
   assign answer_chip = lookup_chip[DescLatency-1];
@@ -119,22 +131,42 @@ module gld_uplink_sched
     desc_req.chip = next_chip;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookup_valid <= '0;
-      lookup_chip  <= '0;
-    end else begin
-      lookup_valid   <= {lookup_valid[DescLatency-2:0], issue};
-      lookup_chip[0] <= next_chip;
-      for (int unsigned stage = 1; stage < DescLatency; stage++) begin
-        lookup_chip[stage] <= lookup_chip[stage-1];
-      end
+  always_comb begin
+    lookup_next.valid   = {lookup.valid[DescLatency-2:0], issue};
+    lookup_next.chip[0] = next_chip;
+    for (int unsigned stage = 1; stage < DescLatency; stage++) begin
+      lookup_next.chip[stage] = lookup.chip[stage-1];
     end
   end
 
+  gld_tmr_reg #(
+      .T(lookup_t)
+  ) u_tmr_lookup (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (lookup_next),
+      .value   (lookup),
+      .mismatch(lookup_mismatch)
+  );
+
+  assign lookup_valid = lookup.valid;
+  assign lookup_chip  = lookup.chip;
+
   // Release handshake
-  logic accept;
-  logic job_in_ready;
+  typedef struct packed {
+    logic [NumChips-1:0] requested;
+    logic [NumChips-1:0] answered;
+  } request_state_t;
+
+  request_state_t request_state;
+  request_state_t request_state_next;
+  logic           request_mismatch;
+  logic           accept;
+  logic           job_in_ready;
+
+  assign requested = request_state.requested;
+  assign answered  = request_state.answered;
 
   always_comb begin
     answered_now = answered;
@@ -146,41 +178,90 @@ module gld_uplink_sched
   assign release_ready = release_valid && (answered_now == done_mask) && job_in_ready;
   assign accept = release_valid && release_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      requested <= '0;
-      answered  <= '0;
-    end else if (accept) begin
-      requested <= '0;
-      answered  <= '0;
+  always_comb begin
+    request_state_next = request_state;
+    if (accept) begin
+      request_state_next = '0;
     end else begin
       if (issue) begin
-        requested[next_chip] <= 1'b1;
+        request_state_next.requested[next_chip] = 1'b1;
       end
-      answered <= answered_now;
+      request_state_next.answered = answered_now;
     end
   end
 
-  // Event descriptors
-  desc_t [     NumChips-1:0] stored;
-  desc_t [     NumChips-1:0] desc_now;
-  logic  [PacketLengthW-1:0] length_sum;
+  gld_tmr_reg #(
+      .T(request_state_t)
+  ) u_tmr_request_state (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (request_state_next),
+      .value   (request_state),
+      .mismatch(request_mismatch)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stored <= '0;
-      length_sum <= PacketLengthW'(EventBaseWords);
-    end else if (accept) begin
-      length_sum <= PacketLengthW'(EventBaseWords);
-    end else if (answer) begin
-      stored[answer_chip] <= desc_rsp;
-      length_sum <= length_sum + PacketLengthW'(desc_rsp.words);
-    end
+  // Event descriptors
+  // The head page is not kept, since only the read command needs it.
+  typedef struct packed {
+    logic [FragWordsW-1:0]   words;
+    logic [FragRegionsW-1:0] regions;
+    logic                    truncated;
+    logic                    crc_error;
+  } descriptor_t;
+
+  descriptor_t [     NumChips-1:0] stored;
+  descriptor_t [     NumChips-1:0] desc_now;
+  descriptor_t                     answered_desc;
+  logic        [     NumChips-1:0] stored_mismatch;
+  logic        [PacketLengthW-1:0] length_sum;
+  logic        [PacketLengthW-1:0] length_sum_next;
+  logic                            length_mismatch;
+
+  always_comb begin
+    answered_desc.words = desc_rsp.words;
+    answered_desc.regions = desc_rsp.regions;
+    answered_desc.truncated = desc_rsp.truncated;
+    answered_desc.crc_error = desc_rsp.crc_error;
+  end
+
+  for (genvar c = 0; c < NumChips; c++) begin : g_stored
+    gld_tmr_reg #(
+        .T(descriptor_t)
+    ) u_tmr_descriptor (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (answer && !accept && answer_chip == ChipW'(c)),
+        .next    (answered_desc),
+        .value   (stored[c]),
+        .mismatch(stored_mismatch[c])
+    );
   end
 
   always_comb begin
+    length_sum_next = length_sum;
+    if (accept) begin
+      length_sum_next = BaseLength;
+    end else if (answer) begin
+      length_sum_next = length_sum + PacketLengthW'(desc_rsp.words);
+    end
+  end
+
+  gld_tmr_reg #(
+      .T          (logic [PacketLengthW-1:0]),
+      .RESET_VALUE(BaseLength)
+  ) u_tmr_length_sum (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (length_sum_next),
+      .value   (length_sum),
+      .mismatch(length_mismatch)
+  );
+
+  always_comb begin
     for (int unsigned c = 0; c < NumChips; c++) begin
-      desc_now[c] = (answer && answer_chip == ChipW'(c)) ? desc_rsp : stored[c];
+      desc_now[c] = (answer && answer_chip == ChipW'(c)) ? answered_desc : stored[c];
     end
   end
 
@@ -213,20 +294,23 @@ module gld_uplink_sched
   logic            [JobCountW-1:0] job_count;
   logic                            job_valid;
   gld_uplink_job_t                 job_head;
+  logic                            job_queue_mismatch;
 
   gld_fifo #(
-      .T    (gld_uplink_job_t),
-      .DEPTH(JobDepth)
+      .T           (gld_uplink_job_t),
+      .DEPTH       (JobDepth),
+      .PROTECT_DATA(1'b1)
   ) u_job_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (accept),
-      .in_ready (job_in_ready),
-      .in_data  (job_in),
-      .out_valid(job_out_valid),
-      .out_ready(job_pop),
-      .out_data (job_out),
-      .count    (job_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (accept),
+      .in_ready    (job_in_ready),
+      .in_data     (job_in),
+      .out_valid   (job_out_valid),
+      .out_ready   (job_pop),
+      .out_data    (job_out),
+      .count       (job_count),
+      .tmr_mismatch(job_queue_mismatch)
   );
 
   // An empty queue passes the job through in its accept cycle
@@ -237,6 +321,7 @@ module gld_uplink_sched
   logic      command_push;
   logic      command_in_ready;
   read_cmd_t command_in;
+  logic      command_queue_mismatch;
 
   assign command_push = answer && (desc_rsp.words != '0);
 
@@ -247,18 +332,20 @@ module gld_uplink_sched
   end
 
   gld_fifo #(
-      .T    (read_cmd_t),
-      .DEPTH(CommandDepth)
+      .T           (read_cmd_t),
+      .DEPTH       (CommandDepth),
+      .PROTECT_DATA(1'b1)
   ) u_command_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (command_push),
-      .in_ready (command_in_ready),
-      .in_data  (command_in),
-      .out_valid(read_cmd_valid),
-      .out_ready(read_cmd_ready),
-      .out_data (read_cmd),
-      .count    (command_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (command_push),
+      .in_ready    (command_in_ready),
+      .in_data     (command_in),
+      .out_valid   (read_cmd_valid),
+      .out_ready   (read_cmd_ready),
+      .out_data    (read_cmd),
+      .count       (command_count),
+      .tmr_mismatch(command_queue_mismatch)
   );
 
   // Payload queue
@@ -266,20 +353,22 @@ module gld_uplink_sched
   logic                  payload_pop;
   logic [       UpW-1:0] payload;
   logic [ReadCountW-1:0] payload_count;
+  logic                  payload_queue_mismatch;
 
   gld_fifo #(
       .T    (logic [UpW-1:0]),
       .DEPTH(ReadDepth)
   ) u_payload_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (read_valid),
-      .in_ready (read_ready),
-      .in_data  (read_data),
-      .out_valid(payload_valid),
-      .out_ready(payload_pop),
-      .out_data (payload),
-      .count    (payload_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (read_valid),
+      .in_ready    (read_ready),
+      .in_data     (read_data),
+      .out_valid   (payload_valid),
+      .out_ready   (payload_pop),
+      .out_data    (payload),
+      .count       (payload_count),
+      .tmr_mismatch(payload_queue_mismatch)
   );
 
   // Monitoring class
@@ -287,6 +376,7 @@ module gld_uplink_sched
   logic                               monitor_take;
   gld_monitor_packet_t                monitor;
   logic                [CounterW-1:0] events_sent;
+  logic                               monitor_mismatch;
 
   gld_monitor_queue #(
       .readback_t(readback_t),
@@ -307,11 +397,13 @@ module gld_uplink_sched
       .packet_valid  (monitor_valid),
       .packet_ready  (monitor_take),
       .packet        (monitor),
-      .counts        (counts)
+      .counts        (counts),
+      .tmr_mismatch  (monitor_mismatch)
   );
 
   // Formatter
   logic sent_epoch;
+  logic formatter_mismatch;
 
   gld_uplink_formatter #(
       .job_t    (gld_uplink_job_t),
@@ -334,10 +426,11 @@ module gld_uplink_sched
       .event_sent   (event_sent),
       .sent_epoch   (sent_epoch),
       .uplink_word  (uplink_word),
-      .monitor_sent (monitor_packet)
+      .monitor_sent (monitor_packet),
+      .tmr_mismatch (formatter_mismatch)
   );
 
-  // Events sent
+  // Events sent, a statistic
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       events_sent <= '0;
@@ -348,23 +441,35 @@ module gld_uplink_sched
 
   // Events per epoch in flight
   logic [Epochs-1:0][EpochCountW-1:0] epoch_count;
+  logic [Epochs-1:0]                  epoch_mismatch;
 
   for (genvar e = 0; e < Epochs; e++) begin : g_epoch
-    logic epoch_in;
-    logic epoch_out;
+    logic                   epoch_in;
+    logic                   epoch_out;
+    logic [EpochCountW-1:0] count_next;
 
     assign epoch_in  = accept && (release_event.epoch == e[0]);
     assign epoch_out = event_sent && (sent_epoch == e[0]);
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        epoch_count[e] <= '0;
-      end else if (epoch_in && !epoch_out) begin
-        epoch_count[e] <= epoch_count[e] + 1'b1;
+    always_comb begin
+      count_next = epoch_count[e];
+      if (epoch_in && !epoch_out) begin
+        count_next = epoch_count[e] + 1'b1;
       end else if (epoch_out && !epoch_in) begin
-        epoch_count[e] <= epoch_count[e] - 1'b1;
+        count_next = epoch_count[e] - 1'b1;
       end
     end
+
+    gld_tmr_reg #(
+        .T(logic [EpochCountW-1:0])
+    ) u_tmr_epoch_count (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (1'b1),
+        .next    (count_next),
+        .value   (epoch_count[e]),
+        .mismatch(epoch_mismatch[e])
+    );
 
     assign epoch_busy[e] = (epoch_count[e] != '0);
 
@@ -376,6 +481,21 @@ module gld_uplink_sched
     epoch_out_counted_a :
     assert property (@(posedge clk) disable iff (!rst_n) epoch_out |-> epoch_count[e] != '0);
 `endif
+  end
+
+  // Upset report
+  logic mismatch_any;
+
+  assign mismatch_any = lookup_mismatch || request_mismatch || (stored_mismatch != '0) ||
+      length_mismatch || job_queue_mismatch || command_queue_mismatch ||
+      payload_queue_mismatch || monitor_mismatch || formatter_mismatch || (epoch_mismatch != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tmr_mismatch <= 1'b0;
+    end else begin
+      tmr_mismatch <= mismatch_any;
+    end
   end
 
 `ifndef SYNTHESIS

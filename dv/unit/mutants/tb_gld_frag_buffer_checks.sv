@@ -200,6 +200,7 @@ module tb_gld_frag_buffer_checks;
     end
 
     // Refill below the cost: the limit must bite, or the check above proves nothing
+    @(negedge clk);
     cfg_now.credit_rate = CreditRateW'(RecordCost / 2);
     send_fragment(2, cut);
     $display("credit: rate %0d, cost %0d, %0d of %0d records cut", cfg_now.credit_rate, RecordCost,

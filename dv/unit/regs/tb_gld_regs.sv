@@ -12,10 +12,13 @@ module tb_gld_regs;
   localparam logic [11:0] AddrOccupancy = 12'h00C;
   localparam logic [11:0] AddrCfgFirst = 12'h010;
   localparam logic [11:0] AddrGlobal = 12'h080;
+  localparam logic [11:0] AddrTmrCorrections = 12'h098;
   localparam logic [11:0] AddrChip = 12'h100;
   localparam logic [11:0] AddrCam = 12'h400;
   localparam logic [11:0] AddrCamEnd = 12'h800;
   localparam logic [31:0] CamFields = 32'h80FF_7FFF;
+  localparam int unsigned TmrCounter = 6;
+  localparam int unsigned StatusTmrUpsetBit = 3;
 
   localparam logic [31:0] CfgMask[CfgRegs] = '{
       32'h0000_FFFF,
@@ -46,7 +49,7 @@ module tb_gld_regs;
       12'h013,
       12'h034,
       12'h07C,
-      12'h098,
+      12'h09C,
       12'h0FC,
       12'h148,
       12'h17C,
@@ -60,7 +63,7 @@ module tb_gld_regs;
   };
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   int unsigned cycle = 0;
   int unsigned max_cycles;
   int unsigned errors = 0;
@@ -106,6 +109,8 @@ module tb_gld_regs;
   logic               [  PageCountW-1:0]               used_pages = '0;
   gld_chip_counts_t   [CountSources-1:0][NumChips-1:0] chip_counts = '0;
   gld_global_counts_t                                  global_counts = '0;
+  logic                                                tmr_mismatch_units = 1'b0;
+  logic                                                tmr_mismatch;
 
   gld_regs #(
       .cfg_t          (gld_cfg_t),
@@ -115,38 +120,40 @@ module tb_gld_regs;
       .cam_load_t     (gld_cam_load_t),
       .CountSources   (CountSources)
   ) u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .psel            (psel),
-      .penable         (penable),
-      .pwrite          (pwrite),
-      .paddr           (paddr),
-      .pwdata          (pwdata),
-      .pstrb           (pstrb),
-      .prdata          (prdata),
-      .pready          (pready),
-      .pslverr         (pslverr),
-      .cfg_epoch       (cfg_epoch),
-      .cfg_now         (cfg_now),
-      .commit_request  (commit_request),
-      .commit_pending  (commit_pending),
-      .cam_read_index  (cam_read_index),
-      .cam_read_entry  (cam_read_entry),
-      .cam_load_valid  (cam_load_valid),
-      .cam_load        (cam_load),
-      .epoch           (epoch),
-      .old_epoch_open  (old_epoch_open),
-      .sched_epoch_busy(sched_epoch_busy),
-      .chip_reset      (chip_reset),
-      .force_quarantine(force_quarantine),
-      .release_request (release_request),
-      .busy            (busy),
-      .link_locked     (link_locked),
-      .health          (health),
-      .open_entries    (open_entries),
-      .used_pages      (used_pages),
-      .chip_counts     (chip_counts),
-      .global_counts   (global_counts)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .cfg_epoch         (cfg_epoch),
+      .cfg_now           (cfg_now),
+      .commit_request    (commit_request),
+      .commit_pending    (commit_pending),
+      .cam_read_index    (cam_read_index),
+      .cam_read_entry    (cam_read_entry),
+      .cam_load_valid    (cam_load_valid),
+      .cam_load          (cam_load),
+      .epoch             (epoch),
+      .old_epoch_open    (old_epoch_open),
+      .sched_epoch_busy  (sched_epoch_busy),
+      .chip_reset        (chip_reset),
+      .force_quarantine  (force_quarantine),
+      .release_request   (release_request),
+      .busy              (busy),
+      .link_locked       (link_locked),
+      .health            (health),
+      .open_entries      (open_entries),
+      .used_pages        (used_pages),
+      .chip_counts       (chip_counts),
+      .global_counts     (global_counts),
+      .tmr_mismatch_units(tmr_mismatch_units),
+      .tmr_mismatch      (tmr_mismatch)
   );
 
   // Model state
@@ -158,6 +165,7 @@ module tb_gld_regs;
   logic pending_epoch;
   logic drained_last;
   logic clear_step;
+  logic tmr_upset;
   logic [31:0] chip_model[NumChips][ChipCounters];
   logic [31:0] global_model[GlobalCounters];
   longint unsigned chip_step[NumChips][ChipCounters];
@@ -196,6 +204,10 @@ module tb_gld_regs;
   int unsigned cam_loads_empty = 0;
   int unsigned cam_reads_staged = 0;
   int unsigned cam_reads_loaded = 0;
+  int unsigned tmr_counts = 0;
+  int unsigned tmr_reads_set = 0;
+  int unsigned own_flag_cycles = 0;
+  int unsigned own_flips = 0;
 
   function automatic int cfg_index(logic [11:0] address);
     if (address[1:0] == 2'b00 && address >= AddrCfgFirst &&
@@ -265,7 +277,8 @@ module tb_gld_regs;
       2: return counts.event_sent;
       3: return counts.uplink_word;
       4: return counts.busy_cycle;
-      default: return counts.monitor_packet;
+      5: return counts.monitor_packet;
+      default: return 1'b0;
     endcase
   endfunction
 
@@ -307,7 +320,7 @@ module tb_gld_regs;
         error = 1'b1;
       end
     end else if (paddr == AddrStatus) begin
-      read_value = {8'h00, health, 4'h0, link_locked, 5'h00, epoch, busy, pending};
+      read_value = {8'h00, health, 4'h0, link_locked, 4'h0, tmr_upset, epoch, busy, pending};
     end else if (paddr == AddrOccupancy) begin
       read_value = {6'h00, used_pages, 9'h000, open_entries};
     end else if (index >= 0) begin
@@ -318,6 +331,7 @@ module tb_gld_regs;
       end
     end else if (paddr >= AddrGlobal && paddr < AddrGlobal + 12'(4 * GlobalCounters)) begin
       read_value = global_model[(paddr-AddrGlobal)>>2];
+      tmr_reads_set += (paddr == AddrTmrCorrections && read_value != '0);
     end else if (paddr >= AddrChip && paddr < 12'h300 && paddr[6:2] < 5'(ChipCounters)) begin
       read_value = chip_model[(paddr-AddrChip)>>7][paddr[6:2]];
       counter_reads++;
@@ -369,6 +383,7 @@ module tb_gld_regs;
       pending_epoch = 1'b0;
       drained_last = 1'b0;
       clear_step = 1'b0;
+      tmr_upset = 1'b0;
       release_expected = '0;
       foreach (chip_model[c, n]) begin
         chip_model[c][n] = '0;
@@ -535,10 +550,14 @@ module tb_gld_regs;
           chip_step[c][n] += chip_field(chip_counts[s][c], n);
         end
       end
+      // The upset flags come in on their own port, and the field of the counts is ignored
+      tmr_upset = !clear_step && (tmr_upset || global_step[TmrCounter] != 0);
+      tmr_counts += (!clear_step && global_step[TmrCounter] != 0);
       foreach (global_model[n]) begin
         global_model[n] = clear_step ? '0 : global_model[n] + 32'(global_step[n]);
         global_step[n]  = global_field(global_counts, n);
       end
+      global_step[TmrCounter] = longint'(tmr_mismatch_units);
       clear_step = clear_now;
     end
   end
@@ -598,6 +617,7 @@ module tb_gld_regs;
   end
 
   // Status inputs and counter sources
+  int unsigned upset_cycles = 0;
   bit count_traffic = 1'b0;
   bit big_steps = 1'b0;
   bit every_source = 1'b0;
@@ -620,10 +640,26 @@ module tb_gld_regs;
           end
         end
       end
-      global_counts = 6'($urandom());
+      global_counts = $bits(gld_global_counts_t)'($urandom());
       if (every_source) begin
         global_counts = '1;
       end
+    end
+
+    // Upset flags from the units, at random with traffic or as the directed test asks
+    tmr_mismatch_units = 1'b0;
+    if (upset_cycles != 0) begin
+      tmr_mismatch_units = 1'b1;
+      upset_cycles--;
+    end else if (count_traffic) begin
+      tmr_mismatch_units = every_source || ($urandom_range(7) == 0);
+    end
+  end
+
+  // The registers' own flag is high one cycle for each flipped copy
+  always @(posedge clk) begin
+    if (rst_n && tmr_mismatch !== 1'b0) begin
+      own_flag_cycles++;
     end
   end
 
@@ -735,6 +771,7 @@ module tb_gld_regs;
     write_reg(AddrStatus, 32'hFFFF_FFFF);
     write_reg(AddrOccupancy, 32'h1);
     write_reg(AddrGlobal, 32'h5);
+    write_reg(AddrTmrCorrections, 32'h5);
     write_reg(AddrChip + 12'h084, 32'h5);
     // Illegal values, also made by strobes
     write_reg(AddrCfgFirst, 32'h0000_0000);
@@ -821,6 +858,89 @@ module tb_gld_regs;
     end
   endtask
 
+  // A read whose data the caller checks against a fixed value
+  task automatic read_value(input logic [11:0] address, output logic [31:0] data);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = address;
+    pstrb = 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    #1ns;
+    data = prdata;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic expect_value(input logic [11:0] address, input logic [31:0] mask,
+                              input logic [31:0] value, input string what);
+    logic [31:0] data;
+    read_value(address, data);
+    if ((data & mask) !== value) begin
+      $error("%s: 0x%03h reads %h under mask %h, expected %h", what, address, data, mask, value);
+      errors++;
+    end
+  endtask
+
+  // TMR_CORRECTIONS counts the cycles with a unit's flag high, STATUS.TMR_UPSET follows it, and
+  // the counter clear clears both
+  task automatic upset_counting();
+    localparam logic [31:0] UpsetMask = 32'(1) << StatusTmrUpsetBit;
+    write_reg(AddrCtrl, 32'h0000_0002);
+    expect_value(AddrTmrCorrections, '1, 32'd0, "after a clear");
+    expect_value(AddrStatus, UpsetMask, 32'd0, "after a clear");
+    repeat (5) begin
+      upset_cycles = 1;
+      repeat (4) @(negedge clk);
+    end
+    upset_cycles = 7;
+    repeat (10) @(negedge clk);
+    expect_value(AddrTmrCorrections, '1, 32'd12, "five single cycles and a run of seven");
+    expect_value(AddrStatus, UpsetMask, UpsetMask, "after counts");
+    write_reg(AddrCtrl, 32'h0000_0002);
+    expect_value(AddrTmrCorrections, '1, 32'd0, "cleared");
+    expect_value(AddrStatus, UpsetMask, 32'd0, "cleared");
+    upset_cycles = 1;
+    repeat (4) @(negedge clk);
+    expect_value(AddrTmrCorrections, '1, 32'd1, "one cycle after the clear");
+    expect_value(AddrStatus, UpsetMask, UpsetMask, "one cycle after the clear");
+  endtask
+
+  // One copy of CTRL flipped: the outputs hold, the copy is repaired on the next edge and the
+  // registers' own flag is high for one cycle after it
+  task automatic own_flag_flip();
+    logic [2*NumChips-1:0] copy_bits;
+    logic [  NumChips-1:0] reset_before;
+    @(negedge clk);
+    reset_before = chip_reset;
+    copy_bits = u_dut.u_tmr_ctrl.copies[1];
+    copy_bits[2*NumChips-1] = !copy_bits[2*NumChips-1];
+    u_dut.u_tmr_ctrl.copies[1] <= copy_bits;
+    own_flips++;
+    #1ns;
+    if (u_dut.u_tmr_ctrl.mismatch !== 1'b1 || chip_reset !== reset_before) begin
+      $error("flipped CTRL copy: mismatch %b, chip_reset %b, expected 1 and %b",
+             u_dut.u_tmr_ctrl.mismatch, chip_reset, reset_before);
+      errors++;
+    end
+    @(posedge clk);
+    #1ns;
+    if (tmr_mismatch !== 1'b1 || u_dut.u_tmr_ctrl.mismatch !== 1'b0) begin
+      $error("flipped CTRL copy: tmr_mismatch %b and copy mismatch %b after the edge",
+             tmr_mismatch, u_dut.u_tmr_ctrl.mismatch);
+      errors++;
+    end
+    @(posedge clk);
+    #1ns;
+    if (tmr_mismatch !== 1'b0) begin
+      $error("flipped CTRL copy: tmr_mismatch still high two edges later");
+      errors++;
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
       max_cycles = 200000;
@@ -880,6 +1000,13 @@ module tb_gld_regs;
       cam_sequence();
     end
 
+    // Upset counter and the registers' own flag
+    upset_counting();
+    write_reg(AddrCtrl, 32'h0000_0500);
+    own_flag_flip();
+    write_reg(AddrCtrl, 32'h0000_0000);
+    own_flag_flip();
+
     // Counters with reads between increments from every source
     count_traffic = 1'b1;
     random_accesses(300);
@@ -910,10 +1037,18 @@ module tb_gld_regs;
     $display("CAM writes %0d refused %0d, loads %0d (%0d empty), reads through staging %0d",
              cam_writes, cam_refused, cam_loads, cam_loads_empty, cam_reads_staged);
     $display("CAM reads of loaded entries %0d", cam_reads_loaded);
+    $display("upset flag cycles counted %0d, nonzero TMR_CORRECTIONS reads %0d", tmr_counts,
+             tmr_reads_set);
+    $display("CTRL copies flipped %0d, cycles with the registers' own flag %0d", own_flips,
+             own_flag_cycles);
+    if (own_flag_cycles != own_flips) begin
+      $error("tmr_mismatch high in %0d cycles for %0d flipped copies", own_flag_cycles, own_flips);
+      errors++;
+    end
     if (illegal_writes < 8 || commits < 12 || commits_refused < 8 || pending_clears < 10 ||
         clears < 5 || counter_reads < 1000 || counter_wraps == 0 || first_cycle_accesses == 0 ||
         cam_refused < 6 || cam_loads < 12 || cam_loads_empty == 0 || cam_reads_staged < 12 ||
-        cam_reads_loaded < 12) begin
+        cam_reads_loaded < 12 || tmr_counts < 100 || tmr_reads_set < 10 || own_flips < 2) begin
       $error("a planned case never ran");
       errors++;
     end

@@ -3,7 +3,7 @@ module tb_gld_trigger_throttle;
   import gld_pkg::*;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   int unsigned cycle = 0;
   int unsigned max_cycles;
   int unsigned errors = 0;
@@ -22,6 +22,7 @@ module tb_gld_trigger_throttle;
   logic     [ PageCountW-1:0] used_pages = '0;
   logic     [EntryCountW-1:0] open_entries = '0;
   logic                       busy;
+  logic                       tmr_mismatch;
 
   gld_trigger_throttle #(
       .cfg_t(gld_cfg_t)
@@ -31,7 +32,8 @@ module tb_gld_trigger_throttle;
       .cfg_now     (cfg_now),
       .used_pages  (used_pages),
       .open_entries(open_entries),
-      .busy        (busy)
+      .busy        (busy),
+      .tmr_mismatch(tmr_mismatch)
   );
 
   // Model: rise on the edge after a high mark is reached, fall on the edge after both are at
@@ -40,6 +42,15 @@ module tb_gld_trigger_throttle;
   int unsigned rises = 0;
   int unsigned falls = 0;
   int unsigned checks = 0;
+  int unsigned flips = 0;
+  int unsigned flag_cycles = 0;
+
+  // The throttle's flag is high one cycle for each flipped copy
+  always @(posedge clk) begin
+    if (rst_n && tmr_mismatch !== 1'b0) begin
+      flag_cycles++;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,6 +121,46 @@ module tb_gld_trigger_throttle;
     expect_busy(1'b0, "both at low");
   endtask
 
+  // One copy of busy flipped while the marks hold it: busy holds, and the copy is repaired on
+  // the next edge
+  task automatic flip_busy_copy(input int unsigned copy);
+    logic held;
+    @(negedge clk);
+    held = busy;
+    u_dut.u_tmr_busy.copies[copy] <= !u_dut.u_tmr_busy.copies[copy];
+    flips++;
+    #1ns;
+    if (busy !== held || u_dut.u_tmr_busy.mismatch !== 1'b1) begin
+      $error("flipped busy copy %0d: busy %b mismatch %b, expected %b and 1", copy, busy,
+             u_dut.u_tmr_busy.mismatch, held);
+      errors++;
+    end
+    @(posedge clk);
+    #1ns;
+    if (tmr_mismatch !== 1'b1 || u_dut.u_tmr_busy.mismatch !== 1'b0) begin
+      $error("flipped busy copy %0d: tmr_mismatch %b and copy mismatch %b after the edge", copy,
+             tmr_mismatch, u_dut.u_tmr_busy.mismatch);
+      errors++;
+    end
+  endtask
+
+  // Occupancy between the marks, so that busy holds either value
+  task automatic upset_busy();
+    set_occupancy(cfg_now.busy_pages_high, 0);
+    expect_busy(1'b1, "pages at high before the flips");
+    set_occupancy(cfg_now.busy_pages_low + 1, 0);
+    for (int unsigned copy = 0; copy < 3; copy++) begin
+      flip_busy_copy(copy);
+    end
+    set_occupancy(cfg_now.busy_pages_low, 0);
+    expect_busy(1'b0, "pages at low before the flips");
+    set_occupancy(cfg_now.busy_pages_low + 1, 0);
+    for (int unsigned copy = 0; copy < 3; copy++) begin
+      flip_busy_copy(copy);
+    end
+    expect_busy(1'b0, "after the flips");
+  endtask
+
   initial begin
     if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
       max_cycles = 50000;
@@ -125,6 +176,7 @@ module tb_gld_trigger_throttle;
     // Reset marks, then random legal marks with gaps of at least two
     walk_pages();
     walk_entries();
+    upset_busy();
     repeat (40) begin
       @(negedge clk);
       cfg_now.busy_pages_high = PageCountW'($urandom_range(Pages, 3));
@@ -158,7 +210,12 @@ module tb_gld_trigger_throttle;
     end
 
     $display("checks %0d, rises %0d, falls %0d", checks, rises, falls);
-    if (rises < 100 || falls < 100) begin
+    $display("busy copies flipped %0d, cycles with the throttle's flag %0d", flips, flag_cycles);
+    if (flag_cycles != flips) begin
+      $error("tmr_mismatch high in %0d cycles for %0d flipped copies", flag_cycles, flips);
+      errors++;
+    end
+    if (rises < 100 || falls < 100 || flips != 6) begin
       $error("a planned case never ran");
       errors++;
     end

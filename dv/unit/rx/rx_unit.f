@@ -1,5 +1,6 @@
 // Receive path units and their testbenches
 rtl/gld_pkg.sv
+rtl/common/gld_tmr_reg.sv
 rtl/common/gld_fifo.sv
 rtl/common/gld_crc32.sv
 -f rtl/rx/rx.f
