@@ -445,7 +445,7 @@ int gm_apb_read(int address, int *value, int *error) {
   if (a == REG_STATUS || a == REG_OCCUPANCY) return 0;
   int index = config_index(a);
   if (index >= 0) { *value = (int)*config_slot(index); return 1; }
-  if (a >= 0x080 && a <= 0x094) return 0;
+  if (a >= 0x080 && a <= 0x098) return 0;
   if (a >= 0x100 && a < 0x300) {
     int n = ((a - 0x100) & 0x7F) >> 2;
     if (n < NUM_CHIP_COUNTERS) return 0;

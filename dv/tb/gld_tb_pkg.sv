@@ -69,6 +69,7 @@ package gld_tb_pkg;
   localparam int RegUplinkWords = 'h08C;
   localparam int RegBusyCycles = 'h090;
   localparam int RegMonitorPackets = 'h094;
+  localparam int RegTmrCorrections = 'h098;
   localparam int RegChipCounters = 'h100;
   localparam int RegCam = 'h400;
   localparam int NumChipCounters = 18;

@@ -1,5 +1,31 @@
 // Tests of the top-level testbench, chosen by +test=NAME
 
+// Directed upset cases. Each pattern is a glob (* and ?) or a substring of
+// the instance path of the gld_tmr_reg to flip, for example
+// "tb.dut.u_uplink.*u_word*". The optional occupancy pattern names registers
+// of which at least one must be nonzero at the flip, such as a FIFO count.
+typedef struct {
+  string name;
+  string pattern;
+  string occupancy;
+} upset_case_t;
+
+// Fields of queued done requests and bind answers
+upset_case_t upset_queued_cases[$] = '{
+  '{"done request entry", "u_writer.u_tmr_frag_entry", ""},
+  '{"done request page", "u_writer.u_tmr_done_request", ""},
+  '{"bind answer entry", "u_matcher.g_bind_rsp", ""},
+  '{"queued bind answer", "u_filter.u_answer_fifo.gen_protected_storage", ""}
+};
+
+// Uplink output stage and formatter, flipped while a word is held
+upset_case_t upset_output_cases[$] = '{
+  '{"up_valid", "u_formatter.u_tmr_up_valid", ""},
+  '{"up_data register", "u_formatter.u_tmr_up_data", ""},
+  '{"formatter length counter", "u_formatter.u_tmr_length", ""},
+  '{"formatter word counter", "u_formatter.u_tmr_word_count", ""}
+};
+
 // Settings
 task automatic set_strict(bit strict);
   for (int c = 0; c < NumChips; c++) gm_strict_truncation(c, strict);
@@ -1181,6 +1207,209 @@ task automatic test_readback_flood();
   check_counters();
 endtask
 
+// Upsets. The random ones run an existing test with upsets from the end of
+// bring_up on, and every upset test checks TMR_CORRECTIONS at its end.
+function automatic int upset_cases_named(upset_case_t cases[$], string group);
+  int named = 0;
+  foreach (cases[k]) begin
+    if (cases[k].pattern == "") tb_error($sformatf("%s: no path pattern for the case \"%s\"", group, cases[k].name));
+    else named++;
+  end
+  if (cases.size() == 0) tb_error($sformatf("%s: no case listed", group));
+  return named;
+endfunction
+
+// Whether any register that the pattern matches is nonzero, probed clear of the edge
+task automatic upset_occupied(string pattern, output bit occupied);
+  gld_upset_target found[$];
+  upset_find(pattern, found);
+  occupied = 0;
+  if (found.size() == 0) begin
+    tb_error($sformatf("upset occupancy pattern \"%s\" matches no protected register", pattern));
+    return;
+  end
+  #0.2;
+  foreach (found[i]) found[i].probe();
+  #0.01;
+  foreach (found[i]) if (found[i].nonzero) occupied = 1;
+endtask
+
+// Fields of queued done requests and bind answers, flipped with the uplink
+// stalling so that requests queue up
+task automatic upset_queued_fields();
+  int flips[string], occupied[string];
+  if (upset_cases_named(upset_queued_cases, "queued fields") == 0) return;
+  serializer.mode = ReadyStalls;
+  trig.start(400);
+  for (int round = 0; round < 12; round++) begin
+    foreach (upset_queued_cases[k]) begin
+      upset_case_t c = upset_queued_cases[k];
+      int flipped;
+      bit busy_seen = 0;
+      if (c.pattern == "") continue;
+      if (c.occupancy != "") begin
+        longint start = cycle;
+        do begin
+          wait_cycles(1);
+          upset_occupied(c.occupancy, busy_seen);
+        end while (!busy_seen && cycle - start < 4000);
+      end
+      upset_by_path(c.pattern, round % 3, -1, flipped);
+      flips[c.name] += flipped;
+      if (busy_seen) occupied[c.name]++;
+      wait_cycles(uniform(40, 160));
+    end
+  end
+  while (trig.remaining > 0) wait_cycles(10);
+  foreach (upset_queued_cases[k]) begin
+    upset_case_t c = upset_queued_cases[k];
+    if (c.pattern == "") continue;
+    if (c.occupancy == "")
+      $display("upset: %s: %0d flips, occupancy not checked", c.name, flips[c.name]);
+    else if (!occupied.exists(c.name))
+      tb_error($sformatf("upset: %s: %s never nonzero at a flip", c.name, c.occupancy));
+    else
+      $display("upset: %s: %0d flips, %0d of 12 rounds with %s nonzero", c.name, flips[c.name], occupied[c.name],
+               c.occupancy);
+  end
+  serializer.mode = ReadyAlways;
+  upset_check("queued done requests and bind answers");
+endtask
+
+// The uplink output stage and the formatter counters, flipped while a word
+// is offered and held
+task automatic upset_output_stage();
+  int rounds = 0;
+  if (upset_cases_named(upset_output_cases, "output stage") == 0) return;
+  serializer.mode = ReadyRandom;
+  serializer.ready_percent = 70;
+  trig.start(300);
+  for (int round = 0; round < 16; round++) begin
+    longint start;
+    wait_cycles(uniform(100, 400));
+    serializer.hold = 1;
+    start = cycle;
+    while (!(vif.up_valid === 1'b1 && vif.up_ready === 1'b0) && cycle - start < 4000) wait_cycles(1);
+    if (vif.up_valid !== 1'b1) begin
+      serializer.hold = 0;
+      continue;
+    end
+    foreach (upset_output_cases[k]) begin
+      int flipped;
+      if (upset_output_cases[k].pattern == "") continue;
+      upset_by_path(upset_output_cases[k].pattern, (round + k) % 3, -1, flipped);
+      wait_cycles(2);
+    end
+    if (!(vif.up_valid === 1'b1 && vif.up_ready === 1'b0)) tb_error("output stage: the held word went away");
+    else rounds++;
+    serializer.hold = 0;
+  end
+  while (trig.remaining > 0) wait_cycles(10);
+  $display("upset: output stage flipped in %0d of 16 rounds with a word held", rounds);
+  if (rounds < 8) tb_error($sformatf("output stage: only %0d rounds with a word held", rounds));
+  serializer.mode = ReadyAlways;
+  upset_check("uplink output stage");
+endtask
+
+// Each chain of the reset synchronizer, both stages, in traffic. The vote
+// must keep the internal reset off: configuration and counters stay.
+task automatic upset_reset_chains(int unsigned timeout_value);
+  gld_upset_target sync[$];
+  foreach (upset_targets[i]) if (upset_targets[i].kind == KindResetSync) sync.push_back(upset_targets[i]);
+  if (sync.size() != 1) begin
+    tb_error($sformatf("reset chains: %0d reset synchronizers bound, expected 1", sync.size()));
+    return;
+  end
+  serializer.mode = ReadyRandom;
+  serializer.ready_percent = 70;
+  trig.start(200);
+  wait_cycles(1000);
+  for (int chain = 0; chain < 3; chain++) begin
+    for (int stage = 0; stage < 2; stage++) begin
+      int unsigned accepted_before, accepted_after, value;
+      reg_read(RegTriggersAccepted, accepted_before);
+      upset_targets_flip(sync, chain, stage);
+      wait_cycles(uniform(300, 600));
+      reg_read(RegTriggersAccepted, accepted_after);
+      reg_read(RegTimeout, value);
+      $display("upset: reset chain %0d stage %0d: TRIGGERS_ACCEPTED %0d then %0d", chain, stage + 1, accepted_before,
+               accepted_after);
+      if (accepted_after < accepted_before)
+        tb_error($sformatf("reset chain %0d stage %0d: TRIGGERS_ACCEPTED fell from %0d to %0d", chain, stage + 1,
+                           accepted_before, accepted_after));
+      if (value != timeout_value)
+        tb_error($sformatf("reset chain %0d stage %0d: TIMEOUT 0x%08h, expected 0x%08h", chain, stage + 1, value,
+                           timeout_value));
+    end
+  end
+  while (trig.remaining > 0) wait_cycles(10);
+  serializer.mode = ReadyAlways;
+  upset_check("reset synchronizer chains");
+endtask
+
+task automatic test_upset_directed();
+  int unsigned timeout_value = 2400;
+  bring_up();
+  set_timeout(timeout_value);
+  upset_queued_fields();
+  upset_output_stage();
+  upset_reset_chains(timeout_value);
+  drain();
+  check_counters();
+endtask
+
+// Global reset in traffic with upsets on every edge from a few edges before
+// it until its release
+task automatic upset_reset_midtraffic(int low_cycles);
+  int every = upsets.every;
+  upsets.every = 1;
+  wait_cycles(6);
+  trig.remaining = 0;
+  foreach (chips[c]) chips[c].flush();
+  @(negedge clk);
+  reset_low = 1'b1;
+  working_from = 1 << 30;
+  #1;
+  vif.rst_n = 1'b0;
+  wait_cycles(low_cycles);
+  @(negedge clk);
+  #2;
+  reset_low = 1'b0;
+  working_from = cycle + 1 + 2;
+  gm_reset(cycle);
+  accepts_since_reset = 0;
+  events_at_reset = board.events_seen;
+  board.reset();
+  apb.queue.delete();
+  apb.phase = 0;
+  while (cycle < working_from) @(posedge clk);
+  upsets.every = every;
+endtask
+
+// Resets in traffic with upsets running across them. The counter is checked
+// at the end of every reset interval.
+task automatic test_upset_reset();
+  bring_up();
+  upsets.in_reset = 1;
+  serializer.mode = ReadyRandom;
+  trig.start(250);
+  wait_cycles(8000);
+  upset_check("before the first reset");
+  for (int k = 1; k <= 2; k++) begin
+    upset_reset_midtraffic(4 + 4 * k);
+    wait_locked();
+    run_triggers(200);
+    wait_cycles(1000);
+    upset_check($sformatf("after reset %0d", k));
+    if (k < 2) begin
+      trig.start(250);
+      wait_cycles(4000);
+    end
+  end
+  drain();
+  check_counters();
+endtask
+
 task automatic run_test(string name);
   set_strict(1);
   case (name)
@@ -1220,6 +1449,26 @@ task automatic run_test(string name);
     "chip_reset_release": test_chip_reset_release();
     "status_fields": test_status_fields();
     "readback_flood": test_readback_flood();
+    "upset_random": begin
+      upset_test = 1;
+      test_random_traffic();
+    end
+    "upset_backpressure": begin
+      upset_test = 1;
+      test_stall_backpressure();
+    end
+    "upset_babble": begin
+      upset_test = 1;
+      babble_test(2000);
+    end
+    "upset_reset": begin
+      upset_test = 1;
+      test_upset_reset();
+    end
+    "upset_directed": begin
+      upset_test = 1;
+      test_upset_directed();
+    end
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

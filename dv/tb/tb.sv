@@ -3,6 +3,7 @@
 
 module tb;
   import gld_tb_pkg::*;
+  import gld_upset_pkg::*;
 
   logic clk = 1'b0;
   always #6.25 clk = ~clk;
@@ -39,6 +40,7 @@ module tb;
   gld_serializer serializer;
   gld_apb        apb;
   gld_scoreboard board;
+  gld_upset_injector upsets;
 
   longint cycle;
   longint max_cycles = 400000;
@@ -60,6 +62,9 @@ module tb;
   int     latency_count;
   bit     measure_latency = 1;
   int     unsigned expect_health_normal = 4'hF;
+  bit     upset_test;
+  bit     upset_started;
+  bit     upset_reset_seen;
 
   // Cover points, kept in a module of their own
   gld_tb_cover cover_unit ();
@@ -105,6 +110,7 @@ module tb;
     bit working = ports_working();
     board.sample(cycle, working);
     sample_cover();
+    if (apb.phase == 2 && vif.pready === 1'b1 && is_counter_clear(apb.current)) upsets.counter_cleared(cycle);
     apb.sample(cycle);
     trig.sample_busy(vif.busy === 1'b1);
     if (!working && cycle > 2) begin
@@ -142,6 +148,112 @@ module tb;
       $fatal(1, "watchdog");
     end
   endfunction
+
+  // Upsets
+  function automatic bit is_counter_clear(gld_apb::request_t request);
+    return request.write && request.address == RegCtrl && request.strobe[0] && request.data[1];
+  endfunction
+
+  function automatic bit counter_clear_near();
+    if (apb.phase != 0 && is_counter_clear(apb.current)) return 1;
+    foreach (apb.queue[i]) if (is_counter_clear(apb.queue[i])) return 1;
+    return 0;
+  endfunction
+
+  // Upsets stop once the release of rst_n is due, and start again two edges
+  // after the first working one, so that none lands while the internal reset
+  // is being released
+  function automatic int upset_mode();
+    if (reset_low) return ModeReset;
+    if (vif.rst_n !== 1'b1 || cycle < working_from + 2 || counter_clear_near()) return ModeHold;
+    return ModeWorking;
+  endfunction
+
+  // Runs 0.1 ns after every edge, before any flip of the cycle
+  task automatic upset_loop();
+    forever begin
+      longint flip_edge;
+      @(posedge clk);
+      #0.1;
+      flip_edge = cycle;
+      if (upset_mode() == ModeReset && !upset_reset_seen) upsets.reset_asserted(flip_edge);
+      upset_reset_seen = upset_mode() == ModeReset;
+      upsets.check_repairs(flip_edge);
+      if (upsets.plan(flip_edge, upset_mode()) > 0) begin
+        #(real'(uniform(30, 1130)) / 100.0);
+        upsets.apply_planned(flip_edge, upset_mode());
+      end
+    end
+  endtask
+
+  task automatic upset_start();
+    if (upset_started) return;
+    upset_started = 1;
+    if (!upsets.start()) begin
+      upset_started = 0;
+      finish();
+    end
+    if (upsets.count_kind(KindResetSync) == 0) tb_error("no reset synchronizer is bound for upsets");
+    $display("upset: %0d protected registers and %0d reset synchronizers, %0d bits, %s", upsets.count_kind(KindRegister),
+             upsets.count_kind(KindResetSync), upsets.total_bits,
+             upsets.every > 0 ? $sformatf("one random upset every %0d cycles", upsets.every) : "no random upsets");
+    fork
+      upset_loop();
+    join_none
+  endtask
+
+  // TMR_CORRECTIONS and STATUS.TMR_UPSET, read once every upset so far is counted
+  task automatic upset_check(string where);
+    int unsigned counter, status;
+    bit was_held = upsets.hold;
+    upsets.hold = 1;
+    wait_cycles(1);
+    while (cycle <= upsets.settled_edge() + 4) wait_cycles(1);
+    reg_read(RegTmrCorrections, counter);
+    reg_read(RegStatus, status);
+    upsets.check(counter, status[3], cycle, where);
+    upsets.hold = was_held;
+  endtask
+
+  task automatic upset_finish();
+    upsets.hold = 1;
+    upset_check("end of test");
+    upsets.report();
+    upsets.report_units();
+    if (upsets.injected == 0) tb_error("upset test injected nothing");
+  endtask
+
+  // Flips copy `copy` of every register whose path matches `pattern`, 1 ns
+  // after the first edge at which all of them have agreeing copies and no
+  // reset release or counter clear is near. A negative bit index takes a
+  // random bit, a larger one wraps at the width.
+  task automatic upset_by_path(string pattern, int copy, int bit_index, output int flipped);
+    gld_upset_target found[$];
+    upset_find(pattern, found);
+    flipped = found.size();
+    if (flipped == 0) begin
+      tb_error($sformatf("upset pattern \"%s\" matches no protected register", pattern));
+      return;
+    end
+    upset_targets_flip(found, copy, bit_index);
+  endtask
+
+  task automatic upset_targets_flip(gld_upset_target found[$], int copy, int bit_index);
+    forever begin
+      bit busy = 0;
+      @(posedge clk);
+      foreach (found[i]) if (upsets.busy_until[found[i].index] > cycle) busy = 1;
+      if (!busy && upset_mode() != ModeHold) break;
+    end
+    #1;
+    foreach (found[i]) begin
+      upset_t u;
+      u.target = found[i];
+      u.copy = copy;
+      u.bit_index = bit_index < 0 ? $urandom_range(found[i].width - 1) : bit_index % found[i].width;
+      upsets.apply(u, cycle, upset_mode());
+    end
+  endtask
 
   // rst_n falls just after time zero, so that every simulator sees the asynchronous reset
   initial begin
@@ -294,10 +406,11 @@ module tb;
   endfunction
 
   function automatic void report();
-    error_count += gm_errors();
+    error_count += gm_errors() + upsets.errors;
   endfunction
 
   task automatic finish();
+    if (upset_started) upset_finish();
     if (measure_latency) begin
       latency_figures();
       if (latency_count > 0) begin
@@ -321,6 +434,7 @@ module tb;
   task automatic bring_up();
     apply_reset();
     wait_locked();
+    if (upset_test) upset_start();
   endtask
 
   `include "gld_tb_tests.svh"
@@ -336,6 +450,13 @@ module tb;
     serializer = new(vif);
     apb = new(vif);
     board = new(vif);
+    // The injector is built in every test, so it must not draw from this thread's generator,
+    // which would shift the stimulus of the tests that run no upsets
+    begin
+      string generator_state = process::self().get_randstate();
+      upsets = new();
+      process::self().set_randstate(generator_state);
+    end
     board.trace_packets = $test$plusargs("trace_packets");
     foreach (chips[c]) board.chips[c] = chips[c];
     gm_reset(0);
