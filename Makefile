@@ -45,6 +45,24 @@ PNR_CONFIG := syn/config.mk
 GLS_TEST := gld_top_single_event
 GLS_TB_FILES := dv/tb/gld_tb.f
 
+# Upsets in the gate-level test. Each entry names a copy flop by a regular
+# expression of its netlist name and the edge, counted from the first L1
+# accept, on which that copy loads the complement of its next value. The
+# uplink sends its words from edge 108 to 141 of that count. The force goes on
+# delayed_D inside the kit's flop model and not on the D pin, because a force
+# on a pin whose net the copies share was seen to reach the other copies too.
+GLS_UPSET_ANCHOR := tb.vif.l1a_valid
+GLS_UPSET_NET := delayed_D
+GLS_UPSETS := \
+  'g_chip\[0\]\.u_parser\.u_cmd_fifo\.u_tmr_control\.copies@5' \
+  'u_reset_sync\.second_stage@15' \
+  'u_event_core\.u_table\.u_tmr_tail\.copies@25' \
+  'u_frag_buffer\.gen_writer\[1\]\.u_writer\.u_write_queue\.u_tmr_control\.copies@40' \
+  'u_frag_buffer\.u_reader\.u_prefetch\.u_tmr_control\.copies@80' \
+  'u_uplink_sched\.u_payload_queue\.u_tmr_control\.copies@100' \
+  'u_event_core\.u_table\.u_tmr_head\.copies@115' \
+  'u_uplink_sched\.u_command_queue\.u_tmr_control\.copies@125'
+
 include tools/tools.mk
 
 .PHONY: help lint test elab model verilate-test coverage formal mutants mutants-ci synth pnr \
@@ -171,7 +189,9 @@ gls: check-tools $(SYNTH_NETLIST)
 	@{ echo "$(SIM_GATE_OPTIONS)"; for m in $(CELL_MODELS); do echo "$$m"; done; echo "$(SYNTH_NETLIST)"; \
 	  echo "dv/macros/gld_sram_model.sv"; for m in $(MACRO_MODELS); do echo "$$m"; done; \
 	  grep -v -x -F -e "-f $(SIM_FILES)" $(GLS_TB_FILES); \
-	  echo "dv/gls/gld_gls_known_check.sv"; } > $(BUILD)/gls/$(TOP)_gls.f
+	  echo "dv/gls/gld_gls_known_check.sv"; echo "$(BUILD)/gls/gld_gls_upsets.sv"; } > $(BUILD)/gls/$(TOP)_gls.f
+	python3 dv/gls/gls_upsets.py --netlist $(SYNTH_NETLIST) --out $(BUILD)/gls/gld_gls_upsets.sv \
+	  --anchor $(GLS_UPSET_ANCHOR) --force-net $(GLS_UPSET_NET) $(foreach u,$(GLS_UPSETS),--target $(u))
 	@line=$$(awk -v name="$(GLS_TEST)" '$$1 == name' $(TEST_LIST)); \
 	test -n "$$line" || { echo "ERROR: $(GLS_TEST) is not in $(TEST_LIST)"; exit 1; }; \
 	set -- $$line; name=$$1; top=$$3; seed=$${4%%,*}; shift 4; \
@@ -181,6 +201,8 @@ gls: check-tools $(SYNTH_NETLIST)
 	  2>&1 | tee $(BUILD)/gls/$$name.seed$$seed.log; \
 	grep -q "TEST PASSED" $(BUILD)/gls/$$name.seed$$seed.log \
 	  && grep -q "GLS: control outputs checked on [1-9][0-9]* edges after reset, 0 unknown" \
+	    $(BUILD)/gls/$$name.seed$$seed.log \
+	  && grep -q "GLS: upsets planned $(words $(GLS_UPSETS)), stored $(words $(GLS_UPSETS)), repaired $(words $(GLS_UPSETS))$$" \
 	    $(BUILD)/gls/$$name.seed$$seed.log \
 	  && echo "PASS $$name seed=$$seed on the synthesized netlist" \
 	  || { echo "FAIL $$name seed=$$seed on the synthesized netlist"; exit 1; }

@@ -41,3 +41,14 @@ export PLACE_DENSITY = 0.60
 endif
 
 export NUM_CORES ?= 8
+
+# Copies of a protected bit kept apart: empty sites beside every copy flop in
+# each step that places cells
+export TMR_PAD_SITES ?= 2
+TMR_PADDING := $(LAYOUT_HOME)/tmr_padding.tcl
+export PRE_GLOBAL_PLACE_TCL = $(TMR_PADDING)
+export PRE_RESIZE_TCL = $(TMR_PADDING)
+export PRE_DETAIL_PLACE_TCL = $(TMR_PADDING)
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(TMR_PADDING)
+export PRE_CTS_TCL = $(TMR_PADDING)
+export PRE_GLOBAL_ROUTE_TCL = $(TMR_PADDING)
