@@ -131,3 +131,63 @@ Second review
      - The trailer carries the L1 tag. Its count is used only when the tag matches the closed
        fragment, and otherwise the fragment is counted as lost.
      - ``gld_top_lockloss_relock``, ``gld_frag_parser_unit``
+
+Triple modular redundancy
+-------------------------
+
+The protection of the control state was worked through the same way, with single upsets,
+resets, synthesis, layout and the injection test. These cases changed the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - One upset in the entry field of a writer's queued done request sends the descriptor and
+       the done to another entry. The first entry keeps the chip bound and the head never
+       completes. An upset in the head page frees a chain that another entry owns.
+     - serious
+     - Every field that names an entry, chip, page, epoch, token kind or length, or carries a
+       valid bit, is protected, in pipeline stages, flop FIFOs and the writers.
+     - ``gld_top_upset_directed`` (done request entry and page, bind answers), and the random
+       upset tests with the drain check of free pages
+   * - T2
+     - An upset of ``up_valid`` while ``up_ready`` is high repeats or drops a word, and one in
+       the length bits of a header word misframes every later packet.
+     - serious
+     - ``up_valid``, the output word register and the formatter's length and word counters are
+       protected.
+     - ``gld_top_upset_directed`` (output stage under backpressure),
+       ``gld_top_upset_backpressure``
+   * - T3
+     - An upset in the reset synchronizer's output flop resets every unit for a cycle in
+       mid-run.
+     - serious
+     - Three synchronizer chains, each reset by ``rst_n``, voted once before the reset tree.
+     - ``gld_top_upset_directed`` (both stages of each chain in traffic, with no counter
+       cleared and no event lost)
+   * - T4
+     - The three copies of a bit sit side by side, and one particle flips two of them.
+     - serious
+     - The layout pads every copy flop so that no two copies abut in a row, and ``make pnr``
+       reports the smallest distance between two copies of one bit.
+     - ``make pnr`` figure (implementation document, section Protected registers)
+   * - T5
+     - The flop estimate left out the configuration, state machines, pointers, carried fields,
+       voters and compares.
+     - minor
+     - Estimate redone, and the event core's timing taken from a new synthesis.
+     - ``make synth`` census and figures (implementation document, section Protected
+       registers)
+   * - T6
+     - A reset in mid-traffic clears ``TMR_CORRECTIONS``, and upsets injected in reset or just
+       before it are never counted, so the counter check fails on a correct design.
+     - minor
+     - The check counts per reset interval and leaves out upsets injected in reset or within
+       the flag pipeline's depth before it.
+     - ``gld_top_upset_reset``

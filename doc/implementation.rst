@@ -207,6 +207,59 @@ Control outputs after reset                 known on all 554 edges checked
 ==========================================  ==========================================
 
 
+Protected registers
+-------------------
+
+Every control register is a ``gld_tmr_reg``, which holds three copies and their bitwise vote,
+and the reset synchronizer has three chains of two flops. The implementation checks that the
+copies reach the netlist as three flops, keeps them apart in the layout, and upsets single
+copies in the gate-level test.
+
+After synthesis, ``syn/tmr_census.py`` groups the copy flops of the netlist by register and bit
+and compares them with the widths of an elaboration of the same sources. A bit passes when it
+has exactly three flops. One next-state cone feeds the three copies by design, so copies that
+load from one data net are counted but do not fail the check. ``make synth`` fails on a bit
+that does not pass, and the lines below go into ``summary.txt``.
+
+==============================  ==========================================================
+Line                            Meaning
+==============================  ==========================================================
+``tmr_wrappers_rtl``            protected registers and reset synchronizers in the RTL
+``tmr_wrappers``                those of them with at least one copy flop in the netlist
+``tmr_bits_rtl``                protected bits in the RTL, the sum of ``$bits(T)`` plus two
+                                per reset synchronizer
+``tmr_bits``                    protected bits with at least one copy flop in the netlist
+``tmr_bits_removed``            the difference, bits that synthesis found constant or unread
+``tmr_flops``                   copy flops in the netlist
+``tmr_flops_expected``          three times ``tmr_bits``
+``tmr_groups_short``            bits with fewer than three copy flops, must be 0
+``tmr_groups_shared_data``      bits with two copies on one data net, reported
+``tmr_names_unmatched``         copy flops that fit no register of the elaboration, must
+                                be 0
+==============================  ==========================================================
+
+In the layout, every copy flop gets ``TMR_PAD_SITES`` empty sites (2 by default in
+``syn/config.mk``) on each side, so two copies never abut in a row. The padding is set again
+before each step that places cells, because the placer does not keep it in the database.
+Copies in neighbouring rows are not kept apart by it. After routing, ``syn/tmr_distance.tcl``
+reports the smallest centre-to-centre distance between two copies of one bit, with the names
+of that pair, as ``tmr_copy_distance_min_um`` and ``tmr_copy_distance_pair`` in the unit's
+``summary.txt``. ``tmr_placed_groups_short`` counts bits with fewer than three placed copies
+and must be 0. The specification gives no smallest distance, so the distance is reported and
+is not a target.
+
+In ``make gls``, ``dv/gls/gls_upsets.py`` picks one copy flop for each entry of
+``GLS_UPSETS`` in the Makefile and writes a module into ``build/gls``. Counted from the first L1
+accept, on the given edge, the module forces the data input of that flop to the complement of
+the value that the other copies load, and releases it one cycle later. The force goes on
+``delayed_D`` inside the kit's flop model. A force on the ``D`` pin itself was seen to reach
+the other copies where they share the data net, and the test then failed. The log names each
+flop and the cycle. The test passes only if the run passes and every planned copy took the
+wrong value while the others kept the right one, and was rewritten on the next edge. The
+entries cover a fragment parser FIFO pointer, a reset chain, the event table's tail and head,
+a fragment writer queue, the reader's prefetch queue and two uplink queues, the last two while
+the event is sent.
+
 Not run
 -------
 

@@ -609,6 +609,70 @@ reach ``BUSY_ENTRIES.HIGH``, and falls on the edge after both are at or below th
 It is high during reset and counted in ``BUSY_CYCLES`` in each cycle it is high after reset.
 
 
+Upset protection
+----------------
+
+Gilding-EVB works in a radiation field. Every register whose upset could break event order,
+page ownership, uplink framing or progress is therefore held in three copies. Each such
+register is a ``gld_tmr_reg`` cell with a bitwise two-of-three vote at its output, and one next
+value is written into all three copies on every edge. A register that holds its value writes
+the voted value back, so an upset copy is repaired on the next edge and cannot join a later
+upset of another copy to outvote the good one. A single upset of a stored bit therefore never
+shows at any port.
+
+What is protected
+~~~~~~~~~~~~~~~~~
+
+Everything but payload is protected. Payload is record and word data, CRC state, the SRAM read
+registers and the statistics counters. The protected state is:
+
+* the whole event table, with its open, expired and epoch bits, the per-chip entry states, the
+  L1 ID, BCID and deadline fields, head, tail and count, the time counter, the trigger history,
+  the commit state, pending timeouts and the bind lookup registers
+* every state machine register
+* FIFO pointers and counts, page allocator counters and pointers, charged pages, writer chain
+  pointers, page room and fragment length, the reader chain position, share credit, uplink
+  deficits, formatter length and word counters, health states, windows, lock timers and tag
+  offsets
+* every field carried between units that names an entry, chip, page, epoch, token kind or
+  length or carries a valid bit, in pipeline stages, flop FIFOs and the writers' registers
+* the uplink output stage (``up_valid`` and the ``up_data`` register) and the trigger input
+  register
+* the configuration shadow, both epoch banks and the live copy, the ``CTRL`` fields and pulses,
+  the commit state, and the chip, index and valid fields of the CAM staging queue
+* the reset synchronizer, as three chains each reset by ``rst_n`` and voted once before the
+  reset tree
+
+What is not protected
+~~~~~~~~~~~~~~~~~~~~~
+
+* Transients in combinational logic, in the voters themselves and in the clock and reset trees.
+* Two upsets that hit two copies of one bit between two edges.
+* Payload registers, the statistics counters and ``STATUS.TMR_UPSET``.
+* The CAM contents, also while they wait in the staging queue. Software can read them back and
+  rewrite them.
+* The SRAMs, which hold the fragment buffer, the page link table, the returned-page FIFO and
+  the descriptors.
+
+Reporting
+~~~~~~~~~
+
+Each protected register raises a mismatch flag while its copies differ. Each unit ORs the flags
+of its registers and registers the result. The registers OR these unit flags and register them
+again, and ``TMR_CORRECTIONS`` counts each cycle in which that last flag is set. An upset is
+therefore counted on the third edge after the copy changed. For example, a copy that flips
+between edges k and k+1 is counted on edge k+3, and a read of ``TMR_CORRECTIONS`` shows it from
+the access that completes on edge k+4. An upset of a first-stage flop of the reset synchronizer
+reaches the compared second stage on the next edge, so it is counted one edge later. A mismatch
+changes no behaviour.
+
+One upset counts exactly one cycle, since the copy is repaired on the next edge. Upsets in
+several registers in one cycle count once. ``STATUS.TMR_UPSET`` is set with every count and
+stays set until ``CTRL.COUNTER_CLEAR``, which clears it together with the counter. An upset
+that lands while the block is in reset, or within three cycles before the reset asserts, may go
+uncounted, because the reset clears the flag pipeline.
+
+
 Registers
 ---------
 
@@ -686,8 +750,8 @@ Access types: RW read and write, RO read only, W1 write 1 to act (reads zero).
      - ``STATUS``
      - RO
      - ``0x00000000``
-     - 0 ``COMMIT_PENDING``, 1 ``BUSY``, 2 ``EPOCH``, 11:8 ``LOCKED``, 23:16 health states
-       (2 bits a chip)
+     - 0 ``COMMIT_PENDING``, 1 ``BUSY``, 2 ``EPOCH``, 3 ``TMR_UPSET`` (sticky), 11:8 ``LOCKED``,
+       23:16 health states (2 bits a chip)
    * - 0x00C
      - ``OCCUPANCY``
      - RO
@@ -769,6 +833,11 @@ Access types: RW read and write, RO read only, W1 write 1 to act (reads zero).
      - RO
      - 0
      - counter, readback and status packets sent
+   * - 0x098
+     - ``TMR_CORRECTIONS``
+     - RO
+     - 0
+     - counter, cycles in which any protected register had differing copies
    * - 0x100 + 0x80 c
      - chip counters
      - RO

@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Draw N mutant lines across the unit RTL files and append them to mutants.tsv.
-# Usage: dv/mutants/draw.sh N
+# Usage: dv/mutants/draw.sh N [BASE]
+# With BASE, a commit, only lines that the work tree adds since BASE are drawn,
+# which is how a feature gets a draw of its own.
 #
 # Control rule: a line is control logic when it lies inside an always_ff or
 # always_comb block (up to the end matching its begin) and holds an
@@ -13,7 +15,8 @@
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
-count=${1:?usage: draw.sh N}
+count=${1:?usage: draw.sh N [BASE]}
+base=${2:-}
 table=dv/mutants/mutants.tsv
 seed=$(cat dv/mutants/seed.txt)
 work=build/mutants/draw
@@ -36,6 +39,17 @@ find rtl -name '*.sv' ! -name '*_pkg.sv' ! -name gld_top.sv | sort > "$work/file
 [ -s "$work/files.txt" ] || { echo "no unit RTL file to draw from"; exit 1; }
 
 python3 dv/mutants/candidates.py "$table" < "$work/files.txt" > "$work/candidates.tsv"
+
+# Lines added since BASE, as file and line number
+if [ -n "$base" ]; then
+  git diff -U0 "$base" -- rtl | awk '
+    /^\+\+\+ b\// { file = substr($0, 7) }
+    /^@@/ { split($3, range, ","); start = substr(range[1], 2); n = (range[2] == "") ? 1 : range[2]
+            for (i = 0; i < n; i++) print file "\t" start + i }' > "$work/added.tsv"
+  awk -F'\t' 'NR == FNR { added[$1 "\t" $2] = 1; next } ($2 "\t" $3) in added' \
+    "$work/added.tsv" "$work/candidates.tsv" > "$work/candidates_added.tsv"
+  mv "$work/candidates_added.tsv" "$work/candidates.tsv"
+fi
 grep -P '^control\t' "$work/candidates.tsv" | cut -f2- > "$work/control.tsv" || true
 grep -P '^datapath\t' "$work/candidates.tsv" | cut -f2- > "$work/datapath.tsv" || true
 
