@@ -53,26 +53,33 @@ Synthesis gives two setup figures. The first times the netlist with an estimate 
 with ideal clocks and wires by fan-out alone, before any repair, which is the pessimistic
 view.
 
-The figures below were measured by ``make synth`` on commit ``9d8b3c2``.
+The figures below were measured by ``make synth`` on commit ``59a0281``, the release 1.0
+commit.
 
 ==========================================  ==================  =============
 Figure (``make synth``, full size, slow)    Value               Target
 ==========================================  ==================  =============
-Cells                                       237,745
+Cells                                       236,869
 Registers (flip-flops)                      31,628
 SRAM macros                                 6
-Area, cells and macros                      4,836,396 um2
-Worst setup slack, layout estimate          +0.19 ns            >= 0
-Worst setup slack, ideal clocks             +0.002 ns           >= 0
-Total negative slack, ideal clocks          0 ns
+Area, cells and macros                      4,823,990 um2
+Worst setup slack, layout estimate          +0.04 ns            >= 0
+Worst setup slack, ideal clocks             -1.51 ns            >= 0
+Total negative slack, ideal clocks          -71.7 ns
 ==========================================  ==================  =============
 
-Both setup figures meet the clock, but the ideal-clock margin is thin. The 200 worst endpoints
-with ideal clocks lie between +0.002 ns and +0.88 ns. Most of them (140) are configuration
-registers of ``gld_regs`` written from the APB address (``paddr``), which enters with the 2.5
-ns input budget. The rest are the CRC state of the uplink formatter (32), the fragment writers
-(21), and the APB outputs ``prdata`` and ``pslverr``. The record unpacker, the event table, the
-uplink class arbiter and the counters are not among them. The last three were fixed as follows.
+The layout estimate meets the clock, but the ideal-clock figure misses it, so ``make synth``
+fails on this commit. The failing endpoints are the ``work`` registers of the record unpackers,
+where the select of the record shifter drives its bits through chains of single inverters that
+synthesis leaves to layout. The parser synthesized alone meets both figures (+0.97 ns and
++1.02 ns), and its layout meets both corners with more than 6 ns to spare (see Layout). The
+miss appeared with the FIFO read port that no longer reads past the array end. The port gives
+the same values as before at every pointer a FIFO can hold, yet the full-size synthesis then
+builds the unpackers differently. Four forms of that read port gave -2.18 ns (twice), -1.84 ns
+and -1.51 ns, and the release keeps the last. The commit before the change, ``1af66b5``, gave +0.19 ns and +0.002 ns.
+The miss is listed in the known issues.
+
+Three earlier misses were fixed in the RTL:
 
 * The event table reads the bound entry's chip state, its expired bit and the mask of older
   entries one cycle ahead, from the matcher's third stage, and merges the requests of that edge
@@ -121,11 +128,10 @@ reach TopMetal1.
 The targets are all nets routed, no DRC violation after detailed routing, and no negative setup
 or hold slack at either corner.
 
-The figures below were measured by ``make pnr`` on commit ``c640ca9``, with one unit named in
-``PNR_UNITS`` per call, each from a clean export of that commit. The RTL, constraints and
-layout settings are the same at ``9d8b3c2``, which changed only the equivalence hook. Slack is
-in ns, from the parasitics that the flow extracted after routing. Each unit met its targets at
-the first run, and ``syn/config.mk`` was left as it was.
+The figures below were measured by ``make pnr`` on commit ``59a0281``, the release 1.0 commit,
+with all seven units in one call. Slack is in ns, from the parasitics that the flow extracted
+after routing. Each unit met its targets at the first run, and ``syn/config.mk`` was left as
+it was.
 
 =====================  ======  ======  ===========  ======  ======  ======  ======  ========  =====
 Unit                   Cells   Flops   Die (um)     Setup   Hold    Setup   Hold    Unrouted  DRC
@@ -133,21 +139,20 @@ Unit                   Cells   Flops   Die (um)     Setup   Hold    Setup   Hold
 =====================  ======  ======  ===========  ======  ======  ======  ======  ========  =====
 ``gld_link_frontend``  1,548   299     276 x 276    +8.724  +0.468  +9.488  +0.198  0         0
 ``gld_frag_parser``    6,260   786     483 x 483    +6.594  +0.340  +8.599  +0.198  0         0
-``gld_hit_filter``     31,395  3,504   1022 x 1022  +3.909  +0.256  +6.028  +0.195  0         0
+``gld_hit_filter``     31,411  3,504   1023 x 1023  +3.375  +0.266  +5.843  +0.196  0         0
 ``gld_event_core``     45,936  6,126   1264 x 1264  +4.919  +0.300  +6.456  +0.198  0         0
-``gld_uplink_sched``   10,047  1,982   650 x 650    +4.343  +0.281  +6.796  +0.195  0         0
+``gld_uplink_sched``   10,019  1,982   650 x 650    +4.088  +0.264  +6.715  +0.198  0         0
 ``gld_regs``           20,872  3,777   914 x 914    +2.684  +0.292  +5.512  +0.199  0         0
-``gld_frag_buffer``    25,938  3,900   2000 x 1700  +3.204  +0.215  +6.688  +0.175  0         0
+``gld_frag_buffer``    25,841  3,900   2000 x 1700  +3.324  +0.239  +6.890  +0.176  0         0
 =====================  ======  ======  ===========  ======  ======  ======  ======  ========  =====
 
 Cells and flops are those of the unit's synthesis. The synthesis of the fragment buffer and of
-the uplink scheduler missed the clock with ideal clocks (-0.62 ns into the page allocator's
-used-page count, and -0.37 ns into the formatter's CRC state). Both paths start at an input
+the uplink scheduler missed the clock with ideal clocks (-1.20 ns into the page allocator's
+used-page count, and -0.18 ns into the formatter's CRC state). Both paths start at an input
 port with the 2.5 ns budget, and both units met the clock with margin after placement and
 repair. The hold repair aims at 0.2 ns, and after routing the fast-corner hold slack ends
-slightly below that (+0.175 ns on the fragment buffer, +0.195 ns to +0.199 ns elsewhere), but
-none is negative. The flow's final report of each unit also shows positive slew and capacitance
-slack.
+slightly below that (+0.176 ns on the fragment buffer, +0.196 ns to +0.199 ns elsewhere), but
+none is negative.
 
 
 Equivalence
@@ -160,9 +165,8 @@ mode replace, in which each start state of the netlist must act as some start st
 Where the RTL can produce an x (an index past the end of an array), the netlist may give any
 value there.
 
-The routed netlists were checked by ``make pnr`` on commit ``c640ca9``, and the fragment
-buffer again on ``9d8b3c2`` with the same result. The full-size netlist was checked by
-``make equiv`` on ``9d8b3c2``. "Any value at x" marks the netlists whose RTL can produce an x.
+The routed netlists were checked by ``make pnr`` and the full-size netlist by ``make equiv``,
+all on commit ``59a0281``. "Any value at x" marks the netlists whose RTL can produce an x.
 
 =============================================  ==========================================
 Netlist (make target)                          Result
@@ -197,7 +201,7 @@ the testbench. From the first edge after ``rst_n`` rises it fails the run on an 
 ``busy``, ``up_valid``, ``pready``, ``pslverr`` or ``resync_req``, and it fails a run that does
 not leave reset.
 
-The figures below were measured by ``make gls`` on commit ``9d8b3c2``.
+The figures below were measured by ``make gls`` on commit ``59a0281``.
 
 ==========================================  ==========================================
 Figure (``make gls``)                       Result

@@ -51,22 +51,22 @@ The runs start from zeroed state (``+verilator+rand+reset+0``), except a test th
 random start (``random_init``), which gets random values everywhere. The simulator's runs in
 ``make test`` start from unknown values.
 
-.. list-table:: Figures measured by ``make coverage``
+.. list-table:: Figures measured by ``make coverage`` on commit ``59a0281``
    :header-rows: 1
    :widths: 50 50
 
    * - Figure
      - Value
    * - RTL lines
-     - 1,745 of 1,759 (99.2%)
+     - 1,889 of 1,904 (99.2%)
    * - RTL branch arms
-     - 473 of 484 (97.7%)
+     - 518 of 530 (97.7%)
    * - Required cover points hit
      - 34 of 34
    * - Runs merged
      - 158 (all tests and seeds of the list, no known failure)
-   * - Wall time on 8 cores
-     - 334 s
+   * - Wall time on 8 cores, with other jobs loading the machine
+     - 1,791 s
 
 Exclusions stand in ``dv/coverage_waivers.txt``. There is one: the constant functions of
 ``gld_crc32`` that build its parity masks run only at elaboration. The lines and arms that no
@@ -111,48 +111,84 @@ README (``dv/formal``). Each property is also a concurrent assertion in simulati
 ``*_sva`` tests of the test list run the unit and top-level testbenches with the checkers bound
 in.
 
-.. list-table:: Results of ``make formal``
+.. list-table:: Results of ``make formal`` on commit ``59a0281``
    :header-rows: 1
-   :widths: 22 18 18 14 14 14
+   :widths: 26 18 14 22 10 10
 
    * - Proof
      - Module
+     - Size
      - Kind
-     - Depth
      - Result
      - Time
    * - ``fifo_depth4``
      - ``gld_fifo``
+     - 4 slots
      - unbounded (PDR)
-     - none
      - pass
-     - 8 s
+     - 19 s
    * - ``fifo_depth3``
      - ``gld_fifo``
+     - 3 slots
      - unbounded (PDR)
-     - none
      - pass
-     - 5 s
+     - 14 s
+   * - ``fifo_depth12``
+     - ``gld_fifo``
+     - 12 slots
+     - unbounded (PDR)
+     - pass
+     - 402 s
+   * - ``event_order_entries4``
+     - ``gld_event_table``
+     - 4 entries
+     - unbounded (PDR)
+     - pass
+     - 54 s
+   * - ``event_deadline_entries4``
+     - ``gld_event_table``
+     - 4 entries
+     - unbounded (k-induction)
+     - pass
+     - 97 s
+   * - ``event_wrap_entries4``
+     - ``gld_event_table``
+     - 4 entries
+     - cover, depth 20
+     - pass
+     - 35 s
    * - ``event_order``
      - ``gld_event_table``
-     - bounded (BMC)
-     - 16
+     - 64 entries
+     - bounded, depth 16
      - pass
-     - 129 s
+     - 193 s
    * - ``event_deadline``
      - ``gld_event_table``
-     - bounded (BMC)
-     - 16
+     - 64 entries
+     - bounded, depth 16
      - pass
-     - 145 s
+     - 363 s
+   * - ``page_alloc_8``
+     - ``gld_page_alloc``
+     - 8 pages
+     - unbounded (k-induction)
+     - pass
+     - 135 s
+   * - ``page_alloc_8_cover``
+     - ``gld_page_alloc``
+     - 8 pages
+     - cover, depth 20
+     - pass
+     - 15 s
    * - ``page_alloc``
      - ``gld_page_alloc``
-     - bounded (BMC)
-     - 12
+     - 512 pages
+     - bounded, depth 12
      - pass
-     - 39 s
+     - 61 s
 
-``make formal`` took 145 s of wall time on 8 cores, with other jobs loading the machine.
+``make formal`` took 402 s of wall time on 8 cores, with other jobs loading the machine.
 
 Known issues
 ------------
@@ -196,8 +232,8 @@ A mutant counts as killed only when its test fails by its checks, an assertion o
 watchdog. A build error or a wall-clock time-out is not a kill. ``make mutants-ci`` runs all
 rows of the units listed in ``dv/mutants/joined_units.txt`` (now all seven) eight at a time and
 fails on any survivor that is not waived in ``dv/mutants/waivers.txt``. The run of
-``make mutants-ci`` took 79 s of wall clock on 8 cores, while other jobs were loading the
-machine.
+``make mutants-ci`` took 110 s of wall clock on 8 cores on commit ``59a0281``, while other jobs
+were loading the machine.
 
 Mutation results
 ~~~~~~~~~~~~~~~~

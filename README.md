@@ -46,6 +46,11 @@ The block is specified by the Gilding-EVB interface specification. The microarch
 design review, the protocol models, the test plan, and the verification and implementation
 results are the other documents in `doc/`.
 
+## Release
+
+This is release 1.0, cut from commit `59a0281`. The figures below were measured on that commit,
+and the known issues below stand for it.
+
 ## Building and testing
 
 The test command is `bash .ci/run`. It installs the Debian packages it needs, checks that the
@@ -65,22 +70,22 @@ the mutants. The make targets can also be run one by one:
 | `make synth` | full-size synthesis at the slow corner |
 | `make pnr`, `make equiv`, `make gls` | unit-by-unit layout, equivalence and the gate-level test |
 
-A full run of `bash .ci/run` on a clean clone took 9.5 minutes on 8 cores. The tools behind
+A full run of `bash .ci/run` on a clean clone took 9.5 minutes on 8 cores when the machine had no other load. The tools behind
 each step, their versions and their commands are in `tools/README.rst`.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Tests | all pass | 158 runs of 81 tests pass | `make test` |
-| Trailer to first uplink word, uplink idle | at most 32 cycles | 20 to 25 cycles | `make test`, `make targets` |
+| Tests | all pass | 158 runs of 81 tests pass, 2 runs of one test are known failures | `make test` |
+| Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 24 cycles | `make test`, `make targets` |
 | Uplink payload with backlog | at least 95% of cycles | 100% | `make test`, `make targets` |
 | Silent chip, close after the deadline | at most 16 cycles | 5 cycles | `make test`, `make targets` |
 | Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | 21 to 46 cycles | `make test`, `make targets` |
 | Regions lost by good chips with one chip babbling | none | none over 2,000 triggers (`make test`) and over 100,000 (`make targets`) | `make test`, `make targets` |
 | RTL line and branch coverage | at least 90% | 99.2% of lines, 97.7% of branch arms | `make coverage` |
 | Mutants | every one killed, at most two waived | 28 killed, 2 waived | `make mutants-ci` |
-| Setup slack, full-size synthesis at the slow corner | not negative | +0.19 ns (layout estimate), +0.002 ns (ideal clocks) | `make synth` |
+| Setup slack, full-size synthesis at the slow corner | not negative | +0.04 ns (layout estimate), -1.51 ns (ideal clocks), missed | `make synth` |
 | Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units | `make pnr` |
 | Equivalence of routed and synthesized netlists | proved | proved for all seven units and the full-size netlist | `make pnr`, `make equiv` |
 
@@ -88,6 +93,14 @@ The verification and implementation documents give the details and say what was 
 
 ## Known issues
 
+- Full-size synthesis misses the clock by its ideal-clock figure (-1.51 ns on the record
+  unpackers' `work` registers) while its layout estimate meets it (+0.04 ns), so `make synth`
+  fails. The parser meets both figures when synthesized alone and meets both corners after
+  layout. The implementation document (section Synthesis) gives the four attempts.
+- After a forced quarantine and release of all chips, two further seeds of the quarantine test
+  (`gld_top_quarantine_release`) see two chips quarantined again and an event flag that differs
+  from the reference model. Which side is wrong has not been established. The test is listed in
+  `dv/known_failures.txt`.
 - The top level has not been laid out as a whole. Each unit is laid out alone from one
   configuration and one constraint file, and the paths between units are covered only by the
   port budgets of that file. No DRC or LVS beyond the router's checks has been run.
