@@ -70,7 +70,7 @@ the mutants. The make targets can also be run one by one:
 | `make synth` | full-size synthesis at the slow corner |
 | `make pnr`, `make equiv`, `make gls` | unit-by-unit layout, equivalence and the gate-level test |
 
-A full run of `bash .ci/run` on a clean clone took 9.5 minutes on 8 cores when the machine had no other load. The tools behind
+A full run of `bash .ci/run` on a clean clone of the release took 13 minutes on 8 cores. The tools behind
 each step, their versions and their commands are in `tools/README.rst`.
 
 ## Measured results
