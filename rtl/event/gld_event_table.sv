@@ -281,8 +281,8 @@ module gld_event_table
   assign commit_take = commit_wanted && (allocate || (count_q == '0));
   assign epoch_d = epoch_q ^ commit_take;
 
-  // An allocation always takes a wanted commit, so the epoch of a new entry does not wait for
-  // the trigger, which keeps the trigger off the deadline adder.
+  // An allocation always takes a wanted commit, so the epoch of a new entry does not depend on
+  // the trigger. This keeps the trigger off the deadline adder.
   assign new_epoch = epoch_q ^ commit_wanted;
 
   // The stored deadline is one edge early, because the sticky bit is set on the edge after the
@@ -403,8 +403,8 @@ module gld_event_table
 
   always_comb begin
     if (look_allocated) begin
-      // The new deadline is the next time exactly for this timeout. Comparing the timeout keeps
-      // the deadline adder off the path from the trigger.
+      // A new deadline equals the next time only for a timeout of two. Comparing the timeout
+      // keeps the deadline adder off this path.
       look_deadline_next = (new_timeout == NextEdgeTimeout);
       look_expired_next  = born_expired || look_deadline_next;
     end else begin
