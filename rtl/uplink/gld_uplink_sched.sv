@@ -313,9 +313,10 @@ module gld_uplink_sched
       .tmr_mismatch(job_queue_mismatch)
   );
 
-  // An empty queue passes the job through in its accept cycle
-  assign job_valid = job_out_valid || accept;
-  assign job_head  = job_out_valid ? job_out : job_in;
+  // The formatter sees a job only from the queue registers. A bypass in the accept cycle would
+  // chain the descriptor answer, the length sum and the class pick into the CRC in one cycle.
+  assign job_valid = job_out_valid;
+  assign job_head  = job_out;
 
   // Read commands
   logic      command_push;
@@ -538,9 +539,17 @@ module gld_uplink_sched
       epoch_count[1]
   ));
 
-  // Payload only under a job
+  // Payload only under a job, queued or being accepted
   payload_has_job_a :
-  assert property (@(posedge clk) disable iff (!rst_n) (payload_count != '0) |-> job_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (payload_count != '0) |-> job_out_valid || accept);
+
+  // An accepted job reaches an idle formatter on the next edge
+  job_registered_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    accept && !job_out_valid |=> job_valid && job_head == $past(
+      job_in
+  ));
 
   // Job hold until popped
   job_hold_a :

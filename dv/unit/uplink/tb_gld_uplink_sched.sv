@@ -435,8 +435,8 @@ module tb_gld_uplink_sched;
           int latency;
           int bound;
           latency = visible_cycle - ev.rise_cycle;
-          // Four cycles, or the descriptor reads alone where they take longer
-          bound   = (ev.done_count + 2 > 4) ? ev.done_count + 2 : 4;
+          // Four cycles, or the descriptor reads and the job queue where they take longer
+          bound   = (ev.done_count + 3 > 4) ? ev.done_count + 3 : 4;
           if (latency > bound) begin
             fail($sformatf(
                  "event %0d with %0d done chips: first word %0d cycles after release_valid, bound %0d",
