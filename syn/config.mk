@@ -43,8 +43,12 @@ endif
 export NUM_CORES ?= 8
 
 # Copies of a protected bit kept apart: empty sites beside every copy flop in
-# each step that places cells
+# each step that places cells, and rows of their own for copies 0, 1 and 2
 export TMR_PAD_SITES ?= 2
+export TMR_BAND_GAP_ROWS ?= 1
+export TMR_BAND_PITCH_UM ?= 40
+export TMR_BAND_DENSITY ?= 0.5
+export POST_FLOORPLAN_TCL = $(LAYOUT_HOME)/tmr_bands.tcl
 TMR_PADDING := $(LAYOUT_HOME)/tmr_padding.tcl
 export PRE_GLOBAL_PLACE_TCL = $(TMR_PADDING)
 export PRE_RESIZE_TCL = $(TMR_PADDING)

@@ -49,3 +49,32 @@ if {$best eq ""} {
   puts "tmr tmr_copy_distance_pair [join $best_pair { }]"
 }
 puts "tmr tmr_pad_sites $::env(TMR_PAD_SITES)"
+
+# Copy flops that left the band rows of their index
+set gap_rows $::env(TMR_BAND_GAP_ROWS)
+puts "tmr tmr_band_gap_rows $gap_rows"
+if {$gap_rows > 0} {
+  set outside 0
+  dict for {bit insts} [tmr_copy_groups] {
+    foreach inst $insts {
+      set region [[ord::get_db_block] findRegion tmr_copy_[tmr_copy_index $inst]]
+      set inside 0
+      if {$region ne "NULL"} {
+        set box [$inst getBBox]
+        foreach band [$region getBoundaries] {
+          if {[$box xMin] >= [$band xMin] && [$box xMax] <= [$band xMax]
+              && [$box yMin] >= [$band yMin] && [$box yMax] <= [$band yMax]} {
+            set inside 1
+            break
+          }
+        }
+      }
+      if {!$inside} {
+        incr outside
+      }
+    }
+  }
+  puts "tmr tmr_copies_outside_band $outside"
+} else {
+  puts "tmr tmr_copies_outside_band off"
+}

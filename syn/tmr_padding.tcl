@@ -1,7 +1,6 @@
-# Empty sites beside every copy flop, so that no two copies abut and one
-# particle strike is less likely to upset two copies of a bit. The padding
-# lives in the placer and not in the database, so every step that places
-# sources this file again.
+# Empty sites beside every copy flop, so that no two copy flops abut. The
+# padding lives in the placer and not in the database, so every step that
+# places sources this file again.
 source [file join [file dirname [info script]] tmr_copies.tcl]
 
 set tmr_pad_sites $::env(TMR_PAD_SITES)
