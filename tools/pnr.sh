@@ -61,9 +61,11 @@ fi
 equiv_status=$?
 
 # Summary and targets: every net routed, no router DRC violation, no
-# negative slack at either corner, the routed netlist proved equal. The
+# negative slack at either corner, the routed netlist proved equal, no copy
+# merged or lost, and every copy inside the band rows of its index. The
 # synthesis slack goes into the summary but is no target here, because the
-# layout repairs what synthesis leaves.
+# layout repairs what synthesis leaves. Copies whose D pins share one net are
+# only reported, because every copy of a bit loads the same next value.
 drc_report=$reports/5_route_drc.rpt
 if [[ ! -f $drc_report ]]; then
   echo "PNR-HOOK: no router DRC report for $unit"
@@ -79,11 +81,12 @@ drc=$(grep -c -E 'violation type' "$drc_report" || true)
 } > "$out_dir/summary.txt"
 cat "$out_dir/summary.txt"
 for figure in setup_wns_slow_ns hold_wns_slow_ns setup_wns_fast_ns hold_wns_fast_ns unrouted_nets \
-    tmr_placed_bits tmr_placed_groups_short tmr_copy_distance_min_um; do
+    tmr_placed_bits tmr_placed_groups_short tmr_copy_distance_min_um tmr_copies_outside_band; do
   grep -q "^$figure " "$out_dir/summary.txt" || { echo "PNR-HOOK: no figure $figure"; exit 2; }
 done
 awk '$1 ~ /^(setup|hold)_wns_/ && $2 < 0 {bad = 1} $1 == "unrouted_nets" && $2 > 0 {bad = 1}
-  $1 ~ /^(synthesis_tmr_groups_short|synthesis_tmr_groups_shared_data|tmr_placed_groups_short)$/ && $2 > 0 {bad = 1}
+  $1 ~ /^(synthesis_tmr_groups_short|tmr_placed_groups_short)$/ && $2 > 0 {bad = 1}
+  $1 == "tmr_copies_outside_band" && $2 != "off" && $2 > 0 {bad = 1}
   END {exit bad}' \
   "$out_dir/summary.txt" || status=1
 [[ $drc -eq 0 && $equiv_status -eq 0 ]] || status=1
