@@ -111,84 +111,115 @@ README (``dv/formal``). Each property is also a concurrent assertion in simulati
 ``*_sva`` tests of the test list run the unit and top-level testbenches with the checkers bound
 in.
 
-.. list-table:: Results of ``make formal`` on commit ``59a0281``
+.. list-table:: Results of ``make formal JOBS=2`` with the protected registers
    :header-rows: 1
-   :widths: 26 18 14 22 10 10
+   :widths: 22 16 13 21 12 8 8
 
    * - Proof
      - Module
      - Size
      - Kind
+     - Engine
      - Result
      - Time
    * - ``fifo_depth4``
      - ``gld_fifo``
      - 4 slots
-     - unbounded (PDR)
+     - unbounded
+     - ABC PDR
      - pass
-     - 19 s
+     - 3 s
    * - ``fifo_depth3``
      - ``gld_fifo``
      - 3 slots
-     - unbounded (PDR)
+     - unbounded
+     - ABC PDR
      - pass
-     - 14 s
+     - 2 s
    * - ``fifo_depth12``
      - ``gld_fifo``
      - 12 slots
-     - unbounded (PDR)
+     - unbounded
+     - ABC PDR
      - pass
-     - 402 s
+     - 100 s
    * - ``event_order_entries4``
      - ``gld_event_table``
      - 4 entries
-     - unbounded (PDR)
+     - unbounded
+     - ABC scorr, then PDR
      - pass
-     - 54 s
+     - 43 s
    * - ``event_deadline_entries4``
      - ``gld_event_table``
      - 4 entries
-     - unbounded (k-induction)
+     - unbounded, k-induction over 12 steps
+     - Bitwuzla
      - pass
-     - 97 s
+     - 26 s
    * - ``event_wrap_entries4``
      - ``gld_event_table``
      - 4 entries
-     - cover, depth 20
+     - cover, depth 20 (reached at steps 13 to 16)
+     - Yices
      - pass
-     - 35 s
+     - 16 s
    * - ``event_order``
      - ``gld_event_table``
      - 64 entries
      - bounded, depth 16
+     - ABC BMC3
      - pass
-     - 193 s
+     - 115 s
    * - ``event_deadline``
      - ``gld_event_table``
      - 64 entries
      - bounded, depth 16
+     - ABC BMC3
      - pass
-     - 363 s
+     - 260 s
    * - ``page_alloc_8``
      - ``gld_page_alloc``
      - 8 pages
-     - unbounded (k-induction)
+     - unbounded, k-induction over 3 steps
+     - Yices
      - pass
-     - 135 s
+     - 35 s
    * - ``page_alloc_8_cover``
      - ``gld_page_alloc``
      - 8 pages
-     - cover, depth 20
+     - cover, depth 20 (reached at step 18)
+     - Yices
      - pass
-     - 15 s
+     - 5 s
    * - ``page_alloc``
      - ``gld_page_alloc``
      - 512 pages
      - bounded, depth 12
+     - Yices
      - pass
-     - 61 s
+     - 20 s
+   * - ``tmr_reg``
+     - ``gld_tmr_reg``
+     - 4-bit type, upsets
+     - unbounded
+     - ABC PDR
+     - pass
+     - 1 s
+   * - ``tmr_reg_cover``
+     - ``gld_tmr_reg``
+     - 4-bit type, upsets
+     - cover, depth 6 (reached at steps 3 and 4)
+     - Yices
+     - pass
+     - 2 s
 
-``make formal`` took 402 s of wall time on 8 cores, with other jobs loading the machine.
+``make formal`` took 320 s of wall time with two proofs at a time, on 8 cores loaded by other
+jobs (load average about 20), so the times are longer than on an idle machine. Each proof of the
+event table, the FIFO and the page allocator reads ``gld_tmr_reg`` unchanged and passes with no
+assumption on the copies. On commit ``59a0281``, before the protection, the same 11 proofs
+took 402 s on 8 cores. The upset model of ``tmr_reg`` is described in the Formal
+proofs README.
 
 Known issues
 ------------
@@ -201,6 +232,9 @@ Known issues
   size their proofs are bounded (depths 16 and 12) and reach neither a ring wrap nor a reused
   page. That the small sizes stand for the full ones is argued, not proved (Formal proofs
   README, section Limits).
+* Upsets are proved only on a single ``gld_tmr_reg`` with a 4-bit type, as flips of the flops.
+  The proofs of the units run without upsets, so the units' handling of an upset, their
+  ``tmr_mismatch`` outputs and the ``TMR_CORRECTIONS`` count are checked in simulation only.
 
 Mutation testing
 ----------------

@@ -13,6 +13,15 @@ prove() {
   start=$SECONDS
   (cd "$(dirname "$sby")" && sby -f -d "$out_dir/$name" "$(basename "$sby")") > "$out_dir/$name.log" 2>&1
   status=$(cat "$out_dir/$name/status" 2>/dev/null | awk '{print $1}')
+
+  # A model without properties passes vacuously, so it counts as a failure
+  local mode kind
+  mode=$(awk '$1 == "mode" {print $2}' "$sby")
+  kind='$assert'
+  [ "$mode" = "cover" ] && kind='$cover'
+  if [ "$status" = "PASS" ] && ! grep -qF "cell $kind " "$out_dir/$name/model/design_prep.il" 2>/dev/null; then
+    status="NO-PROPERTIES"
+  fi
   echo "$name ${status:-ERROR} $((SECONDS - start))" > "$out_dir/$name.result"
 }
 export -f prove
