@@ -92,6 +92,14 @@ module gld_event_table
     gld_chip_state_e [NumChips-1:0] state;
   } entry_state_t;
 
+  // Full and empty flags of the ring
+  typedef struct packed {
+    logic full;
+    logic empty;
+  } occupancy_t;
+
+  localparam occupancy_t OccupancyReset = '{full: 1'b0, empty: 1'b1};
+
   // Entry fields, written at allocation
   typedef struct packed {
     logic [L1IdW-1:0] l1id;
@@ -109,7 +117,10 @@ module gld_event_table
   logic [IndexW-1:0] tail_next;
   logic [CountW-1:0] count_q;
   logic [CountW-1:0] count_next;
+  occupancy_t occupancy_q;
+  occupancy_t occupancy_next;
   logic full;
+  logic empty;
 
   // Entries
   logic [NumEntries-1:0] allocate_at;
@@ -180,6 +191,7 @@ module gld_event_table
 
   // Release
   logic [NumEntries-1:0] complete;
+  logic [NumEntries-1:0] releasable;
 
   // Timeout counting
   logic [NumChips-1:0][NumEntries-1:0] timeout_hit;
@@ -192,6 +204,7 @@ module gld_event_table
   logic head_mismatch;
   logic tail_mismatch;
   logic count_mismatch;
+  logic occupancy_mismatch;
   logic [NumEntries-1:0] entry_state_mismatch;
   logic [NumEntries-1:0] entry_fields_mismatch;
   logic newest_trigger_mismatch;
@@ -265,7 +278,8 @@ module gld_event_table
   );
 
   // Allocation and rejection
-  assign full = (count_q == FullCount);
+  assign full = occupancy_q.full;
+  assign empty = occupancy_q.empty;
   assign allocate = trigger_valid && !full;
   assign trigger_accepted = allocate;
   assign trigger_rejected = trigger_valid && full;
@@ -278,12 +292,14 @@ module gld_event_table
 
   // Epoch commit, taken at the next allocation or at once with the table empty
   assign commit_wanted = commit_request || commit_pending_q;
-  assign commit_take = commit_wanted && (allocate || (count_q == '0));
-  assign epoch_d = epoch_q ^ commit_take;
+  assign commit_take = commit_wanted && (allocate || empty);
 
   // An allocation always takes a wanted commit, so the epoch of a new entry does not depend on
-  // the trigger. This keeps the trigger off the deadline adder.
+  // the trigger. This keeps the trigger off the deadline adder. The next epoch is picked from
+  // the new-entry epoch rather than written as an XOR with the take, because synthesis of the
+  // full chip was seen to share that XOR and put the trigger back in front of the adder.
   assign new_epoch = epoch_q ^ commit_wanted;
+  assign epoch_d = (allocate || empty) ? new_epoch : epoch_q;
 
   // The stored deadline is one edge early, because the sticky bit is set on the edge after the
   // compare. An entry then expires exactly TIMEOUT edges after its accept.
@@ -463,8 +479,11 @@ module gld_event_table
     end
   end
 
-  assign release_valid = (count_q != '0) && complete[head_q];
-  assign release_fire  = release_valid && release_ready;
+  // The open bit of the head stands for a count above zero. It keeps the count off the release
+  // handshake, which returns from the scheduler as release_ready within the same cycle.
+  assign releasable = open_q & complete;
+  assign release_valid = releasable[head_q];
+  assign release_fire = release_valid && release_ready;
 
   always_comb begin
     release_event.entry = head_q;
@@ -517,6 +536,31 @@ module gld_event_table
       .next    (count_next),
       .value   (count_q),
       .mismatch(count_mismatch)
+  );
+
+  // We keep full and empty as flags beside the count. The vote and compare of the count would
+  // otherwise lead the allocation, and with it the epoch and deadline of a new entry.
+  always_comb begin
+    occupancy_next = occupancy_q;
+    if (allocate && !release_fire) begin
+      occupancy_next.full  = (count_q == FullCount - 1'b1);
+      occupancy_next.empty = 1'b0;
+    end else if (release_fire && !allocate) begin
+      occupancy_next.full  = 1'b0;
+      occupancy_next.empty = (count_q == CountW'(1'b1));
+    end
+  end
+
+  gld_tmr_reg #(
+      .T          (occupancy_t),
+      .RESET_VALUE(OccupancyReset)
+  ) u_tmr_occupancy (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (occupancy_next),
+      .value   (occupancy_q),
+      .mismatch(occupancy_mismatch)
   );
 
   // Open, expired and epoch bits
@@ -610,9 +654,9 @@ module gld_event_table
   // Head L1 ID
   always_comb begin
     head_l1id_next = head_l1id_q;
-    if ((count_q == '0) && !allocate) begin
+    if (empty && !allocate) begin
       head_l1id_next = newest_accept_q + 1'b1;
-    end else if ((count_q == '0) || (release_fire && (count_q == CountW'(1'b1)))) begin
+    end else if (empty || (release_fire && (count_q == CountW'(1'b1)))) begin
       // The new entry is the only open one
       head_l1id_next = allocate ? trigger.l1id : newest_accept_q + 1'b1;
     end else if (release_fire) begin
@@ -717,6 +761,7 @@ module gld_event_table
     head_mismatch,
     tail_mismatch,
     count_mismatch,
+    occupancy_mismatch,
     entry_state_mismatch,
     entry_fields_mismatch,
     newest_trigger_mismatch,
@@ -743,6 +788,10 @@ module gld_event_table
       $countones(open_q)
   )));
 
+  occupancy_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (full == (count_q == FullCount)) && (empty == (count_q == '0)));
+
   ring_open_a :
   assert property (@(posedge clk) disable iff (!rst_n) open_q == (full ? '1 : ring_before(
       head_q, tail_q
@@ -754,6 +803,10 @@ module gld_event_table
   // Release the head, and hold it until taken
   release_open_a :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> open_q[head_q]);
+
+  release_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid == ((count_q != '0) && complete[head_q]));
 
   release_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -799,6 +852,9 @@ module gld_event_table
   assert property (@(posedge clk) disable iff (!rst_n)
       apply_valid |-> (bind_fire == (bind_result == BindBound))
       && (bind_slip == (bind_result == BindSlip)));
+
+  epoch_step_a :
+  assert property (@(posedge clk) disable iff (!rst_n) epoch_d == (epoch_q ^ commit_take));
 
   // Commits are refused upstream while one is pending
   commit_single_a :

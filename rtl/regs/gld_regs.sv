@@ -255,8 +255,16 @@ module gld_regs
   end
 
   // Configuration shadow and epochs
+  localparam logic [ApbAddrW-1:0] CfgSpan = AddrLockLossLimit - AddrTimeout;
+  localparam int unsigned CfgWords = 32'(CfgSpan >> WordLsb) + 1;
+  localparam int unsigned CfgW = $bits(cfg_t);
+
   cfg_t shadow;
   cfg_t candidate;
+  logic [CfgW-1:0] candidate_bits;
+  logic [CfgWords-1:0][CfgW-1:0] cfg_candidates;
+  logic [CfgWords-1:0] cfg_selected;
+  logic [CfgWords-1:0] cfg_refused;
   logic commit;
   logic commit_epoch;
   logic drained;
@@ -282,9 +290,35 @@ module gld_regs
   end
 
   assign written_word = (current_word & ~strobe_mask) | (pwdata & strobe_mask);
-  assign candidate = cfg_written(shadow, paddr, written_word);
-  assign commit_bit = is_ctrl && written_word[CtrlCommit];
-  assign illegal = is_cfg && !cfg_legal(candidate);
+
+  // CTRL.COMMIT reads as zero, so the bit is taken from the write data alone and the read of the
+  // old word stays off the error decode
+  assign commit_bit   = is_ctrl && pwdata[CtrlCommit] && strobe_mask[CtrlCommit];
+
+  // Configuration write. Every register gets its written value and legality check without the
+  // address, which then only picks one. This keeps the decode, the read of the old word and the
+  // legality compares from following each other between paddr and the shadow.
+  for (genvar word = 0; word < CfgWords; word++) begin : gen_cfg_write
+    localparam logic [ApbAddrW-1:0] Address = AddrTimeout + (ApbAddrW'(word) << WordLsb);
+
+    logic [ApbDataW-1:0] merged;
+
+    assign merged = (cfg_word(shadow, Address) & ~strobe_mask) | (pwdata & strobe_mask);
+    assign cfg_candidates[word] = cfg_written(shadow, Address, merged);
+    assign cfg_selected[word] = paddr == Address;
+    assign cfg_refused[word] = !cfg_legal(cfg_candidates[word]);
+  end
+
+  always_comb begin
+    candidate_bits = '0;
+    for (int unsigned word = 0; word < CfgWords; word++) begin
+      candidate_bits = candidate_bits | (cfg_candidates[word] & {CfgW{cfg_selected[word]}});
+    end
+  end
+
+  assign candidate = cfg_t'(candidate_bits);
+
+  assign illegal = |(cfg_selected & cfg_refused);
   assign error = !mapped || (pwrite && (read_only || illegal || (commit_bit && commit_pending)
       || (is_cam && staging_full)));
   assign write_ok = access && pwrite && !error;
@@ -675,6 +709,26 @@ module gld_regs
 
   release_pulse_a :
   assert property (@(posedge clk) disable iff (!rst_n) release_request != '0 |=> release_request == '0);
+
+  commit_bit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_bit == (is_ctrl && written_word[CtrlCommit]));
+
+  // The per-register write agrees with the write through the address
+  cfg_select_a :
+  assert property (@(posedge clk) disable iff (!rst_n) is_cfg == (cfg_selected != '0));
+
+  cfg_t cfg_by_address;
+
+  assign cfg_by_address = cfg_written(shadow, paddr, written_word);
+
+  cfg_write_a :
+  assert property (@(posedge clk) disable iff (!rst_n) is_cfg |-> candidate == cfg_by_address);
+
+  cfg_illegal_a :
+  assert property (@(posedge clk) disable iff (!rst_n) illegal == (is_cfg && !cfg_legal(
+      cfg_by_address
+  )));
 
   shadow_legal_a :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_legal(shadow) && cfg_legal(cfg_now));

@@ -213,7 +213,6 @@ module gld_record_unpacker
       token_next.region.tot = tot_expanded;
       work_next = work_after_record;
       fill_next = fill_after_record;
-      received_next = received + 1'b1;
     end
 
     if (free) begin
@@ -315,7 +314,11 @@ module gld_record_unpacker
   assign fill = state.fill;
   assign running = state.running;
   assign closed_first = state.closed_first;
-  assign received = state.received;
+
+  // The state holds the regions received up to the edge before, and the record cut on that edge
+  // is added back from its registered pulse. The emit decision thereby stays off the carry chain
+  // of the count.
+  assign received = state.received + TrailerCountW'(increments.region_received);
   assign lost_received = state.lost_received;
 
   // Token
@@ -415,6 +418,10 @@ module gld_record_unpacker
   record_split_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     emit |-> fill_after_record == fill - record_bits);
+
+  // One region counted for every record cut
+  received_step_a :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |=> received == $past(received) + 1'b1);
 
   close_then_header_a :
   assert property (@(posedge clk) disable iff (!rst_n) closed_first |-> cmd_valid);
