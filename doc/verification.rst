@@ -265,7 +265,8 @@ within 50 that holds it alone.
 A mutant counts as killed only when its test fails by its checks, an assertion or its cycle
 watchdog. A build error or a wall-clock time-out is not a kill. ``make mutants-ci`` runs all
 rows of the units listed in ``dv/mutants/joined_units.txt`` (now all seven) eight at a time and
-fails on any survivor that is not waived in ``dv/mutants/waivers.txt``. The run of
+fails on any survivor that is neither waived in ``dv/mutants/waivers.txt`` nor proved
+equivalent in the same run (see Equivalent mutants below). The run of
 ``make mutants-ci`` took 110 s of wall clock on 8 cores on commit ``59a0281``, while other jobs
 were loading the machine.
 
@@ -533,6 +534,48 @@ The existing credit test runs with no refill and the exact test with the largest
 neither could therefore see a wrong refill sum (M018). Because no existing test closed a
 fragment by its deadline while the write queue was full, the deferred flush in M012 was not
 exercised.
+
+Equivalent mutants
+~~~~~~~~~~~~~~~~~~
+
+Three rows of the draw over the upset protection survive their tests because they do not change
+the design, and we prove this with eqy instead of spending a waiver on them. The proofs are
+listed in ``dv/mutants/equivalent.txt``. For each one, ``dv/mutants/prove.sh`` writes an
+``.eqy`` file into ``build/mutants/equiv/`` that compares the unit read from plain copies
+(gold) with the unit read with the row applied to its copy (gate). Every matched net is bound,
+so no register is cut and the unit is proved as one sequential partition by k-induction over
+the registers of both designs (the ``sby`` strategy with bitwuzla). A pass is an unbounded
+proof. Note that the gold registers are unknown until the first reset, and eqy accepts any gate
+output while the gold output is unknown. The SystemVerilog reader has no ``$onehot``, so the
+script rewrites it into plain operators in gold and gate alike. ``make mutants-ci`` runs the
+proofs of the rows that survive and accepts a row only when eqy passes every proof of it. In a
+run of ``MUTANT_JOBS=2 make mutants-ci`` the proofs took 177 s of the 456 s of wall clock. To
+see that a proof can fail, we ran the killed row M041 through the same script, and eqy found a
+counterexample in the base case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Compared module
+     - Why it is equivalent
+     - Proof
+   * - M035
+     - gld_uplink_formatter
+     - The mutated default arm of the packet walk runs only while produce is high, which the
+       word multiplexer never allows for an unused step.
+     - unbounded, k-induction depth 2
+   * - M039
+     - gld_chip_health
+     - The extra loop pass writes only past the end of ``lock_armed_next`` and
+       ``lock_timer_next``.
+     - unbounded, k-induction depth 2
+   * - M043
+     - gld_uplink_formatter, and gld_tmr_reg with its default one-bit type
+     - The extra element of ``copy_word`` is neither driven nor read. Because the mutant
+       changes the shape of ``copy_word``, that net is left out of the name match, and the
+       ports and registers are still compared.
+     - unbounded, k-induction depth 2
 
 Waivers
 ~~~~~~~

@@ -26,29 +26,9 @@ for id in "$@"; do
   mkdir -p "$copy"
   cp -r rtl dv tools Makefile "$copy"/
 
-  # Apply the row to the copy, never to the tree. Edits above the line may
-  # have moved it: the nearest line within 50 that holds the old text alone
-  # stands in, and a row whose line is gone leaves the table.
-  if ! at=$(python3 - "$copy/$file" "$line" "$old" "$new" <<'PYTHON'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-import re
-lines = open(path).read().split("\n")
-def code(n):
-    return re.sub(r"/\*.*?\*/", "", lines[n - 1].split("//", 1)[0]).strip()
-if number <= len(lines) and code(number) == old:
-    found = number
-else:
-    near = sorted((abs(n - number), n) for n in range(max(1, number - 50), min(len(lines), number + 50) + 1)
-                  if code(n) == old)
-    if not near or (len(near) > 1 and near[0][0] == near[1][0]):
-        sys.exit(1)
-    found = near[0][1]
-lines[found - 1] = lines[found - 1].replace(old, new, 1)
-open(path, "w").write("\n".join(lines))
-print(found)
-PYTHON
-  ); then
+  # Apply the row to the copy, never to the tree. A row whose line is gone
+  # leaves the table.
+  if ! at=$(python3 dv/mutants/apply.py "$copy/$file" "$line" "$old" "$new"); then
     echo "ERROR $id: $file:$line no longer holds the old text, nor does a line near it"
     all_killed=0
     continue
