@@ -36,7 +36,10 @@ export CORE_AREA = 30 30 1970 1670
 export MACRO_PLACE_HALO = 20 20
 export PLACE_DENSITY = 0.55
 else
-export CORE_UTILIZATION = 45
+# The parser is mostly copy flops, and at 45% their band rows are too full for
+# detailed placement
+CORE_UTILIZATION_gld_frag_parser := 35
+export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(LAYOUT_UNIT)),45)
 export PLACE_DENSITY = 0.60
 endif
 
