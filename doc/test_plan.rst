@@ -287,6 +287,68 @@ Each test is a line in ``dv/tests.txt`` (``gld_top_NAME``) and runs with ``make 
 ``gld_top_random_init`` runs ``random_traffic`` with all registers of ``gld_top`` started from
 random two-state values (the test line's ``random_init=gld_top`` option), on seeds 1 and 2.
 
+Upsets
+~~~~~~
+
+The upset tests flip single copies of protected registers while the block runs. A module bound
+into every ``gld_tmr_reg`` and into the reset synchronizer registers it with the testbench and
+writes the copy, so the flips reach the design's own flops. An upset lands between two edges at
+a random point of the cycle. A register is not flipped again until its copies agree, because two
+flipped copies of one bit are outside the protection. After each upset the testbench checks that
+the copies agree again one edge later (two for a first-stage flop of the reset synchronizer).
+The test then reads ``TMR_CORRECTIONS`` and ``STATUS`` once every upset has had time to be counted
+and compares them with the cycles in which copies differed. The counter check restarts after
+each reset, and an upset counted on the edge of a ``COUNTER_CLEAR`` may or may not remain. Every
+other check of the test that the upsets run on stays in force, so an upset that shows at a port
+fails the test like any other error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - Stimulus
+     - Covers
+   * - ``upset_random``
+     - ``random_traffic`` with an upset every 250 cycles on average, 10% of them in two
+       registers on one edge (``+upset_every``, ``+upset_pairs``)
+     - masking in traffic, upsets in several registers counted once
+   * - ``upset_backpressure``
+     - ``stall_backpressure`` with an upset every 250 cycles
+     - masking with queues full
+   * - ``upset_babble``
+     - ``babble_short`` with 1,000 triggers and an upset every 200 cycles
+     - masking with a babbling chip
+   * - ``upset_reset``
+     - 250 triggers with an upset every 60 cycles, then two resets in traffic, with upsets on
+       every edge from six edges before each reset until its release and 200 triggers after it
+     - counter cleared by reset, upsets in reset
+   * - ``upset_directed``
+     - the entry and page fields of queued done requests and bind answers with the uplink
+       stalling, the uplink output stage and formatter counters while a word is held, and each
+       stage of each reset synchronizer chain in traffic
+     - T1 to T3 of the design review, ``TRIGGERS_ACCEPTED`` and ``TIMEOUT`` kept through a
+       flipped reset chain
+
+Two more tests check the reporting path with the block idle and the reset synchronizer on its
+own. ``gld_top_upset_units`` instantiates ``gld_top`` with the same bound modules and no traffic.
+It flips each copy of one register in every unit (the link front end, parser and hit filter of
+each chip, the event core, fragment buffer, uplink, trigger throttle, registers, trigger input
+register and both stages of a reset synchronizer chain) and reads ``TMR_CORRECTIONS`` back to
+back. The count must appear in the read that completes on edge k+4 for a flip between edges k
+and k+1 (k+5 for a first stage) and not in the one before, and it must rise by exactly one.
+It then flips one copy of every protected register and of both stages of each reset chain, one
+at a time, and each flip must count exactly once. This shows that no register's mismatch flag
+is left out of its unit's report. Flips in all units on one edge must count once,
+``STATUS.TMR_UPSET`` must be set, and ``COUNTER_CLEAR`` must clear both. The random tests cannot
+stand in for this, because a register of one bit, such as the throttle's, is hit by a random
+upset about once in 15,000.
+
+The reset synchronizer also has a unit test, ``gld_reset_sync_unit``. It asserts and releases
+``rst_n`` at random and flips one stage of one chain at a time, in about 4,000 of 20,000
+cycles. The internal reset must follow a single chain without upsets, and the mismatch flag
+must be high for exactly one cycle per flip that the reset does not clear first.
+
 Review findings
 ~~~~~~~~~~~~~~~
 
@@ -421,3 +483,6 @@ overflows (``monitoring``). The weak-spot tests print the headers dropped after 
 (``resync_stale_events_lost``) and the words of each class over whole rounds
 (``readback_flood_monitor_words``). ``+trace_packets`` lists each uplink packet with its type,
 length and edges.
+
+The reset synchronizer's unit test samples each flip by chain, and by stage crossed with the
+phase of the reset (working, in reset, or releasing) in ``reset_sync_upset_cg``.
