@@ -174,16 +174,18 @@ resets, synthesis, layout and the injection test. These cases changed the design
    * - T4
      - The three copies of a bit sit side by side, and one particle flips two of them.
      - serious
-     - The layout pads every copy flop so that no two copies abut in a row, and ``make pnr``
-       reports the smallest distance between two copies of one bit.
-     - ``make pnr`` figure (implementation document, section Protected registers)
+     - The layout gives copies 0, 1 and 2 row bands of their own with a free row between
+       them, pads every copy flop so that no two copies abut, and ``make pnr`` reports the
+       smallest distance between two copies of one bit and fails on a copy outside its band.
+     - ``make pnr`` figures, 7.56 um or more on every unit against 3.78 um with padding alone
+       (implementation document, section Protected registers)
    * - T5
      - The flop estimate left out the configuration, state machines, pointers, carried fields,
        voters and compares.
      - minor
-     - Estimate redone, and the event core's timing taken from a new synthesis.
-     - ``make synth`` census and figures (implementation document, section Protected
-       registers)
+     - Estimate redone, and the event core's timing taken from a new synthesis and layout.
+     - ``make synth`` census (45,132 copy flops of 64,618) and ``make pnr`` figures, the event
+       core met at both corners (implementation document, section Protected registers)
    * - T6
      - A reset in mid-traffic clears ``TMR_CORRECTIONS``, and upsets injected in reset or just
        before it are never counted, so the counter check fails on a correct design.

@@ -242,15 +242,28 @@ Line                            Meaning
                                 be 0
 ==============================  ==========================================================
 
-In the layout, every copy flop gets ``TMR_PAD_SITES`` empty sites (2 by default in
-``syn/config.mk``) on each side, so two copies never abut in a row. The padding is set again
-before each step that places cells, because the placer does not keep it in the database.
-Copies in neighbouring rows are not kept apart by it. After routing, ``syn/tmr_distance.tcl``
-reports the smallest centre-to-centre distance between two copies of one bit, with the names
-of that pair, as ``tmr_copy_distance_min_um`` and ``tmr_copy_distance_pair`` in the unit's
-``summary.txt``. ``tmr_placed_groups_short`` counts bits with fewer than three placed copies
-and must be 0. The specification gives no smallest distance, so the distance is reported and
-is not a target.
+In the layout, the copies of one bit are kept apart in two ways, both with OpenROAD's own
+commands. Right after the floorplan, ``syn/tmr_bands.tcl`` makes one region and group per copy
+index and puts every copy flop into the group of its index. The rows of the core repeat in the
+order copy 0, gap, copy 1, gap, copy 2, gap (``TMR_BAND_GAP_ROWS`` is 1), so two copies of one
+bit always sit at least two rows (7.56 um) apart. The placer keeps every other cell out of a
+region, so a band row is not given whole to the copies. It is cut into segments on a 40 um
+pitch (``TMR_BAND_PITCH_UM``), each just wide enough for its copies at half density
+(``TMR_BAND_DENSITY``) and for the widest cell that sizing may swap in. The segments of the
+three indices are shifted by a third of the pitch, and the rest of each band row stays open to
+other logic. On top of the bands, every copy flop gets ``TMR_PAD_SITES`` empty sites (2) on
+each side, so no two copy flops abut in a row. The padding is set again before each step that
+places cells, because the placer does not keep it in the database. The fragment parser is
+mostly copy flops, and at the usual 45% utilization its band segments were too full for
+detailed placement, so ``syn/config.mk`` gives it 35%.
+
+After routing, ``syn/tmr_distance.tcl`` reports the smallest centre-to-centre distance between
+two copies of one bit, with the names of that pair, as ``tmr_copy_distance_min_um`` and
+``tmr_copy_distance_pair`` in the unit's ``summary.txt``. ``tmr_placed_groups_short`` counts
+bits with fewer than three placed copies, ``tmr_copy_pairs_abutting`` the copy pairs that touch
+in a row, and ``tmr_copies_outside_band`` the copy flops outside the band rows of their index.
+``make pnr`` fails unless the first and the last are 0. The specification gives no smallest
+distance, so the distance itself is reported and is not a target.
 
 In ``make gls``, ``dv/gls/gls_upsets.py`` picks one copy flop for each entry of
 ``GLS_UPSETS`` in the Makefile and writes a module into ``build/gls``. Counted from the first L1
@@ -263,6 +276,87 @@ wrong value while the others kept the right one, and was rewritten on the next e
 entries cover a fragment parser FIFO pointer, a reset chain, the event table's tail and head,
 a fragment writer queue, the reader's prefetch queue and two uplink queues, the last two while
 the event is sent.
+
+Figures with upset protection
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures below were measured on the design with upset protection, commit ``1399c13`` for
+``make synth``, ``make equiv`` and ``make gls``, and ``b5788c5`` for ``make pnr``. No RTL
+changed between the two. The release 1.0 figures above stand beside them for comparison.
+
+==========================================  ==================  ==================  =========
+Figure (``make synth``, full size, slow)    Release 1.0         Upset protection    Target
+==========================================  ==================  ==================  =========
+Cells                                       236,869             562,961
+Registers (flip-flops)                      31,628              64,618
+Area, cells and macros                      4,823,990 um2       9,071,001 um2
+Worst setup slack, layout estimate          +0.04 ns            +0.02 ns            >= 0
+Worst setup slack, ideal clocks             -1.51 ns            -2.69 ns            >= 0
+Total negative slack, ideal clocks          -71.7 ns            -446.3 ns
+Protected registers (``tmr_wrappers``)                          546 of 546
+Protected bits (``tmr_bits``)                                   15,044 of 15,044
+Copy flops (``tmr_flops``)                                      45,132 of 45,132
+Short groups (``tmr_groups_short``)                             0                   0
+Copies on one data net (reported)                               11,097
+==========================================  ==================  ==================  =========
+
+Every protected bit reaches the netlist as exactly three flops, and synthesis removed none. The
+copies take 45,132 of the 64,618 flops. The layout estimate still meets the clock, but the
+ideal-clock figure misses it, so ``make synth`` fails. All of the 200 worst endpoints are in
+the fragment buffer: the page allocator's charged-page count of a chip, reached from the
+writer's fragment length through the admission decision (-2.69 ns), and the writers' share
+credit and chain registers (down to -2.44 ns). The matcher's second stage follows at -0.80 ns.
+
+The voters first put four other paths over the clock, and each was shortened in the RTL. The
+formatter now takes a job only from the job queue's registers, which cuts the descriptor
+answer out of the CRC path and adds one cycle from release to the first uplink word (the
+latency still stays within its bound). The record unpacker counts a record from the registered
+record pulse. The event table keeps its full and empty flags in a protected register of their
+own, so the release handshake no longer depends on the entry count. The registers check each
+configuration write ahead of the address select, so ``paddr`` only selects.
+
+Two restructurings of the fragment writer were tried for its paths. They stored the cost of a
+kept record and the record length to be added on the next cycle, and registered the page
+charge. The unit's ideal-clock slack went from -2.14 ns to -1.18 ns and then to -0.37 ns, but
+the full-size figure got worse (-3.69 ns), and the registered page charge lets the quota use
+counts three cycles old, which would loosen the guarantee. Neither was kept, and the miss is
+listed in the known issues. The fragment buffer meets both corners with margin after layout.
+
+``make pnr`` laid out every unit with the bands and padding above, one unit at a time. Slack
+is in ns after routing. Cells and flops are those of the unit's synthesis.
+
+=====================  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
+Unit                   Cells    Flops   Die (um)     Setup   Hold    Setup   Hold    Unrouted  DRC  Copies
+                                                     slow    slow    fast    fast                   apart (um)
+=====================  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
+``gld_link_frontend``  2,250    358     313 x 313    +7.867  +0.427  +9.103  +0.197  0         0    14.59
+``gld_frag_parser``    18,416   1,853   840 x 840    +6.435  +0.306  +8.562  +0.196  0         0    9.22
+``gld_hit_filter``     63,768   5,326   1361 x 1361  +4.117  +0.259  +6.129  +0.199  0         0    14.59
+``gld_event_core``     164,402  18,472  2282 x 2282  +2.920  +0.344  +6.079  +0.200  0         0    7.56
+``gld_uplink_sched``   31,431   3,516   1001 x 1001  +5.895  +0.216  +6.846  +0.200  0         0    9.22
+``gld_regs``           42,083   5,270   1184 x 1184  +2.904  +0.322  +5.623  +0.198  0         0    14.59
+``gld_frag_buffer``    65,707   7,410   2000 x 1700  +3.200  +0.307  +6.361  +0.174  0         0    14.59
+=====================  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
+
+Every unit meets both corners, every copy flop lies in a band row of its index, and no two
+copies abut. The smallest distance between two copies of one bit is 7.56 um in the event core,
+which is the two rows that the bands guarantee, against 3.78 um (one row) with padding alone.
+The routed netlist of every unit was proved equivalent to its RTL (exit 0). The event core's
+synthesis missed the clock alone by -0.30 ns on the matcher's second stage and met it after
+placement and repair with +2.92 ns.
+
+``make gls`` passed on the full-size netlist: ``gld_top_single_event`` (seed 1, 561 cycles)
+with the eight single-copy upsets of ``GLS_UPSETS``, each stored in its copy and rewritten on
+the next edge (``upsets planned 8, stored 8, repaired 8``), and the control outputs known on
+all 554 edges after reset.
+
+``make equiv`` of the full-size netlist did not pass. The check ended without an answer
+(exit 2) after about three minutes: its control rule found a copy flop of the formatter's
+packet state without a partner of its own in the reference, and the synthesis stages, which
+guide the search, are too large for it to read at this size. The routed netlists of all seven
+units were each proved, but the trigger throttle and the wiring of the top level are covered
+only by the full-size check. The miss is listed in the known
+issues.
 
 Not run
 -------

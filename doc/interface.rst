@@ -648,7 +648,10 @@ What is not protected
 
 * Transients in combinational logic, in the voters themselves and in the clock and reset trees.
 * Two upsets that hit two copies of one bit between two edges.
-* Payload registers, the statistics counters and ``STATUS.TMR_UPSET``.
+* Payload registers, the statistics counters and ``STATUS.TMR_UPSET``. An upset there acts
+  like a bit error on the link and stays within one fragment of one chip. In the record
+  unpacker's work buffer, which holds bits that the CRC has already checked, it can misframe
+  the records of that fragment without a CRC error.
 * The CAM contents, also while they wait in the staging queue. Software can read them back and
   rewrite them.
 * The SRAMs, which hold the fragment buffer, the page link table, the returned-page FIFO and
