@@ -248,38 +248,43 @@ and new text, the unit and the test that must catch it. ``dv/mutants/draw.sh`` d
 with ``shuf``, whose random bytes come from a fixed key (``dv/mutants/seed.txt`` and the number
 of rows already in the table), which makes a draw repeatable. It draws from all unit RTL files
 except the packages and the top level, with the common cells and RAM wrappers counted as one
-unit. Half of a draw comes from control logic, which is any line inside an ``always_ff`` or
-``always_comb`` block that assigns or tests a condition. The other half comes from the
-remaining lines with an operator. Assertions and the simulation-only blocks are not drawn. The
-fault on each line is picked by ``dv/mutants/candidates.py`` from a fixed list of operators
-(comparison and logic operators swapped, ``+`` and ``-`` swapped, ``<`` widened to ``<=``,
-constants flipped, an inversion dropped, an index moved by one, or a register holding its
-value).
+unit. Given a base commit, it draws only from the lines added since that commit, which is how
+a feature gets a draw of its own. Half of a draw comes from control logic, which is any line
+inside an ``always_ff`` or ``always_comb`` block that assigns or tests a condition. The other
+half comes from the remaining lines with an operator. Assertions and the simulation-only blocks
+are not drawn. The fault on each line is picked by ``dv/mutants/candidates.py`` from a fixed
+list of operators (comparison and logic operators swapped, ``+`` and ``-`` swapped, ``<``
+widened to ``<=``, constants flipped, an inversion dropped, an index moved by one, or a
+register holding its value).
 
-The table was drawn and committed with its catching tests before any mutant was run, and the
-tests were chosen by reading the line. A row leaves the table only if it does not build or its
-line is gone, and then it stays as a comment with the reason. Later draws only add rows. When
-edits above a line move it, ``dv/mutants/run.sh`` follows the old text to the nearest line
-within 50 that holds it alone.
+Every draw was committed with its catching tests before any mutant was run, and the tests were
+chosen by reading the line. When the first test missed its row, another test that catches it
+was put in, and the row's note names the tests that missed. A row leaves the table only if it
+does not build or its line is gone, and then it stays as a comment with the reason. When a
+statement is rewritten in another form, its row is re-pointed at the new form with the same
+fault. Later draws only add rows. When edits above a line move it, ``dv/mutants/run.sh``
+follows the old text to the nearest line within 50 that holds it alone.
 
 A mutant counts as killed only when its test fails by its checks, an assertion or its cycle
 watchdog. A build error or a wall-clock time-out is not a kill. ``make mutants-ci`` runs all
-rows of the units listed in ``dv/mutants/joined_units.txt`` (now all seven) eight at a time and
-fails on any survivor that is neither waived in ``dv/mutants/waivers.txt`` nor proved
-equivalent in the same run (see Equivalent mutants below). The run of
-``make mutants-ci`` took 110 s of wall clock on 8 cores on commit ``59a0281``, while other jobs
-were loading the machine.
+rows of the units listed in ``dv/mutants/joined_units.txt`` (now all seven), one row per job
+with ``MUTANT_JOBS`` jobs at a time (one per core by default). It fails on any survivor that is
+neither waived in ``dv/mutants/waivers.txt`` nor proved equivalent in the same run (see
+Equivalent mutants below).
 
 Mutation results
 ~~~~~~~~~~~~~~~~
 
-Thirty rows were drawn first and committed before any run. Four rows left the table later
-because their lines went away: M030 when the fragment writer stopped closing a fragment on
-a chip reset, and M018, M020 and M021 when the share credit, the counters and the bind
-lookup were reworked for timing. M031 to M034 were drawn in their place, each committed
-with its catching test before it ran. Rows whose lines only moved carry their new line
-numbers. Of the 30 rows in the table, 28 are killed and two are waived (see below). These
-figures are from ``make mutants-ci``, which took 43 s of wall clock on 8 cores.
+M001 to M034 were drawn up to release 1.0, and M035 to M046 were drawn over the lines that the
+upset protection adds (``dv/mutants/draw.sh 12 59a0281``). Twelve of these 46 rows have left
+the table (see the list below it), so 34 remain. Rows whose lines only moved carry their new
+line numbers. M008, M012, M014 and M032 now point at the next-state assignment that replaced
+their register assignment, with the same fault as before.
+
+``MUTANT_JOBS=3 make mutants-ci`` on commit ``d0f440d`` reports 29 rows killed, three proved
+equivalent and two waived, with no row left that is neither killed nor accepted. The run took
+329 s of wall clock, of which the proofs took 124 s, while other jobs were loading the machine.
+The lines in the table are those of that run.
 
 .. list-table::
    :header-rows: 1
@@ -292,135 +297,79 @@ figures are from ``make mutants-ci``, which took 43 s of wall clock on 8 cores.
      - New text
      - Catching test
      - Result
-   * - M001
-     - event
-     - event/gld_event_matcher.sv:188
-     - ``if (!rst_n) begin``
-     - ``if (rst_n) begin``
-     - gld_event_classify
-     - killed
-   * - M002
-     - rx
-     - rx/gld_record_unpacker.sv:260
-     - ``crc_error <= 1'b0;``
-     - ``crc_error <= 1'b1;``
-     - gld_frag_parser_unit
-     - killed
-   * - M003
-     - event
-     - event/gld_event_table.sv:456
-     - ``commit_pending_q <= 1'b0;``
-     - ``commit_pending_q <= 1'b1;``
-     - gld_event_epoch
-     - killed
-   * - M004
-     - regs
-     - regs/gld_regs.sv:381
-     - ``commit_pending <= 1'b0;``
-     - ``commit_pending <= 1'b1;``
-     - gld_regs_unit
-     - killed
-   * - M005
-     - buffer
-     - buffer/gld_page_alloc.sv:179
-     - ``used_pages <= '0;``
-     - ``used_pages <= used_pages;``
-     - gld_frag_buffer_exact
-     - killed
    * - M006
      - buffer
-     - buffer/gld_frag_writer.sv:219
+     - buffer/gld_frag_writer.sv:323
      - ``rank = rank + 1;``
      - ``rank = rank - 1;``
      - gld_frag_buffer_exact
      - killed
    * - M007
      - event
-     - event/gld_chip_health.sv:228
+     - event/gld_chip_health.sv:242
      - ``if (force_quarantine[c]) begin``
      - ``if (force_quarantine[c + 1]) begin``
      - gld_event_random
      - killed
    * - M008
      - event
-     - event/gld_event_table.sv:399
-     - ``count_q <= count_q + 1'b1;``
-     - ``count_q <= count_q - 1'b1;``
+     - event/gld_event_table.sv:502
+     - ``count_next = count_q + 1'b1;``
+     - ``count_next = count_q - 1'b1;``
      - gld_event_alloc
      - killed
    * - M009
      - regs
-     - regs/gld_regs.sv:283
+     - regs/gld_regs.sv:372
      - ``cam_view = staging.writes[slot].entry;``
      - ``cam_view = staging.writes[slot + 1].entry;``
      - gld_regs_unit
      - killed
-   * - M010
-     - buffer
-     - buffer/gld_frag_writer.sv:363
-     - ``frag_regions <= '0;``
-     - ``frag_regions <= frag_regions;``
-     - gld_frag_buffer_reset_state
-     - killed
-   * - M011
-     - buffer
-     - buffer/gld_frag_writer.sv:442
-     - ``spare_page  <= '0;``
-     - ``spare_page <= spare_page;``
-     - gld_frag_buffer_reset_state
-     - killed
    * - M012
      - buffer
-     - buffer/gld_frag_writer.sv:408
-     - ``flush_due <= 1'b0;``
-     - ``flush_due <= 1'b1;``
+     - buffer/gld_frag_writer.sv:496
+     - ``fsm_next.flush_due = 1'b0;``
+     - ``fsm_next.flush_due = 1'b1;``
      - gld_frag_buffer_deadline_flush
-     - killed
-   * - M013
-     - filter
-     - filter/gld_hot_pixel_cam.sv:57
-     - ``pending_valid <= '0;``
-     - ``pending_valid <= pending_valid;``
-     - gld_hit_filter_unit
      - killed
    * - M014
      - event
-     - event/gld_chip_health.sv:161
-     - ``history_valid_q <= {history_valid_q[History-2:0], 1'b1};``
-     - ``history_valid_q <= {history_valid_q[History-2:0], 1'b0};``
+     - event/gld_chip_health.sv:210
+     - ``history_next.valid = {history_q.valid[History-2:0], 1'b1};``
+     - ``history_next.valid = {history_q.valid[History-2:0], 1'b0};``
      - gld_event_health
      - killed
    * - M015
      - regs
-     - regs/gld_regs.sv:221
+     - regs/gld_regs.sv:253
      - ``strobe_mask[byte_index*8+:8] = {8{pstrb[byte_index]}};``
      - ``strobe_mask[byte_index*8+:8] = {8{pstrb[byte_index + 1]}};``
      - gld_regs_unit
      - killed
    * - M016
      - event
-     - event/gld_event_matcher.sv:183
+     - event/gld_event_matcher.sv:245
      - ``assign next_allocated = allocate && (tail_entry == next_entry);``
      - ``assign next_allocated = allocate && (tail_entry != next_entry);``
      - gld_event_classify
      - killed
    * - M017
      - buffer
-     - buffer/gld_frag_buffer.sv:133
+     - buffer/gld_frag_buffer.sv:143
      - ``.buf_write_ready   (buf_write_ready[chip]),``
      - ``.buf_write_ready   (buf_write_ready[chip + 1]),``
      - gld_frag_buffer_exact
      - killed
    * - M019
      - buffer
-     - buffer/gld_frag_buffer.sv:113
+     - buffer/gld_frag_buffer.sv:123
      - ``.token_valid       (token_valid[chip]),``
      - ``.token_valid       (token_valid[chip + 1]),``
      - gld_frag_buffer_exact
      - killed
    * - M022
      - buffer
-     - buffer/gld_frag_buffer.sv:112
+     - buffer/gld_frag_buffer.sv:122
      - ``.chip_reset        (chip_reset[chip]),``
      - ``.chip_reset        (chip_reset[chip + 1]),``
      - gld_frag_buffer_reset
@@ -434,21 +383,21 @@ figures are from ``make mutants-ci``, which took 43 s of wall clock on 8 cores.
      - killed
    * - M024
      - buffer
-     - buffer/gld_frag_buffer.sv:117
+     - buffer/gld_frag_buffer.sv:127
      - ``.writer_entry      (writer_entry[chip]),``
      - ``.writer_entry      (writer_entry[chip + 1]),``
      - gld_frag_buffer_pressure
      - killed
    * - M025
      - buffer
-     - buffer/gld_buf_arbiter.sv:41
+     - buffer/gld_buf_arbiter.sv:43
      - ``assign urgent_any = (urgent_request != '0);``
      - ``assign urgent_any = (urgent_request == '0);``
      - gld_frag_buffer_pressure
      - killed
    * - M026
      - buffer
-     - buffer/gld_frag_reader.sv:146
+     - buffer/gld_frag_reader.sv:185
      - ``assign fetch_last_word = (fetch_word == page_head.last_lane[PageLaneW-1:LaneW]);``
      - ``assign fetch_last_word = (fetch_word != page_head.last_lane[PageLaneW-1:LaneW]);``
      - gld_frag_buffer_exact
@@ -462,51 +411,148 @@ figures are from ``make mutants-ci``, which took 43 s of wall clock on 8 cores.
      - waived
    * - M028
      - filter
-     - filter/gld_hit_filter.sv:233
+     - filter/gld_hit_filter.sv:385
      - ``assign s2_trailer = s2_token.kind == TokenTrailer;``
      - ``assign s2_trailer = s2_token.kind != TokenTrailer;``
      - gld_hit_filter_unit
      - killed
    * - M029
      - buffer
-     - buffer/gld_frag_buffer.sv:114
+     - buffer/gld_frag_buffer.sv:124
      - ``.token_ready       (token_ready[chip]),``
      - ``.token_ready       (token_ready[chip + 1]),``
      - gld_frag_buffer_exact
      - killed
    * - M031
      - event
-     - event/gld_chip_health.sv:274
+     - event/gld_chip_health.sv:389
      - ``chip_excluded[c] = (health_q[c] == HealthQuarantined) ||``
      - ``chip_excluded[c + 1] = (health_q[c] == HealthQuarantined) ||``
      - gld_event_health
      - killed
    * - M032
      - rx
-     - rx/gld_block_lock.sv:78
-     - ``locked <= 1'b0;``
-     - ``locked <= 1'b1;``
+     - rx/gld_block_lock.sv:80
+     - ``state_next.locked = 1'b0;``
+     - ``state_next.locked = 1'b1;``
      - gld_link_frontend_unit
      - killed
    * - M033
      - event
-     - event/gld_event_table.sv:362
+     - event/gld_event_table.sv:370
      - ``for (int unsigned c = 0; c < NumChips; c++) begin``
      - ``for (int unsigned c = 0; c <= NumChips; c++) begin``
      - gld_event_random
      - waived
    * - M034
      - buffer
-     - buffer/gld_frag_writer.sv:91
+     - buffer/gld_frag_writer.sv:158
      - ``low = {1'b0, value[CostW-1:0]} - {1'b0, cost};``
      - ``low = {1'b1, value[CostW-1:0]} - {1'b0, cost};``
      - gld_frag_buffer_credit
      - killed
+   * - M035
+     - uplink
+     - uplink/gld_uplink_formatter.sv:328
+     - ``packet_next.active = 1'b0;``
+     - ``packet_next.active = 1'b1;``
+     - gld_uplink_random
+     - proved equivalent
+   * - M036
+     - regs
+     - regs/gld_regs.sv:687
+     - ``tmr_mismatch <= 1'b0;``
+     - ``tmr_mismatch <= 1'b1;``
+     - gld_regs_unit
+     - killed
+   * - M037
+     - rx
+     - rx/gld_link_frontend.sv:107
+     - ``block_payload <= '0;``
+     - ``block_payload <= block_payload;``
+     - gld_link_frontend_reset_state
+     - killed
+   * - M038
+     - buffer
+     - buffer/gld_frag_reader.sv:228
+     - ``pending_release_next.valid = 1'b1;``
+     - ``pending_release_next.valid = 1'b0;``
+     - gld_frag_buffer_exact
+     - killed
+   * - M039
+     - event
+     - event/gld_chip_health.sv:143
+     - ``for (int unsigned c = 0; c < NumChips; c++) begin``
+     - ``for (int unsigned c = 0; c <= NumChips; c++) begin``
+     - gld_event_health
+     - proved equivalent
+   * - M040
+     - regs
+     - gld_trigger_throttle.sv:37
+     - ``busy_next = 1'b0;``
+     - ``busy_next = 1'b1;``
+     - gld_trigger_throttle_unit
+     - killed
+   * - M041
+     - event
+     - event/gld_chip_health.sv:321
+     - ``.load    (1'b1),``
+     - ``.load    (1'b0),``
+     - gld_event_merge
+     - killed
+   * - M042
+     - regs
+     - gld_trigger_throttle.sv:43
+     - ``.RESET_VALUE(1'b1)``
+     - ``.RESET_VALUE(1'b0)``
+     - gld_trigger_throttle_unit
+     - killed
+   * - M043
+     - common
+     - common/gld_tmr_reg.sv:29
+     - ``word_t copy_word  [Copies];``
+     - ``word_t copy_word  [Copies + 1];``
+     - gld_tmr_reg_unit
+     - proved equivalent
+   * - M044
+     - uplink
+     - uplink/gld_uplink_sched.sv:256
+     - ``.load    (1'b1),``
+     - ``.load    (1'b0),``
+     - gld_uplink_random
+     - killed
+   * - M045
+     - uplink
+     - uplink/gld_monitor_queue.sv:64
+     - ``.tmr_mismatch(queue_mismatch[chip])``
+     - ``.tmr_mismatch(queue_mismatch[chip + 1])``
+     - gld_top_upset_directed
+     - killed
+   * - M046
+     - event
+     - event/gld_chip_health.sv:163
+     - ``.load    (1'b1),``
+     - ``.load    (1'b0),``
+     - gld_event_health
+     - killed
 
-Seven rows survived their first test. M007 and M024 were then caught by other unit tests
-(``gld_event_random`` and ``gld_frag_buffer_pressure``). M010, M011, M012 and M018 survived all
-fragment buffer tests and the top-level tests we tried. We wrote directed checks for them in
-``dv/unit/mutants/tb_gld_frag_buffer_checks.sv``, which run in ``make test`` as well:
+These rows have left the table because their lines are gone:
+
+* M001 to M005, M010, M011 and M013 faulted asynchronous reset assignments. Their registers
+  are now protected register cells (``gld_tmr_reg``), whose reset value is a parameter of the
+  cell, so the assignments no longer exist. M042 plants the same kind of fault in the new form,
+  a wrong ``RESET_VALUE`` on the busy register of the trigger throttle.
+* M030 left when the fragment writer stopped closing a fragment on a chip reset.
+* M018, M020 and M021 left when the share credit, the counters and the bind lookup were
+  reworked for timing. M031 to M034 were drawn in place of these four and M030.
+
+Five of the killed rows were missed by the test first chosen for them. M007 and M024 were then
+caught by other unit tests (``gld_event_random`` and ``gld_frag_buffer_pressure``), and M041
+by ``gld_event_merge``. M012 survived all fragment buffer tests and the top-level tests we
+tried, and M037 survived ``gld_link_frontend_unit``, which checks only the valid flag and the
+status in reset. We wrote directed checks for these two in ``dv/unit/mutants/``, next to the
+earlier ones for M010, M011 and M018. All of them run in ``make test`` as well, including the
+checks whose rows have left the table.
 
 .. list-table::
    :header-rows: 1
@@ -514,26 +560,29 @@ fragment buffer tests and the top-level tests we tried. We wrote directed checks
    * - Test
      - What it checks
      - Catches
-   * - gld_frag_buffer_reset_state
-     - All outputs of the fragment buffer and all registers that a writer
-       resets are known after reset, with no traffic.
-     - M010, M011
-   * - gld_frag_buffer_credit_refill
-     - With a credit refill above the cost of a record, no record of a
-       back-to-back fragment is cut. At half that rate some but not all are
-       cut, to show that the limit bites.
-     - M018
    * - gld_frag_buffer_deadline_flush
      - With all four chips streaming, chip 0 is truncated by its deadline on
        a cycle when its write queue is full and a word is part filled. The
        partial word must be flushed later and the done request must follow
        within 200 cycles.
      - M012
+   * - gld_link_frontend_reset_state
+     - Every output of the link front end is zero in reset and for 20 idle
+       cycles after it, both from time zero and after a reset that cuts into
+       locked traffic with a payload on the block bus.
+     - M037
+   * - gld_frag_buffer_reset_state
+     - All outputs of the fragment buffer and all registers that a writer
+       resets are known after reset, with no traffic.
+     - M010, M011 (left the table)
+   * - gld_frag_buffer_credit_refill
+     - With a credit refill above the cost of a record, no record of a
+       back-to-back fragment is cut. At half that rate some but not all are
+       cut, to show that the limit bites.
+     - M018 (left the table)
 
-The existing credit test runs with no refill and the exact test with the largest refill, and
-neither could therefore see a wrong refill sum (M018). Because no existing test closed a
-fragment by its deadline while the write queue was full, the deferred flush in M012 was not
-exercised.
+No existing test closed a fragment by its deadline while the write queue was full, so the
+deferred flush in M012 was not exercised.
 
 Equivalent mutants
 ~~~~~~~~~~~~~~~~~~
@@ -548,10 +597,10 @@ the registers of both designs (the ``sby`` strategy with bitwuzla). A pass is an
 proof. Note that the gold registers are unknown until the first reset, and eqy accepts any gate
 output while the gold output is unknown. The SystemVerilog reader has no ``$onehot``, so the
 script rewrites it into plain operators in gold and gate alike. ``make mutants-ci`` runs the
-proofs of the rows that survive and accepts a row only when eqy passes every proof of it. In a
-run of ``MUTANT_JOBS=2 make mutants-ci`` the proofs took 177 s of the 456 s of wall clock. To
-see that a proof can fail, we ran the killed row M041 through the same script, and eqy found a
-counterexample in the base case.
+proofs of the rows that survive and accepts a row only when eqy passes every proof of it. In the
+run given under Mutation results the proofs took 124 s of the 329 s of wall clock. To see that
+a proof can fail, we ran the killed row M041 through the same script with a proof line of its
+own, and eqy reported the two designs not equivalent.
 
 .. list-table::
    :header-rows: 1
