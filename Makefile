@@ -213,8 +213,8 @@ coverage: | $(BUILD)
 	  command -v $$tool > /dev/null || { echo "ERROR: $$tool is not on PATH"; exit 1; }; \
 	done
 	python3 dv/coverage.py --build "$(COVER_BUILD)" --merge "$(COVER_MERGE)" --list $(TEST_LIST) \
-	  --known $(KNOWN_FAILURES) --waivers dv/coverage_waivers.txt --cover-points dv/cover_points.txt \
-	  --out $(BUILD)/coverage --jobs $(JOBS)
+	  --known $(KNOWN_FAILURES) --skip dv/coverage_skip.txt --waivers dv/coverage_waivers.txt \
+	  --cover-points dv/cover_points.txt --out $(BUILD)/coverage --jobs $(JOBS)
 
 # SymbiYosys proofs, each with its harness in dv/formal
 formal: | $(BUILD)

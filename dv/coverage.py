@@ -124,7 +124,7 @@ def build(args, root, key, out_dir):
     plain_header = f"-includeV{top}__pch.h"
     command = shlex.split(args.build) + [
         "-MAKEFLAGS", f"VK_PCH_I_FAST={plain_header}", "-MAKEFLAGS", f"VK_PCH_I_SLOW={plain_header}",
-        "-j", str(args.build_jobs), "--Mdir", str(out_dir / "obj"), "-o", "sim",
+        "-j", str(args.top_build_jobs if top == "tb" else args.build_jobs), "--Mdir", str(out_dir / "obj"), "-o", "sim",
         "--top-module", top, "-f", file_list] + list(c_sources)
     start = time.monotonic()
     with open(out_dir / "build.log", "w") as log:
@@ -178,8 +178,11 @@ def main():
     parser.add_argument("--initial", type=int, default=0, choices=(0, 1, 2),
                         help="initial state: zeros, ones or random")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per run")
+    parser.add_argument("--skip", help="tests left out of coverage, a name and a reason a line")
     args = parser.parse_args()
     args.build_jobs = min(2, args.jobs)
+    # The top-level testbench builds longest and starts first, so it gets half the jobs
+    args.top_build_jobs = max(args.build_jobs, args.jobs // 2)
 
     root = Path(".").resolve()
     out = Path(args.out).resolve()
@@ -190,6 +193,18 @@ def main():
     tests = [t for t in parse_test_list(args.list) if t["name"] not in known]
     for name in sorted(known):
         print(f"SKIP {name}: listed as a known failure ({known[name]})")
+    if args.skip:
+        if not Path(args.skip).is_file():
+            sys.exit(f"ERROR: {args.skip} is missing")
+        skipped = parse_known_failures(args.skip)
+        if "no reason given" in skipped.values():
+            sys.exit(f"ERROR: {args.skip}: every test left out needs its reason")
+        names = {t["name"] for t in parse_test_list(args.list)}
+        for name in sorted(skipped):
+            if name not in names:
+                sys.exit(f"ERROR: {args.skip}: {name} is not in {args.list}")
+            print(f"SKIP {name}: left out of coverage ({skipped[name]})")
+        tests = [t for t in tests if t["name"] not in skipped]
     waivers, waiver_entries = read_waivers(args.waivers)
 
     # One build per testbench, largest first
