@@ -41,6 +41,12 @@ waiting for it.
   shares the uplink 15 to 1 by deficit round robin.
 - APB4 registers with shadowed configuration applied per event, and per-chip and global
   counters. The C register header is `sw/gld_regs.h`.
+- Upset protection: the event table, every state machine, the pointers, counts and credits,
+  every field carried between units that names an entry, chip, page, epoch or length, the
+  uplink output stage and the configuration are held in three copies with a bitwise vote that
+  repairs an upset copy on the next edge. The reset synchronizer has three voted chains.
+  Corrections are counted in `TMR_CORRECTIONS` and flagged in `STATUS.TMR_UPSET`. In the
+  layout, the three copies of a bit sit in row bands of their own.
 
 The block is specified by the Gilding-EVB interface specification. The microarchitecture, the
 design review, the protocol models, the test plan, and the verification and implementation
@@ -48,8 +54,10 @@ results are the other documents in `doc/`.
 
 ## Release
 
-This is release 1.0, cut from commit `59a0281`. The figures below were measured on that commit,
-and the known issues below stand for it.
+Release 1.0 was cut from commit `59a0281`. Since then the upset protection has been added. The
+figures below were measured on the design with upset protection (the commits are named in the
+verification and implementation documents), beside those of release 1.0 where they differ, and
+the known issues below stand for it.
 
 ## Building and testing
 
@@ -62,9 +70,9 @@ the mutants. The make targets can also be run one by one:
 | `make lint` | Verilator `-Wall` and slang on the whole design |
 | `make test` | unit and top-level tests on fixed seeds in the simulator, assertions on |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets, and reads that can pass the end of an array |
-| `make coverage` | the test list under Verilator with line, branch and cover point coverage |
-| `make formal` | SymbiYosys proofs of the FIFO, the event table and the page allocator |
-| `make mutants-ci` | the 30 deliberate one-line faults of the mutation table, each against its test |
+| `make coverage` | the test list under Verilator with line, branch and cover point coverage, less the tests of `dv/coverage_skip.txt` |
+| `make formal` | SymbiYosys proofs of the FIFO, the event table, the page allocator and the protected register |
+| `make mutants-ci` | the deliberate one-line faults of the mutation table, each against its test, and the equivalence proofs of those that no test can catch |
 | `make model` | the two Murphi protocol models (rumur, not run in CI) |
 | `make targets` | the tests that measure the requirement targets, with the 100,000-trigger run |
 | `make synth` | full-size synthesis at the slow corner |
@@ -77,26 +85,49 @@ each step, their versions and their commands are in `tools/README.rst`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Tests | all pass | 158 runs of 81 tests pass, 2 runs of one test are known failures | `make test` |
-| Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 24 cycles | `make test`, `make targets` |
-| Uplink payload with backlog | at least 95% of cycles | 100% | `make test`, `make targets` |
-| Silent chip, close after the deadline | at most 16 cycles | 5 cycles | `make test`, `make targets` |
-| Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | 21 to 46 cycles | `make test`, `make targets` |
-| Regions lost by good chips with one chip babbling | none | none over 2,000 triggers (`make test`) and over 100,000 (`make targets`) | `make test`, `make targets` |
-| RTL line and branch coverage | at least 90% | 99.2% of lines, 97.7% of branch arms | `make coverage` |
-| Mutants | every one killed, at most two waived | 28 killed, 2 waived | `make mutants-ci` |
-| Setup slack, full-size synthesis at the slow corner | not negative | +0.04 ns (layout estimate), -1.51 ns (ideal clocks), missed | `make synth` |
+| Tests | all pass | 177 runs of 84 tests pass, 2 runs of one test are known failures | `make test` |
+| Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 26 cycles over all tests | `make test` |
+| Uplink payload with backlog | at least 95% of cycles | 100% | `make test` |
+| Silent chip, close after the deadline | at most 16 cycles | 6 cycles | `make test` |
+| Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | 22 to 47 cycles | `make test` |
+| Regions lost by good chips with one chip babbling | none | none over 2,000 triggers, also with upsets injected over 1,000 (`make test`); none over 100,000 in release 1.0 (`make targets`, not rerun) | `make test`, `make targets` |
+| Single-copy upsets | no effect at any port, each counted in `TMR_CORRECTIONS` | every event word equal to the reference model and every count exact in all upset runs | `make test` |
+| RTL line and branch coverage | at least 90% | COVERAGE_FIGURES | `make coverage` |
+| Mutants | every one killed, at most two waived | 29 killed, 3 proved equivalent, 2 waived | `make mutants-ci` |
+| Proofs | all pass | 13 of 13, with single-copy upsets on the protected register | `make formal` |
+| Setup slack, full-size synthesis at the slow corner | not negative | +0.02 ns (layout estimate), -2.69 ns (ideal clocks), missed; release 1.0: +0.04 ns and -1.51 ns | `make synth` |
+| Copies of every protected bit in the netlist | three | three for all 15,044 bits (45,132 flops) | `make synth` |
 | Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units | `make pnr` |
-| Equivalence of routed and synthesized netlists | proved | proved for all seven units and the full-size netlist | `make pnr`, `make equiv` |
+| Smallest distance between two copies of one bit | reported | 7.56 um (two rows), no copies abutting | `make pnr` |
+| Equivalence of routed and synthesized netlists | proved | proved for all seven routed units; the full-size netlist ended without an answer | `make pnr`, `make equiv` |
+| Gate-level test with single-copy upsets | passes | passed, 8 of 8 upsets repaired | `make gls` |
 
 The verification and implementation documents give the details and say what was not run.
 
 ## Known issues
 
-- Full-size synthesis misses the clock by its ideal-clock figure (-1.51 ns on the record
-  unpackers' `work` registers) while its layout estimate meets it (+0.04 ns), so `make synth`
-  fails. The parser meets both figures when synthesized alone and meets both corners after
-  layout. The implementation document (section Synthesis) gives the four attempts.
+- Full-size synthesis misses the clock by its ideal-clock figure (-2.69 ns, release 1.0
+  -1.51 ns) while its layout estimate meets it (+0.02 ns), so `make synth` fails. The worst
+  paths run into the page allocator's charged-page count and the fragment writers' share credit.
+  Two restructurings of the writer improved the unit alone (-2.14 ns to -0.37 ns) but made the
+  full-size figure worse and would have loosened the quota, so neither was kept. Every unit,
+  the fragment buffer included, meets both corners after layout. The implementation document
+  (section Protected registers) gives the attempts.
+- `make equiv` ended without an answer (exit 2) on the full-size netlist with upset
+  protection: the check's control rule found a copy flop of the formatter's packet state
+  without a partner of its own, and the synthesis stages were too large for the check to read.
+  The routed netlist of every unit was proved equivalent in `make pnr`. The trigger throttle
+  and the top-level wiring are therefore checked only by simulation and the gate-level test.
+- The directed upset test (`gld_top_upset_directed`) flips the fields of done requests and bind
+  answers at random times while the uplink stalls, but does not check that the flipped request
+  was waiting at that moment, so the queued case of the design review's finding T1 is shown
+  only by chance. The random upset tests draw bits over all protected registers and reached
+  234 to 341 of the 545 registers per run. `gld_top_upset_units` flips one copy of every
+  protected register and checks its count, but in an idle block.
+- An upset of a payload register is not corrected. In the record unpacker's work buffer it can
+  misframe the records of one fragment without a CRC error (specification, section Upset
+  protection). Upsets are proved formally only on the protected register cell itself, and the
+  units' handling of them is checked in simulation.
 - After a forced quarantine and release of all chips, two further seeds of the quarantine test
   (`gld_top_quarantine_release`) see two chips quarantined again and an event flag that differs
   from the reference model. Which side is wrong has not been established. The test is listed in
@@ -110,5 +141,6 @@ The verification and implementation documents give the details and say what was 
 - The event table and page allocator are proved unbounded at 4 entries and 8 pages only. At
   full size their proofs are bounded (depths 16 and 12) and reach neither a ring wrap nor a
   reused page.
-- Two mutants are waived with their reasons in the verification document (section Waivers).
+- Two mutants are waived with their reasons in the verification document (section Waivers),
+  and three are proved equivalent by eqy in each run.
 - Coverage runs start from zeroed registers except in the random-start tests.
