@@ -111,7 +111,7 @@ README (``dv/formal``). Each property is also a concurrent assertion in simulati
 ``*_sva`` tests of the test list run the unit and top-level testbenches with the checkers bound
 in.
 
-.. list-table:: Results of ``make formal JOBS=2`` with the protected registers
+.. list-table:: Results of ``make formal JOBS=2`` on commit ``d0f440d``, with the protected registers
    :header-rows: 1
    :widths: 22 16 13 21 12 8 8
 
@@ -128,77 +128,77 @@ in.
      - unbounded
      - ABC PDR
      - pass
-     - 3 s
+     - 4 s
    * - ``fifo_depth3``
      - ``gld_fifo``
      - 3 slots
      - unbounded
      - ABC PDR
      - pass
-     - 2 s
+     - 3 s
    * - ``fifo_depth12``
      - ``gld_fifo``
      - 12 slots
      - unbounded
      - ABC PDR
      - pass
-     - 100 s
+     - 270 s
    * - ``event_order_entries4``
      - ``gld_event_table``
      - 4 entries
      - unbounded
      - ABC scorr, then PDR
      - pass
-     - 43 s
+     - 37 s
    * - ``event_deadline_entries4``
      - ``gld_event_table``
      - 4 entries
      - unbounded, k-induction over 12 steps
      - Bitwuzla
      - pass
-     - 26 s
+     - 28 s
    * - ``event_wrap_entries4``
      - ``gld_event_table``
      - 4 entries
      - cover, depth 20 (reached at steps 13 to 16)
      - Yices
      - pass
-     - 16 s
+     - 8 s
    * - ``event_order``
      - ``gld_event_table``
      - 64 entries
      - bounded, depth 16
      - ABC BMC3
      - pass
-     - 115 s
+     - 106 s
    * - ``event_deadline``
      - ``gld_event_table``
      - 64 entries
      - bounded, depth 16
      - ABC BMC3
      - pass
-     - 260 s
+     - 230 s
    * - ``page_alloc_8``
      - ``gld_page_alloc``
      - 8 pages
      - unbounded, k-induction over 3 steps
      - Yices
      - pass
-     - 35 s
+     - 31 s
    * - ``page_alloc_8_cover``
      - ``gld_page_alloc``
      - 8 pages
      - cover, depth 20 (reached at step 18)
      - Yices
      - pass
-     - 5 s
+     - 3 s
    * - ``page_alloc``
      - ``gld_page_alloc``
      - 512 pages
      - bounded, depth 12
      - Yices
      - pass
-     - 20 s
+     - 21 s
    * - ``tmr_reg``
      - ``gld_tmr_reg``
      - 4-bit type, upsets
@@ -214,8 +214,8 @@ in.
      - pass
      - 2 s
 
-``make formal`` took 320 s of wall time with two proofs at a time, on 8 cores loaded by other
-jobs (load average about 20), so the times are longer than on an idle machine. Each proof of the
+``make formal`` took 449 s of wall time with two proofs at a time, on 8 cores loaded by other
+jobs (load average about 10), so the times are longer than on an idle machine. Each proof of the
 event table, the FIFO and the page allocator reads ``gld_tmr_reg`` unchanged and passes with no
 assumption on the copies. On commit ``59a0281``, before the protection, the same 11 proofs
 took 402 s on 8 cores. The upset model of ``tmr_reg`` is described in the Formal
