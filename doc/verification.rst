@@ -51,26 +51,47 @@ The runs start from zeroed state (``+verilator+rand+reset+0``), except a test th
 random start (``random_init``), which gets random values everywhere. The simulator's runs in
 ``make test`` start from unknown values.
 
-.. list-table:: Figures measured by ``make coverage`` on commit ``59a0281``
+Two tests of the list are left out of ``make coverage``, each with its reason in
+``dv/coverage_skip.txt``, and still run in ``make test``: the 2.4-million-cycle babbling-chip
+run (``gld_top_babble_rejoin``), which under the coverage build takes longer than the run time
+limit, and ``gld_top_random_traffic_sva``, whose stimulus is that of
+``gld_top_random_traffic`` seed 1 and whose own top-level build would double the build time. A
+line that only these reach shows as missed.
+
+.. list-table:: Figures measured by ``make coverage`` in ``bash .ci/run`` on commit ``9cdaa3c``, with release 1.0 (``59a0281``) beside them
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 30 30
 
    * - Figure
-     - Value
+     - Upset protection
+     - Release 1.0
    * - RTL lines
+     - 1,761 of 1,766 (99.7%)
      - 1,889 of 1,904 (99.2%)
    * - RTL branch arms
+     - 451 of 456 (98.9%)
      - 518 of 530 (97.7%)
    * - Required cover points hit
+     - 43 of 43
      - 34 of 34
    * - Runs merged
+     - 175 (the list less the known failure and the two tests above)
      - 158 (all tests and seeds of the list, no known failure)
-   * - Wall time on 8 cores, with other jobs loading the machine
-     - 1,791 s
+   * - Wall time on 8 cores
+     - 1,407 s, with no other job on the machine
+     - 1,791 s, with other jobs loading the machine
 
-Exclusions stand in ``dv/coverage_waivers.txt``. There is one: the constant functions of
-``gld_crc32`` that build its parity masks run only at elaboration. The lines and arms that no
-run reaches are these (line numbers as measured):
+The line count is lower than in release 1.0 mostly because the conversion moved the reset and
+load lines of the registers into ``gld_tmr_reg``, whose lines count once for all its instances.
+The mismatch paths have no line or branch of their own (the vote and the compare are
+continuous assignments), so these figures say nothing about them. The upset tests check them
+instead. The nine cover points of ``reset_sync_upset_cg`` record upsets of each reset chain
+and stage, in traffic, in reset and at its release.
+
+Exclusions stand in ``dv/coverage_waivers.txt``, each with its reason: the constant functions of
+``gld_crc32`` that build its parity masks run only at elaboration, ``clear`` of ``gld_crc32``
+never comes without ``enable``, and the ``default`` arm of the chip health ``case`` decodes no
+value. The lines and arms that no run reaches are these (line numbers as measured):
 
 .. list-table::
    :header-rows: 1
@@ -80,27 +101,19 @@ run reaches are these (line numbers as measured):
      - Lines
      - What they are
    * - ``buffer/gld_desc_store.sv``
-     - 102 to 106
+     - 163
      - a descriptor read that collides with the write of the same descriptor (bypass)
-   * - ``buffer/gld_frag_reader.sv``
-     - 123 to 124
-     - the ``default`` arm of a fully decoded state ``case``, unreachable by design
    * - ``buffer/gld_frag_writer.sv``
-     - 255 to 257, 299, 410 to 411
-     - a stale share credit without the clamp, a fragment past its largest size, and the
-       final link written on the close cycle itself
-   * - ``common/gld_crc32.sv``
-     - 93 to 94
-     - ``clear`` without ``enable``
-   * - ``event/gld_chip_health.sv``
-     - 186 to 187, 200, 228 to 230, 235
-     - the saturation of the error window sum, a burst at the error limit straight from
-       normal, a forced quarantine while resyncing, and an empty ``default`` arm
+     - 399, 498 to 499
+     - a fragment past its largest size, and the final link written on the close cycle itself
    * - ``rx/gld_record_unpacker.sv``
-     - 237
+     - 280
      - the ``else`` of the truncated region count after a lost fragment
+   * - ``uplink/gld_monitor_queue.sv``
+     - 256
+     - the ``else`` of a readback check in the simulation-only model of the kept readbacks
    * - ``uplink/gld_uplink_formatter.sv``
-     - 211 to 212, 292 to 293
+     - 249 to 250, 327 to 328
      - ``default`` arms of fully decoded state ``case`` statements, unreachable by design
 
 Formal proofs

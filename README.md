@@ -92,7 +92,7 @@ each step, their versions and their commands are in `tools/README.rst`.
 | Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | 22 to 47 cycles | `make test` |
 | Regions lost by good chips with one chip babbling | none | none over 2,000 triggers, also with upsets injected over 1,000 (`make test`); none over 100,000 in release 1.0 (`make targets`, not rerun) | `make test`, `make targets` |
 | Single-copy upsets | no effect at any port, each counted in `TMR_CORRECTIONS` | every event word equal to the reference model and every count exact in all upset runs | `make test` |
-| RTL line and branch coverage | at least 90% | COVERAGE_FIGURES | `make coverage` |
+| RTL line and branch coverage | at least 90% | 99.7% of lines, 98.9% of branch arms, 43 of 43 cover points (release 1.0: 99.2% and 97.7%) | `make coverage` |
 | Mutants | every one killed, at most two waived | 29 killed, 3 proved equivalent, 2 waived | `make mutants-ci` |
 | Proofs | all pass | 13 of 13, with single-copy upsets on the protected register | `make formal` |
 | Setup slack, full-size synthesis at the slow corner | not negative | +0.02 ns (layout estimate), -2.69 ns (ideal clocks), missed; release 1.0: +0.04 ns and -1.51 ns | `make synth` |
