@@ -78,8 +78,10 @@ the mutants. The make targets can also be run one by one:
 | `make synth` | full-size synthesis at the slow corner |
 | `make pnr`, `make equiv`, `make gls` | unit-by-unit layout, equivalence and the gate-level test |
 
-A full run of `bash .ci/run` on a clean clone of the release took 13 minutes on 8 cores. The tools behind
-each step, their versions and their commands are in `tools/README.rst`.
+A full run of `bash .ci/run` on a clean clone took 41 minutes on 8 cores with the upset
+protection (lint 16 s, tests 727 s, coverage 1,408 s, proofs 133 s, mutants 198 s), against 13
+minutes for release 1.0. The tools behind each step, their versions and their commands are in
+`tools/README.rst`.
 
 ## Measured results
 
@@ -144,3 +146,6 @@ The verification and implementation documents give the details and say what was 
 - Two mutants are waived with their reasons in the verification document (section Waivers),
   and three are proved equivalent by eqy in each run.
 - Coverage runs start from zeroed registers except in the random-start tests.
+- CI takes 41 minutes, over the half hour it aims at. The three copies of every protected
+  register made the coverage build of the top-level testbench take about ten minutes and every
+  top-level run about twice as long as in release 1.0.
