@@ -146,6 +146,9 @@ The verification and implementation documents give the details and say what was 
 - Two mutants are waived with their reasons in the verification document (section Waivers),
   and three are proved equivalent by eqy in each run.
 - Coverage runs start from zeroed registers except in the random-start tests.
-- CI takes 41 minutes, over the half hour it aims at. The three copies of every protected
-  register made the coverage build of the top-level testbench take about ten minutes and every
-  top-level run about twice as long as in release 1.0.
+- CI takes 41 minutes, over the half hour it aims at, and most of it is coverage. Under
+  Verilator, the upset injector's access to the copies of every protected register, bound into
+  each of them, slows the top-level runs about sevenfold even where no upset is injected: a
+  probe build without the injector's body ran `gld_top_random_traffic` seed 1 in 28 s against
+  206 s in CI, and switching the access off at run time did not help. The top-level coverage
+  build itself takes about ten minutes.
