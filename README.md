@@ -148,7 +148,7 @@ The verification and implementation documents give the details and say what was 
 - Coverage runs start from zeroed registers except in the random-start tests.
 - CI takes 41 minutes, over the half hour it aims at, and most of it is coverage. Under
   Verilator, the upset injector's access to the copies of every protected register, bound into
-  each of them, slows the top-level runs about sevenfold even where no upset is injected: a
-  probe build without the injector's body ran `gld_top_random_traffic` seed 1 in 28 s against
-  206 s in CI, and switching the access off at run time did not help. The top-level coverage
+  each of them, slows the top-level runs about sevenfold even where no upset is injected: two
+  probe builds run side by side took 28 s for `gld_top_random_traffic` seed 1 without the
+  injector's body and 215 s with it, and switching the access off at run time did not help. The top-level coverage
   build itself takes about ten minutes.
