@@ -78,9 +78,9 @@ the mutants. The make targets can also be run one by one:
 | `make synth` | full-size synthesis at the slow corner |
 | `make pnr`, `make equiv`, `make gls` | unit-by-unit layout, equivalence and the gate-level test |
 
-A full run of `bash .ci/run` on a clean clone took 41 minutes on 8 cores with the upset
-protection (lint 16 s, tests 727 s, coverage 1,408 s, proofs 133 s, mutants 198 s), against 13
-minutes for release 1.0. The tools behind each step, their versions and their commands are in
+Two full runs of `bash .ci/run` on clean clones took 41 and 47 minutes on 8 cores with the
+upset protection (the first: lint 16 s, tests 727 s, coverage 1,408 s, proofs 133 s, mutants
+198 s), against 13 minutes for release 1.0. The tools behind each step, their versions and their commands are in
 `tools/README.rst`.
 
 ## Measured results
@@ -146,7 +146,7 @@ The verification and implementation documents give the details and say what was 
 - Two mutants are waived with their reasons in the verification document (section Waivers),
   and three are proved equivalent by eqy in each run.
 - Coverage runs start from zeroed registers except in the random-start tests.
-- CI takes 41 minutes, over the half hour it aims at, and most of it is coverage. Under
+- CI takes 41 to 47 minutes, over the half hour it aims at, and most of it is coverage. Under
   Verilator, the upset injector's access to the copies of every protected register, bound into
   each of them, slows the top-level runs about sevenfold even where no upset is injected: two
   probe builds run side by side took 28 s for `gld_top_random_traffic` seed 1 without the
