@@ -4,6 +4,4 @@ dv/tb/gld_tb_if.sv
 dv/tb/gld_tb_cover.sv
 dv/tb/gld_tb_pkg.sv
 dv/tb/gld_upset_pkg.sv
-dv/tb/gld_upset_bind.sv
-dv/tb/gld_upset_sync_bind.sv
 dv/tb/tb.sv
