@@ -2,28 +2,18 @@
 
 // Directed upset cases. Each pattern is a glob (* and ?) or a substring of
 // the instance path of the gld_tmr_reg to flip, for example
-// "tb.dut.u_uplink.*u_word*". The optional occupancy pattern names registers
-// of which at least one must be nonzero at the flip, such as a FIFO count.
+// "tb.dut.u_uplink.*u_word*".
 typedef struct {
   string name;
   string pattern;
-  string occupancy;
 } upset_case_t;
-
-// Fields of queued done requests and bind answers
-upset_case_t upset_queued_cases[$] = '{
-  '{"done request entry", "u_writer.u_tmr_frag_entry", ""},
-  '{"done request page", "u_writer.u_tmr_done_request", ""},
-  '{"bind answer entry", "u_matcher.g_bind_rsp", ""},
-  '{"queued bind answer", "u_filter.u_answer_fifo.gen_protected_storage", ""}
-};
 
 // Uplink output stage and formatter, flipped while a word is held
 upset_case_t upset_output_cases[$] = '{
-  '{"up_valid", "u_formatter.u_tmr_up_valid", ""},
-  '{"up_data register", "u_formatter.u_tmr_up_data", ""},
-  '{"formatter length counter", "u_formatter.u_tmr_length", ""},
-  '{"formatter word counter", "u_formatter.u_tmr_word_count", ""}
+  '{"up_valid", "u_formatter.u_tmr_up_valid"},
+  '{"up_data register", "u_formatter.u_tmr_up_data"},
+  '{"formatter length counter", "u_formatter.u_tmr_length"},
+  '{"formatter word counter", "u_formatter.u_tmr_word_count"}
 };
 
 // Settings
@@ -1219,60 +1209,280 @@ function automatic int upset_cases_named(upset_case_t cases[$], string group);
   return named;
 endfunction
 
-// Whether any register that the pattern matches is nonzero, probed clear of the edge
-task automatic upset_occupied(string pattern, output bit occupied);
-  gld_upset_target found[$];
-  upset_find(pattern, found);
-  occupied = 0;
-  if (found.size() == 0) begin
-    tb_error($sformatf("upset occupancy pattern \"%s\" matches no protected register", pattern));
-    return;
-  end
-  #0.2;
-  foreach (found[i]) found[i].probe();
-  #0.01;
-  foreach (found[i]) if (found[i].nonzero) occupied = 1;
+// Queued requests of the design review's case T1. A writer's done request
+// waits in the writer while the state field of its state register (bits 6:5)
+// is closing. A bind answer waits in the filter's answer FIFO while the count
+// field of the FIFO's control register (bits 3:0) is nonzero, and the read
+// pointer (bits 7:4) names the slot of the oldest answer.
+localparam int WriterClosing = 2;
+
+// A held token channel is let go once a token FIFO of 16 holds this many
+// tokens (count field, bits 4:0 of its control register), so that no link
+// word is lost
+localparam int TokenGuard = 12;
+
+// A done request with no other request ahead of it was gone by its fourth
+// probe in our runs, and a bind answer by its second, so a request still
+// there at the fourth probe was held off
+localparam int HeldProbes = 4;
+
+typedef struct {
+  string name;
+  bit    answer;
+  string field;
+  int    low;
+  int    width;
+} upset_queued_t;
+
+// Field registers below the writer, or below the answer FIFO's slot storage
+upset_queued_t upset_queued_cases[$] = '{
+  '{"done request entry", 0, "u_tmr_frag_entry", 0, 6},
+  '{"done request head page", 0, "u_tmr_done_request", 27, 9},
+  '{"queued bind answer entry", 1, "u_tmr_slot", 1, 6},
+  '{"queued bind answer result", 1, "u_tmr_slot", 7, 3}
+};
+
+function automatic gld_upset_target upset_named(string path);
+  foreach (upset_targets[i]) if (upset_targets[i].path == path) return upset_targets[i];
+  tb_error($sformatf("no protected register named %s", path));
+  return null;
+endfunction
+
+function automatic string queue_scope(bit answer, int unit);
+  if (answer) return $sformatf("tb.dut.g_chip[%0d].u_filter.u_answer_fifo", unit);
+  return $sformatf("tb.dut.u_frag_buffer.gen_writer[%0d].u_writer", unit);
+endfunction
+
+// Stalls the token channel from a filter to its writer: the filter sees
+// out_ready low and the writer sees no token_valid. Nothing that we drove at
+// the ports held a bind answer in the answer FIFO past the edge after its
+// push, because its header always waits for it at the head of the token
+// FIFO. A writer that closes a fragment stalls the channel in the same way.
+// Both are input ports, so a release gives them back their drivers at once.
+task automatic hold_channel(int chip, bit hold);
+  case ({chip[1:0], hold})
+    3'b001: begin
+      force tb.dut.g_chip[0].u_filter.out_ready = 1'b0;
+      force tb.dut.u_frag_buffer.gen_writer[0].u_writer.token_valid = 1'b0;
+    end
+    3'b011: begin
+      force tb.dut.g_chip[1].u_filter.out_ready = 1'b0;
+      force tb.dut.u_frag_buffer.gen_writer[1].u_writer.token_valid = 1'b0;
+    end
+    3'b101: begin
+      force tb.dut.g_chip[2].u_filter.out_ready = 1'b0;
+      force tb.dut.u_frag_buffer.gen_writer[2].u_writer.token_valid = 1'b0;
+    end
+    3'b111: begin
+      force tb.dut.g_chip[3].u_filter.out_ready = 1'b0;
+      force tb.dut.u_frag_buffer.gen_writer[3].u_writer.token_valid = 1'b0;
+    end
+    3'b000: begin
+      release tb.dut.g_chip[0].u_filter.out_ready;
+      release tb.dut.u_frag_buffer.gen_writer[0].u_writer.token_valid;
+    end
+    3'b010: begin
+      release tb.dut.g_chip[1].u_filter.out_ready;
+      release tb.dut.u_frag_buffer.gen_writer[1].u_writer.token_valid;
+    end
+    3'b100: begin
+      release tb.dut.g_chip[2].u_filter.out_ready;
+      release tb.dut.u_frag_buffer.gen_writer[2].u_writer.token_valid;
+    end
+    default: begin
+      release tb.dut.g_chip[3].u_filter.out_ready;
+      release tb.dut.u_frag_buffer.gen_writer[3].u_writer.token_valid;
+    end
+  endcase
 endtask
 
-// Fields of queued done requests and bind answers, flipped with the uplink
-// stalling so that requests queue up
-task automatic upset_queued_fields();
-  int flips[string], occupied[string];
-  if (upset_cases_named(upset_queued_cases, "queued fields") == 0) return;
-  serializer.mode = ReadyStalls;
-  trig.start(400);
-  for (int round = 0; round < 12; round++) begin
-    foreach (upset_queued_cases[k]) begin
-      upset_case_t c = upset_queued_cases[k];
-      int flipped;
-      bit busy_seen = 0;
-      if (c.pattern == "") continue;
-      if (c.occupancy != "") begin
-        longint start = cycle;
-        do begin
-          wait_cycles(1);
-          upset_occupied(c.occupancy, busy_seen);
-        end while (!busy_seen && cycle - start < 4000);
+function automatic bit channel_stalled(int chip);
+  case (chip)
+    0: return tb.dut.u_frag_buffer.gen_writer[0].u_writer.token_valid === 1'b1
+              && tb.dut.u_frag_buffer.gen_writer[0].u_writer.token_ready === 1'b0;
+    1: return tb.dut.u_frag_buffer.gen_writer[1].u_writer.token_valid === 1'b1
+              && tb.dut.u_frag_buffer.gen_writer[1].u_writer.token_ready === 1'b0;
+    2: return tb.dut.u_frag_buffer.gen_writer[2].u_writer.token_valid === 1'b1
+              && tb.dut.u_frag_buffer.gen_writer[2].u_writer.token_ready === 1'b0;
+    default: return tb.dut.u_frag_buffer.gen_writer[3].u_writer.token_valid === 1'b1
+              && tb.dut.u_frag_buffer.gen_writer[3].u_writer.token_ready === 1'b0;
+  endcase
+endfunction
+
+// Holds all four channels. A writer that refuses a token on an edge must
+// see it again on the next, so a channel is taken only 1 ns after an edge
+// that sampled it without a refused token. The release also waits 1 ns, to
+// keep clear of the flops' sampling.
+task automatic hold_writers(bit hold);
+  bit held[NumChips];
+  if (!hold) begin
+    #1;
+    for (int c = 0; c < NumChips; c++) hold_channel(c, 0);
+    return;
+  end
+  for (int tries = 0; tries < 40; tries++) begin
+    bit stalled[NumChips];
+    bit all = 1;
+    @(negedge clk);
+    for (int c = 0; c < NumChips; c++) stalled[c] = channel_stalled(c);
+    @(posedge clk);
+    #1;
+    for (int c = 0; c < NumChips; c++) begin
+      if (!held[c] && !stalled[c]) begin
+        hold_channel(c, 1);
+        held[c] = 1;
       end
-      upset_by_path(c.pattern, round % 3, -1, flipped);
-      flips[c.name] += flipped;
-      if (busy_seen) occupied[c.name]++;
+      all &= held[c];
+    end
+    if (all) return;
+  end
+  tb_error("token channels not held within 40 cycles");
+endtask
+
+// Where a request waits and for how many probes
+typedef struct {
+  int unit;
+  int slot;
+  int age;
+} upset_queued_seen_t;
+
+// Waits up to `limit` cycles for a request that has been in its queue for
+// HeldProbes probes. The probes go out after each edge and the answer comes
+// back before any flip of the cycle.
+task automatic upset_queued_wait(upset_queued_t c, int preferred, int limit, output upset_queued_seen_t seen);
+  gld_upset_target queues[NumChips];
+  gld_upset_target tokens[$];
+  int age[NumChips];
+  int slot[NumChips];
+  longint start = cycle;
+  seen = '{unit: -1, slot: -1, age: 0};
+  foreach (queues[k]) begin
+    queues[k] = upset_named({queue_scope(c.answer, k), c.answer ? ".u_tmr_control" : ".u_tmr_state"});
+    if (queues[k] == null) return;
+    age[k] = 0;
+    slot[k] = -1;
+    if (c.answer)
+      tokens.push_back(upset_named($sformatf("tb.dut.g_chip[%0d].u_filter.u_token_fifo.u_tmr_control", k)));
+  end
+  forever begin
+    bit full = 0;
+    @(posedge clk);
+    #0.2;
+    foreach (queues[k]) queues[k].probe();
+    foreach (tokens[k]) tokens[k].probe();
+    #0.01;
+    foreach (tokens[k]) if (tokens[k].value[4:0] >= TokenGuard) full = 1;
+    foreach (queues[k]) begin
+      bit [ProbeWidth-1:0] value = queues[k].value;
+      bit held = c.answer ? value[3:0] != 0 : value[6:5] == WriterClosing;
+      int oldest = c.answer ? int'(value[7:4]) : 0;
+      age[k] = !held ? 0 : oldest == slot[k] ? age[k] + 1 : 1;
+      slot[k] = held ? oldest : -1;
+    end
+    // The preferred unit first, else the lowest held one
+    if (upset_mode() == ModeWorking) begin
+      foreach (age[k])
+        if (seen.unit < 0 && age[k] >= HeldProbes) seen = '{unit: k, slot: slot[k], age: age[k]};
+      if (age[preferred] >= HeldProbes) seen = '{unit: preferred, slot: slot[preferred], age: age[preferred]};
+    end
+    if (seen.unit >= 0 || full || cycle - start >= limit) break;
+  end
+  if (seen.unit < 0) seen = '{unit: 0, slot: slot[0], age: age[0]};
+endtask
+
+// Flips one copy of one bit of the case's field in the request that `seen`
+// names, in the cycle of the probe. The request must be there and held, so a
+// stimulus that no longer holds the queue fails the test.
+task automatic upset_queued_flip(upset_queued_t c, int copy, upset_queued_seen_t seen);
+  gld_upset_target field;
+  upset_t u;
+  string scope = queue_scope(c.answer, seen.unit);
+  if (seen.age == 0) tb_error($sformatf("cycle %0d: %s: queue of %s empty at the flip", cycle, c.name, scope));
+  else if (seen.age < HeldProbes)
+    tb_error($sformatf("cycle %0d: %s: request in %s held for %0d probes only at the flip", cycle, c.name, scope,
+                       seen.age));
+  if (c.answer)
+    field = upset_named($sformatf("%s.gen_protected_storage.gen_slot[%0d].%s", scope, seen.slot < 0 ? 0 : seen.slot,
+                                  c.field));
+  else field = upset_named({scope, ".", c.field});
+  if (field == null) return;
+  u.target = field;
+  u.copy = copy;
+  u.bit_index = c.low + $urandom_range(c.width - 1);
+  upsets.apply(u, cycle, upset_mode());
+endtask
+
+// Fields of done requests held by the descriptor store's round robin, then
+// of bind answers held in the answer FIFO
+task automatic upset_queued_fields();
+  int flips[string], units[string], attempts[string];
+  int rounds = 12;
+
+  // One event at a time, with four identical fragments that close on one
+  // edge, so that three done requests wait behind the first. The fragments
+  // are never empty, because an empty one owns no page.
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].latency_min = 40;
+    chips[c].latency_max = 40;
+    chips[c].padding_percent = 0;
+    chips[c].fixed_regions = 4;
+    if (c > 0) chips[c].clone_source = chips[0];
+  end
+  for (int round = 0; round < rounds; round++) begin
+    foreach (upset_queued_cases[k]) begin
+      upset_queued_t c = upset_queued_cases[k];
+      upset_queued_seen_t seen;
+      if (c.answer) continue;
+      while (!chips_idle()) wait_cycles(10);
+      wait_cycles(uniform(20, 80));
+      trig.directed.push_back(cycle + 2);
+      upset_queued_wait(c, round % NumChips, 400, seen);
+      upset_queued_flip(c, round % 3, seen);
+      flips[c.name]++;
+      attempts[c.name]++;
+      units[c.name] |= 1 << seen.unit;
+    end
+  end
+  while (!chips_idle()) wait_cycles(10);
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].latency_min = 20;
+    chips[c].latency_max = 60;
+    chips[c].padding_percent = 10;
+    chips[c].fixed_regions = -1;
+    chips[c].clone_source = null;
+  end
+
+  // Bind answers in random traffic, with the token channels held for up to
+  // 24 cycles at a time until an answer has waited HeldProbes probes
+  trig.start(400);
+  for (int round = 0; round < rounds; round++) begin
+    foreach (upset_queued_cases[k]) begin
+      upset_queued_t c = upset_queued_cases[k];
+      upset_queued_seen_t seen;
+      if (!c.answer) continue;
+      for (int attempt = 1; attempt <= 200; attempt++) begin
+        attempts[c.name]++;
+        hold_writers(1);
+        upset_queued_wait(c, round % NumChips, 24, seen);
+        if (seen.age >= HeldProbes || attempt == 200) break;
+        hold_writers(0);
+        wait_cycles(uniform(20, 120));
+      end
+      upset_queued_flip(c, round % 3, seen);
+      wait_cycles(1);
+      hold_writers(0);
+      flips[c.name]++;
+      units[c.name] |= 1 << seen.unit;
       wait_cycles(uniform(40, 160));
     end
   end
   while (trig.remaining > 0) wait_cycles(10);
+
   foreach (upset_queued_cases[k]) begin
-    upset_case_t c = upset_queued_cases[k];
-    if (c.pattern == "") continue;
-    if (c.occupancy == "")
-      $display("upset: %s: %0d flips, occupancy not checked", c.name, flips[c.name]);
-    else if (!occupied.exists(c.name))
-      tb_error($sformatf("upset: %s: %s never nonzero at a flip", c.name, c.occupancy));
-    else
-      $display("upset: %s: %0d flips, %0d of 12 rounds with %s nonzero", c.name, flips[c.name], occupied[c.name],
-               c.occupancy);
+    string name = upset_queued_cases[k].name;
+    $display("upset: %s: %0d flips in held requests after %0d holds, units 0x%0h", name, flips[name],
+             attempts[name], units[name]);
   end
-  serializer.mode = ReadyAlways;
   upset_check("queued done requests and bind answers");
 endtask
 
@@ -1349,6 +1559,9 @@ endtask
 
 task automatic test_upset_directed();
   int unsigned timeout_value = 2400;
+  // The held token channels delay events past the latency bound, which the
+  // tests without a held channel measure
+  measure_latency = 0;
   bring_up();
   set_timeout(timeout_value);
   upset_queued_fields();

@@ -29,6 +29,7 @@ module gld_upset_reg_access #(
                        gld_tmr_reg.copies[1] === gld_tmr_reg.copies[2];
         bits = {>>{gld_tmr_reg.value}};
         target.nonzero = |bits;
+        target.value = ProbeWidth'(bits);
       end
     join
   end

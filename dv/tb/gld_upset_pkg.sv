@@ -12,6 +12,9 @@ package gld_upset_pkg;
   // Edges from a changed copy to the counter's increment
   localparam int CountDelay = 3;
 
+  // Widest voted value that a probe returns
+  localparam int ProbeWidth = 512;
+
   // One protected register or reset synchronizer. A register has `width`
   // bits in three copies, the reset synchronizer two bits (first and second
   // stage) in three chains. The bound access module does the flips and
@@ -29,6 +32,7 @@ package gld_upset_pkg;
     event  probe_request;
     bit    agree = 1;
     bit    nonzero;
+    bit [ProbeWidth-1:0] value;
 
     function new(int width, int kind);
       this.width = width;

@@ -25,6 +25,7 @@ module gld_upset_sync_access ();
         target.agree = gld_reset_sync.first_stage inside {3'b000, 3'b111} &&
                        gld_reset_sync.second_stage inside {3'b000, 3'b111};
         target.nonzero = |gld_reset_sync.second_stage;
+        target.value = ProbeWidth'({gld_reset_sync.first_stage, gld_reset_sync.second_stage});
       end
     join
   end

@@ -197,6 +197,9 @@ module tb;
     $display("upset: %0d protected registers and %0d reset synchronizers, %0d bits, %s", upsets.count_kind(KindRegister),
              upsets.count_kind(KindResetSync), upsets.total_bits,
              upsets.every > 0 ? $sformatf("one random upset every %0d cycles", upsets.every) : "no random upsets");
+    if ($test$plusargs("upset_list"))
+      foreach (upset_targets[i])
+        $display("upset: target %0d: %s, %0d bits", i, upset_targets[i].path, upset_targets[i].width);
     fork
       upset_loop();
     join_none
