@@ -1623,6 +1623,20 @@ task automatic test_upset_reset();
   check_counters();
 endtask
 
+// Every protected register and reset chain flipped once in random traffic.
+// Triggers keep coming until the sweep has flipped its last target.
+task automatic test_upset_sweep();
+  upsets.sweep = 1;
+  bring_up();
+  serializer.mode = ReadyRandom;
+  serializer.ready_percent = 60;
+  trig.start(1000000);
+  while (!upsets.sweep_done()) wait_cycles(10);
+  trig.remaining = 0;
+  drain();
+  check_counters();
+endtask
+
 task automatic run_test(string name);
   set_strict(1);
   case (name)
@@ -1677,6 +1691,10 @@ task automatic run_test(string name);
     "upset_reset": begin
       upset_test = 1;
       test_upset_reset();
+    end
+    "upset_sweep": begin
+      upset_test = 1;
+      test_upset_sweep();
     end
     "upset_directed": begin
       upset_test = 1;

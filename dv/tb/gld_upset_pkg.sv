@@ -126,6 +126,7 @@ package gld_upset_pkg;
     int pair_percent;
     bit in_reset;
     bit hold;
+    bit sweep;
 
     // Per target
     int     hits[];
@@ -151,6 +152,10 @@ package gld_upset_pkg;
     longint repair_due[$];
     upset_t repair_pending[$];
     upset_t probed[$];
+
+    // Targets that the sweep has still to flip, in random order
+    int     sweep_order[$];
+    longint sweep_last_edge = -1000;
 
     function new();
       void'($value$plusargs("upset_every=%d", every));
@@ -181,6 +186,10 @@ package gld_upset_pkg;
         error("no protected register found, so nothing can be injected");
         return 0;
       end
+      if (sweep) begin
+        foreach (upset_targets[i]) sweep_order.push_back(i);
+        sweep_order.shuffle();
+      end
       return 1;
     endfunction
 
@@ -210,6 +219,7 @@ package gld_upset_pkg;
       int wanted;
       planned.delete();
       if (!active() || hold || mode == ModeHold || (mode == ModeReset && !in_reset)) return 0;
+      if (sweep) return plan_sweep(clock_edge, mode);
       if ($urandom_range(every - 1) != 0) return 0;
       wanted = $urandom_range(99) < pair_percent ? 2 : 1;
       for (int tries = 0; tries < 8 && planned.size() < wanted; tries++) begin
@@ -222,6 +232,45 @@ package gld_upset_pkg;
         planned.push_back(u);
       end
       return planned.size();
+    endfunction
+
+    // The sweep flips the targets one at a time, each once, while the block
+    // works. Its flips are SweepSpacing edges apart or more, so that every one
+    // is counted in a cycle of its own and TMR_CORRECTIONS must equal their
+    // number.
+    localparam int SweepSpacing = CountDelay + 2;
+
+    function int plan_sweep(longint clock_edge, int mode);
+      upset_t u;
+      if (mode != ModeWorking || sweep_order.size() == 0) return 0;
+      if (clock_edge - sweep_last_edge < SweepSpacing || $urandom_range(every - 1) != 0) return 0;
+      u.target = upset_targets[sweep_order[0]];
+      if (busy_until[u.target.index] > clock_edge) return 0;
+      u.bit_index = $urandom_range(u.target.width - 1);
+      u.copy = $urandom_range(2);
+      planned.push_back(u);
+      void'(sweep_order.pop_front());
+      sweep_last_edge = clock_edge;
+      return 1;
+    endfunction
+
+    function bit sweep_done();
+      return sweep && sweep_order.size() == 0;
+    endfunction
+
+    // Every registered target must have been flipped
+    function void sweep_report();
+      int flipped = 0;
+      foreach (hits[i]) if (hits[i] > 0) flipped++;
+      $display("upset: sweep flipped %0d of %0d registered targets (%0d protected registers and %0d reset synchronizers) in %0d upsets",
+               flipped, upset_targets.size(), count_kind(KindRegister), count_kind(KindResetSync), injected);
+      if (flipped != upset_targets.size())
+        error($sformatf("sweep flipped %0d of %0d registered targets", flipped, upset_targets.size()));
+      if (clears > 0 || interval > 0)
+        error("sweep ran across a counter clear or a reset, so its one cycle per upset cannot be checked");
+      else if (mismatch_cycles.num() != injected_counted)
+        error($sformatf("sweep: %0d upsets in %0d distinct cycles, expected one cycle each", injected_counted,
+                        mismatch_cycles.num()));
     endfunction
 
     function void apply_planned(longint clock_edge, int mode);

@@ -65,6 +65,7 @@ module tb;
   bit     upset_test;
   bit     upset_started;
   bit     upset_reset_seen;
+  int     upset_plans_in_flight;
 
   // Cover points, kept in a module of their own
   gld_tb_cover cover_unit ();
@@ -179,7 +180,10 @@ module tb;
       if (upset_mode() == ModeReset && !upset_reset_seen) upsets.reset_asserted(flip_edge);
       upset_reset_seen = upset_mode() == ModeReset;
       upsets.check_repairs(flip_edge);
+      // The sweep flips only while an accepted event is still to be sent
+      if (upsets.sweep && accepts_since_reset <= board.events_seen - events_at_reset) continue;
       if (upsets.plan(flip_edge, upset_mode()) > 0) begin
+        if (accepts_since_reset > board.events_seen - events_at_reset) upset_plans_in_flight++;
         #(real'(uniform(30, 1130)) / 100.0);
         upsets.apply_planned(flip_edge, upset_mode());
       end
@@ -196,7 +200,9 @@ module tb;
     if (upsets.count_kind(KindResetSync) == 0) tb_error("no reset synchronizer is bound for upsets");
     $display("upset: %0d protected registers and %0d reset synchronizers, %0d bits, %s", upsets.count_kind(KindRegister),
              upsets.count_kind(KindResetSync), upsets.total_bits,
-             upsets.every > 0 ? $sformatf("one random upset every %0d cycles", upsets.every) : "no random upsets");
+             upsets.every == 0 ? "no random upsets" :
+             upsets.sweep ? $sformatf("a sweep over every target, about one every %0d cycles", upsets.every) :
+             $sformatf("one random upset every %0d cycles", upsets.every));
     if ($test$plusargs("upset_list"))
       foreach (upset_targets[i])
         $display("upset: target %0d: %s, %0d bits", i, upset_targets[i].path, upset_targets[i].width);
@@ -223,6 +229,12 @@ module tb;
     upset_check("end of test");
     upsets.report();
     upsets.report_units();
+    if (upsets.sweep) begin
+      upsets.sweep_report();
+      $display("upset: %0d of %0d sweep flips with an accepted event not yet sent", upset_plans_in_flight,
+               upsets.injected);
+      if (upset_plans_in_flight != upsets.injected) tb_error("a sweep flip landed with no event in flight");
+    end
     if (upsets.injected == 0) tb_error("upset test injected nothing");
   endtask
 
