@@ -154,9 +154,9 @@ resets, synthesis, layout and the injection test. These cases changed the design
      - serious
      - Every field that names an entry, chip, page, epoch, token kind or length, or carries a
        valid bit, is protected, in pipeline stages, flop FIFOs and the writers.
-     - ``gld_top_upset_directed`` (done request entry and page, bind answers, flipped while
-       the uplink stalls, without a check that the request was waiting), and the random upset
-       tests with the drain check of free pages
+     - ``gld_top_upset_directed`` (done request entry and head page, bind answer entry and
+       result, each flipped while the request is held in its queue, which the test checks),
+       ``gld_top_upset_sweep``, and the random upset tests with the drain check of free pages
    * - T2
      - An upset of ``up_valid`` while ``up_ready`` is high repeats or drops a word, and one in
        the length bits of a header word misframes every later packet.

@@ -324,11 +324,32 @@ fails the test like any other error.
        every edge from six edges before each reset until its release and 200 triggers after it
      - counter cleared by reset, upsets in reset
    * - ``upset_directed``
-     - the entry and page fields of queued done requests and bind answers with the uplink
-       stalling, the uplink output stage and formatter counters while a word is held, and each
-       stage of each reset synchronizer chain in traffic
+     - the entry and head page of done requests and the entry and result of bind answers while
+       each request is held in its queue (below), the uplink output stage and formatter
+       counters while a word is held, and each stage of each reset synchronizer chain in
+       traffic
      - T1 to T3 of the design review, ``TRIGGERS_ACCEPTED`` and ``TIMEOUT`` kept through a
        flipped reset chain
+   * - ``upset_sweep``
+     - ``random_traffic`` with one flip about every 40 cycles (``+upset_every``), which walks
+       every protected register and the reset synchronizer once in random order, only while an
+       accepted event is still to be sent, and at least five edges apart
+     - every register masked in traffic, each flip counted once
+
+For the queued case of T1, a request must be waiting when its field is flipped. The testbench
+reads the queue's protected register through the injector after each edge and flips only once
+the same request has been seen there on four probes in a row, or it fails the test. A writer's
+done request is held by the descriptor store's round robin. One event at a time is sent with
+four identical fragments whose trailers close on one edge, so three requests wait behind the
+first. We found no stimulus at the ports that holds a bind answer, because its header is
+always at the head of the token FIFO before the answer arrives, and the answer is taken on the
+next edge. This held with a free, a stalled and a held uplink, with identical fragments and
+with bursts of short ones. The testbench therefore stalls the token channel between each filter and its writer for up to 24
+cycles at a time (the filter sees ``out_ready`` low and the writer no ``token_valid``), which
+is the stall a closing writer causes. It lets go early if a token FIFO reaches 12 of its 16
+places. Without the cloned fragments or without the stall the flips fail the test, as the
+verification document shows (section Upset tests). The stall delays events, so
+``upset_directed`` does not measure the latency figure.
 
 Two more tests check the reporting path with the block idle and the reset synchronizer on its
 own. ``gld_top_upset_units`` instantiates ``gld_top`` with the same bound modules and no traffic.

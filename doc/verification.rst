@@ -116,6 +116,43 @@ value. The lines and arms that no run reaches are these (line numbers as measure
      - 249 to 250, 327 to 328
      - ``default`` arms of fully decoded state ``case`` statements, unreachable by design
 
+Upset tests
+-----------
+
+The upset tests of the test plan (section Upsets) run in ``make test`` with the upset file list,
+which binds the injector's access module into every ``gld_tmr_reg`` and into the reset
+synchronizer. The block has 545 protected registers and one reset synchronizer, 546 targets in
+all. The random tests draw their bits over all protected bits and so leave many registers
+unflipped, which ``gld_top_upset_sweep`` makes up for in traffic. Every test compares each
+uplink word with the reference model and checks ``TMR_CORRECTIONS`` against the cycles in
+which copies differed.
+
+.. list-table:: Figures measured by ``make test T=...`` with ``JOBS=2`` on commit ``780c94a``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test and seeds
+     - Result
+   * - ``gld_top_upset_sweep``, 1 and 2
+     - 546 of 546 targets flipped once each, every flip with an accepted event still to be
+       sent, ``TMR_CORRECTIONS`` 546 as expected (28,808 and 27,364 cycles, 91 s and 51 s of wall
+       clock on a loaded machine)
+   * - ``gld_top_upset_directed``, 1 and 2
+     - 12 flips each of the done request entry and head page and of the bind answer entry and
+       result, each request held for four probes at its flip, ``TMR_CORRECTIONS`` 48 as
+       expected after this part. A bind answer needed 5.5 to 11.6 holds of the token channels
+       per flip on average
+   * - ``gld_top_upset_random``, 1 to 3
+     - 283, 273 and 268 of the 545 registers flipped, the reset synchronizer in none
+   * - ``gld_top_upset_backpressure``, 1 and 2, and ``gld_top_upset_babble``, 1
+     - 234, 239 and 238 of the 545 registers flipped
+
+We checked that the queued case of ``gld_top_upset_directed`` can fail, on a copy of the
+testbench outside the test list. With the four chips given latencies 15 cycles apart instead
+of identical fragments, all 24 flips of done requests failed, each with the writer's queue
+empty. With the token channels left free, the first flip of a bind answer failed with an empty
+answer FIFO after 200 holds, and the run then met the cycle limit that the copy was given.
+
 Formal proofs
 -------------
 
