@@ -104,7 +104,13 @@ module gld_event_matcher
   } stage2_t;
 
   logic [Entries-1:0] match;
+  logic [2*Entries-1:1] node_hit;
+  logic [EntryW-1:0] node_entry[1:2*Entries-1];
   logic match_hit;
+  logic [Entries-1:0] at_head;
+  logic [Entries-1:0] below_head;
+  logic head_first;
+  logic match_at_head;
   logic [EntryW-1:0] match_entry;
   stage2_t stage2;
   stage2_t stage2_next;
@@ -200,20 +206,43 @@ module gld_event_matcher
 
   // Open entry compare
   always_comb begin
-    match_entry = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
       match[e] = entry_open[e] && (entry_l1id[e] == stage1_l1id);
     end
-    for (int unsigned e = Entries; e > 0; e--) begin
-      if (match[e-1]) begin
-        match_entry = EntryW'(e - 1);
-      end
+  end
+
+  // Lowest match by a binary tree
+  // Node n has the children 2n and 2n+1, and the leaves are the entries in order. We write
+  // the encoder as a tree because synthesis built the loop form as a chain through all
+  // entries that missed the clock.
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      node_hit[Entries+e] = match[e];
+      node_entry[Entries+e] = EntryW'(e);
+    end
+    for (int unsigned n = Entries - 1; n > 0; n--) begin
+      node_hit[n] = node_hit[2*n] || node_hit[2*n+1];
+      node_entry[n] = node_hit[2*n] ? node_entry[2*n] : node_entry[2*n+1];
     end
   end
 
-  assign match_hit = |match;
+  assign match_hit = node_hit[1];
+  assign match_entry = match_hit ? node_entry[1] : '0;
 
   // Stale flag for released entries
+  // The head is the first match when it matches and no entry below it does. Without a match
+  // the encoder gives entry 0, which is stale when the head is entry 0. This form does not
+  // wait for the encoder.
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      at_head[e] = head_entry == EntryW'(e);
+      below_head[e] = EntryW'(e) < head_entry;
+    end
+  end
+
+  assign head_first = ((match & at_head) != '0) && ((match & below_head) == '0);
+  assign match_at_head = head_first || (!match_hit && (head_entry == '0));
+
   always_comb begin
     stage2_next = stage2;
     stage2_next.valid = stage1.valid;
@@ -224,7 +253,7 @@ module gld_event_matcher
       stage2_next.excluded = stage1.excluded;
       stage2_next.hit = match_hit;
       stage2_next.entry = match_entry;
-      stage2_next.stale = release_fire && (head_entry == match_entry);
+      stage2_next.stale = release_fire && match_at_head;
     end
   end
 
