@@ -361,7 +361,7 @@ The lines in the table are those of that run.
      - killed
    * - M016
      - event
-     - event/gld_event_matcher.sv:245
+     - event/gld_event_matcher.sv:274
      - ``assign next_allocated = allocate && (tail_entry == next_entry);``
      - ``assign next_allocated = allocate && (tail_entry != next_entry);``
      - gld_event_classify
