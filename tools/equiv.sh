@@ -2,15 +2,24 @@
 # Equivalence hook: eqcheck proves a netlist of UNIT equal to its RTL.
 # Usage: tools/equiv.sh OUTDIR UNIT FILELIST NETLIST STAGES [lib FILE ...] [other KEY VALUE ...]
 # The SRAM macros are black boxes on both sides, declared by the models in
-# dv/macros. Exit status: that of eqcheck (0 equivalent, 1 not, 2 no answer,
-# 3 to 5 refused or failed); only 0 passes.
+# dv/macros. The keys blackbox, parameter and boxes_by_parameters act on the
+# reference as in tools/synth.tcl; the others are passed over. Exit status:
+# that of eqcheck (0 equivalent, 1 not, 2 no answer, 3 to 5 refused or
+# failed); only 0 passes.
 set -u
 out_dir=$(mkdir -p "$1" && cd "$1" && pwd)
 unit=$2 file_list=$3 netlist=$4 stages=$5
 shift 5
+here=$(cd "$(dirname "$0")" && pwd)
 libs=()
+unit_options=()
 while [[ $# -ge 2 ]]; do
-  [[ $1 == lib ]] && libs+=("$2")
+  case $1 in
+    lib) libs+=("$2") ;;
+    blackbox) unit_options+=(--blackbox "$2") ;;
+    parameter) unit_options+=(-G "$2") ;;
+    boxes_by_parameters) [[ $2 == 1 ]] && unit_options+=(--boxes-by-parameters) ;;
+  esac
   shift 2
 done
 [[ ${#libs[@]} -gt 0 ]] || { echo "EQUIV-HOOK: no Liberty file given"; exit 5; }
@@ -39,7 +48,7 @@ for lib in "${libs[@]}"; do
   cp "$lib" "$inputs/"
   lib_names+=("'in/$(basename "$lib")'")
 done
-if ! gatesyn ref --top "$unit" --lib "${libs[0]}" "${boxes[@]}" -o "$inputs/ref.v" \
+if ! gatesyn ref --top "$unit" --lib "${libs[0]}" "${boxes[@]}" "${unit_options[@]}" -o "$inputs/ref.v" \
     --findings "$inputs/ref.findings" -f "$file_list" dv/macros/RM_*.sv dv/macros/gld_sram_model.sv \
     > "$out_dir/ref.log" 2>&1; then
   tail -20 "$out_dir/ref.log"
@@ -47,12 +56,35 @@ if ! gatesyn ref --top "$unit" --lib "${libs[0]}" "${boxes[@]}" -o "$inputs/ref.
   exit 4
 fi
 
+# Above about 60 MB a stage comes packed in a form of gatesyn's own that
+# eqcheck 0.14 does not read (see unpack_stage.py), and without its stages the
+# checker leaves out the whole ladder. Packed stages are therefore unpacked
+# first, three at a time.
+packed=()
+for stage in "$inputs"/stages/*.v; do
+  [[ $(head -c 2 "$stage" | od -An -tx1 | tr -d ' \n') == 1f8b ]] && packed+=("$stage")
+done
+if [[ ${#packed[@]} -gt 0 ]]; then
+  if ! printf '%s\0' "${packed[@]}" | xargs -0 -P 3 -I {} \
+      sh -c 'python3 "$1" "$2" "$2.plain" && mv "$2.plain" "$2"' sh "$here/unpack_stage.py" {}; then
+    echo "EQUIV-HOOK: a packed stage could not be unpacked"
+    exit 5
+  fi
+  echo "EQUIV-HOOK: ${#packed[@]} packed stages unpacked"
+fi
+
 # The stages name the macros without declaring them, and eqcheck leaves out
 # a stage that it cannot read. The reference's box declarations are added to
 # each copy, so that the stages guide the search on a design with macros.
+# Boxes of the synthesis itself are declared there already and are not added
+# twice.
 if grep -q '^module' "$inputs/ref.v.boxes"; then
   for stage in "$inputs"/stages/*.v; do
-    cat "$inputs/ref.v.boxes" >> "$stage"
+    grep -o -E '^module [^ (]+' "$stage" | awk '{print $2}' > "$stage.modules"
+    awk 'NR == FNR { declared[$1] = 1; next }
+      $1 == "module" { name = $2; sub(/\(.*/, "", name); add = !(name in declared) }
+      add' "$stage.modules" "$inputs/ref.v.boxes" >> "$stage"
+    rm -f "$stage.modules"
   done
 fi
 

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Synthesis hook: gatesyn on one block, then a summary of its figures.
 # Usage: tools/synth.sh OUTDIR TOP FILELIST SDC [KEY VALUE ...]
-# The keys after SDC go to tools/synth.tcl (lib, lef, dont_use, blackbox, define).
+# The keys after SDC go to tools/synth.tcl (lib, lef, dont_use, blackbox, define,
+# parameter, boxes_by_parameters).
 # Writes OUTDIR/TOP.v, the reports, OUTDIR/stages for the equivalence checker and
 # OUTDIR/summary.txt. Exit status: 0 synthesized and met the clock with every
 # copy of the triple-redundant registers kept, 1 synthesized with negative setup
@@ -15,12 +16,13 @@ rm -rf "$out_dir/stages" "$out_dir/summary.txt"
 
 # Listing of the design for the widths of the triple-redundant registers. It
 # runs just before gatesyn so that both read the same sources.
-defines=()
+slang_options=()
 keys=("$@")
 for ((i = 0; i + 1 < ${#keys[@]}; i += 2)); do
-  [[ ${keys[i]} == define ]] && defines+=("-D${keys[i+1]}")
+  [[ ${keys[i]} == define ]] && slang_options+=("-D${keys[i+1]}")
+  [[ ${keys[i]} == parameter ]] && slang_options+=("-G${keys[i+1]}")
 done
-if ! slang --timescale 1ns/1ps --top "$top" -f "$file_list" -DSYNTHESIS "${defines[@]}" \
+if ! slang --timescale 1ns/1ps --top "$top" -f "$file_list" -DSYNTHESIS "${slang_options[@]}" \
     --ignore-unknown-modules -q --ast-json "$out_dir/elaboration.json" > "$out_dir/elaboration.log" 2>&1; then
   tail -20 "$out_dir/elaboration.log"
   echo "SYNTH-HOOK: slang could not list the design, see $out_dir/elaboration.log"

@@ -3,7 +3,8 @@
 #   top, filelist, sdc, out (required)
 #   lib (repeated, standard cells first and macros last), lef (repeated)
 #   dont_use (repeated), stages (folder for the equivalence checker)
-#   blackbox (repeated), define (repeated)
+#   blackbox (repeated), define (repeated), parameter (repeated, NAME=VALUE of
+#   the top), boxes_by_parameters (1 names each parameter set of a box apart)
 
 array set opt {top "" filelist "" sdc "" out "" stages ""}
 set libs {}
@@ -11,6 +12,8 @@ set lefs {}
 set dont_use {}
 set blackboxes {}
 set defines {}
+set parameters {}
+set boxes_by_parameters 0
 foreach {key value} $argv {
   switch -- $key {
     lib      { lappend libs $value }
@@ -18,6 +21,8 @@ foreach {key value} $argv {
     dont_use { lappend dont_use $value }
     blackbox { lappend blackboxes $value }
     define   { lappend defines $value }
+    parameter { lappend parameters $value }
+    boxes_by_parameters { set boxes_by_parameters $value }
     top - filelist - sdc - out - stages { set opt($key) $value }
     default  { error "synth.tcl: unknown key $key" }
   }
@@ -65,6 +70,8 @@ if {[llength $dont_use] > 0} {
 set rtl_options [list -top $opt(top)]
 foreach box $blackboxes { lappend rtl_options -blackbox $box }
 foreach define $defines { lappend rtl_options -define $define }
+foreach parameter $parameters { lappend rtl_options -parameter $parameter }
+if {$boxes_by_parameters} { lappend rtl_options -boxes_by_parameters }
 read_rtl {*}$rtl_options [read_file_list $opt(filelist)]
 
 # A register keeps the polarity of the source, so that the equivalence
