@@ -178,12 +178,7 @@ module gld_top
         .tmr_mismatch(frontend_mismatch[chip])
     );
 
-    gld_frag_parser #(
-        .token_t   (gld_token_t),
-        .bind_req_t(gld_bind_req_t),
-        .readback_t(gld_readback_t),
-        .counts_t  (gld_chip_counts_t)
-    ) u_parser (
+    gld_frag_parser u_parser (
         .clk           (clk),
         .rst_n         (core_rst_n),
         .chip_reset    (chip_reset[chip]),
@@ -203,13 +198,7 @@ module gld_top
     );
 
     gld_hit_filter #(
-        .token_t    (gld_token_t),
-        .bind_rsp_t (gld_bind_rsp_t),
-        .cfg_t      (gld_cfg_t),
-        .counts_t   (gld_chip_counts_t),
-        .cam_entry_t(gld_cam_entry_t),
-        .cam_load_t (gld_cam_load_t),
-        .Chip       (chip)
+        .Chip(chip)
     ) u_filter (
         .clk           (clk),
         .rst_n         (core_rst_n),
@@ -248,15 +237,7 @@ module gld_top
   end
 
   // Event table, matcher and chip health
-  gld_event_core #(
-      .trigger_t (gld_trigger_t),
-      .bind_req_t(gld_bind_req_t),
-      .bind_rsp_t(gld_bind_rsp_t),
-      .done_t    (gld_done_t),
-      .release_t (gld_release_t),
-      .cfg_t     (gld_cfg_t),
-      .counts_t  (gld_chip_counts_t)
-  ) u_event_core (
+  gld_event_core u_event_core (
       .clk             (clk),
       .rst_n           (core_rst_n),
       .cfg_epoch       (cfg_epoch),
@@ -294,15 +275,7 @@ module gld_top
   );
 
   // Shared fragment buffer
-  gld_frag_buffer #(
-      .token_t   (gld_token_t),
-      .done_t    (gld_done_t),
-      .desc_t    (gld_desc_t),
-      .desc_req_t(gld_desc_req_t),
-      .read_cmd_t(gld_read_cmd_t),
-      .cfg_t     (gld_cfg_t),
-      .counts_t  (gld_chip_counts_t)
-  ) u_frag_buffer (
+  gld_frag_buffer u_frag_buffer (
       .clk            (clk),
       .rst_n          (core_rst_n),
       .cfg_now        (cfg_now),
@@ -331,15 +304,7 @@ module gld_top
   );
 
   // Uplink scheduler and formatter
-  gld_uplink_sched #(
-      .release_t (gld_release_t),
-      .desc_t    (gld_desc_t),
-      .desc_req_t(gld_desc_req_t),
-      .read_cmd_t(gld_read_cmd_t),
-      .readback_t(gld_readback_t),
-      .cfg_t     (gld_cfg_t),
-      .counts_t  (gld_chip_counts_t)
-  ) u_uplink_sched (
+  gld_uplink_sched u_uplink_sched (
       .clk           (clk),
       .rst_n         (core_rst_n),
       .cfg_now       (cfg_now),
@@ -375,9 +340,7 @@ module gld_top
   );
 
   // Trigger throttle
-  gld_trigger_throttle #(
-      .cfg_t(gld_cfg_t)
-  ) u_throttle (
+  gld_trigger_throttle u_throttle (
       .clk         (clk),
       .rst_n       (core_rst_n),
       .cfg_now     (cfg_now),
@@ -412,12 +375,7 @@ module gld_top
 
   // Registers and counters
   gld_regs #(
-      .cfg_t          (gld_cfg_t),
-      .counts_t       (gld_chip_counts_t),
-      .global_counts_t(gld_global_counts_t),
-      .cam_entry_t    (gld_cam_entry_t),
-      .cam_load_t     (gld_cam_load_t),
-      .CountSources   (CountSources)
+      .CountSources(CountSources)
   ) u_regs (
       .clk               (clk),
       .rst_n             (core_rst_n),
