@@ -66,7 +66,7 @@ GLS_UPSETS := \
 include tools/tools.mk
 
 .PHONY: help lint test elab model verilate-test coverage formal mutants mutants-ci synth pnr \
-  equiv gls targets clean check-tools check-filelists
+  equiv equiv-part gls targets clean check-tools check-filelists
 
 help:
 	@echo "targets: lint test elab coverage formal model verilate-test T=NAME [SEED=N] mutants-ci"
@@ -158,10 +158,51 @@ synth: check-tools check-filelists | $(BUILD)
 $(SYNTH_NETLIST): | $(BUILD)
 	$(SYNTH_CMD) $(BUILD)/syn/$(TOP) $(TOP) $(RTL_FILES) $(SDC) $(SYNTH_ARGS) || [ $$? -eq 1 ]
 
-# Equivalence of the full-size synthesized netlist against the RTL
-equiv: check-tools check-filelists $(SYNTH_NETLIST)
-	$(EQUIV_CMD) $(BUILD)/equiv/$(TOP) $(TOP) $(RTL_FILES) $(SYNTH_NETLIST) \
-	  $(BUILD)/syn/$(TOP)/stages $(SYNTH_ARGS)
+# Equivalence of the full-size design part by part. Each unit and the trigger
+# throttle is synthesized alone as for layout and proved against its RTL, the
+# hit filter once for each chip number. The top level is synthesized with
+# these as boxes, so its part holds the wiring, the reset synchronizer and the
+# trigger register. The units take their reset at a port, where the checker
+# accepts copy flops that hold the complement of a reset value of 1. Behind
+# the voted reset of the top level it finds no partner for them, so the flat
+# netlist cannot be proved (implementation document, section Equivalence).
+EQUIV_UNITS := gld_link_frontend gld_frag_parser gld_hit_filter gld_event_core gld_uplink_sched \
+  gld_regs gld_frag_buffer gld_trigger_throttle
+EQUIV_PARTS := $(filter-out gld_hit_filter,$(EQUIV_UNITS)) \
+  $(foreach c,0 1 2 3,gld_hit_filter_chip$(c)) gld_top_glue
+$(foreach c,0 1 2 3,$(eval EQUIV_TOP_gld_hit_filter_chip$(c) := gld_hit_filter))
+$(foreach c,0 1 2 3,$(eval EQUIV_KEYS_gld_hit_filter_chip$(c) := parameter Chip=$(c)))
+EQUIV_TOP_gld_top_glue := $(TOP)
+EQUIV_KEYS_gld_top_glue := boxes_by_parameters 1 $(foreach u,$(EQUIV_UNITS),blackbox $(u))
+EQUIV_VERDICTS = $(BUILD)/equiv/verdicts.txt
+
+equiv: check-tools check-filelists | $(BUILD)
+	@mkdir -p $(BUILD)/equiv; rm -f $(EQUIV_VERDICTS)
+	@printf '%s\n' $(EQUIV_PARTS) | xargs -P $(JOBS) -I {} $(MAKE) --no-print-directory equiv-part PART={}
+	@status=0; for part in $(EQUIV_PARTS); do \
+	  verdict=$$(awk -v p=$$part '$$1 == p {print $$2}' $(EQUIV_VERDICTS)); \
+	  echo "equiv: $$part $${verdict:-not run}"; \
+	  [ "$$verdict" = proved ] || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "equiv: a part was not proved, see $(BUILD)/equiv"; fi; \
+	exit $$status
+
+# One part: synthesis, where a missed clock still leaves a netlist, then the proof
+equiv-part:
+	@test -n "$(PART)" || { echo "usage: make equiv-part PART=name"; exit 1; }
+	@top=$(or $(EQUIV_TOP_$(PART)),$(PART)); out=$(BUILD)/equiv/$(PART); mkdir -p $$out; \
+	start=$$(date +%s); \
+	$(SYNTH_CMD) $$out/syn $$top $(RTL_FILES) $(SDC) $(SYNTH_ARGS) $(EQUIV_KEYS_$(PART)) \
+	  > $$out/synth.out 2>&1; synth_status=$$?; \
+	if [ $$synth_status -ge 2 ]; then \
+	  tail -5 $$out/synth.out; echo "$(PART) synthesis-failed" >> $(EQUIV_VERDICTS); exit 0; \
+	fi; \
+	$(EQUIV_CMD) $$out $$top $(RTL_FILES) $$out/syn/$$top.v $$out/syn/stages $(SYNTH_ARGS) \
+	  $(EQUIV_KEYS_$(PART)) > $$out/equiv.out 2>&1; equiv_status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$equiv_status -eq 0 ]; then verdict=proved; else verdict=exit-$$equiv_status; fi; \
+	echo "$(PART) $$verdict $${seconds}s" >> $(EQUIV_VERDICTS); \
+	echo "equiv: $(PART) $$verdict after $${seconds} s"; tail -2 $$out/equiv.out
 
 # Synthesis, layout, sign-off timing at both corners and equivalence of each
 # routed unit; runs outside CI
