@@ -159,36 +159,69 @@ Equivalence
 -----------
 
 Each netlist is checked against a reference of its RTL, with the SRAM macros compared at their
-pins as black boxes. The check runs on the routed netlist of each unit in ``make pnr`` and on
-the full-size synthesized netlist in ``make equiv``. Only a proof passes. The check runs in
-mode replace, in which each start state of the netlist must act as some start state of the RTL.
-Where the RTL can produce an x (an index past the end of an array), the netlist may give any
-value there.
+pins as black boxes. Only a proof passes. The check runs in mode replace, in which each start
+state of the netlist must act as some start state of the RTL. Where the RTL can produce an x
+(an index past the end of an array), the netlist may give any value there. ``make pnr`` checks
+the routed netlist of each unit, and ``make equiv`` checks the full-size design part by part.
 
-The routed netlists were checked by ``make pnr`` and the full-size netlist by ``make equiv``,
-all on commit ``59a0281``. "Any value at x" marks the netlists whose RTL can produce an x.
+We prove the design in the parts in which it is laid out. Each of the seven units and the
+trigger throttle is synthesized alone, from the same sources, constraints and libraries as the
+full-size synthesis, and proved against its RTL. The hit filter is synthesized and proved once
+for each value of its parameter ``Chip`` (0 to 3), because the four instances differ in it. The
+top level is then synthesized with its 17 instances of these as black boxes and proved against
+its RTL with the same boxes, so this part covers the wiring between the units, the reset
+synchronizer and the trigger register. Because every part is proved at the pins that the top
+level connects, a netlist assembled from the parts, as the layout assembles the units, is equal
+to the RTL. ``make equiv`` runs the parts ``JOBS`` at a time, writes one line per part to
+``build/equiv/verdicts.txt`` and fails unless all twelve are proved. A black box cannot take a type parameter, so the top
+level instantiates its units without the type parameters, which all equal the defaults.
 
-=============================================  ==========================================
-Netlist (make target)                          Result
-=============================================  ==========================================
-``gld_link_frontend``, routed (``make pnr``)   equivalent, exit 0
-``gld_frag_parser``, routed (``make pnr``)     equivalent, exit 0, any value at x
-``gld_hit_filter``, routed (``make pnr``)      equivalent, exit 0, any value at x
-``gld_event_core``, routed (``make pnr``)      equivalent, exit 0
-``gld_uplink_sched``, routed (``make pnr``)    equivalent, exit 0, any value at x
-``gld_regs``, routed (``make pnr``)            equivalent, exit 0
-``gld_frag_buffer``, routed (``make pnr``)     equivalent, exit 0, any value at x, six
-                                               macros as boxes
-``gld_top``, synthesized (``make equiv``)      equivalent, exit 0, any value at x, six
-                                               macros as boxes
-=============================================  ==========================================
+Before upset protection the flat netlist of ``make synth`` was proved whole (commit
+``59a0281``). With upset protection it is not proved, and the gate-level test is the only check
+of that netlist. On it the check ends without an answer (exit 2): its control rule finds no
+partner of its own in the reference for ``u_uplink_sched.u_formatter.u_tmr_packet.copies[1][1]``.
+That flop is a copy of a protected bit whose reset value is 1. The kit's only flop with a set
+pin is barred, so synthesis stores the complement of such a bit in a flop with a clear. The
+clear of every copy is driven by the vote of the three reset synchronizer chains, and the rule
+pairs a flop whose clear comes from logic with a register of the reference that has the same
+control. A copy that stores the complement has no such register. In a unit the same copies take
+their clear from the reset port, and they are proved. The top level with the throttle inside
+failed in the same way on the throttle's ``busy`` copies (reset value 1), and passed once the
+throttle was boxed.
 
-The synthesis stages guide the search, but they name the macros without declaring them. On
-``c640ca9`` the check of the full-size netlist could not use them and ended without an answer
-(exit 2, after about 15 minutes) and did not pass there. Since ``9d8b3c2`` the equivalence hook
-declares the macros in its copy of the stages, and the same netlist was proved in about two
-minutes. Because the stages are hints and are not believed, the proof does not rest on them.
+Synthesis also packs the stages of the flat design, which guide the check, in a form that the
+checker does not read, so the first runs had no guide at all. The equivalence hook now unpacks
+them. In a run that read all stages, with a larger memory budget than the hook sets, the same
+finding remained after 19 minutes. The event core's stages are packed too and are unpacked in
+``make equiv``. Storing each copy as its XOR with the reset value would give every copy flop a
+clear and a reset value of 0, and might let the flat netlist pass. It would change every
+protected register and the tests that read the copies, and it was not tried.
 
+The figures below were measured by ``make equiv`` (``JOBS=3``) on commit ``f2941ca``. Times are
+wall-clock for the synthesis and the proof of each part, on 8 cores shared with other runs (load
+average 45 to 50). The target took 26 minutes, set by the event core (1,585 s, of which the
+check itself took 555 s).
+
+==========================================  ==========================================  ========
+Part                                        Result                                      Time
+==========================================  ==========================================  ========
+``gld_link_frontend``                       equivalent, exit 0                          9 s
+``gld_frag_parser``                         equivalent, exit 0, any value at x          93 s
+``gld_hit_filter``, ``Chip`` 0              equivalent, exit 0                          518 s
+``gld_hit_filter``, ``Chip`` 1              equivalent, exit 0                          77 s
+``gld_hit_filter``, ``Chip`` 2              equivalent, exit 0                          119 s
+``gld_hit_filter``, ``Chip`` 3              equivalent, exit 0                          129 s
+``gld_event_core``                          equivalent, exit 0                          1,585 s
+``gld_uplink_sched``                        equivalent, exit 0                          414 s
+``gld_regs``                                equivalent, exit 0                          159 s
+``gld_frag_buffer``                         equivalent, exit 0, six macros as boxes     580 s
+``gld_trigger_throttle``                    equivalent, exit 0                          54 s
+``gld_top`` with 17 instances as boxes      equivalent, exit 0                          108 s
+==========================================  ==========================================  ========
+
+The routed netlists of the seven units with upset protection were proved by ``make pnr`` on
+commit ``b5788c5`` (exit 0 each). The trigger throttle and the top level were not laid out and have no routed
+netlist.
 
 Gate-level test
 ---------------
@@ -350,13 +383,8 @@ with the eight single-copy upsets of ``GLS_UPSETS``, each stored in its copy and
 the next edge (``upsets planned 8, stored 8, repaired 8``), and the control outputs known on
 all 554 edges after reset.
 
-``make equiv`` of the full-size netlist did not pass. The check ended without an answer
-(exit 2) after about three minutes: its control rule found a copy flop of the formatter's
-packet state without a partner of its own in the reference, and the synthesis stages, which
-guide the search, are too large for it to read at this size. The routed netlists of all seven
-units were each proved, but the trigger throttle and the wiring of the top level are covered
-only by the full-size check. The miss is listed in the known
-issues.
+``make equiv`` of the flat full-size netlist did not pass, and the design is now proved part
+by part (section Equivalence).
 
 Not run
 -------
