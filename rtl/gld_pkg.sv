@@ -49,6 +49,10 @@ package gld_pkg;
   localparam int unsigned HealthErrorsW = 4;
   localparam int unsigned LockLossLimitW = 16;
   localparam int unsigned MaskedCountW = 4;
+  // Resync requests to one chip are at least four cycles apart (two APB writes) and a header
+  // reaches the table within 16 cycles of its last link word. Fewer than eight requests can
+  // therefore pass a header on its way, and a count modulo 8 tells them apart.
+  localparam int unsigned ResyncCountW = 3;
 
   // Sync headers, bit 0 first
   localparam logic [SyncW-1:0] SyncData = 2'b10;
@@ -218,8 +222,9 @@ package gld_pkg;
 
   // Parser to matcher
   typedef struct packed {
-    logic [TagW-1:0]  tag;
-    logic [BcidW-1:0] bcid;
+    logic [TagW-1:0]         tag;
+    logic [BcidW-1:0]        bcid;
+    logic [ResyncCountW-1:0] resync_count;
   } gld_bind_req_t;
 
   // Bind answer, in request order

@@ -93,6 +93,7 @@ module gld_top
   logic release_ready;
   gld_release_t release_event;
   gld_health_e [NumChips-1:0] health;
+  logic [NumChips-1:0][ResyncCountW-1:0] resync_count;
   logic [EntryCountW-1:0] open_entries;
   logic [PageCountW-1:0] used_pages;
   logic trigger_accepted;
@@ -191,6 +192,7 @@ module gld_top
         .block         (block[chip]),
         .locked        (link_status[chip].locked),
         .lock_lost     (link_status[chip].lock_lost),
+        .resync_count  (resync_count[chip]),
         .bind_req_valid(bind_req_valid[chip]),
         .bind_req_ready(bind_req_ready[chip]),
         .bind_req      (bind_req[chip]),
@@ -286,6 +288,7 @@ module gld_top
       .chip_reset      (chip_reset),
       .health          (health),
       .resync_req      (resync_req),
+      .resync_count    (resync_count),
       .open_entries    (open_entries),
       .trigger_accepted(trigger_accepted),
       .trigger_rejected(trigger_rejected),

@@ -2,7 +2,8 @@
 //
 // A chip is taken out after too many health errors in a window, a long lock loss, a slip
 // or a forced quarantine. A quarantined chip asks for a resync and rejoins when its first
-// header matches a single recent trigger by BCID.
+// header from after the request matches a single recent trigger by BCID. Each header carries
+// the chip's resync count as it stood when the header left the link, which tells us which.
 // Control state is held in protected registers.
 module gld_chip_health
   import gld_pkg::*;
@@ -34,19 +35,21 @@ module gld_chip_health
     input logic [NumChips-1:0] chip_reset,
 
     // Rejoin
-    input logic                 trigger_valid,
-    input trigger_t             trigger,
-    input logic                 header_valid,
-    input logic     [ChipW-1:0] header_chip,
-    input logic     [ TagW-1:0] header_tag,
-    input logic     [BcidW-1:0] header_bcid,
+    input logic                        trigger_valid,
+    input trigger_t                    trigger,
+    input logic                        header_valid,
+    input logic     [       ChipW-1:0] header_chip,
+    input logic     [        TagW-1:0] header_tag,
+    input logic     [       BcidW-1:0] header_bcid,
+    input logic     [ResyncCountW-1:0] header_resync_count,
 
     // State
-    output gld_health_e [NumChips-1:0]           health,
-    output logic        [NumChips-1:0]           chip_excluded,
-    output logic        [NumChips-1:0][TagW-1:0] tag_offset,
-    output logic        [NumChips-1:0]           resync_req,
-    output logic        [NumChips-1:0]           quarantine_count,
+    output gld_health_e [NumChips-1:0]                   health,
+    output logic        [NumChips-1:0]                   chip_excluded,
+    output logic        [NumChips-1:0][        TagW-1:0] tag_offset,
+    output logic        [NumChips-1:0]                   resync_req,
+    output logic        [NumChips-1:0][ResyncCountW-1:0] resync_count,
+    output logic        [NumChips-1:0]                   quarantine_count,
 
     // Upset report
     output logic tmr_mismatch
@@ -82,6 +85,8 @@ module gld_chip_health
   logic [NumChips-1:0] rejoin;
   logic [NumChips-1:0] resync_q;
   logic [NumChips-1:0] resync_next;
+  logic [NumChips-1:0][ResyncCountW-1:0] resync_count_q;
+  logic [NumChips-1:0][ResyncCountW-1:0] resync_count_next;
   logic [NumChips-1:0] quarantine_q;
   logic [NumChips-1:0] quarantine_next;
 
@@ -111,6 +116,7 @@ module gld_chip_health
   logic window_errors_mismatch;
   logic tag_offset_mismatch;
   logic resync_mismatch;
+  logic resync_count_mismatch;
   logic quarantine_mismatch;
 
   // Errors per cycle
@@ -198,10 +204,12 @@ module gld_chip_health
 
   assign history_unique = $onehot(history_match);
 
+  // A header that was on the link before the last resync request carries an older count
   always_comb begin
     for (int unsigned c = 0; c < NumChips; c++) begin
       rejoin[c] = (health_q[c] == HealthResyncing) && header_valid &&
-          (header_chip == ChipW'(c)) && link_status[c].locked && history_unique;
+          (header_chip == ChipW'(c)) && (header_resync_count == resync_count_q[c]) &&
+          link_status[c].locked && history_unique;
     end
   end
 
@@ -290,9 +298,13 @@ module gld_chip_health
 
   // Transitions and offsets
   always_comb begin
-    tag_offset_next = tag_offset_q;
+    tag_offset_next   = tag_offset_q;
+    resync_count_next = resync_count_q;
     for (int unsigned c = 0; c < NumChips; c++) begin
       resync_next[c] = (health_next[c] == HealthResyncing) && (health_q[c] != HealthResyncing);
+      if (resync_next[c]) begin
+        resync_count_next[c] = resync_count_q[c] + 1'b1;
+      end
       quarantine_next[c] = (health_next[c] == HealthQuarantined) &&
           (health_q[c] != HealthQuarantined);
       if (rejoin[c]) begin
@@ -369,6 +381,17 @@ module gld_chip_health
   );
 
   gld_tmr_reg #(
+      .T(logic [NumChips-1:0][ResyncCountW-1:0])
+  ) u_tmr_resync_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (resync_count_next),
+      .value   (resync_count_q),
+      .mismatch(resync_count_mismatch)
+  );
+
+  gld_tmr_reg #(
       .T(logic [NumChips-1:0])
   ) u_tmr_quarantine_count (
       .clk     (clk),
@@ -382,6 +405,7 @@ module gld_chip_health
   assign health = health_q;
   assign tag_offset = tag_offset_q;
   assign resync_req = resync_q;
+  assign resync_count = resync_count_q;
   assign quarantine_count = quarantine_q;
 
   always_comb begin
@@ -393,7 +417,8 @@ module gld_chip_health
 
   assign tmr_mismatch = errors_mismatch || lock_armed_mismatch || lock_timer_mismatch ||
       history_mismatch || health_mismatch || hold_mismatch || window_age_mismatch ||
-      window_errors_mismatch || tag_offset_mismatch || resync_mismatch || quarantine_mismatch;
+      window_errors_mismatch || tag_offset_mismatch || resync_mismatch || resync_count_mismatch ||
+      quarantine_mismatch;
 
 `ifndef SYNTHESIS
   // Trigger history hits, counted apart from the rejoin decode
@@ -416,12 +441,13 @@ module gld_chip_health
         health_q[c] == HealthQuarantined
     ));
 
-    // Rejoin on a locked chip's header with one history hit
+    // Rejoin on a locked chip's header with one history hit, sent after the last request
     rejoin_checked_a :
     assert property (@(posedge clk) disable iff (!rst_n) (health_q[c] == HealthNormal) && $past(
         health_q[c] == HealthResyncing
     ) |-> $past(
-        link_status[c].locked && header_valid && (header_chip == ChipW'(c)) && (history_hits == 1)
+        link_status[c].locked && header_valid && (header_chip == ChipW'(c)) && (history_hits == 1) &&
+            (header_resync_count == resync_count[c])
     ));
 
     // Legal transitions

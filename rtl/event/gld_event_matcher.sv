@@ -27,12 +27,13 @@ module gld_event_matcher
     output bind_rsp_t [NumChips-1:0] bind_rsp,
 
     // Health
-    input  logic [NumChips-1:0][TagW-1:0] tag_offset,
-    input  logic [NumChips-1:0]           chip_excluded,
-    output logic                          header_valid,
-    output logic [   ChipW-1:0]           header_chip,
-    output logic [    TagW-1:0]           header_tag,
-    output logic [   BcidW-1:0]           header_bcid,
+    input  logic [    NumChips-1:0][TagW-1:0] tag_offset,
+    input  logic [    NumChips-1:0]           chip_excluded,
+    output logic                              header_valid,
+    output logic [       ChipW-1:0]           header_chip,
+    output logic [        TagW-1:0]           header_tag,
+    output logic [       BcidW-1:0]           header_bcid,
+    output logic [ResyncCountW-1:0]           header_resync_count,
 
     // Table view
     input logic [  BcidW-1:0]            trigger_bcid,
@@ -84,6 +85,7 @@ module gld_event_matcher
     logic [HighW-1:0] previous_high;
     logic [BcidW-1:0] bcid;
     logic [TagW-1:0] tag;
+    logic [ResyncCountW-1:0] resync_count;
     logic excluded;
   } stage1_t;
 
@@ -179,6 +181,7 @@ module gld_event_matcher
       stage1_next.previous_high = newest_high - 1'b1;
       stage1_next.bcid = granted.bcid;
       stage1_next.tag = granted.tag;
+      stage1_next.resync_count = granted.resync_count;
       stage1_next.excluded = chip_excluded[grant_chip];
     end
   end
@@ -340,6 +343,7 @@ module gld_event_matcher
   assign header_chip = stage1.chip;
   assign header_tag = stage1.tag;
   assign header_bcid = stage1.bcid;
+  assign header_resync_count = stage1.resync_count;
 
 `ifndef SYNTHESIS
   for (genvar c = 0; c < NumChips; c++) begin : g_chip_check

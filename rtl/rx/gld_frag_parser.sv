@@ -14,24 +14,25 @@ module gld_frag_parser
     parameter type readback_t = gld_pkg::gld_readback_t,
     parameter type counts_t = gld_pkg::gld_chip_counts_t
 ) (
-    input  logic       clk,
+    input  logic                          clk,
     // Reset in assertion disables
     // verilator lint_off SYNCASYNCNET
-    input  logic       rst_n,
+    input  logic                          rst_n,
     // verilator lint_on SYNCASYNCNET
-    input  logic       chip_reset,
-    input  logic       block_valid,
-    input  gld_block_t block,
-    input  logic       locked,
-    input  logic       lock_lost,
-    output logic       bind_req_valid,
-    input  logic       bind_req_ready,
-    output bind_req_t  bind_req,
-    output logic       token_valid,
-    output token_t     token,
-    output logic       readback_valid,
-    output readback_t  readback,
-    output counts_t    counts,
+    input  logic                          chip_reset,
+    input  logic                          block_valid,
+    input  gld_block_t                    block,
+    input  logic                          locked,
+    input  logic                          lock_lost,
+    input  logic       [ResyncCountW-1:0] resync_count,
+    output logic                          bind_req_valid,
+    input  logic                          bind_req_ready,
+    output bind_req_t                     bind_req,
+    output logic                          token_valid,
+    output token_t                        token,
+    output logic                          readback_valid,
+    output readback_t                     readback,
+    output counts_t                       counts,
 
     // Upset report
     output logic tmr_mismatch
@@ -40,6 +41,7 @@ module gld_frag_parser
   // Covers a 16-cycle matcher stall
   localparam int unsigned BindDepth = 4;
   localparam int unsigned CmdDepth = 4;
+  localparam int unsigned ResyncStages = 4;
 
   typedef enum logic [1:0] {
     FrameIdle    = 2'd0,
@@ -94,6 +96,8 @@ module gld_frag_parser
   logic bind_push;
   logic bind_push_ready;
   bind_req_t bind_in;
+  logic [ResyncStages-1:0][ResyncCountW-1:0] resync_line;
+  logic [ResyncStages-1:0][ResyncCountW-1:0] resync_line_next;
   // Bind queue fill unused
   // verilator lint_off UNUSEDSIGNAL
   logic [$clog2(BindDepth+1)-1:0] bind_count;
@@ -118,6 +122,7 @@ module gld_frag_parser
   logic cmd_mismatch;
   logic unpacker_mismatch;
   logic bind_mismatch;
+  logic resync_line_mismatch;
   logic readback_mismatch;
   logic increments_mismatch;
 
@@ -261,6 +266,24 @@ module gld_frag_parser
       .tmr_mismatch      (unpacker_mismatch)
   );
 
+  // Resync count at the link
+  // A block reaches the decoder three edges after its last link word, and resync_req shows at
+  // the port one edge after the health unit steps its count. Four stages stamp a header whose
+  // last word came on or before the edge of the resync_req pulse with the count from before the
+  // request, so the health unit never takes such a header for a rejoin.
+  assign resync_line_next = {resync_line[ResyncStages-2:0], resync_count};
+
+  gld_tmr_reg #(
+      .T(logic [ResyncStages-1:0][ResyncCountW-1:0])
+  ) u_tmr_resync_line (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (resync_line_next),
+      .value   (resync_line),
+      .mismatch(resync_line_mismatch)
+  );
+
   // Bind requests
   assign bind_push = is_header;
 
@@ -268,6 +291,7 @@ module gld_frag_parser
     bind_in = '0;
     bind_in.tag = header_tag;
     bind_in.bcid = block.payload[HeaderBcidLsb+:BcidW];
+    bind_in.resync_count = resync_line[ResyncStages-1];
   end
 
   gld_fifo #(
@@ -350,7 +374,7 @@ module gld_frag_parser
       tmr_mismatch <= 1'b0;
     end else begin
       tmr_mismatch <= frame_mismatch || cmd_mismatch || unpacker_mismatch || bind_mismatch
-          || readback_mismatch || increments_mismatch;
+          || resync_line_mismatch || readback_mismatch || increments_mismatch;
     end
   end
 

@@ -51,6 +51,7 @@ module tb_gld_event_core;
   logic [NumChips-1:0] chip_reset;
   gld_health_e [NumChips-1:0] health;
   logic [NumChips-1:0] resync_req;
+  logic [NumChips-1:0][ResyncCountW-1:0] resync_count;
   logic [EntryCountW-1:0] open_entries;
   logic trigger_accepted;
   logic trigger_rejected;
@@ -94,6 +95,7 @@ module tb_gld_event_core;
       .chip_reset      (chip_reset),
       .health          (health),
       .resync_req      (resync_req),
+      .resync_count    (resync_count),
       .open_entries    (open_entries),
       .trigger_accepted(trigger_accepted),
       .trigger_rejected(trigger_rejected),
@@ -121,6 +123,7 @@ module tb_gld_event_core;
   gld_health_e m_health[NumChips];
   bit m_hold[NumChips];
   logic [TagW-1:0] m_offset[NumChips];
+  logic [ResyncCountW-1:0] m_resync_count[NumChips];
   int m_window_age[NumChips];
   int m_window_errors[NumChips];
   bit m_health_full;
@@ -141,6 +144,7 @@ module tb_gld_event_core;
     int chip;
     logic [TagW-1:0] tag;
     logic [BcidW-1:0] bcid;
+    logic [ResyncCountW-1:0] resync_count;
     longint check_edge;
   } rejoin_t;
   rejoin_t m_rejoin[$];
@@ -298,6 +302,7 @@ module tb_gld_event_core;
       m_health[c] = HealthNormal;
       m_hold[c] = 1'b0;
       m_offset[c] = '0;
+      m_resync_count[c] = '0;
       m_window_age[c] = 0;
       m_window_errors[c] = 0;
       m_lock_start[c] = -1;
@@ -393,6 +398,9 @@ module tb_gld_event_core;
       end
       if (resync_req[c] !== x_resync[c]) begin
         fail($sformatf("resync_req[%0d] %b, model %b", c, resync_req[c], x_resync[c]));
+      end
+      if (resync_count[c] !== m_resync_count[c]) begin
+        fail($sformatf("resync_count[%0d] %0d, model %0d", c, resync_count[c], m_resync_count[c]));
       end
       if (counts[c].quarantine !== x_quarantine[c]) begin
         fail($sformatf(
@@ -497,6 +505,7 @@ module tb_gld_event_core;
         r.chip = c;
         r.tag = p.tag;
         r.bcid = p.bcid;
+        r.resync_count = bind_req[c].resync_count;
         r.check_edge = k + 1;
         m_rejoin.push_back(r);
       end
@@ -572,8 +581,10 @@ module tb_gld_event_core;
     for (int c = 0; c < NumChips; c++) begin
       rejoin_now[c] = 1'b0;
       for (int r = 0; r < m_rejoin.size(); r++) begin
+        // A header presented before the last resync request never rejoins
         if ((m_rejoin[r].check_edge == k) && (m_rejoin[r].chip == c) &&
-            (m_health[c] == HealthResyncing) && link_status[c].locked) begin
+            (m_health[c] == HealthResyncing) && link_status[c].locked &&
+            (m_rejoin[r].resync_count == m_resync_count[c])) begin
           int found;
           int match_count;
           match_count = 0;
@@ -708,6 +719,7 @@ module tb_gld_event_core;
         default: ;
       endcase
       x_resync[c] = (m_health[c] == HealthResyncing) && (health_before[c] != HealthResyncing);
+      if (x_resync[c]) m_resync_count[c]++;
       x_quarantine[c] = (m_health[c] == HealthQuarantined) &&
           (health_before[c] != HealthQuarantined);
     end
@@ -768,8 +780,9 @@ module tb_gld_event_core;
       if (!bind_req_valid[c] && (chip_queue[c].size() > 0) &&
           (chip_queue[c][0].grant_at <= edge_count + 1)) begin
         bind_req_valid[c] <= 1'b1;
-        bind_req[c].tag   <= chip_queue[c][0].tag;
-        bind_req[c].bcid  <= chip_queue[c][0].bcid;
+        bind_req[c].tag <= chip_queue[c][0].tag;
+        bind_req[c].bcid <= chip_queue[c][0].bcid;
+        bind_req[c].resync_count <= m_resync_count[c];
         chip_expect[c].push_back(chip_queue[c][0].expect_result);
         chip_sent[c].push_back(chip_queue[c][0]);
       end

@@ -398,14 +398,20 @@ task automatic scenario_classify();
   drain();
   expect_released_state(32'h5200, 2, ChipQuarantined);
   expect_released_state(32'h5201, 2, ChipQuarantined);
-  expect_true(health[2] == HealthNormal, "slipped chip did not rejoin");
+  // The header queued behind the slipped one was presented before the resync request, so
+  // the chip rejoins only with its next one, which its own entry still drops
+  expect_true(health[2] == HealthResyncing,
+              "slipped chip rejoined with a header from before the request");
   fire(32'h5203, bcid_of(32'h5203), alloc_edge);
-  fire(32'h5204, bcid_of(32'h5204), alloc_edge);
   for (int c = 0; c < NumChips; c++) begin
-    for (int i = 3; i < 5; i++) begin
-      send(c, (c == 2) ? TagW'(i - 1) : TagW'(i), bcid_of(32'h5200 + i), 0, BindBound);
-    end
+    send(c, (c == 2) ? 8'h02 : 8'h03, bcid_of(32'h5203), 0,
+         (c == 2) ? int'(BindQuarantined) : int'(BindBound));
   end
+  drain();
+  expect_true(health[2] == HealthNormal, "slipped chip did not rejoin");
+  fire(32'h5204, bcid_of(32'h5204), alloc_edge);
+  for (int c = 0; c < NumChips; c++)
+    send(c, (c == 2) ? 8'h03 : 8'h04, bcid_of(32'h5204), 0, BindBound);
   drain();
 
   // Skip marking: a silent fragment is skipped by the next bind

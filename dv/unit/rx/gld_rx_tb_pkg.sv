@@ -426,7 +426,8 @@ package gld_rx_tb_pkg;
           token.tag  = payload[15:8];
           token.bcid = payload[27:16];
           tokens.push_back(token);
-          request.tag  = payload[15:8];
+          request = '0;
+          request.tag = payload[15:8];
           request.bcid = payload[27:16];
           binds.push_back(request);
         end

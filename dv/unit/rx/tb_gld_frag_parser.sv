@@ -72,6 +72,7 @@ module tb_gld_frag_parser;
       .block         (block),
       .locked        (status.locked),
       .lock_lost     (status.lock_lost),
+      .resync_count  ('0),
       .bind_req_valid(bind_req_valid),
       .bind_req_ready(bind_req_ready),
       .bind_req      (bind_req),
