@@ -318,10 +318,19 @@ package gld_tb_pkg;
       return f;
     endfunction
 
-    // The chip drops everything it has not started and counts anew
+    // The chip drops everything it has not started and counts anew. A header that has not
+    // wholly left by then carries the old count and arrives after the request, so the block
+    // takes its offset from it. The chip then keeps counting as before, which is what the
+    // specification asks of a chip that sends part of a queued fragment after the request.
     function void resync(int unsigned new_counter);
       pending.delete();
-      counter = new_counter;
+      if (!header_going_out()) counter = new_counter;
+    endfunction
+
+    function bit header_going_out();
+      if (marks_pending.size() > 0) return 1;
+      foreach (marks[i]) if (marks[i].kind == KindHeader) return 1;
+      return 0;
     endfunction
 
     function void flush();
