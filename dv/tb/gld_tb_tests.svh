@@ -1410,6 +1410,68 @@ task automatic test_upset_reset();
   check_counters();
 endtask
 
+// Chip 1 released with the last word of one of its headers 6 to 0 edges before the
+// resync_req pulse. Such a header was on the link before the request, so it must not
+// rejoin the chip, which counts anew at the request. The next header rejoins it.
+task automatic test_rejoin_after_request();
+  int offsets[] = '{-6, -5, -4, -3, -2, -1, 0};
+  int unsigned status;
+  bring_up();
+  set_timeout(600);
+  trig.mean_gap = 100.0;
+  trig.min_gap = 100;
+  chips[1].latency_min = 30;
+  chips[1].latency_max = 30;
+  run_triggers(4);
+  foreach (offsets[i]) begin
+    gld_fragment next;
+    longint header = -1, posted = -1, pulse;
+    int pulses = resync_seen[1].size();
+    trig.start(12);
+    reg_write(RegCtrl, 32'h0002_0000);
+    wait_cycles(250);
+    reg_write(RegCtrl, 32'h0000_0000);
+
+    // The release write completes two edges after it is posted, and resync_req follows
+    // two edges later
+    while (posted < 0 && trig.remaining > 0) begin
+      longint target;
+      @(posedge clk);
+      target = cycle + 4 + offsets[i];
+      if (chips[1].next_header_edge(cycle, next) == target) header = target;
+      foreach (chips[1].built[j]) if (chips[1].built[j].header_cycle == target) header = target;
+      if (header >= 0) begin
+        void'(apb.post(1, RegCtrl, 32'h0020_0000, 'hF));
+        posted = cycle;
+      end
+    end
+    while (resync_seen[1].size() == pulses && cycle < posted + 50) @(posedge clk);
+    if (posted < 0 || resync_seen[1].size() == pulses) begin
+      tb_error($sformatf("rejoin_after_request: offset %0d, no release with a header in place", offsets[i]));
+      continue;
+    end
+    pulse = resync_seen[1][$];
+    $display("rejoin_after_request: header last word on edge %0d, resync_req on edge %0d", header, pulse);
+    if (header - pulse != offsets[i])
+      tb_error($sformatf("rejoin_after_request: header %0d edges from resync_req, expected %0d", header - pulse,
+                         offsets[i]));
+
+    // The header has reached the table 16 edges after its last word, and the next one is
+    // 100 edges away
+    wait_cycles(int'(header + 20 - cycle));
+    reg_read(RegStatus, status);
+    if (status[19:18] != 2'd3)
+      tb_error($sformatf("rejoin_after_request: offset %0d, chip 1 health state %0d after the header, expected 3",
+                         offsets[i], status[19:18]));
+    while (trig.remaining > 0) wait_cycles(10);
+  end
+  drain();
+  if (chips[1].rejoins != offsets.size())
+    tb_error($sformatf("chip 1 rejoined %0d times, expected %0d", chips[1].rejoins, offsets.size()));
+  expect_counter_value(1, CntQuarantines, offsets.size(), "QUARANTINES");
+  check_counters();
+endtask
+
 task automatic run_test(string name);
   set_strict(1);
   case (name)
@@ -1449,6 +1511,7 @@ task automatic run_test(string name);
     "chip_reset_release": test_chip_reset_release();
     "status_fields": test_status_fields();
     "readback_flood": test_readback_flood();
+    "rejoin_after_request": test_rejoin_after_request();
     "upset_random": begin
       upset_test = 1;
       test_random_traffic();
