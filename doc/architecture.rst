@@ -159,3 +159,13 @@ sum the increments of all sources. No unit needs to know where its counts end up
 
 The throttle raises ``busy`` on page or entry occupancy with hysteresis. The chip health state
 decides which chips the table waits for.
+
+A resyncing chip rejoins on the first header that came after its resync request, and the
+health unit only sees headers when they reach the matcher, 4 to 16 cycles after the link. To
+tell which header came after the request, the health unit counts each chip's requests modulo 8
+and the parser stamps every bind request with that count as it stood when the header's last
+word was on the link. The parser delays the count by four edges for this: three for the front
+end, from the last word of a block to the decoder, and one because ``resync_req`` shows at the
+port one edge after the count steps. The health unit takes a header for a rejoin only when its
+stamp equals the current count. A header already inside the block when the request goes out
+therefore can never set the tag offset, which release 1.0 allowed.

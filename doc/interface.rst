@@ -585,20 +585,28 @@ the quarantined state.
 When a chip is quarantined, each open entry still waiting for it marks it quarantined, its
 bound fragment is truncated, and later headers are dropped while quarantined. The block pulses
 ``resync_req[c]`` for one cycle and the chip becomes resyncing on the next edge. Once the link
-is locked again, the first header from the chip is compared by BCID with the 16 most recent L1
-accepts, rejected ones included, whether their entries are still open or not. A unique match
-sets the chip's tag offset and the chip returns to normal for each entry allocated after that
-moment. Entries allocated before still hold it quarantined. The chip's older fragments are
-therefore dropped while quarantined, or counted late once their entries have left the table,
-and cause no health error. Without a unique match the chip stays resyncing and tries again with
-its next header. Because the offset is taken from the first header that arrives after the
-resync request, a chip must not change its tag counter for fragments it has already queued when
-it resyncs, or it must send no such fragment after the request. A header that was on its way
-when the request went out would otherwise set a wrong offset, and the chip would be missing
-from later events until its health quarantines it again. A chip quarantined by
-``FORCE_QUARANTINE`` stays quarantined while the bit is set and after it is cleared, until
-software writes ``CTRL.RELEASE[c]``, which moves it to resyncing and pulses ``resync_req[c]``.
-A release while the bit is still set is ignored.
+is locked again, the first header from the chip whose last link word arrives after the edge on
+which ``resync_req[c]`` is high is compared by BCID with the 16 most recent L1 accepts,
+rejected ones included, whether their entries are still open or not. A unique match sets the
+chip's tag offset and the chip returns to normal for each entry allocated after that moment.
+Entries allocated before still hold it quarantined. The chip's older fragments are therefore
+dropped while quarantined, or counted late once their entries have left the table, and cause
+no health error. Without a unique match the chip stays resyncing and tries again with its next
+header. A chip quarantined by ``FORCE_QUARANTINE`` stays quarantined while the bit is set and
+after it is cleared, until software writes ``CTRL.RELEASE[c]``, which moves it to resyncing and
+pulses ``resync_req[c]``. A release while the bit is still set is ignored.
+
+A header whose last word arrives on the edge of the ``resync_req[c]`` pulse or earlier is never
+compared, even when it reaches the table after the chip has become resyncing. It is dropped
+while quarantined like the chip's other headers. For example, with ``resync_req[c]`` high on
+edge 100, a header whose last word arrives on edge 98 reaches the table between edges 102 and
+114 and is dropped, while a header whose last word arrives on edge 101 can rejoin the chip.
+
+Because the offset is taken from the first header that arrives after the resync request, a chip
+must not change its tag counter for fragments it has already queued when it resyncs, or it must
+send no such fragment after the request. A header that the chip sent before it saw the request
+but that arrives after it (one still on the link) would otherwise set a wrong offset, and the
+chip would be missing from later events until its health quarantines it again.
 
 
 Trigger throttle

@@ -261,6 +261,10 @@ Each test is a line in ``dv/tests.txt`` (``gld_top_NAME``) and runs with ``make 
        last word of one of its headers, which makes ``resync_req`` follow a header already on
        the link
      - rejoin rule, resync hazard
+   * - ``rejoin_after_request``
+     - chip 1 released seven times, each time with the last word of one of its headers 6 to 0
+       edges before ``resync_req``
+     - rejoin rule
    * - ``clear_midtraffic``
      - ``COUNTER_CLEAR`` with fragments on the links of chips 0 to 2 and events open, the
        timing system and the uplink quiet for 8 cycles around the clear and chip 3's link idle
@@ -385,7 +389,7 @@ Review findings
 Weak spots
 ~~~~~~~~~~
 
-Seven cases need directed tests beyond the random runs. Their tests and checks are as follows.
+Eight cases need directed tests beyond the random runs. Their tests and checks are as follows.
 
 * R6 with a backlog (``backlog_rejoin``): the rejoin header's accept is the 13th newest when it
   reaches the table. ``STATUS`` is polled every 20 cycles after the rejoin and must show chip 1
@@ -400,14 +404,22 @@ Seven cases need directed tests beyond the random runs. Their tests and checks a
   headers together match the backlog and that the chip stays normal, since neither outcome is a
   health error.
 * Resync hazard (``resync_stale_header``): the release write completes one edge before the
-  header's last word, and ``resync_req`` follows one edge after that word. The header therefore
-  reaches the table while the chip is resyncing. Because the rejoin rule takes the first header
-  after that moment, it predicts that the chip rejoins with its old tag offset while the chip
-  counts from a new value. The test checks that the chip is normal 24 cycles after the header
-  and that it is missing from each event allocated after that until software quarantines it
-  again, after which a release with no header in flight brings it back. This is a weakness of
-  the protocol, not of the block, because nothing in a header tells the block whether it was
-  sent before or after ``resync_req``.
+  header's last word, and ``resync_req`` follows one edge after that word. The header reaches
+  the table while the chip is resyncing. The test was written for release 1.0, which took the
+  first header that reached the table after that moment, and it expects the chip to rejoin with
+  its old tag offset while the chip counts from a new value, to be normal 24 cycles after the
+  header and to be missing from each later event until software quarantines it again. The
+  interface specification (Chip health) compares only a header whose last word arrives after
+  the edge of the ``resync_req`` pulse, and the design now drops this header. The test is
+  therefore a known failure until its expectation follows the specification.
+* Rejoin after the request (``rejoin_after_request``): chip 1 is forced into quarantine and
+  released seven times, each time with the last word of one of its headers 6, 5, 4, 3, 2, 1 or
+  0 edges before the ``resync_req`` pulse. Accepts are 100 cycles apart and the chip answers
+  after 30 cycles, so its next header is about 100 cycles away. ``STATUS`` must show the chip
+  resyncing 20 cycles after the header, and the chip, which counts from a new value after each
+  request, must then rejoin with its next header and be present in each later event. On release
+  1.0 the test fails from the first case on, where the dropped header rejoins the chip with its
+  old offset.
 * Counter clear in traffic (``clear_midtraffic``): the model counts an increment after the
   clear only if all moments at which the block may make it fall after the clear edge, and
   counts it as possible if any moment does. With chip 3's link idle for 60 cycles before the

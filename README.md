@@ -59,6 +59,14 @@ figures below were measured on the design with upset protection (the commits are
 verification and implementation documents), beside those of release 1.0 where they differ, and
 the known issues below stand for it.
 
+Release 1.0 carried a fault in the chip health unit. A resyncing chip could rejoin on a header
+whose last word had arrived up to a few edges before its `resync_req` pulse, while the header was
+still inside the block. A chip that counts anew at the request then rejoined with its old tag
+offset and was missing from later events until its health quarantined it again. The design now
+stamps each header with the chip's resync count at the link and rejoins only on a header from
+after the request, as the specification (Chip health) requires. `gld_top_rejoin_after_request`
+fails on release 1.0 and passes now.
+
 ## Building and testing
 
 The test command is `bash .ci/run`. It installs the Debian packages it needs, checks that the
@@ -130,16 +138,20 @@ The verification and implementation documents give the details and say what was 
   misframe the records of one fragment without a CRC error (specification, section Upset
   protection). Upsets are proved formally only on the protected register cell itself, and the
   units' handling of them is checked in simulation.
-- After a forced quarantine and release of all chips, two further seeds of the quarantine test
-  (`gld_top_quarantine_release`) see two chips quarantined again and an event flag that differs
-  from the reference model. Which side is wrong has not been established. The test is listed in
-  `dv/known_failures.txt`.
+- The rejoin fix adds protected registers to the parsers, the matcher and the chip health unit
+  (the resync counts and the stamp each header carries). Synthesis, layout, equivalence, the
+  gate-level test, coverage, mutants and proofs have not been rerun since, so their figures
+  above are those of the design before the fix.
 - The top level has not been laid out as a whole. Each unit is laid out alone from one
   configuration and one constraint file, and the paths between units are covered only by the
   port budgets of that file. No DRC or LVS beyond the router's checks has been run.
-- A header that is on its way when a resync request goes out can set a wrong tag offset at
-  rejoin. The specification puts the remedy on the chip (keep the tag counter for queued
-  fragments), and `gld_top_resync_stale_header` shows the effect.
+- A header that a chip sent before it saw a resync request but that arrives after it can set a
+  wrong tag offset at rejoin. The specification puts the remedy on the chip (keep the tag
+  counter for queued fragments). Headers that arrived before the request no longer count.
+- `gld_top_resync_stale_header` still expects the behaviour of release 1.0, in which a header
+  whose last word came one edge before `resync_req` rejoined the chip. The specification
+  (Chip health) excludes that header and the design now drops it, so the test fails on both of
+  its seeds and is listed in `dv/known_failures.txt` until its expectation is changed.
 - The event table and page allocator are proved unbounded at 4 entries and 8 pages only. At
   full size their proofs are bounded (depths 16 and 12) and reach neither a ring wrap nor a
   reused page.
