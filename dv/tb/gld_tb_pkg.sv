@@ -242,6 +242,7 @@ package gld_tb_pkg;
     longint rejoin_armed_at;
     int rejoins;
     longint rejoin_header_cycle = -1;
+    longint resync_pulse_cycle = -1;
     // Every fragment built, for the checks at the end of a test
     gld_fragment built[$];
 
@@ -600,8 +601,10 @@ package gld_tb_pkg;
         mark_t m = marks.pop_front();
         if (m.kind == KindHeader) begin
           m.fragment.header_cycle = cycle;
-          // A header whose BCID matches no single recent accept leaves the chip resyncing
-          if (rejoin_armed && cycle > rejoin_armed_at && gm_rejoin_header(index, cycle, m.fragment.bcid)) begin
+          // Only a header after a resync_req pulse that came once the chip was armed can rejoin
+          // it. A header whose BCID matches no single recent accept leaves the chip resyncing.
+          if (rejoin_armed && cycle > rejoin_armed_at && resync_pulse_cycle >= rejoin_armed_at &&
+              gm_rejoin_header(index, cycle, m.fragment.bcid)) begin
             rejoin_armed = 0;
             rejoins++;
             rejoin_header_cycle = cycle;

@@ -123,6 +123,7 @@ module tb;
       for (int c = 0; c < NumChips; c++) begin
         if (vif.resync_req[c] === 1'b1) begin
           resync_seen[c].push_back(cycle);
+          chips[c].resync_pulse_cycle = cycle;
           void'(gm_resync_pulse(c, cycle));
           if (chips_follow_resync) begin
             // The chip counts anew, and its next header is the one to rejoin with
