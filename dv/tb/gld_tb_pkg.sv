@@ -242,6 +242,7 @@ package gld_tb_pkg;
     longint rejoin_armed_at;
     int rejoins;
     longint rejoin_header_cycle = -1;
+    longint resync_pulse_cycle = -1;
     // Every fragment built, for the checks at the end of a test
     gld_fragment built[$];
 
@@ -318,10 +319,19 @@ package gld_tb_pkg;
       return f;
     endfunction
 
-    // The chip drops everything it has not started and counts anew
+    // The chip drops everything it has not started and counts anew. A header that has not
+    // wholly left by then carries the old count and arrives after the request, so the block
+    // takes its offset from it. The chip then keeps counting as before, which is what the
+    // specification asks of a chip that sends part of a queued fragment after the request.
     function void resync(int unsigned new_counter);
       pending.delete();
-      counter = new_counter;
+      if (!header_going_out()) counter = new_counter;
+    endfunction
+
+    function bit header_going_out();
+      if (marks_pending.size() > 0) return 1;
+      foreach (marks[i]) if (marks[i].kind == KindHeader) return 1;
+      return 0;
     endfunction
 
     function void flush();
@@ -591,8 +601,10 @@ package gld_tb_pkg;
         mark_t m = marks.pop_front();
         if (m.kind == KindHeader) begin
           m.fragment.header_cycle = cycle;
-          // A header whose BCID matches no single recent accept leaves the chip resyncing
-          if (rejoin_armed && cycle > rejoin_armed_at && gm_rejoin_header(index, cycle, m.fragment.bcid)) begin
+          // Only a header after a resync_req pulse that came once the chip was armed can rejoin
+          // it. A header whose BCID matches no single recent accept leaves the chip resyncing.
+          if (rejoin_armed && cycle > rejoin_armed_at && resync_pulse_cycle >= rejoin_armed_at &&
+              gm_rejoin_header(index, cycle, m.fragment.bcid)) begin
             rejoin_armed = 0;
             rejoins++;
             rejoin_header_cycle = cycle;
