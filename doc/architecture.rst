@@ -121,8 +121,12 @@ counts it when the trailer arrives marked, and the writer counts it otherwise if
 record.
 
 The page allocator enforces the per-chip guarantee and the shared pool with its dynamic
-threshold, and each writer holds a share credit that keeps its chip to a fair part of the
-uplink. Both cut only the fragment of the chip that is short.
+threshold when it grants a writer its spare page, and the page is charged to the chip from that
+grant. A record that takes the spare into its chain therefore leaves the counts alone, and the
+record decision stays inside the writer. Each writer also holds a share credit that keeps its
+chip to a fair part of the uplink. The cost of a kept record is registered and taken from the
+balance on the next cycle, and the next record is checked against the balance less that cost.
+Both limits cut only the fragment of the chip that is short.
 
 
 Uplink scheduler and formatter

@@ -292,13 +292,26 @@ fragment are counted in ``REGIONS_TRUNCATED`` and the fragment is marked truncat
 records are therefore always a prefix of the fragment's surviving records.
 
 Each chip is guaranteed ``QUOTA.GUARANTEE`` pages (48 after reset). The pages above
-``4 x GUARANTEE`` form a shared pool. A chip that holds its guaranteed number of pages may take
-a pool page only while its pool pages number fewer than alpha times the free pool pages, with
-alpha = 2^(``QUOTA.POOL_ALPHA`` - 3) from 1/8 to 8 (1 after reset). For the quota, a page
-counts from the moment a fragment's first record needs it until its last word has been read for
-the uplink. A fragment with no kept record takes no page. The quota decision may use counts up
-to two cycles old, and while the pool is empty the spare pages that writers hold can leave a
-chip up to three pages short of its guarantee.
+``4 x GUARANTEE`` form a shared pool. While a chip has a fragment open and has not cut a record
+of it, the chip's writer asks for one spare page ahead of need, and a record that needs a new
+page takes that spare. The quota is decided when the spare is granted. For the quota, a page
+counts from that grant until it is free again, which is when its last word has been read for
+the uplink, or when the fragment closes if the spare was never taken. A fragment with no kept
+record has no page of its own, but its spare counts while it is open.
+
+A chip that holds fewer than ``GUARANTEE`` pages is granted a spare whenever a page is free. A
+chip that holds ``GUARANTEE`` pages or more is granted one only while its pool pages (those
+above its guarantee) number fewer than alpha times the free pool pages, with
+alpha = 2^(``QUOTA.POOL_ALPHA`` - 3) from 1/8 to 8 (1 after reset). The decision may still count
+a page of another chip that was freed up to two cycles earlier, which can refuse a page but
+never grant one beyond the rule. As long as ``QUOTA`` is not changed, the pool pages in use
+therefore never exceed the pool, and a chip below its guarantee always finds a free page.
+
+A record that needs a new page is kept only if the spare is there. If it is not, the record
+waits while the chip is not refused and a page is free, and it is cut otherwise. For example,
+with the reset values (a pool of 320 pages, alpha 1) and one chip alone, the chip is granted
+pool pages while it holds fewer than 160 of them. It can therefore hold 208 pages, and its
+record that needs a 209th page is cut.
 
 The used pages that ``OCCUPANCY``, the status packet and the throttle see are all pages that
 are not free: pages in a fragment, pages being read, and the spare page each writer holds while

@@ -39,11 +39,10 @@ package gld_buf_pkg;
     logic [BufWordW-1:0] data;
   } gld_buf_write_t;
 
-  // Page returned to the free store
+  // Page returned to the free store, with the chip it was charged to
   typedef struct packed {
     logic [PageW-1:0] page;
     logic [ChipW-1:0] owner;
-    logic charged;
   } gld_page_free_t;
 
   // Chain page to read

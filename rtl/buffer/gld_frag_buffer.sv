@@ -2,7 +2,8 @@
 //
 // The writers pack their chips' records into page chains of one single-port SRAM, and the reader
 // walks the chains the scheduler asks for and frees their pages. The page allocator enforces the
-// per-chip quota. Control state is held in protected registers.
+// per-chip quota when it grants a writer its spare page. Control state is held in protected
+// registers.
 module gld_frag_buffer
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -56,8 +57,7 @@ module gld_frag_buffer
   logic [NumChips-1:0] page_grant;
   logic [PageW-1:0] page_granted;
   logic page_available;
-  logic [NumChips-1:0] quota_ok;
-  logic [NumChips-1:0] page_take;
+  logic [NumChips-1:0] quota_refused;
   logic [NumChips-1:0] spare_return_valid;
   logic [NumChips-1:0] spare_return_ready;
   logic [NumChips-1:0][PageW-1:0] spare_return_page;
@@ -130,8 +130,7 @@ module gld_frag_buffer
         .page_grant        (page_grant[chip]),
         .page_granted      (page_granted),
         .page_available    (page_available),
-        .quota_ok          (quota_ok[chip]),
-        .page_take         (page_take[chip]),
+        .quota_refused     (quota_refused[chip]),
         .spare_return_valid(spare_return_valid[chip]),
         .spare_return_ready(spare_return_ready[chip]),
         .spare_return_page (spare_return_page[chip]),
@@ -168,8 +167,7 @@ module gld_frag_buffer
       .page_grant        (page_grant),
       .page_granted      (page_granted),
       .page_available    (page_available),
-      .quota_ok          (quota_ok),
-      .page_take         (page_take),
+      .quota_refused     (quota_refused),
       .release_valid     (release_valid),
       .release_ready     (release_ready),
       .release_page      (release_page),

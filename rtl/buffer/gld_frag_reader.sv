@@ -226,7 +226,7 @@ module gld_frag_reader
     pending_release_next = pending_release;
     if (page_pop) begin
       pending_release_next.valid = 1'b1;
-      pending_release_next.page  = '{page: page_head.page, owner: page_head.owner, charged: 1'b1};
+      pending_release_next.page  = '{page: page_head.page, owner: page_head.owner};
     end else if (release_ready) begin
       pending_release_next.valid = 1'b0;
     end

@@ -1,10 +1,12 @@
 // Fragment writer, one per chip
 //
 // We pack the chip's kept records into buffer words and chain the pages they fill. A record is
-// kept when the share credit, the page quota and the descriptor's size limit allow it, and the
-// done request goes up once the last word and link entry are written. A chip reset keeps the
-// fragment open and cuts its records, because the parser still sends the trailer. Control state
-// is held in protected registers.
+// kept when the share credit, a spare page (if it needs one) and the descriptor's size limit
+// allow it, and the done request goes up once the last word and link entry are written. The
+// quota was already decided when the spare was granted, and the credit takes a kept record's
+// cost on the next cycle, so the record decision only reaches registers of this writer. A chip
+// reset keeps the fragment open and cuts its records, because the parser still sends the
+// trailer. Control state is held in protected registers.
 module gld_frag_writer
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -34,8 +36,7 @@ module gld_frag_writer
     input  logic             page_grant,
     input  logic [PageW-1:0] page_granted,
     input  logic             page_available,
-    input  logic             quota_ok,
-    output logic             page_take,
+    input  logic             quota_refused,
     output logic             spare_return_valid,
     input  logic             spare_return_ready,
     output logic [PageW-1:0] spare_return_page,
@@ -69,7 +70,6 @@ module gld_frag_writer
   localparam int unsigned QueueCountW = $clog2(WriteQueueDepth + 1);
   localparam int unsigned TotsW = HitMapW * TotW;
   localparam int unsigned ShiftW = BufWordW + RecordMaxW;
-  localparam int unsigned CostW = RecordLenW + CreditFracW;
   localparam logic [FragRegionsW-1:0] MaxRegions = '1;
   localparam logic [ChipW-1:0] ChipIndex = ChipW'(Chip);
   localparam logic [CreditW-1:0] CreditTop = {1'b0, {(CreditW - 1) {1'b1}}};
@@ -112,11 +112,12 @@ module gld_frag_writer
     logic [PageW-1:0] spare_page;
   } spare_t;
 
+  // The refill is the last balance plus one cycle's rate, before the clamp at the depth and before
+  // the spend of the record kept last cycle. The excess is the refill minus the depth.
   typedef struct packed {
     logic [CreditW-1:0] credit_limit;
     logic [CreditW-1:0] credit_rate;
     logic credit_stale;
-    logic [CreditW-1:0] credit_balance;
     logic [CreditW-1:0] credit_refill;
     logic [CreditW-1:0] credit_excess;
   } credit_t;
@@ -136,29 +137,62 @@ module gld_frag_writer
 
   // The balance resets above any depth
   localparam credit_t CreditReset = '{
-      credit_limit: CreditTop,
+      credit_limit: '0,
       credit_rate: '0,
       credit_stale: 1'b1,
-      credit_balance: CreditTop,
       credit_refill: CreditTop,
-      credit_excess: '0
+      credit_excess: CreditTop
   };
+
+  // Record length from its hit count
+  localparam int unsigned HitCountW = $clog2(HitMapW + 1);
+  localparam int unsigned BaseLen = RegionAddrW + HitMapW;
+  localparam int unsigned TotShift = $clog2(TotW);
+
+  // Units of the descriptor's size limit
+  localparam int unsigned SizeLowW = RecordLenW + 1;
+  localparam logic [FragBitsW-1:0] SizeNear = MaxFragBits - FragBitsW'({RecordLenW{1'b1}});
+
+  // Most hits that a record may carry to fit in so many units, negative if none fits. The
+  // decisions compare hit counts against these, which are ready from registers well before the
+  // count, so no adder stands between the token and the decision.
+  function automatic logic signed [HitCountW:0] hits_within(input logic [RecordLenW-1:0] units);
+    if (units < RecordLenW'(BaseLen)) begin
+      return '1;
+    end
+    return (HitCountW + 1)'((units - RecordLenW'(BaseLen)) >> TotShift);
+  endfunction
 
   // Record-length units, saturated
   function automatic logic [RecordLenW-1:0] length_units(input logic [CreditW-1:0] value);
     return (value >= CreditW'({RecordLenW{1'b1}})) ? '1 : value[RecordLenW-1:0];
   endfunction
 
-  // Cost subtract, borrow in parallel
-  function automatic logic [CreditW-1:0] spend_cost(input logic [CreditW-1:0] value,
-                                                    input logic [CostW-1:0] cost);
-    logic [CostW:0] low;
-    logic [CreditW-CostW-1:0] high;
-    logic [CreditW-CostW-1:0] high_less;
-    low = {1'b0, value[CostW-1:0]} - {1'b0, cost};
-    high = value[CreditW-1:CostW];
-    high_less = high - 1'b1;
-    return {low[CostW] ? high_less : high, low[CostW-1:0]};
+  // Units of refill left after the pending spend, saturated. Past 2^SizeLowW units the spend
+  // cannot bring it below the saturation, so only the low bits are subtracted.
+  function automatic logic [RecordLenW-1:0] units_after_spend(
+      input logic [CreditW-CreditFracW-1:0] units, input logic [RecordLenW-1:0] spent);
+    logic [SizeLowW:0] low;
+    if (units[CreditW-CreditFracW-1:SizeLowW] != '0) begin
+      return '1;
+    end
+    low = {1'b0, units[SizeLowW-1:0]} - {2'b0, spent};
+    if (low[SizeLowW]) begin
+      return '0;
+    end
+    return (low[SizeLowW-1:0] >= SizeLowW'({RecordLenW{1'b1}})) ? '1 : low[RecordLenW-1:0];
+  endfunction
+
+  // Credit steps are carry selected: the rate and the spend reach only the low bits, and the high
+  // bits move by at most one
+  localparam int unsigned StepLowW = CreditRateW + 1;
+  localparam int unsigned StepHighW = CreditW - StepLowW;
+
+  // Low bits plus the rate less the spend, with the borrow and carry on top
+  function automatic logic [StepLowW+1:0] step_low(input logic [StepLowW-1:0] low,
+                                                   input logic [CreditRateW-1:0] rate,
+                                                   input logic [RecordLenW-1:0] spent);
+    return {2'b0, low} + (StepLowW + 2)'(rate) - ((StepLowW + 2)'(spent) << CreditFracW);
   endfunction
 
   // Fragment state
@@ -199,28 +233,37 @@ module gld_frag_writer
   // Share credit in sixteenths of a bit
   credit_t credit;
   credit_t credit_next;
-  logic [CreditW-1:0] credit_balance;
   logic [CreditW-1:0] credit_refill;
-  logic signed [CreditW-1:0] credit_excess;
+  logic [CreditW-1:0] credit_excess;
   logic [CreditW-1:0] credit_limit;
   logic [CreditW-1:0] credit_rate;
   logic credit_stale;
   logic [CreditW-1:0] credit_limit_next;
   logic [CreditW-1:0] credit_rate_next;
   logic credit_config_change;
-  logic [RecordLenW-1:0] credit_units;
+  logic [RecordLenW-1:0] spend;
+  logic [RecordLenW-1:0] spend_next;
+  logic [CreditW-1:0] spend_cost;
+  logic [RecordLenW-1:0] limit_units;
+  logic [RecordLenW-1:0] refill_units;
   logic [RecordLenW-1:0] excess_units;
+  logic credit_clamp;
+  logic [CreditW-1:0] credit_balance;
+  // Kept apart so that synthesis does not fold the selects below back into the carry chains
   logic [CreditW-1:0] credit_full_refill;
-  logic [CreditW-1:0] credit_refill_ahead;
-  logic signed [CreditW-1:0] credit_excess_ahead;
-  logic [CreditW-1:0] credit_balance_ahead;
-  logic signed [CreditW-1:0] credit_balance_excess;
-  logic credit_clamp_skip;
-  logic credit_clamp_keep;
-  logic credit_clamp_stale;
-  logic [CreditW-1:0] credit_balance_next;
+  logic [StepLowW-1:0] limit_low_step;
+  (* keep *) logic [StepHighW:0] limit_high_up;
+  logic [CreditW-1:0] credit_excess_rebuilt;
+  (* keep *) logic [StepHighW-1:0] refill_high_up;
+  (* keep *) logic [StepHighW-1:0] refill_high_down;
+  (* keep *) logic [StepHighW-1:0] excess_high_up;
+  (* keep *) logic [StepHighW-1:0] excess_high_down;
+  logic [StepLowW+1:0] refill_low_step;
+  logic [StepLowW+1:0] excess_low_step;
+  logic [CreditW-1:0] credit_refill_spent;
+  logic [CreditW-1:0] credit_excess_spent;
   logic [CreditW-1:0] credit_refill_next;
-  logic signed [CreditW-1:0] credit_excess_next;
+  logic [CreditW-1:0] credit_excess_next;
   logic credit_ok;
 
   // Record decode
@@ -231,9 +274,13 @@ module gld_frag_writer
   logic [TotsW-1:0] packed_tots;
   logic [RecordMaxW-1:0] record_bits;
   logic [RecordLenW-1:0] record_len;
-  logic [CostW-1:0] record_cost;
+  logic signed [HitCountW:0] hit_count;
   logic [FragBitsW-1:0] frag_bits_after;
-  logic [FragBitsW:0] frag_headroom;
+  logic [SizeLowW:0] frag_low_after;
+  (* keep *) logic [FragBitsW-SizeLowW-1:0] frag_high_up;
+  (* keep *) logic [FragRegionsW-1:0] frag_regions_up;
+  logic size_near;
+  logic [RecordLenW-1:0] size_left;
   logic [RecordLenW-1:0] headroom_units;
   logic [RecordLenW-1:0] room_units;
   logic [WordBitW-1:0] word_offset;
@@ -302,6 +349,7 @@ module gld_frag_writer
   logic done_request_mismatch;
   logic spare_mismatch;
   logic credit_mismatch;
+  logic spend_mismatch;
   logic link_mismatch;
   logic pack_mismatch;
   logic write_queue_mismatch;
@@ -327,53 +375,83 @@ module gld_frag_writer
 
   assign record_bits = {packed_tots, token.region.hit_map, token.region.address};
   assign record_len = record_length(token.region.hit_map);
-  assign record_cost = CostW'(record_len) << CreditFracW;
+  assign hit_count = (HitCountW + 1)'($countones(token.region.hit_map));
 
   // Share credit
-  // We keep the refill and the excess one cycle ahead to keep the cost off the long subtract path.
+  // The balance is the refill less the pending spend, clamped at the depth. A record is kept if
+  // it fits both, and the compares use only the low bits of each.
   assign credit_limit_next = CreditW'(cfg_now.credit_depth) << CreditDepthShift;
   assign credit_rate_next = CreditW'(cfg_now.credit_rate);
   assign credit_config_change = (credit_limit_next != credit_limit)
       || (credit_rate_next != credit_rate);
-  assign credit_units = length_units(credit_balance >> CreditFracW);
-  assign credit_ok = (record_len <= credit_units);
+  assign spend_cost = CreditW'(spend) << CreditFracW;
+  assign limit_units = length_units(credit_limit >> CreditFracW);
+  assign refill_units = units_after_spend(credit_refill[CreditW-1:CreditFracW], spend);
+  assign credit_ok = (hit_count <= hits_within(limit_units))
+      && (hit_count <= hits_within(refill_units));
+
+  // Clamp at the depth
+  assign excess_units = length_units(credit_excess >> CreditFracW);
+  assign credit_clamp = !credit_excess[CreditW-1] && (excess_units >= spend);
+  assign credit_balance = credit_clamp ? credit_limit : credit_refill - spend_cost;
 
   // Register-only sums
-  assign credit_full_refill = credit_limit + credit_rate;
-  assign credit_refill_ahead = credit_refill + credit_rate;
-  assign credit_excess_ahead = credit_excess + $signed(credit_rate);
-  assign credit_balance_ahead = credit_balance + credit_rate;
-  assign credit_balance_excess = $signed(credit_balance_ahead) - $signed(credit_limit);
+  assign limit_low_step = {1'b0, credit_limit[StepLowW-2:0]} + StepLowW'(credit_rate);
+  assign limit_high_up = credit_limit[CreditW-1:StepLowW-1] + 1'b1;
+  assign credit_full_refill = {
+    limit_low_step[StepLowW-1] ? limit_high_up : credit_limit[CreditW-1:StepLowW-1],
+    limit_low_step[StepLowW-2:0]
+  };
+  assign credit_excess_rebuilt = {
+    credit_refill[CreditW-1:CreditDepthShift] - credit_limit[CreditW-1:CreditDepthShift],
+    credit_refill[CreditDepthShift-1:0]
+  };
 
-  // Clamps at the depth
-  assign excess_units = length_units(credit_excess >> CreditFracW);
-  assign credit_clamp_skip = !credit_excess[CreditW-1];
-  assign credit_clamp_keep = !credit_excess[CreditW-1] && (record_len <= excess_units);
-  assign credit_clamp_stale = (credit_balance >= credit_limit);
+  assign refill_high_up = credit_refill[CreditW-1:StepLowW] + 1'b1;
+  assign refill_high_down = credit_refill[CreditW-1:StepLowW] - 1'b1;
+  assign excess_high_up = credit_excess[CreditW-1:StepLowW] + 1'b1;
+  assign excess_high_down = credit_excess[CreditW-1:StepLowW] - 1'b1;
+  assign refill_low_step = step_low(credit_refill[StepLowW-1:0], credit_rate[CreditRateW-1:0],
+                                    spend);
+  assign excess_low_step = step_low(credit_excess[StepLowW-1:0], credit_rate[CreditRateW-1:0],
+                                    spend);
 
   always_comb begin
+    credit_refill_spent = credit_refill;
+    credit_excess_spent = credit_excess;
+    credit_refill_spent[StepLowW-1:0] = refill_low_step[StepLowW-1:0];
+    credit_excess_spent[StepLowW-1:0] = excess_low_step[StepLowW-1:0];
+    if (refill_low_step[StepLowW+1]) begin
+      credit_refill_spent[CreditW-1:StepLowW] = refill_high_down;
+    end else if (refill_low_step[StepLowW]) begin
+      credit_refill_spent[CreditW-1:StepLowW] = refill_high_up;
+    end
+    if (excess_low_step[StepLowW+1]) begin
+      credit_excess_spent[CreditW-1:StepLowW] = excess_high_down;
+    end else if (excess_low_step[StepLowW]) begin
+      credit_excess_spent[CreditW-1:StepLowW] = excess_high_up;
+    end
+  end
+
+  // A stale cycle holds the refill and the pending spend, and rebuilds the excess against the new
+  // depth. The depth has no bits below CreditDepthShift.
+  always_comb begin
     if (credit_stale) begin
-      credit_balance_next = credit_clamp_stale ? credit_limit : credit_balance;
-      credit_refill_next  = credit_clamp_stale ? credit_full_refill : credit_balance_ahead;
-      credit_excess_next  = credit_clamp_stale ? $signed(credit_rate) : credit_balance_excess;
-    end else if (keep_record) begin
-      credit_balance_next = credit_clamp_keep ? credit_limit :
-          spend_cost(credit_refill, record_cost);
-      credit_refill_next = credit_clamp_keep ? credit_full_refill :
-          spend_cost(credit_refill_ahead, record_cost);
-      credit_excess_next = credit_clamp_keep ? $signed(credit_rate) :
-          $signed(spend_cost(credit_excess_ahead, record_cost));
+      credit_refill_next = credit_refill;
+      credit_excess_next = credit_excess_rebuilt;
+    end else if (credit_clamp) begin
+      credit_refill_next = credit_full_refill;
+      credit_excess_next = credit_rate;
     end else begin
-      credit_balance_next = credit_clamp_skip ? credit_limit : credit_refill;
-      credit_refill_next  = credit_clamp_skip ? credit_full_refill : credit_refill_ahead;
-      credit_excess_next  = credit_clamp_skip ? $signed(credit_rate) : credit_excess_ahead;
+      credit_refill_next = credit_refill_spent;
+      credit_excess_next = credit_excess_spent;
     end
   end
 
   // Queue and link room
   assign queue_room = (32'(queue_count) + 32'(pack_push)) < WriteQueueDepth;
   assign link_room = !link_pending || link_write_ready;
-  assign spare_wait = !spare_valid && !frag_cut && !chip_reset && page_available
+  assign spare_wait = !spare_valid && !frag_cut && !chip_reset && page_available && !quota_refused
       && (page_room < PageRoomW'(RecordMaxW));
 
   // Truncation order
@@ -394,18 +472,26 @@ module gld_frag_writer
   assign close_now = close_deadline || close_trailer || close_header;
 
   // Admission in record-length units
-  assign frag_bits_after = frag_bits + FragBitsW'(record_len);
-  assign frag_headroom = {1'b0, MaxFragBits} - {1'b0, frag_bits};
-  assign headroom_units = frag_headroom[FragBitsW] ? '0 : length_units(CreditW'(frag_headroom));
+  // Below the last 63 bits of the size limit the headroom saturates, and above it only the low
+  // bits differ, which keeps a carry chain out of the decision.
+  assign frag_low_after = {1'b0, frag_bits[SizeLowW-1:0]} + (SizeLowW + 1)'(record_len);
+  assign frag_high_up = frag_bits[FragBitsW-1:SizeLowW] + 1'b1;
+  assign frag_regions_up = frag_regions + 1'b1;
+  assign frag_bits_after = {
+    frag_low_after[SizeLowW] ? frag_high_up : frag_bits[FragBitsW-1:SizeLowW],
+    frag_low_after[SizeLowW-1:0]
+  };
+  assign size_near = (frag_bits >= SizeNear);
+  assign size_left = MaxFragBits[RecordLenW-1:0] - frag_bits[RecordLenW-1:0];
+  assign headroom_units = size_near ? size_left : '1;
   assign room_units = length_units(CreditW'(page_room));
-  assign needs_page = (record_len > room_units);
-  assign page_ok = !needs_page || (spare_valid && quota_ok);
-  assign size_ok = (record_len <= headroom_units) && (frag_regions != MaxRegions);
+  assign needs_page = (hit_count > hits_within(room_units));
+  assign page_ok = !needs_page || spare_valid;
+  assign size_ok = (hit_count <= hits_within(headroom_units)) && (frag_regions != MaxRegions);
   assign keep_record = (state == WriterOpen) && token_taken && is_record && !frag_cut && !chip_reset
       && credit_ok && page_ok && size_ok;
   assign cut_record = token_taken && is_record && !keep_record;
   assign take_page = keep_record && needs_page;
-  assign page_take = take_page;
 
   assign word_offset = frag_bits[WordBitW-1:0];
   assign word_fill = {1'b0, word_offset} + (WordBitW + 1)'(record_len);
@@ -464,7 +550,7 @@ module gld_frag_writer
     // Kept record
     if (keep_record) begin
       length_next.frag_bits = frag_bits_after;
-      length_next.frag_regions = frag_regions + 1'b1;
+      length_next.frag_regions = frag_regions_up;
       if (take_page) begin
         chain_next.chain_valid = 1'b1;
         chain_next.current_page = spare_page;
@@ -629,15 +715,13 @@ module gld_frag_writer
   assign spare_page  = spare.spare_page;
 
   // Share credit
-  // After a depth or rate change the refill and excess are rebuilt from the balance for one stale
-  // cycle while records wait.
+  // After a depth or rate change the excess is rebuilt for one stale cycle while records wait.
   always_comb begin
     credit_next.credit_limit = credit_limit_next;
     credit_next.credit_rate = credit_rate_next;
     credit_next.credit_stale = credit_config_change;
-    credit_next.credit_balance = credit_balance_next;
     credit_next.credit_refill = credit_refill_next;
-    credit_next.credit_excess = unsigned'(credit_excess_next);
+    credit_next.credit_excess = credit_excess_next;
   end
 
   gld_tmr_reg #(
@@ -655,9 +739,23 @@ module gld_frag_writer
   assign credit_limit = credit.credit_limit;
   assign credit_rate = credit.credit_rate;
   assign credit_stale = credit.credit_stale;
-  assign credit_balance = credit.credit_balance;
   assign credit_refill = credit.credit_refill;
-  assign credit_excess = signed'(credit.credit_excess);
+  assign credit_excess = credit.credit_excess;
+
+  // Length of the record kept this cycle, spent from the balance on the next cycle that is not
+  // stale
+  assign spend_next = credit_stale ? spend : (keep_record ? record_len : '0);
+
+  gld_tmr_reg #(
+      .T(logic [RecordLenW-1:0])
+  ) u_tmr_spend (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (spend_next),
+      .value   (spend),
+      .mismatch(spend_mismatch)
+  );
 
   // Link write
   assign link_write_valid = link_pending;
@@ -803,7 +901,8 @@ module gld_frag_writer
   // Upset report
   assign tmr_mismatch = fsm_mismatch || chain_mismatch || length_mismatch || frag_entry_mismatch
       || queued_mismatch || done_request_mismatch || spare_mismatch || credit_mismatch
-      || link_mismatch || pack_mismatch || write_queue_mismatch || write_data_mismatch;
+      || spend_mismatch || link_mismatch || pack_mismatch || write_queue_mismatch
+      || write_data_mismatch;
 
 `ifndef SYNTHESIS
   cfg_known_a :
@@ -853,9 +952,48 @@ module gld_frag_writer
   // Credit terms kept ahead
   credit_ahead_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !credit_stale |-> (credit_balance <= credit_limit)
-      && (credit_refill == credit_balance + credit_rate)
-      && (unsigned'(credit_excess) == credit_refill - credit_limit));
+      !credit_stale |-> (credit_balance <= credit_limit) && (credit_refill >= spend_cost)
+      && (credit_excess == credit_refill - credit_limit));
+
+  credit_limit_aligned_a :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_limit[CreditDepthShift-1:0] == '0);
+
+  // The balance follows from the last one, the rate and the spend
+  credit_step_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !credit_stale && !$past(
+      credit_stale
+  ) && $stable(
+      credit_limit
+  ) && $stable(
+      credit_rate
+  ) |-> credit_balance == (($past(
+      credit_balance
+  ) + credit_rate - spend_cost > credit_limit) ? credit_limit : $past(
+      credit_balance
+  ) + credit_rate - spend_cost));
+
+  // Kept records are covered by the balance
+  credit_covers_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      keep_record |-> !credit_stale && (CreditW'(record_len) << CreditFracW) <= credit_balance);
+
+  // Hit-count compares give the length compares
+  hit_compares_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (credit_ok == ((record_len <= limit_units) && (record_len <= refill_units)))
+      && (needs_page == (record_len > room_units))
+      && (size_ok == ((record_len <= headroom_units) && (frag_regions != MaxRegions))));
+
+  // Size limit units
+  size_units_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (frag_bits <= MaxFragBits) && (32'(headroom_units) == ((32'(MaxFragBits - frag_bits) > 63) ?
+      63 : 32'(MaxFragBits - frag_bits))) && (frag_bits_after == frag_bits + FragBitsW'(record_len)));
+
+  // A record needing a page waits for the spare unless the chip is refused
+  spare_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n) take_page |-> spare_valid && !page_grant);
 
   // Spare outside the chain
   spare_not_in_chain_a :
@@ -865,7 +1003,7 @@ module gld_frag_writer
   // Records cut during chip reset
   reset_record_cut_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chip_reset && token_taken && is_record |-> !page_take ##1 region_truncated && !pack_valid
+      chip_reset && token_taken && is_record |-> !take_page ##1 region_truncated && !pack_valid
       && $stable(
       frag_regions
   ));

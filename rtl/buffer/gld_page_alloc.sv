@@ -2,9 +2,10 @@
 //
 // Pages come from a fresh-page counter until every page has been handed out once, then from a
 // FIFO of returned pages in a two-port RAM, so reset needs no sweep. One spare page is granted
-// per cycle by round robin among the writers. A writer charges a page to its chip when it takes
-// its spare into a chain and the reader's release uncharges it, which gives the per-chip counts
-// behind the guarantee and the shared pool. Control state is held in protected registers.
+// per cycle by round robin among the writers, and the quota is decided at that grant: the page
+// is charged to the chip as it leaves, and uncharged when the reader frees it or the writer
+// returns it unused. A writer taking its spare into a chain therefore never touches the counts.
+// Control state is held in protected registers.
 module gld_page_alloc
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -22,8 +23,7 @@ module gld_page_alloc
     output logic [NumChips-1:0] page_grant,
     output logic [   PageW-1:0] page_granted,
     output logic                page_available,
-    output logic [NumChips-1:0] quota_ok,
-    input  logic [NumChips-1:0] page_take,
+    output logic [NumChips-1:0] quota_refused,
 
     // Pages released by the reader
     input  logic           release_valid,
@@ -76,7 +76,13 @@ module gld_page_alloc
     logic [CountW-1:0] pool_used;
     logic              below_guarantee;
     logic              quota_ok;
+    logic [1:0]        recent;
   } chip_quota_t;
+
+  typedef struct packed {
+    logic [PoolTotalW-1:0] pool_total;
+    logic [1:0]            pool_recent;
+  } pool_t;
 
   // Fresh pages
   logic [CountW-1:0] fresh_count;
@@ -98,6 +104,9 @@ module gld_page_alloc
 
   // Grants
   logic offer_valid;
+  logic [NumChips-1:0] grant_eligible;
+  logic [NumChips-1:0] settled;
+  logic pool_grant;
   logic grant_any;
   logic [$clog2(NumChips)-1:0] grant_index;
 
@@ -117,6 +126,8 @@ module gld_page_alloc
   logic [NumChips-1:0] uncharge;
   logic [QuotaW-1:0] guarantee;
   logic [PoolTotalW-1:0] guaranteed_total;
+  pool_t pool;
+  pool_t pool_next;
   logic [PoolTotalW-1:0] pool_total;
   logic [PoolTotalW-1:0] pool_total_next;
   logic [PoolTotalW-1:0] pool_size;
@@ -144,7 +155,7 @@ module gld_page_alloc
   ) u_grant_arb (
       .clk         (clk),
       .rst_n       (rst_n),
-      .request     (page_request & {NumChips{offer_valid}}),
+      .request     (page_request & grant_eligible & {NumChips{offer_valid}}),
       .advance     (1'b1),
       .grant       (page_grant),
       .grant_index (grant_index),
@@ -174,9 +185,8 @@ module gld_page_alloc
   always_comb begin
     released = release_page;
     if (source_index != '0) begin
-      released.page = spare_return_page[ChipW'(source_index-1'b1)];
-      released.owner = '0;
-      released.charged = 1'b0;
+      released.page  = spare_return_page[ChipW'(source_index-1'b1)];
+      released.owner = ChipW'(source_index - 1'b1);
     end
   end
 
@@ -282,13 +292,27 @@ module gld_page_alloc
   assign pool_free = (pool_size > pool_total) ? pool_size - pool_total : '0;
   assign pool_free_scaled = ScaledW'(pool_free) << cfg_now.pool_alpha_log2;
 
+  // Grant rule
+  // The decision is only exact for a chip whose own count has not moved in the last two cycles,
+  // and for a pool page only if no other pool page left in those cycles. We hold grants back
+  // until both are true, and the writer waits meanwhile rather than cut a record.
+  for (genvar chip = 0; chip < NumChips; chip++) begin : gen_grant_rule
+    assign settled[chip] = (quota[chip].recent == '0);
+    assign grant_eligible[chip] = quota[chip].quota_ok && settled[chip]
+        && (quota[chip].below_guarantee || (pool.pool_recent == '0));
+    assign quota_refused[chip] = !quota[chip].quota_ok && settled[chip];
+  end
+
+  assign pool_grant = grant_any && !quota[grant_index].below_guarantee;
+
   // Charged pages, pool use and decision per chip
   always_comb begin
     pool_total_next = '0;
     for (int unsigned chip = 0; chip < NumChips; chip++) begin
-      uncharge[chip] = ram_write && released.charged && (released.owner == ChipW'(chip));
-      quota_next[chip].charged = quota[chip].charged + CountW'(page_take[chip])
+      uncharge[chip] = ram_write && (released.owner == ChipW'(chip));
+      quota_next[chip].charged = quota[chip].charged + CountW'(page_grant[chip])
           - CountW'(uncharge[chip]);
+      quota_next[chip].recent = {quota[chip].recent[0], page_grant[chip] || uncharge[chip]};
       quota_next[chip].below_guarantee = (quota[chip].charged < guarantee);
       if (quota[chip].charged >= guarantee) begin
         quota_next[chip].pool_used = quota[chip].charged - guarantee;
@@ -315,20 +339,23 @@ module gld_page_alloc
         .value   (quota[chip]),
         .mismatch(quota_mismatch[chip])
     );
-
-    assign quota_ok[chip] = quota[chip].quota_ok;
   end
 
+  assign pool_next.pool_total = pool_total_next;
+  assign pool_next.pool_recent = {pool.pool_recent[0], pool_grant};
+
   gld_tmr_reg #(
-      .T(logic [PoolTotalW-1:0])
-  ) u_tmr_pool_total (
+      .T(pool_t)
+  ) u_tmr_pool (
       .clk     (clk),
       .rst_n   (rst_n),
       .load    (1'b1),
-      .next    (pool_total_next),
-      .value   (pool_total),
+      .next    (pool_next),
+      .value   (pool),
       .mismatch(pool_mismatch)
   );
+
+  assign pool_total = pool.pool_total;
 
   assign tmr_mismatch = fresh_mismatch || queue_mismatch || used_mismatch
       || (quota_mismatch != '0) || pool_mismatch || grant_arb_mismatch || release_arb_mismatch
@@ -364,15 +391,47 @@ module gld_page_alloc
   returned_count_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) queue.count <= AllPages);
 
+  // Every page out is charged to exactly one chip
   for (genvar chip = 0; chip < NumChips; chip++) begin : g_chip_checks
     charge_no_underflow_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ram_write && released.charged && (released.owner == ChipW'(unsigned'(chip)))
-        |-> quota[chip].charged != '0 || page_take[chip]);
+        uncharge[chip] |-> quota[chip].charged != '0);
+
+    grant_decided_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        page_grant[chip] |-> quota[chip].quota_ok && settled[chip]);
   end
 
-  charged_within_used_a :
-  assert property (@(posedge clk) disable iff (!rst_n) charged_total <= PoolTotalW'(used_pages));
+  charged_is_used_a :
+  assert property (@(posedge clk) disable iff (!rst_n) charged_total == PoolTotalW'(used_pages));
+
+  pool_grants_apart_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_grant |-> pool.pool_recent == '0);
+
+  // The pool never goes past its size while the guarantee stays as it was at reset
+  logic [PoolTotalW-1:0] pool_held;
+  logic guarantee_moved;
+
+  always_comb begin
+    pool_held = '0;
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      if (quota[chip].charged > guarantee) begin
+        pool_held = pool_held + PoolTotalW'(quota[chip].charged - guarantee);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guarantee_moved <= 1'b0;
+    end else if ($changed(cfg_now.guarantee_pages)) begin
+      guarantee_moved <= 1'b1;
+    end
+  end
+
+  pool_within_size_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !guarantee_moved && !$changed(cfg_now.guarantee_pages) |-> pool_held <= pool_size);
 
   release_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
