@@ -303,7 +303,7 @@ A chip that holds fewer than ``GUARANTEE`` pages is granted a spare whenever a p
 chip that holds ``GUARANTEE`` pages or more is granted one only while its pool pages (those
 above its guarantee) number fewer than alpha times the free pool pages, with
 alpha = 2^(``QUOTA.POOL_ALPHA`` - 3) from 1/8 to 8 (1 after reset). The decision may still count
-a page of another chip that was freed up to two cycles earlier, which can refuse a page but
+a page of another chip that was freed up to three cycles earlier, which can refuse a page but
 never grant one beyond the rule. As long as ``QUOTA`` is not changed, the pool pages in use
 therefore never exceed the pool, and a chip below its guarantee always finds a free page.
 

@@ -76,12 +76,12 @@ module gld_page_alloc
     logic [CountW-1:0] pool_used;
     logic              below_guarantee;
     logic              quota_ok;
-    logic [1:0]        recent;
+    logic [2:0]        recent;
   } chip_quota_t;
 
   typedef struct packed {
     logic [PoolTotalW-1:0] pool_total;
-    logic [1:0]            pool_recent;
+    logic [2:0]            pool_recent;
   } pool_t;
 
   // Fresh pages
@@ -124,6 +124,8 @@ module gld_page_alloc
   chip_quota_t [NumChips-1:0] quota;
   chip_quota_t [NumChips-1:0] quota_next;
   logic [NumChips-1:0] uncharge;
+  (* keep *) logic [NumChips-1:0][CountW-1:0] charged_up;
+  (* keep *) logic [NumChips-1:0][CountW-1:0] charged_down;
   logic [QuotaW-1:0] guarantee;
   logic [PoolTotalW-1:0] guaranteed_total;
   pool_t pool;
@@ -283,7 +285,8 @@ module gld_page_alloc
   assign free_pages = (AllPages - fresh_count) + queue.count + CountW'(prefetch_count)
       + CountW'(queue.fetch_inflight);
 
-  // Quota, two register stages, so a decision sees counts up to two cycles old
+  // Quota, two register stages and a third for the pool total, so a decision sees counts up to
+  // three cycles old
   assign guarantee = QuotaW'(cfg_now.guarantee_pages);
 
   assign guaranteed_total = PoolTotalW'(NumChips) * PoolTotalW'(guarantee);
@@ -293,7 +296,7 @@ module gld_page_alloc
   assign pool_free_scaled = ScaledW'(pool_free) << cfg_now.pool_alpha_log2;
 
   // Grant rule
-  // The decision is only exact for a chip whose own count has not moved in the last two cycles,
+  // The decision is only exact for a chip whose own count has not moved in the last three cycles,
   // and for a pool page only if no other pool page left in those cycles. We hold grants back
   // until both are true, and the writer waits meanwhile rather than cut a record.
   for (genvar chip = 0; chip < NumChips; chip++) begin : gen_grant_rule
@@ -301,25 +304,32 @@ module gld_page_alloc
     assign grant_eligible[chip] = quota[chip].quota_ok && settled[chip]
         && (quota[chip].below_guarantee || (pool.pool_recent == '0));
     assign quota_refused[chip] = !quota[chip].quota_ok && settled[chip];
+    assign charged_up[chip] = quota[chip].charged + 1'b1;
+    assign charged_down[chip] = quota[chip].charged - 1'b1;
   end
 
   assign pool_grant = grant_any && !quota[grant_index].below_guarantee;
 
   // Charged pages, pool use and decision per chip
+  // The count moves by one at most, so both neighbours are ready from the register and the grant
+  // only selects. The pool total adds the registered pool use.
   always_comb begin
     pool_total_next = '0;
     for (int unsigned chip = 0; chip < NumChips; chip++) begin
       uncharge[chip] = ram_write && (released.owner == ChipW'(chip));
-      quota_next[chip].charged = quota[chip].charged + CountW'(page_grant[chip])
-          - CountW'(uncharge[chip]);
-      quota_next[chip].recent = {quota[chip].recent[0], page_grant[chip] || uncharge[chip]};
+      case ({page_grant[chip], uncharge[chip]})
+        2'b10:   quota_next[chip].charged = charged_up[chip];
+        2'b01:   quota_next[chip].charged = charged_down[chip];
+        default: quota_next[chip].charged = quota[chip].charged;
+      endcase
+      quota_next[chip].recent = {quota[chip].recent[1:0], page_grant[chip] || uncharge[chip]};
       quota_next[chip].below_guarantee = (quota[chip].charged < guarantee);
       if (quota[chip].charged >= guarantee) begin
         quota_next[chip].pool_used = quota[chip].charged - guarantee;
-        pool_total_next = pool_total_next + PoolTotalW'(quota[chip].charged - guarantee);
       end else begin
         quota_next[chip].pool_used = '0;
       end
+      pool_total_next = pool_total_next + PoolTotalW'(quota[chip].pool_used);
 
       // Alpha is 2^POOL_ALPHA eighths. We compare eight times the pool pages with the free pool
       // pages shifted by POOL_ALPHA, so no divide is needed.
@@ -342,7 +352,7 @@ module gld_page_alloc
   end
 
   assign pool_next.pool_total = pool_total_next;
-  assign pool_next.pool_recent = {pool.pool_recent[0], pool_grant};
+  assign pool_next.pool_recent = {pool.pool_recent[1:0], pool_grant};
 
   gld_tmr_reg #(
       .T(pool_t)
