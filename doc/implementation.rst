@@ -319,8 +319,8 @@ Two restructurings of the fragment writer were tried for its paths. They stored 
 kept record and the record length to be added on the next cycle, and registered the page
 charge. The unit's ideal-clock slack went from -2.14 ns to -1.18 ns and then to -0.37 ns, but
 the full-size figure got worse (-3.69 ns), and the registered page charge lets the quota use
-counts three cycles old, which would loosen the guarantee. Neither was kept, and the miss is
-listed in the known issues. The fragment buffer meets both corners with margin after layout.
+counts three cycles old, which would loosen the guarantee. Neither was kept. The redesign in
+the next section removes these paths from the cycle.
 
 ``make pnr`` laid out every unit with the bands and padding above, one unit at a time. Slack
 is in ns after routing. Cells and flops are those of the unit's synthesis.
@@ -357,6 +357,97 @@ guide the search, are too large for it to read at this size. The routed netlists
 units were each proved, but the trigger throttle and the wiring of the top level are covered
 only by the full-size check. The miss is listed in the known
 issues.
+
+Fragment buffer with the quota at the grant
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The worst path above was 45 gate levels, two carry chains in series from a writer's fragment
+length through the record decision and ``page_take`` into its chip's charged-page count. We
+changed the buffer so that no record decision reaches the allocator or the share credit in the
+same cycle. The interface specification (section Buffer space and share credit) gives the rule
+as seen at the ports.
+
+* The allocator charges a page to its chip when it grants the writer its spare, and uncharges
+  it when the reader frees it or the writer hands it back unused. Taking the spare into a chain
+  only moves a page that the chip already pays for, so the take no longer reaches the counts.
+* The quota is decided at the grant. Because the counts are registered, the decision sees them
+  up to three cycles old. To keep it exact, a chip is granted nothing while its own count moved
+  in the last three cycles, and no pool page is granted within three cycles of another. A
+  writer without its spare waits unless its chip is refused. Unlike the registered page charge
+  tried before, the decision can therefore never grant a page that the rule refuses, and with
+  ``QUOTA`` unchanged the pool in use never exceeds the pool, which the assertion
+  ``pool_within_size_a`` checks in every test.
+* The writer registers the length of a kept record and takes it from the balance on the next
+  cycle. The next record is checked against the refill less that pending spend, which needs
+  only the low bits.
+* The record decision compares the record's hit count with limits prepared from registers
+  (credit, depth, page room and size limit), so no adder sits between the token and the
+  decision. The credit, the fragment length and the charged count take a carry only into an
+  incremented or decremented copy of their high bits that is ready from the register. Those
+  copies carry the ``keep`` attribute, because synthesis otherwise folds the select back into
+  one carry chain.
+
+The figures below were measured by ``make synth`` on commit ``9f727be`` (writer and quota at
+the grant) and on commit ``3bc4e6c`` (the allocator's count select and pool total, the current
+design). The column for upset protection repeats the figures above.
+
+==========================================  ==============  ==============  ==============  =======
+Figure (``make synth``, full size, slow)    Upset           ``9f727be``     ``3bc4e6c``     Target
+                                            protection
+==========================================  ==============  ==============  ==============  =======
+Cells                                       562,961         559,791         558,987
+Registers (flip-flops)                      64,618          64,405          64,420
+Area, cells and macros                      9,071,001 um2   9,044,554 um2   9,044,461 um2
+Worst setup slack, layout estimate          +0.02 ns        +0.05 ns        +0.24 ns        >= 0
+Worst setup slack, ideal clocks             -2.69 ns        -0.76 ns        -1.35 ns        >= 0
+Total negative slack, ideal clocks          -446.3 ns       -56.1 ns        -92.9 ns
+Worst fragment buffer endpoint, ideal       -2.69 ns        -0.39 ns        +0.13 ns        >= 0
+Protected bits (``tmr_bits``)               15,044 of       14,973 of       14,978 of
+                                            15,044          14,973          14,978
+Short groups (``tmr_groups_short``)         0               0               0               0
+==========================================  ==============  ==============  ==============  =======
+
+On ``3bc4e6c`` no endpoint of the fragment buffer has negative slack. Its worst, +0.13 ns, is
+the descriptor store's bypass register, reached from a writer's pack stage. ``make synth`` still
+fails, on paths of other units:
+
+=============================================================  ================  ================
+Path (ideal clocks)                                            ``9f727be``       ``3bc4e6c``
+=============================================================  ================  ================
+``paddr`` to ``prdata``, register read, port to port           -0.76 to -0.01    -1.35 ns
+Event table head to the head L1 ID and skip mask               -0.76 ns          -0.84 ns
+Counters, ``chip_value`` carry into the upper bits             -0.76 to -0.01    -0.82 ns
+Page allocator charged count, from a writer's request          -0.39 ns          met
+Page allocator pool total, from the configuration              -0.13 ns          met
+Matcher's second stage (event core)                            above -0.01       above +0.13
+=============================================================  ================  ================
+
+On ``9f727be`` the report lists the 200 worst endpoints, all negative down to -0.01 ns, and
+the register read and the counters were among them. Their own figures were not kept.
+"Above" means that the path was not among those 200. The register read and the counters moved
+between the two runs although their RTL did not change, so their figures vary from run to run
+by several tenths of a nanosecond. On both runs synthesis reported that the clock looks loose
+and that it trades spare time for area.
+
+``make pnr PNR_UNITS=gld_frag_buffer`` laid out the fragment buffer alone on ``3bc4e6c`` with
+the flow and settings above. The row of the upset protection table above stands beside it.
+Slack is in ns after routing.
+
+=====================  =======  ======  ======  ======  ======  ======  ======  ========  ===
+Fragment buffer        Cells    Flops   Ideal   Setup   Hold    Setup   Hold    Unrouted  DRC
+                                        synth.  slow    slow    fast    fast
+=====================  =======  ======  ======  ======  ======  ======  ======  ========  ===
+Upset protection       65,707   7,410   -2.14   +3.200  +0.307  +6.361  +0.174  0         0
+``3bc4e6c``            45,222   7,212   +0.83   +3.232  +0.278  +6.634  +0.136  0         0
+=====================  =======  ======  ======  ======  ======  ======  ======  ========  ===
+
+The unit's own synthesis now meets the clock with ideal clocks (+0.83 ns, layout estimate
++0.32 ns), and it has 31% fewer cells. Where synthesis saved them was not examined. The layout
+meets both corners. After routing, the fast-corner hold
+slack is +0.136 ns, below the 0.2 ns that the hold repair aims at but not negative. Every copy
+flop lies in a band row of its index, no copies abut, and the smallest distance between two
+copies of one bit is 14.59 um. The routed netlist was proved equivalent to the RTL (exit 0,
+six macros compared at their pins).
 
 Not run
 -------

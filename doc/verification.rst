@@ -558,6 +558,8 @@ These rows have left the table because their lines are gone:
 * M030 left when the fragment writer stopped closing a fragment on a chip reset.
 * M018, M020 and M021 left when the share credit, the counters and the bind lookup were
   reworked for timing. M031 to M034 were drawn in place of these four and M030.
+* M034 left when the share credit began to take the cost of a kept record on the cycle after
+  the record. No row was drawn in its place, and 33 rows remain.
 
 Five of the killed rows were missed by the test first chosen for them. M007 and M024 were then
 caught by other unit tests (``gld_event_random`` and ``gld_frag_buffer_pressure``), and M041
