@@ -299,7 +299,7 @@ counts from that grant until it is free again, which is when its last word has b
 the uplink, or when the fragment closes if the spare was never taken. A fragment with no kept
 record has no page of its own, but its spare counts while it is open.
 
-A chip that holds fewer than ``GUARANTEE`` pages is granted a spare whenever a page is free. A
+A chip that holds fewer than ``GUARANTEE`` pages is granted a spare when a page is free. A
 chip that holds ``GUARANTEE`` pages or more is granted one only while its pool pages (those
 above its guarantee) number fewer than alpha times the free pool pages, with
 alpha = 2^(``QUOTA.POOL_ALPHA`` - 3) from 1/8 to 8 (1 after reset). The decision may still count
@@ -315,7 +315,8 @@ record that needs a 209th page is cut.
 
 The used pages that ``OCCUPANCY``, the status packet and the throttle see are all pages that
 are not free: pages in a fragment, pages being read, and the spare page each writer holds while
-it has a fragment open. A page is free again once its last word has been read.
+it has a fragment open. A page is free again once its last word has been read, or once the
+writer hands back an unused spare.
 
 The share credit keeps one chip to its part of the uplink. Each chip has a balance in
 sixteenths of a bit. It starts full, at ``CREDIT.DEPTH`` times 512 (that is, DEPTH 32-bit
