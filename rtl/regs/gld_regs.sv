@@ -3,7 +3,8 @@
 // An APB4 slave with no wait state. Configuration writes land in a shadow that a commit copies
 // into the idle epoch bank, and CAM writes are staged until the same commit. The commit stays
 // pending until the event core has switched epochs and the old epoch has left the table and the
-// uplink scheduler. Control state is held in protected registers.
+// uplink scheduler. Reads go through one-hot selects decoded in the setup phase. Control state
+// is held in protected registers.
 module gld_regs
   import gld_pkg::*;
 #(
@@ -263,6 +264,7 @@ module gld_regs
   cfg_t candidate;
   logic [CfgW-1:0] candidate_bits;
   logic [CfgWords-1:0][CfgW-1:0] cfg_candidates;
+  logic [CfgWords-1:0][ApbDataW-1:0] cfg_words;
   logic [CfgWords-1:0] cfg_selected;
   logic [CfgWords-1:0] cfg_refused;
   logic commit;
@@ -303,7 +305,8 @@ module gld_regs
 
     logic [ApbDataW-1:0] merged;
 
-    assign merged = (cfg_word(shadow, Address) & ~strobe_mask) | (pwdata & strobe_mask);
+    assign cfg_words[word] = cfg_word(shadow, Address);
+    assign merged = (cfg_words[word] & ~strobe_mask) | (pwdata & strobe_mask);
     assign cfg_candidates[word] = cfg_written(shadow, Address, merged);
     assign cfg_selected[word] = paddr == Address;
     assign cfg_refused[word] = !cfg_legal(cfg_candidates[word]);
@@ -323,6 +326,54 @@ module gld_regs
       || (is_cam && staging_full)));
   assign write_ok = access && pwrite && !error;
   assign commit = write_ok && commit_bit;
+
+  // Read select
+  //
+  // APB holds paddr from the setup phase through the access phase, so we decode it on every edge
+  // into one-hot selects and read through them. This keeps the input delay of paddr and its
+  // decode off prdata and off the CAM read. The selects have no reset, because an access held
+  // through reset completes on the first edge after it and must find them loaded.
+  typedef struct packed {
+    logic                      id;
+    logic                      ctrl;
+    logic                      status;
+    logic                      occupancy;
+    logic                      cam;
+    logic [CfgWords-1:0]       cfg;
+    logic [GlobalCounters-1:0] global_counter;
+    logic [NumChips-1:0]       counter_chip;
+    logic [ChipCounters-1:0]   chip_counter;
+    logic [ChipW-1:0]          cam_chip;
+    logic [CamIndexW-1:0]      cam_index;
+  } read_select_t;
+
+  read_select_t read_select;
+  read_select_t read_select_next;
+
+  always_comb begin
+    read_select_next.id = is_id;
+    read_select_next.ctrl = is_ctrl;
+    read_select_next.status = is_status;
+    read_select_next.occupancy = is_occupancy;
+    read_select_next.cam = is_cam;
+    read_select_next.cfg = cfg_selected;
+    for (int unsigned counter = 0; counter < GlobalCounters; counter++) begin
+      read_select_next.global_counter[counter] = is_global_counter
+          && (global_index == GlobalIndexW'(counter));
+    end
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      read_select_next.counter_chip[chip] = is_chip_counter && (counter_chip == ChipW'(chip));
+    end
+    for (int unsigned counter = 0; counter < ChipCounters; counter++) begin
+      read_select_next.chip_counter[counter] = counter_index == CounterIndexW'(counter);
+    end
+    read_select_next.cam_chip = cam_chip;
+    read_select_next.cam_index = cam_index;
+  end
+
+  always_ff @(posedge clk) begin
+    read_select <= read_select_next;
+  end
 
   // CAM staging queue
   //
@@ -361,14 +412,14 @@ module gld_regs
   assign staging_full = staged_count == StagedCountW'(CamStaged);
   assign staged_slot = staged_count[SlotW-1:0];
   assign stage_write = !staging_control.load_valid && write_ok && is_cam;
-  assign cam_read_index = cam_index;
+  assign cam_read_index = read_select.cam_index;
   assign cam_load_valid = staging_control.load_valid;
 
   always_comb begin
-    cam_view = cam_read_entry[cam_chip];
+    cam_view = cam_read_entry[read_select.cam_chip];
     for (int unsigned slot = 0; slot < CamStaged; slot++) begin
-      if (staging.writes[slot].valid && (staging.writes[slot].chip == cam_chip)
-          && (staging.writes[slot].index == cam_index)) begin
+      if (staging.writes[slot].valid && (staging.writes[slot].chip == read_select.cam_chip)
+          && (staging.writes[slot].index == read_select.cam_index)) begin
         cam_view = staging.writes[slot].entry;
       end
     end
@@ -634,46 +685,59 @@ module gld_regs
   );
 
   // Read data
+  logic [ApbDataW-1:0] status_word;
+  logic [ApbDataW-1:0] occupancy_word;
+  logic [NumChips-1:0][ApbDataW-1:0] chip_word;
   logic [ApbDataW-1:0] read_word;
 
   always_comb begin
-    read_word = '0;
-    if (is_id) begin
-      read_word = BlockId;
-    end else if (is_ctrl) begin
-      read_word = ctrl_word;
-    end else if (is_status) begin
-      read_word[StatusCommitPendingBit] = commit_pending;
-      read_word[StatusBusyBit] = busy;
-      read_word[StatusEpochBit] = epoch;
-      read_word[StatusTmrUpsetBit] = tmr_upset;
-      read_word[StatusLockedLsb+:NumChips] = link_locked;
-      for (int unsigned chip = 0; chip < NumChips; chip++) begin
-        read_word[StatusHealthLsb+HealthW*chip+:HealthW] = health[chip];
-      end
-    end else if (is_occupancy) begin
-      read_word[EntryCountW-1:0] = open_entries;
-      read_word[OccupancyUsedPagesLsb+:PageCountW] = used_pages;
-    end else if (is_cfg) begin
-      read_word = cfg_word(shadow, paddr);
-    end else if (is_cam) begin
-      read_word = cam_word;
-    end else if (is_global_counter) begin
-      for (int unsigned counter = 0; counter < GlobalCounters; counter++) begin
-        if (global_index == GlobalIndexW'(counter)) begin
-          read_word = global_value[counter];
-        end
-      end
-    end else if (is_chip_counter) begin
+    status_word = '0;
+    status_word[StatusCommitPendingBit] = commit_pending;
+    status_word[StatusBusyBit] = busy;
+    status_word[StatusEpochBit] = epoch;
+    status_word[StatusTmrUpsetBit] = tmr_upset;
+    status_word[StatusLockedLsb+:NumChips] = link_locked;
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      status_word[StatusHealthLsb+HealthW*chip+:HealthW] = health[chip];
+    end
+  end
+
+  always_comb begin
+    occupancy_word = '0;
+    occupancy_word[EntryCountW-1:0] = open_entries;
+    occupancy_word[OccupancyUsedPagesLsb+:PageCountW] = used_pages;
+  end
+
+  // Counter words, the counter select shared by the chips
+  always_comb begin
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      chip_word[chip] = '0;
       for (int unsigned counter = 0; counter < ChipCounters; counter++) begin
-        if (counter_index == CounterIndexW'(counter)) begin
-          read_word = chip_value[counter_chip][counter];
-        end
+        chip_word[chip] |= {ApbDataW{read_select.chip_counter[counter]}}
+            & chip_value[chip][counter];
       end
     end
   end
 
-  assign prdata  = (access && !pwrite && !error) ? read_word : '0;
+  always_comb begin
+    read_word = ({ApbDataW{read_select.id}} & BlockId)
+        | ({ApbDataW{read_select.ctrl}} & ctrl_word)
+        | ({ApbDataW{read_select.status}} & status_word)
+        | ({ApbDataW{read_select.occupancy}} & occupancy_word)
+        | ({ApbDataW{read_select.cam}} & cam_word);
+    for (int unsigned word = 0; word < CfgWords; word++) begin
+      read_word |= {ApbDataW{read_select.cfg[word]}} & cfg_words[word];
+    end
+    for (int unsigned counter = 0; counter < GlobalCounters; counter++) begin
+      read_word |= {ApbDataW{read_select.global_counter[counter]}} & global_value[counter];
+    end
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      read_word |= {ApbDataW{read_select.counter_chip[chip]}} & chip_word[chip];
+    end
+  end
+
+  // An unmapped address selects nothing and reads zero
+  assign prdata  = (access && !pwrite) ? read_word : '0;
   assign pslverr = access && error;
 
   // Upset report
@@ -742,6 +806,50 @@ module gld_regs
 
   cam_load_pulse_a :
   assert property (@(posedge clk) disable iff (!rst_n) cam_load_valid |=> !cam_load_valid);
+
+  // APB holds the address from the setup phase, which the read select relies on
+  apb_setup_a :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> $past(psel) && $stable(paddr));
+
+  // The selects read what a decode of the address reads
+  logic [ApbDataW-1:0] read_by_address;
+
+  always_comb begin
+    read_by_address = '0;
+    if (is_id) begin
+      read_by_address = BlockId;
+    end else if (is_ctrl) begin
+      read_by_address = ctrl_word;
+    end else if (is_status) begin
+      read_by_address = status_word;
+    end else if (is_occupancy) begin
+      read_by_address = occupancy_word;
+    end else if (is_cfg) begin
+      read_by_address = cfg_word(shadow, paddr);
+    end else if (is_cam) begin
+      read_by_address = cam_word;
+    end else if (is_global_counter) begin
+      for (int unsigned counter = 0; counter < GlobalCounters; counter++) begin
+        if (global_index == GlobalIndexW'(counter)) begin
+          read_by_address = global_value[counter];
+        end
+      end
+    end else if (is_chip_counter) begin
+      for (int unsigned counter = 0; counter < ChipCounters; counter++) begin
+        if (counter_index == CounterIndexW'(counter)) begin
+          read_by_address = chip_value[counter_chip][counter];
+        end
+      end
+    end
+  end
+
+  read_select_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && !pwrite |-> prdata == read_by_address);
+
+  cam_select_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access |-> (read_select.cam_chip == cam_chip) && (read_select.cam_index == cam_index));
 
   // The event core switches epochs only to take a commit
   epoch_stable_without_commit_a :
