@@ -2,8 +2,10 @@
 //
 // Each unit reports its increments every cycle. We sum them into a registered step and add the
 // step on the next edge, and a clear drops the increments reported in the cycle of the clear
-// write. The upset flag is a global count like the others, and tmr_upset is set with each of
-// its counts until the next clear.
+// write. A counter is kept as a low part that takes the step, its carry out, and a high part
+// that takes that carry one edge later, and the value read is the high part plus the carry. The
+// upset flag is a global count like the others, and tmr_upset is set with each of its counts
+// until the next clear.
 module gld_regs_counters
   import gld_pkg::*;
 #(
@@ -54,25 +56,6 @@ module gld_regs_counters
     return steps;
   endfunction
 
-  // Counter plus step. The carry out of the lower sum toggles each upper bit whose lower upper
-  // bits are all ones. We spell this out bit by bit because synthesis folds a plain increment
-  // back into one carry chain.
-  function automatic logic [CounterW-1:0] counter_add(input logic [CounterW-1:0] value,
-                                                      input logic [StepW-1:0] step);
-    logic [LowW:0] low_sum;
-    logic [HighW-1:0] high;
-    logic [HighW-1:0] high_next;
-    logic ones_below;
-    low_sum = {1'b0, value[LowW-1:0]} + (LowW + 1)'(step);
-    high = value[CounterW-1:LowW];
-    ones_below = 1'b1;
-    for (int unsigned bit_index = 0; bit_index < HighW; bit_index++) begin
-      high_next[bit_index] = high[bit_index] ^ (low_sum[LowW] && ones_below);
-      ones_below = ones_below && high[bit_index];
-    end
-    return {high_next, low_sum[LowW-1:0]};
-  endfunction
-
   // Steps summed over the sources
   logic [NumChips-1:0][ChipCounters-1:0][StepW-1:0] chip_step_sum;
   logic [NumChips-1:0][ChipCounters-1:0][StepW-1:0] chip_step;
@@ -110,23 +93,59 @@ module gld_regs_counters
   end
 
   // Counters
+  //
+  // The high part takes the carry of the low sum on the edge after it, so no carry crosses from
+  // the step to the top bit in one cycle. Adding the held carry back for the read costs a short
+  // increment of registers.
+  logic [NumChips-1:0][ChipCounters-1:0][LowW-1:0] chip_low;
+  logic [NumChips-1:0][ChipCounters-1:0][HighW-1:0] chip_high;
+  logic [NumChips-1:0][ChipCounters-1:0] chip_carry;
+  logic [GlobalCounters-1:0][LowW-1:0] global_low;
+  logic [GlobalCounters-1:0][HighW-1:0] global_high;
+  logic [GlobalCounters-1:0] global_carry;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chip_value   <= '0;
-      global_value <= '0;
+      chip_low     <= '0;
+      chip_high    <= '0;
+      chip_carry   <= '0;
+      global_low   <= '0;
+      global_high  <= '0;
+      global_carry <= '0;
     end else if (clear) begin
-      chip_value   <= '0;
-      global_value <= '0;
+      chip_low     <= '0;
+      chip_high    <= '0;
+      chip_carry   <= '0;
+      global_low   <= '0;
+      global_high  <= '0;
+      global_carry <= '0;
     end else begin
       for (int unsigned chip = 0; chip < NumChips; chip++) begin
         for (int unsigned counter = 0; counter < ChipCounters; counter++) begin
-          chip_value[chip][counter] <=
-              counter_add(chip_value[chip][counter], chip_step[chip][counter]);
+          {chip_carry[chip][counter], chip_low[chip][counter]} <=
+              {1'b0, chip_low[chip][counter]} + (LowW + 1)'(chip_step[chip][counter]);
+          chip_high[chip][counter] <= chip_high[chip][counter] + HighW'(chip_carry[chip][counter]);
         end
       end
       for (int unsigned counter = 0; counter < GlobalCounters; counter++) begin
-        global_value[counter] <= counter_add(global_value[counter], StepW'(global_step[counter]));
+        {global_carry[counter], global_low[counter]} <=
+            {1'b0, global_low[counter]} + (LowW + 1)'(global_step[counter]);
+        global_high[counter] <= global_high[counter] + HighW'(global_carry[counter]);
       end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      for (int unsigned counter = 0; counter < ChipCounters; counter++) begin
+        chip_value[chip][counter] = {
+          chip_high[chip][counter] + HighW'(chip_carry[chip][counter]), chip_low[chip][counter]
+        };
+      end
+    end
+    for (int unsigned counter = 0; counter < GlobalCounters; counter++) begin
+      global_value[counter] = {global_high[counter] + HighW'(global_carry[counter]),
+                               global_low[counter]};
     end
   end
 
@@ -142,7 +161,7 @@ module gld_regs_counters
   end
 
 `ifndef SYNTHESIS
-  // Model counters with a plain add, which also checks the bit-by-bit carry
+  // Model counters with a plain add, which also checks the held carry
   for (genvar chip = 0; chip < NumChips; chip++) begin : g_chip_check
     for (genvar counter = 0; counter < ChipCounters; counter++) begin : g_counter_check
       logic [CounterW-1:0] model_value;
