@@ -113,6 +113,11 @@ module gld_event_table
 
   // Ring
   logic [IndexW-1:0] head_q;
+  logic [NumEntries-1:0] head_mask_q;
+  logic [NumEntries-1:0] head_mask_step;
+  logic [NumEntries-1:0] head_mask_next;
+  logic [NumEntries-1:0] head_at;
+  logic [NumEntries-1:0] head_step_at;
   logic [IndexW-1:0] tail_q;
   logic [IndexW-1:0] tail_next;
   logic [CountW-1:0] count_q;
@@ -182,6 +187,9 @@ module gld_event_table
   logic look_done;
   logic look_deadline_next;
   logic [IndexW-1:0] head_next;
+  logic [NumEntries-1:0] lookup_mask;
+  logic [NumEntries-1:0] skip_mask_stay;
+  logic [NumEntries-1:0] skip_mask_step;
   logic [NumEntries-1:0] skip_mask_next;
   gld_chip_state_e look_state_next;
   logic look_expired_next;
@@ -202,6 +210,7 @@ module gld_event_table
   // Upset report
   logic now_mismatch;
   logic head_mismatch;
+  logic head_mask_mismatch;
   logic tail_mismatch;
   logic count_mismatch;
   logic occupancy_mismatch;
@@ -227,6 +236,13 @@ module gld_event_table
       end else begin
         ring_before[e] = (IndexW'(e) >= head) || (IndexW'(e) < entry);
       end
+    end
+  endfunction
+
+  // Entries at or above the given one
+  function automatic logic [NumEntries-1:0] at_or_above(input logic [IndexW-1:0] entry);
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      at_or_above[e] = IndexW'(e) >= entry;
     end
   endfunction
 
@@ -431,7 +447,15 @@ module gld_event_table
   end
 
   assign head_next = release_fire ? head_q + 1'b1 : head_q;
-  assign skip_mask_next = ring_before(head_next, lookup_entry);
+
+  // The skip mask is built from the registered head mask for both outcomes of the release, and
+  // the release only picks one. On the ring from head h, entry e is before l exactly when
+  // (e >= h) ^ (e >= l) ^ (h > l), and h > l when bit l of the head mask is clear.
+  assign lookup_mask = at_or_above(lookup_entry);
+  assign skip_mask_stay = head_mask_q ^ lookup_mask ^ {NumEntries{!head_mask_q[lookup_entry]}};
+  assign skip_mask_step = head_mask_step ^ lookup_mask
+      ^ {NumEntries{!head_mask_step[lookup_entry]}};
+  assign skip_mask_next = release_fire ? skip_mask_step : skip_mask_stay;
 
   gld_tmr_reg #(
       .T          (gld_chip_state_e),
@@ -482,7 +506,7 @@ module gld_event_table
   // The open bit of the head stands for a count above zero. It keeps the count off the release
   // handshake, which returns from the scheduler as release_ready within the same cycle.
   assign releasable = open_q & complete;
-  assign release_valid = releasable[head_q];
+  assign release_valid = |(releasable & head_at);
   assign release_fire = release_valid && release_ready;
 
   always_comb begin
@@ -514,6 +538,26 @@ module gld_event_table
       .next    (head_next),
       .value   (head_q),
       .mismatch(head_mismatch)
+  );
+
+  // Head mask, the entries at or above the head. It stands beside the head pointer so that the
+  // skip mask and the next head's L1 ID need no decode of the pointer. One step of the head
+  // shifts the mask up, and the step from the last entry fills it.
+  assign head_at = head_mask_q & ~{head_mask_q[NumEntries-2:0], 1'b0};
+  assign head_mask_step = head_mask_q[NumEntries-2] ? {head_mask_q[NumEntries-2:0], 1'b0} : '1;
+  assign head_step_at = head_mask_step & ~{head_mask_step[NumEntries-2:0], 1'b0};
+  assign head_mask_next = release_fire ? head_mask_step : head_mask_q;
+
+  gld_tmr_reg #(
+      .T          (logic [NumEntries-1:0]),
+      .RESET_VALUE('1)
+  ) u_tmr_head_mask (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (head_mask_next),
+      .value   (head_mask_q),
+      .mismatch(head_mask_mismatch)
   );
 
   gld_tmr_reg #(
@@ -652,6 +696,15 @@ module gld_event_table
   );
 
   // Head L1 ID
+  logic [L1IdW-1:0] step_l1id;
+
+  always_comb begin
+    step_l1id = '0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      step_l1id |= {L1IdW{head_step_at[e]}} & l1id_q[e];
+    end
+  end
+
   always_comb begin
     head_l1id_next = head_l1id_q;
     if (empty && !allocate) begin
@@ -660,7 +713,7 @@ module gld_event_table
       // The new entry is the only open one
       head_l1id_next = allocate ? trigger.l1id : newest_accept_q + 1'b1;
     end else if (release_fire) begin
-      head_l1id_next = l1id_q[head_q+1'b1];
+      head_l1id_next = step_l1id;
     end
   end
 
@@ -759,6 +812,7 @@ module gld_event_table
   assign tmr_mismatch = |{
     now_mismatch,
     head_mismatch,
+    head_mask_mismatch,
     tail_mismatch,
     count_mismatch,
     occupancy_mismatch,
@@ -796,6 +850,9 @@ module gld_event_table
   assert property (@(posedge clk) disable iff (!rst_n) open_q == (full ? '1 : ring_before(
       head_q, tail_q
   )));
+
+  head_mask_a :
+  assert property (@(posedge clk) disable iff (!rst_n) head_mask_q == at_or_above(head_q));
 
   ring_count_a :
   assert property (@(posedge clk) disable iff (!rst_n) tail_q - head_q == IndexW'(count_q));
