@@ -509,12 +509,34 @@ module gld_event_table
   assign release_valid = |(releasable & head_at);
   assign release_fire = release_valid && release_ready;
 
+  // The head entry's fields go out through the one-hot head, because the scheduler answers
+  // with release_ready in the same cycle.
+  logic [L1IdW-1:0] release_l1id;
+  logic [BcidW-1:0] release_bcid;
+  logic release_epoch;
+  logic [NumChips-1:0][$bits(gld_chip_state_e)-1:0] release_state;
+
+  always_comb begin
+    release_l1id  = '0;
+    release_bcid  = '0;
+    release_epoch = 1'b0;
+    release_state = '0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      release_l1id  |= {L1IdW{head_at[e]}} & l1id_q[e];
+      release_bcid  |= {BcidW{head_at[e]}} & bcid_q[e];
+      release_epoch |= head_at[e] & epoch_bit_q[e];
+      release_state |= {$bits(release_state){head_at[e]}} & $bits(release_state)'(state_q[e]);
+    end
+  end
+
   always_comb begin
     release_event.entry = head_q;
-    release_event.l1id  = l1id_q[head_q];
-    release_event.bcid  = bcid_q[head_q];
-    release_event.epoch = epoch_bit_q[head_q];
-    release_event.state = state_q[head_q];
+    release_event.l1id  = release_l1id;
+    release_event.bcid  = release_bcid;
+    release_event.epoch = release_epoch;
+    for (int unsigned c = 0; c < NumChips; c++) begin
+      release_event.state[c] = gld_chip_state_e'(release_state[c]);
+    end
   end
 
   // Ring pointers and count
@@ -617,7 +639,7 @@ module gld_event_table
         open_next[e] = 1'b1;
         expired_next[e] = born_expired;
         epoch_bit_next[e] = new_epoch;
-      end else if (release_fire && (head_q == IndexW'(e))) begin
+      end else if (release_fire && head_at[e]) begin
         open_next[e] = 1'b0;
       end
     end
@@ -864,6 +886,11 @@ module gld_event_table
   release_count_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       release_valid == ((count_q != '0) && complete[head_q]));
+
+  release_fields_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (release_event.l1id == l1id_q[head_q]) && (release_event.bcid == bcid_q[head_q])
+      && (release_event.epoch == epoch_bit_q[head_q]) && (release_event.state == state_q[head_q]));
 
   release_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
