@@ -26,8 +26,17 @@ prove() {
 }
 export -f prove
 
+# Longest proofs first, by the times of the last run in this folder. A proof without a time
+# goes first.
+order=$(for sby in "$here"/*.sby; do
+  name=$(basename "$sby" .sby)
+  seconds=$(awk '{ print $3 }' "$out_dir/$name.result" 2> /dev/null)
+  echo "${seconds:-999999} $sby"
+  rm -f "$out_dir/$name.result"
+done | sort -s -k 1,1nr | cut -d ' ' -f 2-)
+
 start=$SECONDS
-ls "$here"/*.sby | xargs -P "$jobs" -I{} bash -c 'prove "$1" "$2"' _ {} "$out_dir"
+xargs -P "$jobs" -I{} bash -c 'prove "$1" "$2"' _ {} "$out_dir" <<< "$order"
 
 failed=0 passed=0
 for sby in "$here"/*.sby; do
