@@ -13,7 +13,7 @@ from collections import defaultdict
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from run_tests import parse_known_failures, parse_test_list  # noqa: E402
+from run_tests import expected_times, parse_known_failures, parse_test_list, run_timed, save_times  # noqa: E402
 
 PASS_MARKER = "TEST PASSED"
 WATCHDOG_MARKER = "WATCHDOG"
@@ -116,7 +116,7 @@ def user_points(points):
 
 
 # Builds and runs
-def build(args, root, key, out_dir):
+def build(args, root, key, out_dir, jobs):
     file_list, top, c_sources = key
     out_dir.mkdir(parents=True, exist_ok=True)
     # A precompiled header is used only as the first include, and the forced include of the
@@ -124,13 +124,11 @@ def build(args, root, key, out_dir):
     plain_header = f"-includeV{top}__pch.h"
     command = shlex.split(args.build) + [
         "-MAKEFLAGS", f"VK_PCH_I_FAST={plain_header}", "-MAKEFLAGS", f"VK_PCH_I_SLOW={plain_header}",
-        "-j", str(args.top_build_jobs if top == "tb" else args.build_jobs), "--Mdir", str(out_dir / "obj"), "-o", "sim",
+        "-j", str(jobs), "--Mdir", str(out_dir / "obj"), "-o", "sim",
         "--top-module", top, "-f", file_list] + list(c_sources)
-    start = time.monotonic()
     with open(out_dir / "build.log", "w") as log:
-        result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
-                                stdin=subprocess.DEVNULL)
-    return result.returncode == 0, time.monotonic() - start
+        status, seconds, cpu = run_timed(command, root, log)
+    return status == 0, seconds, cpu
 
 
 def run(args, root, binary, test, seed, out_dir):
@@ -141,27 +139,119 @@ def run(args, root, binary, test, seed, out_dir):
     initial = 2 if any(o.startswith("random_init=") for o in test.get("options", [])) else args.initial
     command = [str(binary), f"+verilator+seed+{seed}", f"+verilator+rand+reset+{initial}",
                f"+verilator+coverage+file+{data}"] + test["plusargs"]
-    start = time.monotonic()
     with open(out_dir / "run.log", "w") as log:
-        try:
-            result = subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL, timeout=args.timeout)
-            status = result.returncode
-        except subprocess.TimeoutExpired:
-            status = None
-    seconds = time.monotonic() - start
+        status, seconds, cpu = run_timed(command, root, log, args.timeout)
     text = (out_dir / "run.log").read_text(errors="replace")
     if status is None:
-        return "TIMEOUT", seconds
+        return "TIMEOUT", seconds, cpu
     if WATCHDOG_MARKER in text:
-        return "WATCHDOG", seconds
+        return "WATCHDOG", seconds, cpu
     if status != 0:
-        return f"FAIL (status {status})", seconds
+        return f"FAIL (status {status})", seconds, cpu
     if PASS_MARKER not in text:
-        return f"FAIL (no '{PASS_MARKER}')", seconds
+        return f"FAIL (no '{PASS_MARKER}')", seconds, cpu
     if not data.exists():
-        return "FAIL (no coverage file)", seconds
-    return "PASS", seconds
+        return "FAIL (no coverage file)", seconds, cpu
+    return "PASS", seconds, cpu
+
+
+def source_size(root, key):
+    """Bytes of the sources that a build reads, nested file lists included."""
+    size = sum((root / c).stat().st_size for c in key[2] if (root / c).is_file())
+    pending = [key[0]]
+    while pending:
+        path = root / pending.pop()
+        if not path.is_file():
+            continue
+        for raw in path.read_text().splitlines():
+            entry = raw.split("//", 1)[0].strip()
+            if entry.startswith(("-f ", "-F ")):
+                pending.append(entry[3:].strip())
+            elif entry and not entry.startswith(("+", "-")) and (root / entry).is_file():
+                size += (root / entry).stat().st_size
+    return size
+
+
+def build_label(key):
+    return f"build:{key[0]}:{key[1]}"
+
+
+def schedule(args, root, out, tests, keys, build_dirs):
+    """Builds and runs on one pool of job slots. A run starts once its build is done, and the
+    longest path starts first: a build with its longest run, or a run by itself."""
+    # A run without a coverage time is ordered by its time in the simulator
+    expected = expected_times([(out / "times.txt", 2), (args.times, 3), (args.times, 2)])
+    unknown = max(expected.values(), default=0.0) + 1.0
+
+    def run_time(test, seed):
+        return expected.get((test["name"], seed), unknown)
+
+    runs_of = {key: [(t, s) for t in tests if (t["file_list"], t["top"], tuple(t["c_sources"])) == key
+                     for s in t["seeds"]] for key in keys}
+    sizes = {key: source_size(root, key) for key in keys}
+    # A build without a time counts as short, so that long runs of finished builds go first
+    builds = [{"key": key, "priority": expected.get((build_label(key), 0), 0.0)
+               + max((run_time(t, s) for t, s in runs_of[key]), default=0.0)} for key in keys]
+    ready = []
+    free = args.jobs
+    running = {}
+    failures, results, measured = [], [], {}
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs + len(keys)) as pool:
+        while builds or ready or running:
+            # Without times, the largest testbenches build first
+            builds.sort(key=lambda b: (-b["priority"], -sizes[b["key"]]))
+            ready.sort(key=lambda r: -r[2])
+            while free > 0 and (builds or ready):
+                if builds and (not ready or builds[0]["priority"] >= ready[0][2]):
+                    key = builds.pop(0)["key"]
+                    # Verilator compiles in as many groups as it has jobs, so a top-level
+                    # build given one job would compile all of its code in one file. It takes
+                    # its jobs even when fewer are free.
+                    if sizes[key] > max(sizes.values()) / 2:
+                        slots = args.top_build_jobs
+                    else:
+                        slots = max(1, min(args.build_jobs, free))
+                    future = pool.submit(build, args, root, key, build_dirs[key], slots)
+                    running[future] = ("build", key, slots)
+                else:
+                    test, seed, _ = ready.pop(0)
+                    run_dir = out / "runs" / f"{test['name']}.seed{seed}"
+                    binary = build_dirs[(test["file_list"], test["top"], tuple(test["c_sources"]))] / "obj" / "sim"
+                    future = pool.submit(run, args, root, binary, test, seed, run_dir)
+                    running[future] = ("run", (test, seed, run_dir), 1)
+                    slots = 1
+                free -= slots
+
+            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, item, slots = running.pop(future)
+                free += slots
+                if kind == "build":
+                    key = item
+                    ok, seconds, cpu = future.result()
+                    print(f"BUILD {key[1]} from {key[0]}: {'ok' if ok else 'FAILED'} "
+                          f"({seconds:.0f} s on {slots} jobs, cpu {cpu:.0f} s)")
+                    if not ok:
+                        failures.append(f"build of {key[1]} from {key[0]} [{build_dirs[key] / 'build.log'}]")
+                        continue
+                    measured[(build_label(key), 0)] = seconds
+                    save_times(out / "times.txt", measured)
+                    ready += [(t, s, run_time(t, s)) for t, s in runs_of[key]]
+                else:
+                    test, seed, run_dir = item
+                    status, seconds, cpu = future.result()
+                    label = f"{test['name']} seed={seed}"
+                    print(f"{'PASS' if status == 'PASS' else 'FAIL'} {label}: {status} "
+                          f"({seconds:.1f} s, cpu {cpu:.1f} s)")
+                    if status == "PASS":
+                        results.append(run_dir / "coverage.dat")
+                        measured[(test["name"], seed)] = cpu
+                        save_times(out / "times.txt", measured)
+                    else:
+                        failures.append(f"{label}: {status} [{run_dir / 'run.log'}]")
+                sys.stdout.flush()
+    return failures, results, measured
 
 
 def main():
@@ -179,9 +269,13 @@ def main():
                         help="initial state: zeros, ones or random")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per run")
     parser.add_argument("--skip", help="tests left out of coverage, a name and a reason a line")
+    parser.add_argument("--times", default="dv/run_times.txt",
+                        help="expected seconds per build and run (coverage column), used when the "
+                             "output folder has no times of its own")
     args = parser.parse_args()
     args.build_jobs = min(2, args.jobs)
-    # The top-level testbench builds longest and starts first, so it gets half the jobs
+    # A top-level testbench, at least half the size of the largest, builds longest, so it asks
+    # for half the jobs
     args.top_build_jobs = max(args.build_jobs, args.jobs // 2)
 
     root = Path(".").resolve()
@@ -207,47 +301,14 @@ def main():
         tests = [t for t in tests if t["name"] not in skipped]
     waivers, waiver_entries = read_waivers(args.waivers)
 
-    # One build per testbench, largest first
+    # One build per testbench
     keys = []
     for test in tests:
         key = (test["file_list"], test["top"], tuple(test["c_sources"]))
         if key not in keys:
             keys.append(key)
-    keys.sort(key=lambda k: k[1] != "tb")
     build_dirs = {key: out / "builds" / f"{key[1]}.{abs(hash(key)) % 10**6}" for key in keys}
-
-    failures = []
-    results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as run_pool, \
-            concurrent.futures.ThreadPoolExecutor(
-                max_workers=max(1, min(len(keys), args.jobs // args.build_jobs))) as build_pool:
-        builds = {build_pool.submit(build, args, root, key, build_dirs[key]): key for key in keys}
-        runs = {}
-        for future in concurrent.futures.as_completed(builds):
-            key = builds[future]
-            ok, seconds = future.result()
-            print(f"BUILD {key[1]} from {key[0]}: {'ok' if ok else 'FAILED'} ({seconds:.0f} s)")
-            sys.stdout.flush()
-            if not ok:
-                failures.append(f"build of {key[1]} from {key[0]} [{build_dirs[key] / 'build.log'}]")
-                continue
-            binary = build_dirs[key] / "obj" / "sim"
-            for test in tests:
-                if (test["file_list"], test["top"], tuple(test["c_sources"])) != key:
-                    continue
-                for seed in test["seeds"]:
-                    run_dir = out / "runs" / f"{test['name']}.seed{seed}"
-                    runs[run_pool.submit(run, args, root, binary, test, seed, run_dir)] = (test, seed, run_dir)
-        for future in concurrent.futures.as_completed(runs):
-            test, seed, run_dir = runs[future]
-            status, seconds = future.result()
-            label = f"{test['name']} seed={seed}"
-            print(f"{'PASS' if status == 'PASS' else 'FAIL'} {label}: {status} ({seconds:.1f} s)")
-            sys.stdout.flush()
-            if status == "PASS":
-                results.append(run_dir / "coverage.dat")
-            else:
-                failures.append(f"{label}: {status} [{run_dir / 'run.log'}]")
+    failures, results, measured = schedule(args, root, out, tests, keys, build_dirs)
     run_seconds = time.monotonic() - started
 
     # Merge
