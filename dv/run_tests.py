@@ -201,6 +201,7 @@ def main():
         return 1
 
     passed = failed = known_failed = 0
+    Path(args.out).mkdir(parents=True, exist_ok=True)
     measured = {}
     started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
@@ -211,6 +212,7 @@ def main():
             label = f"{test['name']} seed={seed}"
             if status in ("PASS", "FAIL", "WATCHDOG"):
                 measured[(test["name"], seed)] = cpu
+                save_times(times_file, measured)
             if status == "PASS":
                 passed += 1
                 if test["name"] in known:
@@ -226,8 +228,6 @@ def main():
                 print(f"FAIL {label}: {status} {detail} [{log_path}]")
             sys.stdout.flush()
 
-    Path(args.out).mkdir(parents=True, exist_ok=True)
-    save_times(times_file, measured)
     print(f"wall time {time.monotonic() - started:.0f} s on {args.jobs} jobs")
     if known_failed:
         print(f"{known_failed} known failures, not counted below")
