@@ -66,11 +66,11 @@ GLS_UPSETS := \
 include tools/tools.mk
 
 .PHONY: help lint test elab model verilate-test coverage formal mutants mutants-ci synth pnr \
-  equiv gls targets clean check-tools check-filelists
+  equiv gls targets run-times clean check-tools check-filelists
 
 help:
 	@echo "targets: lint test elab coverage formal model verilate-test T=NAME [SEED=N] mutants-ci"
-	@echo "         synth equiv gls targets"
+	@echo "         synth equiv gls targets run-times"
 	@echo "         pnr [PNR_UNITS=...] clean"
 	@echo "not yet set up: mutants"
 
@@ -146,7 +146,7 @@ model:
 	bash dv/protocol/run_models.sh
 
 mutants-ci: check-tools | $(BUILD)
-	bash dv/mutants/ci.sh
+	MUTANT_JOBS=$${MUTANT_JOBS:-$(JOBS)} bash dv/mutants/ci.sh
 
 # Full-size synthesis at the slow corner; fails on negative setup slack
 synth: check-tools check-filelists | $(BUILD)
@@ -237,6 +237,11 @@ targets: check-tools | $(BUILD)
 	python3 dv/run_tests.py --hook $(SIM_RUN) --list dv/tests_long.txt --known /dev/null \
 	  --out $(BUILD)/targets --jobs $(JOBS) --timeout 7200
 	@grep -H "^FIGURE" $(BUILD)/targets/*/run.log | sed 's|$(BUILD)/targets/||; s|/run.log:| |'
+
+# The committed run times that order the runs, from the last make test and make coverage
+run-times:
+	python3 dv/run_times.py --test $(BUILD)/test/times.txt --coverage $(BUILD)/coverage/times.txt \
+	  --out dv/run_times.txt
 
 clean:
 	rm -rf $(BUILD)
