@@ -302,6 +302,11 @@ each reset, and an upset counted on the edge of a ``COUNTER_CLEAR`` may or may n
 other check of the test that the upsets run on stays in force, so an upset that shows at a port
 fails the test like any other error.
 
+The access modules are bound only in the upset tests' own file list (``dv/tb/gld_tb_upset.f``,
+the testbench's list plus the two bind files). All other top-level tests build from
+``dv/tb/gld_tb.f`` without them, because under Verilator the bound access slows every run about
+sevenfold even when no upset is injected. An upset test that finds no bound register fails.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 52 24
