@@ -29,14 +29,40 @@ Make targets
    * - ``make formal``
      - all proofs in ``dv/formal``, in parallel
 
-CI (``.ci/run``) runs lint, test, elab, coverage and formal in that order, then the joined
-mutants.
+CI (``.ci/run``) runs lint and elab beside the tests, then coverage, then the joined mutants
+with the proofs beside them. Lint and elab are short, and the proofs leave most cores idle once
+the short proofs are done, so each of them runs beside a step that keeps the other cores busy.
+Each step's log is kept in ``build/ci_STEP.log``, and a step that ran beside another is printed
+once it is done.
+
+Run order
+~~~~~~~~~
+
+A step that ends with one long run alone wastes the other cores, so ``make test`` and ``make
+coverage`` start the longest runs first. The expected time of a run is the processor time that
+it took in the last run of the same step (``times.txt`` in the step's build folder) or, in a
+fresh clone, the one in ``dv/run_times.txt``. That file is written by ``make run-times`` from
+the last ``make test`` and ``make coverage`` and is committed with the test list. Coverage orders
+a run that has no coverage time by its time in the simulator. A run that has no time at all goes
+first, because it may be a new long test.
+
+``make coverage`` puts builds and runs on one pool of ``JOBS`` slots. A run starts as soon as its
+own build is done, and a build goes ahead of the waiting runs when its build time plus its
+longest run is the longest path left. A top-level testbench builds with half the slots even when
+fewer are free, because Verilator compiles in as many files as it has jobs. ``make formal``
+starts the proofs that took longest in the last run first, and ``make mutants-ci`` starts the
+rows whose test takes longest in ``dv/run_times.txt`` first and runs the equivalence proofs
+beside the mutant runs.
+
+The upset access modules are bound only into the testbenches of the upset tests
+(``dv/tb/gld_tb_upset.f`` and ``dv/unit/top/top_upset_unit.f``). Every other top-level test builds
+from ``dv/tb/gld_tb.f`` and runs without the slowdown of the bound access.
 
 Coverage
 --------
 
 ``make coverage`` builds each distinct testbench once and runs all its tests and seeds from
-that build, ``nproc`` at a time. A test listed in ``dv/known_failures.txt`` is skipped and
+that build, ``JOBS`` at a time (one per core by default). A test listed in ``dv/known_failures.txt`` is skipped and
 named. The target fails if a build or a run fails, if RTL line or branch coverage is under
 90%, or if a required cover point is unhit and not listed as a known gap.
 
@@ -52,11 +78,30 @@ random start (``random_init``), which gets random values everywhere. The simulat
 ``make test`` start from unknown values.
 
 Two tests of the list are left out of ``make coverage``, each with its reason in
-``dv/coverage_skip.txt``, and still run in ``make test``: the 2.4-million-cycle babbling-chip
-run (``gld_top_babble_rejoin``), which under the coverage build takes longer than the run time
-limit, and ``gld_top_random_traffic_sva``, whose stimulus is that of
-``gld_top_random_traffic`` seed 1 and whose own top-level build would double the build time. A
-line that only these reach shows as missed.
+``dv/coverage_skip.txt``, and still run in ``make test``. A line that only these reach shows as
+missed.
+
+* ``gld_top_babble_rejoin`` runs 23,000 triggers in up to 2.4 million cycles, about twelve
+  times the triggers of ``gld_top_babble_short``. It can only start once the top-level testbench
+  is built, and would then run alone for several minutes after every other run of the step has
+  ended.
+* ``gld_top_random_traffic_sva`` repeats the stimulus of ``gld_top_random_traffic`` seed 1 with
+  the proofs' checkers bound in. The checkers lie outside ``rtl/``, so the run adds no RTL line
+  or branch, and their assertions are checked in ``make test``. Its own top-level build is the
+  most expensive of the step (see the table below).
+
+.. list-table:: Processor time of the top-level coverage builds, measured with both tests put back and ``JOBS=3`` on commit ``1e44a5d``, on a machine loaded by other jobs
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Testbench
+     - Build
+   * - ``dv/formal/sva_top.f`` (only ``gld_top_random_traffic_sva``)
+     - 1,797 s
+   * - ``dv/tb/gld_tb_upset.f`` (the five upset tests)
+     - 1,450 s
+   * - ``dv/unit/top/top_upset_unit.f`` (``gld_top_upset_units``)
+     - 953 s
 
 .. list-table:: Figures measured by ``make coverage`` in ``bash .ci/run`` on commit ``9cdaa3c``, with release 1.0 (``59a0281``) beside them
    :header-rows: 1
@@ -281,9 +326,9 @@ follows the old text to the nearest line within 50 that holds it alone.
 A mutant counts as killed only when its test fails by its checks, an assertion or its cycle
 watchdog. A build error or a wall-clock time-out is not a kill. ``make mutants-ci`` runs all
 rows of the units listed in ``dv/mutants/joined_units.txt`` (now all seven), one row per job
-with ``MUTANT_JOBS`` jobs at a time (one per core by default). It fails on any survivor that is
-neither waived in ``dv/mutants/waivers.txt`` nor proved equivalent in the same run (see
-Equivalent mutants below).
+with ``MUTANT_JOBS`` jobs at a time (``JOBS`` by default, one per core). It fails on any
+survivor that is neither waived in ``dv/mutants/waivers.txt`` nor proved equivalent in the
+same run (see Equivalent mutants below).
 
 Mutation results
 ~~~~~~~~~~~~~~~~
