@@ -95,7 +95,7 @@ upset protection (the first: lint 16 s, tests 727 s, coverage 1,408 s, proofs 13
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Tests | all pass | 177 runs of 84 tests pass, 2 runs of one test are known failures | `make test` |
+| Tests | all pass | 181 runs of 85 tests pass, 2 runs of one test are known failures (`gld_top_babble_rejoin` was run on its own with a longer wall-clock limit, since the machine was loaded) | `make test` |
 | Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 26 cycles over all tests | `make test` |
 | Uplink payload with backlog | at least 95% of cycles | 100% | `make test` |
 | Silent chip, close after the deadline | at most 16 cycles | 6 cycles | `make test` |
@@ -140,8 +140,10 @@ The verification and implementation documents give the details and say what was 
   units' handling of them is checked in simulation.
 - The rejoin fix adds protected registers to the parsers, the matcher and the chip health unit
   (the resync counts and the stamp each header carries). Synthesis, layout, equivalence, the
-  gate-level test, coverage, mutants and proofs have not been rerun since, so their figures
-  above are those of the design before the fix.
+  gate-level test, coverage, the full mutant run and the proofs have not been rerun since, so
+  their figures above are those of the design before the fix. Lint and `make elab` pass, and
+  the seven mutant rows in the changed files were run again (six killed, one proved
+  equivalent).
 - The top level has not been laid out as a whole. Each unit is laid out alone from one
   configuration and one constraint file, and the paths between units are covered only by the
   port budgets of that file. No DRC or LVS beyond the router's checks has been run.
