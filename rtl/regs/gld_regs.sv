@@ -332,7 +332,8 @@ module gld_regs
   // APB holds paddr from the setup phase through the access phase, so we decode it on every edge
   // into one-hot selects and read through them. This keeps the input delay of paddr and its
   // decode off prdata and off the CAM read. The selects have no reset, because an access held
-  // through reset completes on the first edge after it and must find them loaded.
+  // through reset completes on the first edge after it and must find them loaded. They are not
+  // protected, since they are reloaded on every edge and hold nothing beyond one transfer.
   typedef struct packed {
     logic                      id;
     logic                      ctrl;
