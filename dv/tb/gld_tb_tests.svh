@@ -785,13 +785,12 @@ task automatic test_backlog_rejoin();
 endtask
 
 // A header already on the link when resync_req goes out reaches the table
-// after the chip became resyncing. The rejoin rule takes it as the first
-// header, so the chip rejoins with the offset it had before the resync.
+// after the chip became resyncing. Its last word came before the request, so
+// the rejoin rule passes it over and the chip rejoins with its next header.
 task automatic test_resync_stale_header();
   gld_fragment stale;
-  longint stale_header = -1, release_edge = -1, pulse, second_force;
+  longint stale_header = -1, release_edge = -1, pulse;
   int unsigned status;
-  int lost = 0, lost_missing = 0;
   bring_up();
   lenient_health();
   set_timeout(400);
@@ -821,45 +820,29 @@ task automatic test_resync_stale_header();
     return;
   end
   pulse = resync_seen[2][0];
-  // The spec's rejoin rule: the first header after the chip became resyncing
-  chips[2].rejoin_armed = 0;
-  gm_expect_rejoin(2, stale_header + 4, stale_header + 16, (stale.tag - stale.l1id) & 'hFF);
   $display("resync_stale_header: release write on edge %0d, header of L1 ID 0x%08h at %0d, resync_req at %0d",
            release_edge, stale.l1id, stale_header, pulse);
   if (!(stale_header <= pulse && pulse + 1 <= stale_header + 4))
     tb_error("resync_stale_header: the header did not straddle the resync, the case was not built");
+
+  // The stale header has reached the table and left the chip resyncing
   wait_cycles(int'(stale_header + 24 - cycle));
   reg_read(RegStatus, status);
   $display("resync_stale_header: chip 2 health state %0d at cycle %0d", status[21:20], cycle);
-  if (status[21:20] != 2'd0)
-    tb_error($sformatf("chip 2 health state %0d after the header that was sent before resync_req, expected normal",
+  if (status[21:20] != 2'd3)
+    tb_error($sformatf("chip 2 health state %0d after the header that was sent before resync_req, expected resyncing",
                        status[21:20]));
-  // The chip now counts from a new value while the block keeps the old offset,
-  // and the entries allocated meanwhile reach their deadlines
-  wait_cycles(6 * EventTime + timeout_cycles);
-  second_force = cycle;
-  reg_write(RegCtrl, 32'h0004_0000);
-  reg_write(RegCtrl, 32'h0000_0000);
-  trig.hold = 1;
-  while (!chips[2].idle()) wait_cycles(10);
-  wait_cycles(100);
-  reg_write(RegCtrl, 32'h0040_0000);
-  wait_cycles(10);
-  trig.hold = 0;
+  if (chips[2].rejoins != 0) tb_error("chip 2 rejoined with the header sent before resync_req");
+
+  // The next header rejoins the chip, and every later event is exact
   while (trig.remaining > 0) wait_cycles(10);
   run_triggers(40);
   drain();
-  foreach (accept_cycles[id]) begin
-    if (accept_cycles[id] < stale_header + 16 || accept_cycles[id] + timeout_cycles >= second_force - 24) continue;
-    lost++;
-    if (chip_flags(id, 2) == 5'b00010) lost_missing++;
-  end
-  $display("FIGURE resync_stale_events_lost=%0d", lost);
-  if (lost == 0 || lost_missing != lost)
-    tb_error($sformatf("chip 2 missing in %0d of the %0d events between the stale rejoin and the second release",
-                       lost_missing, lost));
-  if (chips[2].rejoins != 1) tb_error("chip 2 did not rejoin after the second release");
-  expect_counter_value(2, CntQuarantines, 2, "QUARANTINES");
+  reg_read(RegStatus, status);
+  if (status[21:20] != 2'd0)
+    tb_error($sformatf("chip 2 health state %0d at the end, expected normal", status[21:20]));
+  if (chips[2].rejoins != 1) tb_error($sformatf("chip 2 rejoined %0d times, expected once", chips[2].rejoins));
+  expect_counter_value(2, CntQuarantines, 1, "QUARANTINES");
   check_counters();
 endtask
 
