@@ -216,6 +216,8 @@ module gld_uplink_sched
   logic        [     NumChips-1:0] stored_mismatch;
   logic        [PacketLengthW-1:0] length_sum;
   logic        [PacketLengthW-1:0] length_sum_next;
+  logic        [PacketLengthW-1:0] length_answered;
+  logic        [PacketLengthW-1:0] length_total;
   logic                            length_mismatch;
 
   always_comb begin
@@ -238,14 +240,12 @@ module gld_uplink_sched
     );
   end
 
-  always_comb begin
-    length_sum_next = length_sum;
-    if (accept) begin
-      length_sum_next = BaseLength;
-    end else if (answer) begin
-      length_sum_next = length_sum + PacketLengthW'(desc_rsp.words);
-    end
-  end
+  // Keep a single adder here, fed by registers only. With one adder for the running sum and
+  // another for the job, synthesis shared them behind an operand select on accept, which put the
+  // release handshake in front of the carry chain.
+  assign length_answered = length_sum + PacketLengthW'(desc_rsp.words);
+  assign length_total = answer ? length_answered : length_sum;
+  assign length_sum_next = accept ? BaseLength : length_total;
 
   gld_tmr_reg #(
       .T          (logic [PacketLengthW-1:0]),
@@ -273,7 +273,7 @@ module gld_uplink_sched
     job_in.l1id = release_event.l1id;
     job_in.bcid = release_event.bcid;
     job_in.epoch = release_event.epoch;
-    job_in.length = length_sum + (answer ? PacketLengthW'(desc_rsp.words) : '0);
+    job_in.length = length_total;
     for (int unsigned c = 0; c < NumChips; c++) begin
       job_in.fragment[c].flags.present = done_mask[c];
       job_in.fragment[c].flags.missing = !done_mask[c];
