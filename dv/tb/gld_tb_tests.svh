@@ -1682,6 +1682,312 @@ task automatic test_rejoin_after_request();
   check_counters();
 endtask
 
+localparam int StatusPeriodIdle = 500;
+
+// Used pages, busy and the status packet with the block idle. The status
+// period must be running. Busy is tried at a high mark of one page, so that a
+// single page left in use shows on the port as well.
+task automatic expect_idle_pages(string where);
+  int unsigned occupancy, status;
+  int first;
+  longint start;
+  reg_read(RegOccupancy, occupancy);
+  reg_read(RegStatus, status);
+  $display("spare_at_close: %s, OCCUPANCY 0x%08h STATUS 0x%08h busy %b", where, occupancy, status, vif.busy);
+  if (occupancy[25:16] != 0 || occupancy[6:0] != 0)
+    tb_error($sformatf("%s: OCCUPANCY %0d used pages and %0d open entries at idle, expected 0 and 0", where,
+                       occupancy[25:16], occupancy[6:0]));
+  if (status[1] || vif.busy !== 1'b0) tb_error($sformatf("%s: busy high at idle", where));
+
+  first = board.status_first_cycle.size();
+  start = cycle;
+  while (board.status_first_cycle.size() < first + 2 && cycle - start < 3 * StatusPeriodIdle) wait_cycles(10);
+  if (board.status_first_cycle.size() < first + 2) begin
+    tb_error($sformatf("%s: no status packet due after idle", where));
+  end else begin
+    int unsigned word1 = board.status_fields[first + 1][0], word2 = board.status_fields[first + 1][1];
+    if (word2[9:0] != 0 || word2[22:16] != 0 || word1[12])
+      tb_error($sformatf("%s: status packet at idle shows %0d used pages, %0d open entries, busy %b", where,
+                         word2[9:0], word2[22:16], word1[12]));
+  end
+
+  reg_write(RegBusyPages, 32'h0000_0001);
+  commit();
+  wait_cycles(8);
+  reg_read(RegStatus, status);
+  if (status[1] || vif.busy !== 1'b0)
+    tb_error($sformatf("%s: busy high at idle with BUSY_PAGES.HIGH 1, so a page is still counted used", where));
+  reg_write(RegBusyPages, 32'h0180_01C0);
+  commit();
+endtask
+
+// Wait for a fragment of the chip that the table has bound and whose trailer
+// is still a few blocks away
+task automatic wait_open_fragment(int chip, output gld_fragment open);
+  longint start = cycle;
+  forever begin
+    @(posedge clk);
+    open = chips[chip].last_built;
+    if (open != null && open.header_cycle >= 0 && cycle >= open.header_cycle + 24 && open.trailer_cycle < 0 &&
+        chips[chip].blocks.size() >= 3)
+      return;
+    if (cycle - start > 40000) begin
+      tb_error($sformatf("chip %0d sent no long fragment to cut", chip));
+      open = null;
+      return;
+    end
+  end
+endtask
+
+// Empty, fully masked and page-boundary fragments on all chips, then the
+// block idle with no page in use. Then again after a chip is quarantined and
+// after a chip reset, each inside an open fragment.
+task automatic test_spare_at_close();
+  // Bits at which a record needs a new page, with and without a word ahead of the records
+  int boundaries[] = '{512, 480, 544, 1024, 992, 1056};
+  int modes[4];
+  gld_fragment open;
+  bring_up();
+  lenient_health();
+  for (int c = 0; c < NumChips; c++)
+    for (int i = 0; i < 4; i++) reg_write(RegCam + 'h100 * c + 4 * i, 32'h80FF_0000 | ('h0100 + i));
+  reg_write(RegStatusPeriod, StatusPeriodIdle);
+  commit();
+  trig.mean_gap = 200.0;
+
+  // Traffic in batches, each chip with its own kind of fragment
+  for (int batch = 0; batch < 24; batch++) begin
+    for (int c = 0; c < NumChips; c++) begin
+      int hits = uniform(1, 8);
+      modes[c] = uniform(0, 3);
+      chips[c].latency_min = uniform(4, 150);
+      chips[c].latency_max = chips[c].latency_min + uniform(0, 250);
+      chips[c].padding_percent = uniform(0, 30);
+      chips[c].address_base = 0;
+      chips[c].address_mask = 'h7FFF;
+      chips[c].fixed_hits = hits;
+      case (modes[c])
+        0: chips[c].fixed_regions = 0;
+        1: begin
+          chips[c].fixed_regions = uniform(1, 8);
+          chips[c].address_base = 'h0100;
+          chips[c].address_mask = 'h3;
+        end
+        2: chips[c].fixed_regions = boundaries[uniform(0, boundaries.size() - 1)] / (23 + 4 * hits) + 1;
+        default: begin
+          chips[c].fixed_regions = -1;
+          chips[c].fixed_hits = 0;
+        end
+      endcase
+    end
+    $display("spare_at_close: batch %0d modes %p", batch, modes);
+    run_triggers(12);
+  end
+  drain();
+  expect_idle_pages("after traffic");
+
+  // Chip 2 quarantined inside a long fragment, then released
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].fixed_regions = 0;
+    chips[c].fixed_hits = 0;
+    chips[c].address_base = 0;
+    chips[c].address_mask = 'h7FFF;
+  end
+  chips[2].fixed_regions = 30;
+  chips[2].fixed_hits = 8;
+  trig.start(40);
+  wait_open_fragment(2, open);
+  reg_write(RegCtrl, 32'h0004_0000);
+  if (open != null)
+    $display("spare_at_close: chip 2 quarantined on edge %0d inside L1 ID 0x%08h (header %0d)", cycle, open.l1id,
+             open.header_cycle);
+  while (trig.remaining > 0) wait_cycles(10);
+  drain();
+  expect_idle_pages("chip 2 quarantined");
+  reg_write(RegCtrl, 32'h0000_0000);
+  reg_write(RegCtrl, 32'h0040_0000);
+  chips[2].fixed_regions = -1;
+  chips[2].fixed_hits = 0;
+  run_triggers(30);
+  drain();
+  expect_idle_pages("chip 2 released");
+  if (chips[2].rejoins != 1) tb_error($sformatf("chip 2 rejoined %0d times, expected once", chips[2].rejoins));
+
+  // Chip 1 reset inside a long fragment
+  gm_loose_counters(1);
+  expect_health_normal = 4'b1101;
+  chips[1].fixed_regions = 30;
+  chips[1].fixed_hits = 8;
+  trig.start(40);
+  wait_open_fragment(1, open);
+  reg_write(RegCtrl, 32'h0000_0200);
+  if (open != null)
+    $display("spare_at_close: chip 1 reset on edge %0d inside L1 ID 0x%08h (header %0d)", cycle, open.l1id,
+             open.header_cycle);
+  wait_cycles(10 * EventTime);
+  while (trig.remaining > 0) wait_cycles(10);
+  drain();
+  expect_idle_pages("chip 1 in reset");
+  reg_write(RegCtrl, 32'h0000_0000);
+  for (int c = 0; c < NumChips; c++) chips[c].fixed_regions = c == 1 ? 10 : -1;
+  run_triggers(40);
+  drain();
+  expect_idle_pages("chip 1 out of reset");
+  reg_write(RegStatusPeriod, 32'd0);
+  commit();
+  drain();
+  check_counters();
+endtask
+
+// Set from the rejoin_meets_quarantine loop and checked at its end
+longint present_from[$];
+longint present_until[$];
+
+// Force chip 1 into quarantine and release it, then return the edge of the
+// last word of its first header after the resync_req pulse, with the APB
+// write posted so that it acts `offset` edges after that header
+task automatic post_on_rejoin_header(int unsigned ctrl, int offset, output longint header, output longint acting);
+  int pulses = resync_seen[1].size();
+  longint pulse, posted = -1;
+  gld_fragment next;
+  header = -1;
+  acting = -1;
+  reg_write(RegCtrl, 32'h0002_0000);
+  wait_cycles(250);
+  reg_write(RegCtrl, 32'h0000_0000);
+  reg_write(RegCtrl, 32'h0020_0000);
+  while (resync_seen[1].size() == pulses && trig.remaining > 0) @(posedge clk);
+  if (resync_seen[1].size() == pulses) return;
+  pulse = resync_seen[1][$];
+
+  // The write completes two edges after it is posted and acts on the edge after that
+  while (posted < 0 && trig.remaining > 0) begin
+    @(posedge clk);
+    if (header < 0) begin
+      longint h = chips[1].next_header_edge(cycle, next);
+      if (h > pulse) header = h;
+      foreach (chips[1].built[j])
+        if (header < 0 && chips[1].built[j].header_cycle > pulse) header = chips[1].built[j].header_cycle;
+    end
+    if (header >= 0 && cycle == header + offset - 3) begin
+      void'(apb.post(1, RegCtrl, ctrl, 'hF));
+      posted = cycle;
+      acting = cycle + 3;
+    end else if (header >= 0 && cycle > header + offset - 3) begin
+      return;
+    end
+  end
+endtask
+
+// Wait for chip 1 to rejoin and be normal, then keep a window in which every
+// event must hold it present
+task automatic settle_rejoined(string where);
+  int unsigned status;
+  longint start = cycle;
+  int rejoins = chips[1].rejoins;
+  trig.start(6);
+  do begin
+    wait_cycles(20);
+    reg_read(RegStatus, status);
+  end while (status[19:18] != 2'd0 && cycle - start < 3000);
+  if (status[19:18] != 2'd0) begin
+    tb_error($sformatf("%s: chip 1 health state %0d, never normal again", where, status[19:18]));
+    return;
+  end
+  present_from.push_back(chips[1].rejoin_header_cycle + 16);
+  while (trig.remaining > 0) wait_cycles(10);
+  present_until.push_back(cycle);
+endtask
+
+// A resyncing chip whose first header after the request reaches the table on
+// the edge that a FORCE_QUARANTINE write (then a second RELEASE) takes effect.
+// The header reaches the table 4 to 16 edges after its last word, so the
+// write is swept from 2 to 18 edges after it, one write per header.
+task automatic test_rejoin_meets_quarantine();
+  int unsigned status;
+  int states[int];
+  int extra_pulses[int];
+  int checked = 0;
+  bring_up();
+  set_timeout(600);
+  trig.mean_gap = 100.0;
+  trig.min_gap = 100;
+  chips[1].latency_min = 30;
+  chips[1].latency_max = 30;
+  run_triggers(4);
+
+  // Quarantine against the rejoin: the chip must end quarantined
+  for (int offset = 2; offset <= 18; offset++) begin
+    longint header, acting;
+    trig.start(40);
+    post_on_rejoin_header(32'h0002_0000, offset, header, acting);
+    if (acting < 0) begin
+      tb_error($sformatf("rejoin_meets_quarantine: offset %0d, no header after the resync_req pulse", offset));
+      continue;
+    end
+    wait_cycles(int'(header + 24 - cycle));
+    reg_read(RegStatus, status);
+    states[offset] = status[19:18];
+    $display("rejoin_meets_quarantine: header %0d, FORCE_QUARANTINE acting on edge %0d (+%0d), chip 1 state %0d",
+             header, acting, offset, status[19:18]);
+    if (status[19:18] != 2'd2)
+      tb_error($sformatf({"rejoin_meets_quarantine: FORCE_QUARANTINE acting %0d edges after the rejoin header left ",
+                          "chip 1 in health state %0d, expected 2. The specification does not say whether a rejoin ",
+                          "or a quarantine on one edge wins, and the model cannot predict the tie."}, offset,
+                         status[19:18]));
+    reg_write(RegCtrl, 32'h0000_0000);
+    reg_write(RegCtrl, 32'h0020_0000);
+    settle_rejoined($sformatf("quarantine at +%0d", offset));
+    trig.remaining = 0;
+    while (!chips[1].idle()) wait_cycles(10);
+    wait_cycles(100);
+  end
+
+  // A second RELEASE against the rejoin: the chip must end normal and present
+  for (int offset = 2; offset <= 18; offset++) begin
+    longint header, acting;
+    int pulses;
+    trig.start(40);
+    post_on_rejoin_header(32'h0020_0000, offset, header, acting);
+    if (acting < 0) begin
+      tb_error($sformatf("rejoin_meets_quarantine: offset %0d, no header after the resync_req pulse", offset));
+      continue;
+    end
+    pulses = resync_seen[1].size();
+    wait_cycles(int'(header + 24 - cycle));
+    reg_read(RegStatus, status);
+    extra_pulses[offset] = 0;
+    foreach (resync_seen[1][i]) if (resync_seen[1][i] > acting - 3) extra_pulses[offset]++;
+    $display("rejoin_meets_quarantine: header %0d, second RELEASE acting on edge %0d (+%0d), chip 1 state %0d, %0d resync_req",
+             header, acting, offset, status[19:18], extra_pulses[offset]);
+    settle_rejoined($sformatf("second release at +%0d", offset));
+    trig.remaining = 0;
+    while (!chips[1].idle()) wait_cycles(10);
+    wait_cycles(100);
+  end
+  drain();
+
+  // Every event accepted once the chip had rejoined holds it present
+  if (present_from.size() != 34)
+    tb_error($sformatf("rejoin_meets_quarantine: chip 1 normal again after %0d of 34 cases", present_from.size()));
+  foreach (present_from[k]) begin
+    foreach (accept_cycles[id]) begin
+      int flags;
+      if (accept_cycles[id] < present_from[k] || accept_cycles[id] > present_until[k]) continue;
+      flags = chip_flags(id, 1);
+      checked++;
+      if (flags != 1)
+        tb_error($sformatf("event 0x%08h accepted on edge %0d after chip 1 rejoined: chip 1 flags %05b, expected present",
+                           id, accept_cycles[id], flags));
+    end
+  end
+  $display("rejoin_meets_quarantine: %0d events checked for chip 1 present after a rejoin", checked);
+  if (checked < 100) tb_error($sformatf("rejoin_meets_quarantine: only %0d events after a rejoin", checked));
+  $display("rejoin_meets_quarantine: states after the quarantine %p, resync_req after the second release %p", states,
+           extra_pulses);
+  check_counters();
+endtask
+
 task automatic run_test(string name);
   set_strict(1);
   case (name)
@@ -1722,6 +2028,8 @@ task automatic run_test(string name);
     "status_fields": test_status_fields();
     "readback_flood": test_readback_flood();
     "rejoin_after_request": test_rejoin_after_request();
+    "spare_at_close": test_spare_at_close();
+    "rejoin_meets_quarantine": test_rejoin_meets_quarantine();
     "upset_random": begin
       upset_test = 1;
       test_random_traffic();
