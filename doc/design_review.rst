@@ -194,3 +194,51 @@ resets, synthesis, layout and the injection test. These cases changed the design
      - The check counts per reset interval and leaves out upsets injected in reset or within
        the flag pipeline's depth before it.
      - ``gld_top_upset_reset``
+
+Quota at the spare grant and rejoin after a resync
+--------------------------------------------------
+
+Two later changes were worked through the same way from the requirements, the architecture and
+this specification: the quota decided when a writer is granted its spare page (with the share
+credit spent on the next cycle), and the rejoin that only takes a header stamped after the
+resync request. The guarantee, the pool threshold for every alpha, the babbling-chip budget,
+the share credit on back-to-back records, truncation at the deadline, quarantine and reset with
+a spare held, the buffer filling as an event's last fragment lands, and single-copy upsets of
+the resync counts held. These cases were found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - An empty fragment closes one edge after its writer asks for a spare, and the grant comes
+       on or after the close. The specification gave that page no point at which it is free
+       again, so a quiet block could show a used page at idle, or leak it.
+     - medium
+     - The specification now says that a spare reaching a writer on or after the close is
+       handed back, so an idle block has no used page.
+     - ``gld_top_spare_at_close`` (empty, masked and page-crossing fragments from all chips,
+       idle checks of ``OCCUPANCY``, the status packet and ``busy``, also after a forced
+       quarantine and a chip reset in an open fragment)
+   * - J1
+     - Eight releases of one chip within a header's flight of 16 cycles wrap the resync count
+       modulo 8, so a header from before the first request matches the count again.
+     - minor
+     - None needed. A release of a chip that is not quarantined is ignored, which the
+       specification now says, so each request needs a quarantine and a release, at least
+       four cycles, and eight requests take longer than a header's flight.
+     - ``gld_top_rejoin_meets_quarantine`` (a second release in the window makes no request)
+   * - J2
+     - A forced quarantine takes effect on the edge on which the rejoining header reaches the
+       table. The specification gave no winner, and a rejoin would leave the chip normal with
+       a resync request going out.
+     - medium
+     - The quarantine wins, and the specification says so.
+     - ``gld_top_rejoin_meets_quarantine`` (the write swept over the header's 4 to 16 cycle
+       flight, one edge more on each side). The same tie with a quarantine by the chip's own
+       health (lock loss) has no test.

@@ -316,7 +316,9 @@ record that needs a 209th page is cut.
 The used pages that ``OCCUPANCY``, the status packet and the throttle see are all pages that
 are not free: pages in a fragment, pages being read, and the spare page each writer holds while
 it has a fragment open. A page is free again once its last word has been read, or once the
-writer hands back an unused spare.
+writer hands back an unused spare. A spare that reaches a writer on or after the edge that
+closes its fragment is handed back too, so a block with no fragment open and every event sent
+has no used page.
 
 The share credit keeps one chip to its part of the uplink. Each chip has a balance in
 sixteenths of a bit. It starts full, at ``CREDIT.DEPTH`` times 512 (that is, DEPTH 32-bit
@@ -608,7 +610,9 @@ dropped while quarantined, or counted late once their entries have left the tabl
 no health error. Without a unique match the chip stays resyncing and tries again with its next
 header. A chip quarantined by ``FORCE_QUARANTINE`` stays quarantined while the bit is set and
 after it is cleared, until software writes ``CTRL.RELEASE[c]``, which moves it to resyncing and
-pulses ``resync_req[c]``. A release while the bit is still set is ignored.
+pulses ``resync_req[c]``. A release while the bit is still set is ignored, and so is a release
+of a chip that is not quarantined. A forced quarantine that takes effect on the edge on which
+the rejoining header reaches the table wins, and the chip stays quarantined.
 
 A header whose last word arrives on the edge of the ``resync_req[c]`` pulse or earlier is never
 compared, even when it reaches the table after the chip has become resyncing. It is dropped
