@@ -477,6 +477,44 @@ flop lies in a band row of its index, no copies abut, and the smallest distance 
 copies of one bit is 14.59 um. The routed netlist was proved equivalent to the RTL (exit 0,
 six macros compared at their pins).
 
+With the fragment buffer met, the full-size report showed the paths of other units, and each
+was shortened in the RTL with no change at the ports:
+
+* The matcher finds the lowest matching entry by a tree. Written as a loop it became a chain
+  through all 64 entries, and its stale flag no longer waits for the encoder.
+* The APB registers decode the address on every edge into registered one-hot selects. APB
+  holds ``paddr`` from the setup phase through the access phase, so the access phase reads
+  through registers and no wait state is added.
+* The counters' upper bits take the carry of the lower sum one edge later, and a read adds the
+  held carry back.
+* The event table keeps a protected mask of the entries at or above the head. The skip mask,
+  the release fields and the next head's L1 ID come through it.
+* The uplink scheduler adds the descriptor's word count to the length sum from registers
+  alone, and the release handshake only selects the result.
+
+``make synth`` on commit ``9ad6fb2`` then met the clock on both figures:
+
+==========================================  ==================  ==================  =========
+Figure (``make synth``, full size, slow)    Upset protection    ``9ad6fb2``         Target
+==========================================  ==================  ==================  =========
+Cells                                       562,961             566,823
+Registers (flip-flops)                      64,618              64,883
+Area, cells and macros                      9,071,001 um2       9,108,333 um2
+Worst setup slack, layout estimate          +0.02 ns            +1.70 ns            >= 0
+Worst setup slack, ideal clocks             -2.69 ns            +0.31 ns            >= 0
+Total negative slack, ideal clocks          -446.3 ns           0
+Protected bits (``tmr_bits``)               15,044 of 15,044    15,153 of 15,153
+Copy flops (``tmr_flops``)                  45,132              45,459
+Short groups (``tmr_groups_short``)         0                   0                   0
+==========================================  ==================  ==================  =========
+
+The worst endpoint is the uplink scheduler's 32-bit count of sent events, from ``up_ready``
+(+0.31 ns), followed by the event table's entry fields from the epoch register (+0.50 ns).
+The figures move by a few tenths of a nanosecond from run to run. An earlier run on
+``449b678`` with the same fragment buffer put a writer's link register at -0.39 ns, and the
+run on ``9ad6fb2`` listed no fragment buffer endpoint among its 200 worst, so the margin
+there is small.
+
 Not run
 -------
 

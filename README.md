@@ -54,18 +54,21 @@ results are the other documents in `doc/`.
 
 ## Release
 
-Release 1.0 was cut from commit `59a0281`. Since then the upset protection has been added. The
-figures below were measured on the design with upset protection (the commits are named in the
-verification and implementation documents), beside those of release 1.0 where they differ, and
-the known issues below stand for it.
+Release 1.0 was cut from commit `59a0281`. Since then the upset protection has been added, the
+fragment buffer decides its quota when a writer is granted its spare page, and the rejoin after
+a resync takes only headers from after the request. The figures below were measured on the
+present design (the commit is named with each figure in the verification and implementation
+documents), beside those of release 1.0 where they differ, and the known issues below stand
+for it.
 
 Release 1.0 carried a fault in the chip health unit. A resyncing chip could rejoin on a header
 whose last word had arrived up to a few edges before its `resync_req` pulse, while the header was
 still inside the block. A chip that counts anew at the request then rejoined with its old tag
-offset and was missing from later events until its health quarantined it again. The design now
-stamps each header with the chip's resync count at the link and rejoins only on a header from
-after the request, as the specification (Chip health) requires. `gld_top_rejoin_after_request`
-fails on release 1.0 and passes now.
+offset and was missing from later events until its health quarantined it again, and the reference
+model's region count for it no longer balanced. The design now stamps each header with the
+chip's resync count at the link and rejoins only on a header from after the request, as the
+specification (Chip health) requires. `gld_top_rejoin_after_request` fails on release 1.0 and
+passes now, and `gld_top_quarantine_release` passes on the seeds that failed.
 
 ## Building and testing
 
@@ -84,85 +87,72 @@ the mutants. The make targets can also be run one by one:
 | `make model` | the two Murphi protocol models (rumur, not run in CI) |
 | `make targets` | the tests that measure the requirement targets, with the 100,000-trigger run |
 | `make synth` | full-size synthesis at the slow corner |
-| `make pnr`, `make equiv`, `make gls` | unit-by-unit layout, equivalence and the gate-level test |
+| `make pnr`, `make equiv`, `make gls` | unit-by-unit layout, equivalence part by part, and the gate-level test |
 
-Two full runs of `bash .ci/run` on clean clones took 41 and 47 minutes on 8 cores with the
-upset protection (the first: lint 16 s, tests 727 s, coverage 1,408 s, proofs 133 s, mutants
-198 s), against 13 minutes for release 1.0. The tools behind each step, their versions and their commands are in
+@@CI@@ The tools behind each step, their versions and their commands are in
 `tools/README.rst`.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Tests | all pass | 181 runs of 85 tests pass, 2 runs of one test are known failures (`gld_top_babble_rejoin` was run on its own with a longer wall-clock limit, since the machine was loaded) | `make test` |
+| Tests | all pass | @@TESTS@@ | `make test` |
 | Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 26 cycles over all tests | `make test` |
 | Uplink payload with backlog | at least 95% of cycles | 100% | `make test` |
 | Silent chip, close after the deadline | at most 16 cycles | 6 cycles | `make test` |
 | Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | 22 to 47 cycles | `make test` |
 | Regions lost by good chips with one chip babbling | none | none over 2,000 triggers, also with upsets injected over 1,000 (`make test`); none over 100,000 in release 1.0 (`make targets`, not rerun) | `make test`, `make targets` |
-| Single-copy upsets | no effect at any port, each counted in `TMR_CORRECTIONS` | every event word equal to the reference model and every count exact in all upset runs | `make test` |
-| RTL line and branch coverage | at least 90% | 99.7% of lines, 98.9% of branch arms, 43 of 43 cover points (release 1.0: 99.2% and 97.7%) | `make coverage` |
-| Mutants | every one killed, at most two waived | 29 killed, 3 proved equivalent, 2 waived | `make mutants-ci` |
-| Proofs | all pass | 13 of 13, with single-copy upsets on the protected register | `make formal` |
-| Setup slack, full-size synthesis at the slow corner | not negative | +0.02 ns (layout estimate), -2.69 ns (ideal clocks), missed; release 1.0: +0.04 ns and -1.51 ns | `make synth` |
-| Copies of every protected bit in the netlist | three | three for all 15,044 bits (45,132 flops) | `make synth` |
-| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units | `make pnr` |
+| Single-copy upsets | no effect at any port, each counted in `TMR_CORRECTIONS` | every event word equal to the reference model and every count exact in all upset runs, every protected register flipped in traffic by `gld_top_upset_sweep` | `make test` |
+| RTL line and branch coverage | at least 90% | @@COV@@ | `make coverage` |
+| Mutants | every one killed, at most two waived | @@MUT@@ | `make mutants-ci` |
+| Proofs | all pass | @@PROOFS@@ | `make formal` |
+| Setup slack, full-size synthesis at the slow corner | not negative | +1.70 ns (layout estimate), +0.31 ns (ideal clocks), met; with upset protection before the redesign +0.02 ns and -2.69 ns | `make synth` |
+| Copies of every protected bit in the netlist | three | three for all 15,153 bits (45,459 flops) | `make synth` |
+| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | @@PNR@@ | `make pnr` |
 | Smallest distance between two copies of one bit | reported | 7.56 um (two rows), no copies abutting | `make pnr` |
-| Equivalence of routed and synthesized netlists | proved | proved for all seven routed units; the full-size netlist ended without an answer | `make pnr`, `make equiv` |
-| Gate-level test with single-copy upsets | passes | passed, 8 of 8 upsets repaired | `make gls` |
+| Equivalence of synthesized and routed netlists | proved | @@EQUIV@@ | `make equiv`, `make pnr` |
+| Gate-level test with single-copy upsets | passes | passed, 8 of 8 upsets repaired, on the design before the redesign (not rerun) | `make gls` |
 
 The verification and implementation documents give the details and say what was not run.
 
 ## Known issues
 
-- Full-size synthesis misses the clock by its ideal-clock figure (-2.69 ns, release 1.0
-  -1.51 ns) while its layout estimate meets it (+0.02 ns), so `make synth` fails. The worst
-  paths run into the page allocator's charged-page count and the fragment writers' share credit.
-  Two restructurings of the writer improved the unit alone (-2.14 ns to -0.37 ns) but made the
-  full-size figure worse and would have loosened the quota, so neither was kept. Every unit,
-  the fragment buffer included, meets both corners after layout. The implementation document
-  (section Protected registers) gives the attempts.
-- `make equiv` ended without an answer (exit 2) on the full-size netlist with upset
-  protection: the check's control rule found a copy flop of the formatter's packet state
-  without a partner of its own, and the synthesis stages were too large for the check to read.
-  The routed netlist of every unit was proved equivalent in `make pnr`. The trigger throttle
-  and the top-level wiring are therefore checked only by simulation and the gate-level test.
-- The directed upset test (`gld_top_upset_directed`) flips the fields of done requests and bind
-  answers at random times while the uplink stalls, but does not check that the flipped request
-  was waiting at that moment, so the queued case of the design review's finding T1 is shown
-  only by chance. The random upset tests draw bits over all protected registers and reached
-  234 to 341 of the 545 registers per run. `gld_top_upset_units` flips one copy of every
-  protected register and checks its count, but in an idle block.
+- The flat full-size netlist with upset protection is not proved equivalent. The check's
+  control rule finds no partner for copy flops whose reset value is 1: synthesis stores them
+  inverted in flops with a clear, and at the top level that clear comes from the vote of the
+  reset synchronizer chains, not from a port. `make equiv` therefore proves the design part by
+  part (every unit alone, the hit filter for each chip, the trigger throttle, and the top level
+  with these as boxes), and fails unless every part is proved.
+- The gate-level test (`make gls`) and the layout of the units that changed last were run on
+  earlier commits as the implementation document says. @@PNRNOTE@@
+- The bind-answer case of the directed upset test holds its request in the queue by forcing the
+  filter's output ready and the writer's token valid low for up to 24 cycles, because no
+  stimulus at the ports was found that holds a bind answer there.
 - An upset of a payload register is not corrected. In the record unpacker's work buffer it can
   misframe the records of one fragment without a CRC error (specification, section Upset
   protection). Upsets are proved formally only on the protected register cell itself, and the
-  units' handling of them is checked in simulation.
-- The rejoin fix adds protected registers to the parsers, the matcher and the chip health unit
-  (the resync counts and the stamp each header carries). Synthesis, layout, equivalence, the
-  gate-level test, coverage, the full mutant run and the proofs have not been rerun since, so
-  their figures above are those of the design before the fix. Lint and `make elab` pass, and
-  the seven mutant rows in the changed files were run again (six killed, one proved
-  equivalent).
+  units' handling of them is checked in simulation. The registered read selects of the APB
+  registers are not protected either, because they are reloaded on every edge, so an upset
+  there can spoil one read.
 - The top level has not been laid out as a whole. Each unit is laid out alone from one
   configuration and one constraint file, and the paths between units are covered only by the
   port budgets of that file. No DRC or LVS beyond the router's checks has been run.
 - A header that a chip sent before it saw a resync request but that arrives after it can set a
   wrong tag offset at rejoin. The specification puts the remedy on the chip (keep the tag
   counter for queued fragments). Headers that arrived before the request no longer count.
-- `gld_top_resync_stale_header` still expects the behaviour of release 1.0, in which a header
-  whose last word came one edge before `resync_req` rejoined the chip. The specification
-  (Chip health) excludes that header and the design now drops it, so the test fails on both of
-  its seeds and is listed in `dv/known_failures.txt` until its expectation is changed.
-- The event table and page allocator are proved unbounded at 4 entries and 8 pages only. At
-  full size their proofs are bounded (depths 16 and 12) and reach neither a ring wrap nor a
-  reused page.
-- Two mutants are waived with their reasons in the verification document (section Waivers),
-  and three are proved equivalent by eqy in each run.
+- A rejoining header that meets a quarantine by the chip's own health (lock loss) on the same
+  edge has no test. The forced case is tested and the quarantine wins.
+- The quota at the spare grant has no formal property, and the page allocator proof covers
+  ownership only. The event table and page allocator are proved unbounded at 4 entries and 8
+  pages only. At full size their proofs are bounded (depths 16 and 12) and reach neither a ring
+  wrap nor a reused page.
+- Mutant M034 left the table because its line is gone in the fragment writer's redesign, and
+  no row was drawn in its place. Two mutants are waived with their reasons in the verification
+  document (section Waivers), and the rest that survive are proved equivalent by eqy in each
+  run.
 - Coverage runs start from zeroed registers except in the random-start tests.
-- CI takes 41 to 47 minutes, over the half hour it aims at, and most of it is coverage. Under
-  Verilator, the upset injector's access to the copies of every protected register, bound into
-  each of them, slows the top-level runs about sevenfold even where no upset is injected: two
-  probe builds run side by side took 28 s for `gld_top_random_traffic` seed 1 without the
-  injector's body and 215 s with it, and switching the access off at run time did not help. The top-level coverage
-  build itself takes about ten minutes.
+  `gld_top_babble_rejoin` and `gld_top_random_traffic_sva` stay out of coverage for its run
+  time (`dv/coverage_skip.txt`), and `gld_top_babble_rejoin` can pass the simulator's
+  wall-clock limit of a run on a heavily loaded machine.
+- Error correction on the SRAMs of the fragment buffer is not built yet. An upset in the
+  fragment buffer, the link table, the returned-page FIFO or the descriptors is not covered.
