@@ -111,9 +111,14 @@ $(BUILD):
 
 lint: | $(BUILD)
 
+# Wall-clock limit of one run. The longest run, gld_top_babble_rejoin, took 538 s alone on a
+# loaded machine and passed 900 s beside other heavy work, and every test has a cycle watchdog
+# of its own.
+TEST_TIMEOUT ?= 1800
+
 test: check-tools | $(BUILD)
 	python3 dv/run_tests.py --hook $(SIM_RUN) --list $(TEST_LIST) --known $(KNOWN_FAILURES) \
-	  --out $(BUILD)/test --jobs $(JOBS) $(if $(T),--only $(T))
+	  --out $(BUILD)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) $(if $(T),--only $(T))
 
 # One test under Verilator: make verilate-test T=name [SEED=n]
 verilate-test: | $(BUILD)
