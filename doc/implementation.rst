@@ -219,8 +219,14 @@ Part                                        Result                              
 ``gld_top`` with 17 instances as boxes      equivalent, exit 0                          108 s
 ==========================================  ==========================================  ========
 
+``make equiv`` was run again on commit ``e3b5ed8``, whose RTL is that of ``9ad6fb2`` (the
+buffer, event core, register, parser and uplink changes of the sections below). All twelve
+parts were proved (exit 0) in 20 minutes of wall clock with ``JOBS=8`` beside other heavy
+runs, the event core again the longest at 1,197 s.
+
 The routed netlists of the seven units with upset protection were proved by ``make pnr`` on
-commit ``b5788c5`` (exit 0 each). The trigger throttle and the top level were not laid out and have no routed
+commit ``b5788c5`` (exit 0 each), and those of the five units that changed since on
+``9ad6fb2``. The trigger throttle and the top level were not laid out and have no routed
 netlist.
 
 Gate-level test
@@ -383,6 +389,11 @@ with the eight single-copy upsets of ``GLS_UPSETS``, each stored in its copy and
 the next edge (``upsets planned 8, stored 8, repaired 8``), and the control outputs known on
 all 554 edges after reset.
 
+``make gls`` passed again on the netlist of ``make synth`` at ``9ad6fb2``, with the same eight
+upsets stored and repaired and the control outputs known on all 554 edges after reset. The
+directed upset test's forces on signals inside the units are now compiled only into the upset
+tests' build, because the netlist has no such names.
+
 ``make equiv`` of the flat full-size netlist did not pass, and the design is now proved part
 by part (section Equivalence).
 
@@ -514,6 +525,28 @@ The figures move by a few tenths of a nanosecond from run to run. An earlier run
 ``449b678`` with the same fragment buffer put a writer's link register at -0.39 ns, and the
 run on ``9ad6fb2`` listed no fragment buffer endpoint among its 200 worst, so the margin
 there is small.
+
+``make pnr`` then laid out every unit that changed, on commit ``9ad6fb2``, with the flow and
+settings above. The link front end and the hit filter did not change, and their rows in the
+upset protection table stand. Slack is in ns after routing, and cells and flops are those of
+the unit's synthesis.
+
+=====================  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
+Unit                   Cells    Flops   Die (um)     Setup   Hold    Setup   Hold    Unrouted  DRC  Copies
+                                                     slow    slow    fast    fast                   apart (um)
+=====================  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
+``gld_frag_parser``    16,999   1,925   818 x 818    +6.566  +0.277  +8.568  +0.187  0         0    8.09
+``gld_event_core``     173,882  18,709  2324 x 2324  +2.618  +0.414  +6.091  +0.206  0         0    7.56
+``gld_uplink_sched``   31,206   3,516   998 x 998    +5.286  +0.237  +6.593  +0.200  0         0    9.22
+``gld_regs``           42,630   5,400   1194 x 1194  +4.372  +0.363  +6.216  +0.201  0         0    14.59
+``gld_frag_buffer``    45,222   7,212   2000 x 1700  +3.232  +0.278  +6.634  +0.136  0         0    14.59
+=====================  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
+
+Every unit meets both corners, every copy flop lies in a band row of its index, no copies abut,
+and the routed netlist of every unit was proved equivalent to its RTL (exit 0). The event
+core's synthesis alone missed the clock with ideal clocks (-0.63 ns) and met it after placement
+and repair with +2.62 ns. The fragment buffer's figures equal those of ``3bc4e6c`` above, as
+its RTL did not change.
 
 Not run
 -------

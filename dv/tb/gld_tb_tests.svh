@@ -1243,6 +1243,7 @@ endfunction
 // FIFO. A writer that closes a fragment stalls the channel in the same way.
 // Both are input ports, so a release gives them back their drivers at once.
 task automatic hold_channel(int chip, bit hold);
+`ifdef GLD_TB_UPSET
   case ({chip[1:0], hold})
     3'b001: begin
       force tb.dut.g_chip[0].u_filter.out_ready = 1'b0;
@@ -1277,9 +1278,13 @@ task automatic hold_channel(int chip, bit hold);
       release tb.dut.u_frag_buffer.gen_writer[3].u_writer.token_valid;
     end
   endcase
+`else
+  tb_error("hold_channel needs the upset file list, whose build reaches the units by name");
+`endif
 endtask
 
 function automatic bit channel_stalled(int chip);
+`ifdef GLD_TB_UPSET
   case (chip)
     0: return tb.dut.u_frag_buffer.gen_writer[0].u_writer.token_valid === 1'b1
               && tb.dut.u_frag_buffer.gen_writer[0].u_writer.token_ready === 1'b0;
@@ -1290,6 +1295,9 @@ function automatic bit channel_stalled(int chip);
     default: return tb.dut.u_frag_buffer.gen_writer[3].u_writer.token_valid === 1'b1
               && tb.dut.u_frag_buffer.gen_writer[3].u_writer.token_ready === 1'b0;
   endcase
+`else
+  return 1'b0;
+`endif
 endfunction
 
 // Holds all four channels. A writer that refuses a token on an edge must

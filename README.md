@@ -108,10 +108,10 @@ the mutants. The make targets can also be run one by one:
 | Proofs | all pass | @@PROOFS@@ | `make formal` |
 | Setup slack, full-size synthesis at the slow corner | not negative | +1.70 ns (layout estimate), +0.31 ns (ideal clocks), met; with upset protection before the redesign +0.02 ns and -2.69 ns | `make synth` |
 | Copies of every protected bit in the netlist | three | three for all 15,153 bits (45,459 flops) | `make synth` |
-| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | @@PNR@@ | `make pnr` |
+| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units, the five that changed laid out again on `9ad6fb2` | `make pnr` |
 | Smallest distance between two copies of one bit | reported | 7.56 um (two rows), no copies abutting | `make pnr` |
-| Equivalence of synthesized and routed netlists | proved | @@EQUIV@@ | `make equiv`, `make pnr` |
-| Gate-level test with single-copy upsets | passes | passed, 8 of 8 upsets repaired, on the design before the redesign (not rerun) | `make gls` |
+| Equivalence of synthesized and routed netlists | proved | all twelve parts of the full-size design proved (every unit alone, the hit filter for each chip, the throttle, the top level with these as boxes) on `e3b5ed8`; every routed unit proved; the flat netlist not proved (known issues) | `make equiv`, `make pnr` |
+| Gate-level test with single-copy upsets | passes | passed on the netlist of `9ad6fb2`, 8 of 8 upsets repaired, control outputs known on all 554 edges after reset | `make gls` |
 
 The verification and implementation documents give the details and say what was not run.
 
@@ -123,8 +123,6 @@ The verification and implementation documents give the details and say what was 
   reset synchronizer chains, not from a port. `make equiv` therefore proves the design part by
   part (every unit alone, the hit filter for each chip, the trigger throttle, and the top level
   with these as boxes), and fails unless every part is proved.
-- The gate-level test (`make gls`) and the layout of the units that changed last were run on
-  earlier commits as the implementation document says. @@PNRNOTE@@
 - The bind-answer case of the directed upset test holds its request in the queue by forcing the
   filter's output ready and the writer's token valid low for up to 24 cycles, because no
   stimulus at the ports was found that holds a bind answer there.
