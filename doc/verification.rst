@@ -103,26 +103,32 @@ missed.
    * - ``dv/unit/top/top_upset_unit.f`` (``gld_top_upset_units``)
      - 953 s
 
-.. list-table:: Figures measured by ``make coverage`` in ``bash .ci/run`` on commit ``9cdaa3c``, with release 1.0 (``59a0281``) beside them
+.. list-table:: Figures measured by ``make coverage`` in ``bash .ci/run`` on commit ``e3b5ed8``, beside those of ``9cdaa3c`` (upset protection before this redesign) and release 1.0 (``59a0281``)
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - Figure
-     - Upset protection
+     - ``e3b5ed8``
+     - ``9cdaa3c``
      - Release 1.0
    * - RTL lines
+     - 1,858 of 1,867 (99.5%)
      - 1,761 of 1,766 (99.7%)
      - 1,889 of 1,904 (99.2%)
    * - RTL branch arms
+     - 463 of 472 (98.1%)
      - 451 of 456 (98.9%)
      - 518 of 530 (97.7%)
    * - Required cover points hit
      - 43 of 43
+     - 43 of 43
      - 34 of 34
    * - Runs merged
-     - 175 (the list less the known failure and the two tests above)
+     - 187 (the list less the two tests of ``dv/coverage_skip.txt``)
+     - 175 (the list less the known failure and the same two tests)
      - 158 (all tests and seeds of the list, no known failure)
    * - Wall time on 8 cores
+     - 1,742 s, beside two layouts and an equivalence run on the same machine
      - 1,407 s, with no other job on the machine
      - 1,791 s, with other jobs loading the machine
 

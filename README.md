@@ -89,23 +89,26 @@ the mutants. The make targets can also be run one by one:
 | `make synth` | full-size synthesis at the slow corner |
 | `make pnr`, `make equiv`, `make gls` | unit-by-unit layout, equivalence part by part, and the gate-level test |
 
-@@CI@@ The tools behind each step, their versions and their commands are in
+A full run of `bash .ci/run` on a clean clone of `e3b5ed8` took 53 minutes on 8 cores while
+two layouts, an equivalence run and the gate-level test shared the machine (lint 109 s and elab
+4 s beside the tests, tests 1,150 s, coverage 1,742 s, mutants 249 s with the proofs beside
+them, 301 s). It has not been timed on an idle machine. The tools behind each step, their versions and their commands are in
 `tools/README.rst`.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Tests | all pass | @@TESTS@@ | `make test` |
+| Tests | all pass | 189 runs of 88 tests; in `.ci/run` on `e3b5ed8` 188 passed and `gld_top_babble_rejoin` passed the 900 s wall-clock limit of that time beside other heavy runs, and it passed alone in 563 s (the limit is now 1,800 s); 20 further seeds of every quarantine and resync test pass | `make test` |
 | Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 26 cycles over all tests | `make test` |
 | Uplink payload with backlog | at least 95% of cycles | 100% | `make test` |
 | Silent chip, close after the deadline | at most 16 cycles | 6 cycles | `make test` |
 | Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | 22 to 47 cycles | `make test` |
 | Regions lost by good chips with one chip babbling | none | none over 2,000 triggers, also with upsets injected over 1,000 (`make test`); none over 100,000 in release 1.0 (`make targets`, not rerun) | `make test`, `make targets` |
 | Single-copy upsets | no effect at any port, each counted in `TMR_CORRECTIONS` | every event word equal to the reference model and every count exact in all upset runs, every protected register flipped in traffic by `gld_top_upset_sweep` | `make test` |
-| RTL line and branch coverage | at least 90% | @@COV@@ | `make coverage` |
-| Mutants | every one killed, at most two waived | @@MUT@@ | `make mutants-ci` |
-| Proofs | all pass | @@PROOFS@@ | `make formal` |
+| RTL line and branch coverage | at least 90% | 99.5% of lines, 98.1% of branch arms, 43 of 43 cover points on `e3b5ed8` (release 1.0: 99.2% and 97.7%) | `make coverage` |
+| Mutants | every one killed, at most two waived | 28 killed, 3 proved equivalent, 2 waived on `e3b5ed8` | `make mutants-ci` |
+| Proofs | all pass | 13 of 13 on `e3b5ed8`, with single-copy upsets on the protected register | `make formal` |
 | Setup slack, full-size synthesis at the slow corner | not negative | +1.70 ns (layout estimate), +0.31 ns (ideal clocks), met; with upset protection before the redesign +0.02 ns and -2.69 ns | `make synth` |
 | Copies of every protected bit in the netlist | three | three for all 15,153 bits (45,459 flops) | `make synth` |
 | Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units, the five that changed laid out again on `9ad6fb2` | `make pnr` |
@@ -148,6 +151,10 @@ The verification and implementation documents give the details and say what was 
   no row was drawn in its place. Two mutants are waived with their reasons in the verification
   document (section Waivers), and the rest that survive are proved equivalent by eqy in each
   run.
+- CI has not been shown to finish within the half hour it aims at. Its one full run took 53
+  minutes on a machine shared with two layouts and an equivalence run, and most of it is the
+  tests and coverage. The steps now start their longest work first and share the cores, but no
+  idle run was timed.
 - Coverage runs start from zeroed registers except in the random-start tests.
   `gld_top_babble_rejoin` and `gld_top_random_traffic_sva` stay out of coverage for its run
   time (`dv/coverage_skip.txt`), and `gld_top_babble_rejoin` can pass the simulator's
