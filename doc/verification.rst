@@ -385,7 +385,10 @@ their register assignment, with the same fault as before.
 ``MUTANT_JOBS=3 make mutants-ci`` on commit ``d0f440d`` reports 29 rows killed, three proved
 equivalent and two waived, with no row left that is neither killed nor accepted. The run took
 329 s of wall clock, of which the proofs took 124 s, while other jobs were loading the machine.
-The lines in the table are those of that run.
+The lines in the table are those of that run. In ``bash .ci/run`` on commit ``e3b5ed8``,
+after the fragment writer's redesign took out the line of M034, the step reported 28 rows
+killed, three proved equivalent and two waived in 249 s, and the rows follow their lines as
+they stand there.
 
 .. list-table::
    :header-rows: 1
