@@ -89,17 +89,17 @@ the mutants. The make targets can also be run one by one:
 | `make synth` | full-size synthesis at the slow corner |
 | `make pnr`, `make equiv`, `make gls` | unit-by-unit layout, equivalence part by part, and the gate-level test |
 
-A full run of `bash .ci/run` on a clean clone of `e3b5ed8` took 53 minutes on 8 cores while
-two layouts, an equivalence run and the gate-level test shared the machine (lint 109 s and elab
-4 s beside the tests, tests 1,150 s, coverage 1,742 s, mutants 249 s with the proofs beside
-them, 301 s). It has not been timed on an idle machine. The tools behind each step, their versions and their commands are in
+A full run of `bash .ci/run` on a clean clone of `0473e47` passed in 43 minutes on 8 cores with
+no other job on the machine (tests 722 s with lint 81 s and elab 1 s beside them, coverage
+1,516 s, mutants 277 s with the proofs beside them, 333 s). An earlier run on `e3b5ed8`, with two
+layouts and an equivalence run sharing the machine, took 53 minutes. The tools behind each step, their versions and their commands are in
 `tools/README.rst`.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Tests | all pass | 189 runs of 88 tests; in `.ci/run` on `e3b5ed8` 188 passed and `gld_top_babble_rejoin` passed the 900 s wall-clock limit of that time beside other heavy runs, and it passed alone in 563 s (the limit is now 1,800 s); 20 further seeds of every quarantine and resync test pass | `make test` |
+| Tests | all pass | 189 runs of 88 tests pass in `.ci/run` on `0473e47`; 20 further seeds of every quarantine and resync test pass | `make test` |
 | Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 26 cycles over all tests | `make test` |
 | Uplink payload with backlog | at least 95% of cycles | 100% | `make test` |
 | Silent chip, close after the deadline | at most 16 cycles | 6 cycles | `make test` |
@@ -151,10 +151,10 @@ The verification and implementation documents give the details and say what was 
   no row was drawn in its place. Two mutants are waived with their reasons in the verification
   document (section Waivers), and the rest that survive are proved equivalent by eqy in each
   run.
-- CI has not been shown to finish within the half hour it aims at. Its one full run took 53
-  minutes on a machine shared with two layouts and an equivalence run, and most of it is the
-  tests and coverage. The steps now start their longest work first and share the cores, but no
-  idle run was timed.
+- CI takes 43 minutes on an idle 8-core machine (`.ci/run` on `0473e47`), over the half hour
+  it aims at, against 41 to 47 before the upset binds left the ordinary builds. Most of it is
+  coverage (1,516 s), whose top-level Verilator builds take most of the step, and the tests
+  (722 s), which end with `gld_top_babble_rejoin` (about 560 s alone).
 - Coverage runs start from zeroed registers except in the random-start tests.
   `gld_top_babble_rejoin` and `gld_top_random_traffic_sva` stay out of coverage for its run
   time (`dv/coverage_skip.txt`), and `gld_top_babble_rejoin` can pass the simulator's
