@@ -57,7 +57,7 @@ GLS_UPSETS := \
   'g_chip\[0\]\.u_parser\.u_cmd_fifo\.u_tmr_control\.copies@5' \
   'u_reset_sync\.second_stage@15' \
   'u_event_core\.u_table\.u_tmr_tail\.copies@25' \
-  'u_frag_buffer\.gen_writer\[1\]\.u_writer\.u_write_queue\.u_tmr_control\.copies@40' \
+  'u_frag_buffer\.gen_writer\[1\]\.u_writer\.u_packer\.u_write_queue\.u_tmr_control\.copies@40' \
   'u_frag_buffer\.u_reader\.u_prefetch\.u_tmr_control\.copies@80' \
   'u_uplink_sched\.u_payload_queue\.u_tmr_control\.copies@100' \
   'u_event_core\.u_table\.u_tmr_head\.copies@115' \

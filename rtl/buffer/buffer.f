@@ -1,4 +1,7 @@
 rtl/buffer/gld_buf_pkg.sv
+rtl/buffer/gld_record_packer.sv
+rtl/buffer/gld_page_chain.sv
+rtl/buffer/gld_share_credit.sv
 rtl/buffer/gld_frag_writer.sv
 rtl/buffer/gld_page_alloc.sv
 rtl/buffer/gld_buf_arbiter.sv

@@ -23,6 +23,26 @@ package gld_buf_pkg;
   // Descriptor size limit
   localparam logic [FragBitsW-1:0] MaxFragBits = FragBitsW'(((1 << FragWordsW) - 1) * UpW);
 
+  // Record length from its hit count
+  localparam int unsigned HitCountW = $clog2(HitMapW + 1);
+  localparam int unsigned RecordBaseLen = RegionAddrW + HitMapW;
+  localparam int unsigned TotShift = $clog2(TotW);
+
+  // Most hits that a record may carry to fit in a length of so many units, negative if none
+  // fits. The writer's decisions compare hit counts against these, which are ready from registers
+  // well before the count, so no adder stands between the token and the decision.
+  function automatic logic signed [HitCountW:0] hits_within(input logic [RecordLenW-1:0] length);
+    if (length < RecordLenW'(RecordBaseLen)) begin
+      return '1;
+    end
+    return (HitCountW + 1)'((length - RecordLenW'(RecordBaseLen)) >> TotShift);
+  endfunction
+
+  // Record-length units, saturated
+  function automatic logic [RecordLenW-1:0] length_units(input logic [CreditW-1:0] value);
+    return (value >= CreditW'({RecordLenW{1'b1}})) ? '1 : value[RecordLenW-1:0];
+  endfunction
+
   // Page link entry with owner
   typedef struct packed {
     logic [ChipW-1:0] owner;

@@ -119,17 +119,17 @@ module tb_gld_frag_buffer_checks;
     `WRITER_KNOWN(c, final_link_due) \
     `WRITER_KNOWN(c, close_desc) \
     `WRITER_KNOWN(c, spare_valid) \
-    `WRITER_KNOWN(c, spare_page) \
-    `WRITER_KNOWN(c, credit_balance) \
-    `WRITER_KNOWN(c, assembly) \
+    `WRITER_KNOWN(c, u_chain.spare_page) \
+    `WRITER_KNOWN(c, u_credit.credit_balance) \
+    `WRITER_KNOWN(c, u_packer.assembly) \
     `WRITER_KNOWN(c, pack_valid) \
-    `WRITER_KNOWN(c, pack_record) \
-    `WRITER_KNOWN(c, pack_address) \
-    `WRITER_KNOWN(c, pack_offset) \
-    `WRITER_KNOWN(c, pack_flush) \
-    `WRITER_KNOWN(c, pack_word_done) \
+    `WRITER_KNOWN(c, u_packer.pack_record) \
+    `WRITER_KNOWN(c, u_packer.pack_address) \
+    `WRITER_KNOWN(c, u_packer.pack_offset) \
+    `WRITER_KNOWN(c, u_packer.pack_flush) \
+    `WRITER_KNOWN(c, u_packer.pack_word_done) \
     `WRITER_KNOWN(c, link_pending) \
-    `WRITER_KNOWN(c, link_pending_write) \
+    `WRITER_KNOWN(c, u_chain.link_pending_write) \
     `WRITER_KNOWN(c, region_truncated) \
     `WRITER_KNOWN(c, fragment_truncated)
 
