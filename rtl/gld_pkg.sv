@@ -281,6 +281,26 @@ package gld_pkg;
     logic [FragWordsW-1:0] words;
   } gld_read_cmd_t;
 
+  // Check-bit flip request, registers to buffer
+  typedef struct packed {
+    logic armed;
+    logic codeword;
+    logic double_flip;
+    logic [2:0] check_bit;
+  } gld_ecc_inject_t;
+
+  // Buffer error report, every cycle
+  typedef struct packed {
+    logic [2:0] corrected;
+    logic [2:0] uncorrectable;
+    logic fatal;
+    logic [1:0] fatal_array;
+    logic [8:0] fatal_address;
+    logic rebuild;
+    logic [PageCountW-1:0] pages_lost;
+    logic guarantee_at_risk;
+  } gld_ecc_report_t;
+
   // Counter increments, one struct per chip per cycle
   typedef struct packed {
     logic lock_loss;
@@ -301,6 +321,7 @@ package gld_pkg;
     logic timeout;
     logic quarantine;
     logic readback_overflow;
+    logic fragment_corrupted;
   } gld_chip_counts_t;
 
   typedef struct packed {
@@ -332,10 +353,11 @@ package gld_pkg;
     CntDataOutside          = 5'd14,
     CntTimeouts             = 5'd15,
     CntQuarantines          = 5'd16,
-    CntReadbackOverflows    = 5'd17
+    CntReadbackOverflows    = 5'd17,
+    CntFragmentsCorrupted   = 5'd18
   } gld_chip_counter_e;
 
-  localparam int unsigned ChipCounters = int'(CntReadbackOverflows) + 1;
+  localparam int unsigned ChipCounters = int'(CntFragmentsCorrupted) + 1;
   localparam int unsigned GlobalCounters = $bits(gld_global_counts_t);
 
   // Counter sources, one gld_chip_counts_t per unit
