@@ -118,7 +118,7 @@ that, all ports work normally, and an APB access, an L1 accept and a link word o
 all taken.
 
 After reset the registers hold their reset values, the counters are zero, all 512 buffer pages
-are free, the event table is empty, no chip is locked, all chips are in the normal health state
+are free and none is lost, the event table is empty, no chip is locked, all chips are in the normal health state
 with a tag offset of zero, and both configuration epochs hold the reset values.
 
 Each chip's receive path can also be held in reset alone by ``CTRL.CHIP_RESET[c]``. While the
@@ -305,7 +305,8 @@ above its guarantee) number fewer than alpha times the free pool pages, with
 alpha = 2^(``QUOTA.POOL_ALPHA`` - 3) from 1/8 to 8 (1 after reset). The decision may still count
 a page of another chip that was freed up to three cycles earlier, which can refuse a page but
 never grant one beyond the rule. As long as ``QUOTA`` is not changed, the pool pages in use
-therefore never exceed the pool, and a chip below its guarantee always finds a free page.
+therefore never exceed the pool, and a chip below its guarantee always finds a free page as long
+as the lost pages fit in the pool (see Error correction).
 
 A record that needs a new page is kept only if the spare is there. If it is not, the record
 waits while the chip is not refused and a page is free, and it is cut otherwise. For example,
@@ -503,9 +504,23 @@ length, which lets the stream be parsed with no other framing. Packets are not i
    * - 15:0
      - packet length in words, this word and the trailer included
 
-Each packet ends with a two-word trailer. The first trailer word repeats the packet length. The
-second is zlib's CRC-32 over all earlier words of the packet, from word 0 to the first trailer
-word, each word taken as four bytes with bits 7:0 first.
+Each packet ends with a two-word trailer. The second trailer word is zlib's CRC-32 over all
+earlier words of the packet, from word 0 to the first trailer word, each word taken as four
+bytes with bits 7:0 first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits of the first trailer word
+     - Field
+   * - 31:20
+     - reserved, zero
+   * - 19:16
+     - in an event packet, bit ``16 + c`` is set when chip ``c``'s fragment is corrupted (see
+       Error correction). Zero in monitoring packets.
+   * - 15:0
+     - packet length in words, as in word 0
 
 Event packet
 ~~~~~~~~~~~~
@@ -632,7 +647,9 @@ Trigger throttle
 
 ``busy`` rises on the edge after the used pages reach ``BUSY_PAGES.HIGH`` or the open entries
 reach ``BUSY_ENTRIES.HIGH``, and falls on the edge after both are at or below their LOW marks.
-It is high during reset and counted in ``BUSY_CYCLES`` in each cycle it is high after reset.
+``CTRL.RECLAIM`` acts like a reached high mark, so ``busy`` rises on the edge after the bit is
+set and stays high while it is set. ``busy`` is high during reset and counted in
+``BUSY_CYCLES`` in each cycle it is high after reset.
 
 
 Upset protection
@@ -666,6 +683,9 @@ registers and the statistics counters. The protected state is:
   register
 * the configuration shadow, both epoch banks and the live copy, the ``CTRL`` fields and pulses,
   the commit state, and the chip, index and valid fields of the CAM staging queue
+* ``ECC_INJECT``, ``STATUS.ECC_FATAL`` and ``ECC_ERROR_INFO``, the lost and stored-fragment
+  counts of the buffer, and the corrupted-fragment marks that travel with uplink words and
+  descriptors to the trailer
 * the reset synchronizer, as three chains each reset by ``rst_n`` and voted once before the
   reset tree
 
@@ -681,7 +701,7 @@ What is not protected
 * The CAM contents, also while they wait in the staging queue. Software can read them back and
   rewrite them.
 * The SRAMs, which hold the fragment buffer, the page link table, the returned-page FIFO and
-  the descriptors.
+  the descriptors. They carry an error correcting code instead (see Error correction).
 
 Reporting
 ~~~~~~~~~
@@ -700,6 +720,198 @@ several registers in one cycle count once. ``STATUS.TMR_UPSET`` is set with ever
 stays set until ``CTRL.COUNTER_CLEAR``, which clears it together with the counter. An upset
 that lands while the block is in reset, or within three cycles before the reset asserts, may go
 uncounted, because the reset clears the flag pipeline.
+
+
+Error correction
+----------------
+
+Every SRAM of the block stores its words with a single-error-correcting, double-error-detecting
+(SECDED) Hamming code. A word is always written whole, together with its check bits, and is
+decoded when it is read. One flipped bit in a codeword is corrected, and two flipped bits in one
+codeword are detected. The rule of the upset protection holds here too: a detected double error
+may cost payload, but never event order, packet framing or page ownership.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 20 40
+
+   * - Array
+     - Data bits
+     - Code
+     - Codewords per word
+   * - fragment buffer
+     - 128
+     - (72,64)
+     - two, one over the even and one over the odd data bits
+   * - fragment descriptors
+     - 36
+     - (43,36)
+     - one
+   * - page link table
+     - 11
+     - (16,11)
+     - one
+   * - returned-page FIFO
+     - 9
+     - (14,9)
+     - one
+
+Because the two codewords of a buffer word are interleaved bit by bit, two neighbouring flipped
+columns fall in different codewords and are both corrected. Codeword 0 holds the even data bits
+of the word and codeword 1 the odd ones. The decoder also corrects an upset in the flops that
+take the buffer's read data.
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+A corrected error changes nothing at the ports except ``ECC_CORRECTED``, which counts corrected
+codewords. A buffer word with one flipped bit in each of its two codewords therefore counts 2.
+Every uplink word stays exactly as it would have been without the upset.
+
+A double error is acted on as follows. Each codeword with a double error that is acted on counts
+once in ``ECC_UNCORRECTABLE``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Where
+     - What the block does with a double error
+   * - buffer word
+     - The four uplink words taken from it go out as read. The chip's trailer bit is set.
+   * - descriptor
+     - The chip's fragment goes out with no payload word and its trailer bit is set. The
+       fragment's pages cannot be found and are stranded (see Lost pages).
+   * - link table entry
+     - The reader frees the page it is on and stops following the chain. The rest of the
+       fragment goes out as zero words, so the fragment has the length its header gives, and
+       the chip's trailer bit is set. The pages left in the chain are lost.
+   * - returned-page FIFO entry
+     - The entry is dropped, so that no page that may still be in use is granted. That page is
+       lost.
+
+A double error in the descriptors, the link table or the returned-page FIFO is a fatal error. It
+sets ``STATUS.ECC_FATAL``, and the first one after a clear is recorded in ``ECC_ERROR_INFO``
+with its array and address. The address is ``4 x entry + chip`` for a descriptor, the page for a
+link table entry, and the FIFO slot for a returned-page FIFO entry. When two arrays report a
+fatal error in one cycle, the descriptor is recorded before the link table, and the link table
+before the FIFO. A fatal error does not stop the block.
+
+Decodes that count
+~~~~~~~~~~~~~~~~~~
+
+A decode is counted and acted on only when the word was written for the read that fetched it.
+Slots that were never written, or that hold a stale fragment, may hold any bits after power-up,
+and their decodes are ignored. This gives three rules:
+
+* The scheduler decodes the descriptors of the chips that the released entry holds done, and
+  never those of missing, timed-out, skipped or quarantined chips.
+* The reader acts on the link entry of a page only where the chain goes on past that page. The
+  entry of a fragment's last page is not decoded.
+* Only buffer words that hold words of the fragment are decoded. Each buffer word of a
+  fragment is read once, so each upset is counted once.
+
+A run with no upset therefore leaves ``ECC_CORRECTED``, ``ECC_UNCORRECTABLE``,
+``FRAGMENTS_CORRUPTED``, ``PAGES_LOST``, ``STATUS.ECC_FATAL`` and
+``STATUS.GUARANTEE_AT_RISK`` at zero, whatever the SRAMs held after power-up.
+
+Corrupted fragments
+~~~~~~~~~~~~~~~~~~~
+
+A fragment is corrupted when a double error was acted on in one of its buffer words, in its
+descriptor or in its chain. Its chip's bit in the first trailer word of the event packet is set
+(bit ``16 + c`` for chip ``c``, see Uplink), and it counts once in the chip's
+``FRAGMENTS_CORRUPTED``, however many errors it had. The receiver sees the error only in that
+bit, because the packet CRC covers the words as sent.
+
+A fragment with an intact descriptor keeps its header as usual, record count included, and
+only its payload words are suspect. A fragment whose descriptor had a double error goes out as
+a header with no payload, with ``present`` set and ``missing``, ``truncated``, ``crc_error`` and
+``quarantined`` clear, and a record count and length of zero. Word 2 of the event packet carries
+the same flags.
+
+The records of a corrupted fragment are packed across buffer words and cannot be counted on the
+uplink. The region identity of the section Registers therefore holds per chip over the
+fragments not counted in ``FRAGMENTS_CORRUPTED``. The regions that a corrupted fragment
+received, and those it lost to masking or truncation, are left out of both sides.
+
+Lost pages
+~~~~~~~~~~
+
+Every page is free, charged to a chip, or lost, and the three always sum to 512. ``PAGES_LOST``
+shows the lost count. It is kept by the buffer and is cleared only by reset and by a rebuild,
+never by ``CTRL.COUNTER_CLEAR``. Lost pages are not free, so they count as used pages in
+``OCCUPANCY``, in the status packet and for the throttle.
+
+Pages become lost in three ways:
+
+* A dropped returned-page FIFO entry loses its page at once.
+* A link table entry with a double error loses the pages that follow it in the chain at once,
+  and their charge leaves the chip.
+* A descriptor with a double error strands its chain. The buffer keeps a count of each chip's
+  stored fragments, which falls when the last page of a chain reaches the free store, or when
+  its descriptor is read with a double error. When that count is zero, the chip's writer has no
+  fragment with pages open and none of the chip's pages is on its way back to the free store,
+  every page still charged to the chip beyond its writer's spare page is stranded. That charge
+  moves to lost, so a lost descriptor costs the chip's guarantee only until its stored
+  fragments have been read.
+
+The buffer rebuilds its free store when pages are lost and it is idle, that is when no chip has
+a stored fragment, no writer has a fragment with pages open, the reader has finished, and no
+page is on its way back to the free store. The rebuild puts every page that no writer holds
+into the free store and sets the lost count to zero. Only the writers' spare pages then stay
+charged.
+
+Lost pages shrink the shared pool and leave each chip's guarantee whole as long as they fit in
+the pool, that is as long as ``PAGES_LOST <= 512 - 4 x GUARANTEE``. While more pages are lost,
+``STATUS.GUARANTEE_AT_RISK`` is set, and a chip below its guarantee may be refused a page. The
+bit follows the lost count and the active ``GUARANTEE`` and is not sticky.
+
+Software can force a rebuild with ``CTRL.RECLAIM``. While the bit is set, ``busy`` is held high
+as if a high mark were reached, and the buffer rebuilds its free store the next time it is idle,
+even with no page lost. The rebuild clears the bit on the edge after it happens, and from then
+on ``busy`` follows the marks again (see Trigger throttle). Events still wait for their chips and
+time out as usual, so the buffer becomes idle once the timing system holds its accepts.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+``ECC_INJECT`` lets software check the error path in the chip. A write with ``ARMED`` set arms a
+one-shot flip of check bits in the next buffer word stored. ``CODEWORD`` picks the codeword (0
+even data bits, 1 odd data bits), ``CHECK_BIT`` the check bit (0 to 7), and ``DOUBLE`` a second
+flip of check bit ``CHECK_BIT + 1`` modulo 8 of the same codeword. The flip is applied to the
+first buffer word that a writer stores on or after the edge after the write, and ``ARMED``
+clears when it is applied. The word itself is unchanged, and only its stored check bits differ.
+When that word is read, a single flip is corrected and counted in ``ECC_CORRECTED``, and a double
+flip is a double error in a buffer word.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+* ``CTRL.COUNTER_CLEAR`` clears ``ECC_CORRECTED``, ``ECC_UNCORRECTABLE`` and
+  ``FRAGMENTS_CORRUPTED`` like every counter, and an increment in the same cycle as the clear is
+  lost. It also clears ``STATUS.ECC_FATAL`` and ``ECC_ERROR_INFO``, but a fatal error reported
+  in the cycle of the clear sets the bit and is recorded, because a fatal error must not be
+  missed.
+* A write to ``ECC_INJECT`` while it is armed replaces the request with the written fields, and a
+  write with ``ARMED`` clear cancels it. When the flip is applied on the edge that completes a
+  write, the flip uses the old fields and the written value stays, so a write with ``ARMED`` set
+  arms a new flip.
+* A write that sets ``CTRL.RECLAIM`` on the edge on which a rebuild clears it wins, and the bit
+  stays set until the next rebuild. Software can also clear the bit itself, which ends the hold
+  of ``busy`` without a rebuild.
+
+What is not covered
+~~~~~~~~~~~~~~~~~~~
+
+* Three or more flipped bits in one codeword, which can be taken for a single error and
+  miscorrected, or pass as no error.
+* Flop arrays, which are protected registers where the upset protection says so and payload
+  otherwise: the writers' record queues, the scheduler's payload queue and the monitoring
+  queues hold their data in flops.
+* Upsets in payload flops other than the buffer's read registers.
+* Faults of an SRAM macro's address decoder or control logic, which write or read the wrong word
+  with a valid code.
 
 
 Registers
@@ -748,7 +960,8 @@ Counters
 
 Counters are 32-bit, read-only and wrap. Writing 1 to ``CTRL.COUNTER_CLEAR`` clears all of
 them. An increment in the same cycle as the clear is lost. A read returns the value before
-any increment of the same edge.
+any increment of the same edge. ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` can grow by more
+than one in a cycle.
 
 Register map
 ~~~~~~~~~~~~
@@ -767,20 +980,20 @@ Access types: RW read and write, RO read only, W1 write 1 to act (reads zero).
    * - 0x000
      - ``ID``
      - RO
-     - ``0x474C4401``
-     - block identifier and version 1
+     - ``0x474C4402``
+     - block identifier and version 2
    * - 0x004
      - ``CTRL``
      - RW, W1
      - ``0x00000000``
-     - 0 ``COMMIT`` (W1), 1 ``COUNTER_CLEAR`` (W1), 11:8 ``CHIP_RESET``, 19:16
-       ``FORCE_QUARANTINE``, 23:20 ``RELEASE`` (W1)
+     - 0 ``COMMIT`` (W1), 1 ``COUNTER_CLEAR`` (W1), 4 ``RECLAIM`` (cleared by the rebuild),
+       11:8 ``CHIP_RESET``, 19:16 ``FORCE_QUARANTINE``, 23:20 ``RELEASE`` (W1)
    * - 0x008
      - ``STATUS``
      - RO
      - ``0x00000000``
-     - 0 ``COMMIT_PENDING``, 1 ``BUSY``, 2 ``EPOCH``, 3 ``TMR_UPSET`` (sticky), 11:8 ``LOCKED``,
-       23:16 health states (2 bits a chip)
+     - 0 ``COMMIT_PENDING``, 1 ``BUSY``, 2 ``EPOCH``, 3 ``TMR_UPSET`` (sticky), 4 ``ECC_FATAL``
+       (sticky), 5 ``GUARANTEE_AT_RISK``, 11:8 ``LOCKED``, 23:16 health states (2 bits a chip)
    * - 0x00C
      - ``OCCUPANCY``
      - RO
@@ -832,6 +1045,23 @@ Access types: RW read and write, RO read only, W1 write 1 to act (reads zero).
      - RW
      - ``0x00001000``
      - 15:0 cycles
+   * - 0x040
+     - ``ECC_INJECT``
+     - RW
+     - ``0x00000000``
+     - 2:0 ``CHECK_BIT``, 8 ``CODEWORD``, 9 ``DOUBLE``, 16 ``ARMED`` (cleared when the flip is
+       applied)
+   * - 0x044
+     - ``ECC_ERROR_INFO``
+     - RO
+     - ``0x00000000``
+     - first fatal error since the last clear: 8:0 address, 17:16 array (0 descriptors, 1 page
+       link table, 2 returned-page FIFO), valid while ``STATUS.ECC_FATAL`` is set
+   * - 0x048
+     - ``PAGES_LOST``
+     - RO
+     - ``0x00000000``
+     - 9:0 lost pages
    * - 0x080
      - ``TRIGGERS_ACCEPTED``
      - RO
@@ -867,6 +1097,16 @@ Access types: RW read and write, RO read only, W1 write 1 to act (reads zero).
      - RO
      - 0
      - counter, cycles in which any protected register had differing copies
+   * - 0x09C
+     - ``ECC_CORRECTED``
+     - RO
+     - 0
+     - counter, codewords corrected
+   * - 0x0A0
+     - ``ECC_UNCORRECTABLE``
+     - RO
+     - 0
+     - counter, codewords with a double error acted on
    * - 0x100 + 0x80 c
      - chip counters
      - RO
@@ -941,9 +1181,13 @@ Chip ``c``'s counters sit at ``0x100 + 0x80 c + 4 n``:
    * - 17
      - ``READBACK_OVERFLOWS``
      - readbacks dropped on a full queue
+   * - 18
+     - ``FRAGMENTS_CORRUPTED``
+     - fragments with a double error in their data, descriptor or chain
 
 Region accounting holds per chip once the block is idle: ``REGIONS_RECEIVED`` plus the amounts
 taken from trailers after a lock loss equals the records kept on the uplink plus
 ``REGIONS_MASKED``, ``REGIONS_TRUNCATED`` and ``REGIONS_DROPPED``. The trailer amounts are
-regions the chip sent that were not received (see Framing errors). Software sees the register
+regions the chip sent that were not received (see Framing errors). Fragments counted in
+``FRAGMENTS_CORRUPTED`` are left out (see Error correction). Software sees the register
 map in the C header ``gld_regs.h``.

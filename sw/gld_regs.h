@@ -18,6 +18,9 @@
 #define GLD_STATUS_PERIOD_OFFSET   0x028u
 #define GLD_HEALTH_OFFSET          0x02Cu
 #define GLD_LOCK_LOSS_LIMIT_OFFSET 0x030u
+#define GLD_ECC_INJECT_OFFSET      0x040u
+#define GLD_ECC_ERROR_INFO_OFFSET  0x044u
+#define GLD_PAGES_LOST_OFFSET      0x048u
 
 /* Global counters */
 #define GLD_TRIGGERS_ACCEPTED_OFFSET 0x080u
@@ -27,6 +30,8 @@
 #define GLD_BUSY_CYCLES_OFFSET       0x090u
 #define GLD_MONITOR_PACKETS_OFFSET   0x094u
 #define GLD_TMR_CORRECTIONS_OFFSET   0x098u
+#define GLD_ECC_CORRECTED_OFFSET     0x09Cu
+#define GLD_ECC_UNCORRECTABLE_OFFSET 0x0A0u
 
 /* Chip counters: GLD_CHIP_COUNTER_OFFSET(chip, GLD_CNT_...) */
 #define GLD_NUM_CHIPS               4u
@@ -53,7 +58,8 @@
 #define GLD_CNT_TIMEOUTS              15u
 #define GLD_CNT_QUARANTINES           16u
 #define GLD_CNT_READBACK_OVERFLOWS    17u
-#define GLD_CHIP_COUNTER_COUNT        18u
+#define GLD_CNT_FRAGMENTS_CORRUPTED   18u
+#define GLD_CHIP_COUNTER_COUNT        19u
 
 /* Hot-pixel CAM: GLD_CAM_OFFSET(chip, entry) */
 #define GLD_CAM_ENTRIES          64u
@@ -72,13 +78,16 @@
 #define GLD_CAM_STAGED_WRITES    8u
 
 /* ID */
-#define GLD_ID_RESET 0x474C4401u
+#define GLD_ID_RESET 0x474C4402u
 
-/* CTRL: COMMIT, COUNTER_CLEAR and RELEASE act on a written 1 and read as zero */
+/* CTRL: COMMIT, COUNTER_CLEAR and RELEASE act on a written 1 and read as zero. RECLAIM holds
+   busy until the next rebuild of the free store, which clears it. */
 #define GLD_CTRL_COMMIT_SHIFT           0u
 #define GLD_CTRL_COMMIT_MASK            0x00000001u
 #define GLD_CTRL_COUNTER_CLEAR_SHIFT    1u
 #define GLD_CTRL_COUNTER_CLEAR_MASK     0x00000002u
+#define GLD_CTRL_RECLAIM_SHIFT          4u
+#define GLD_CTRL_RECLAIM_MASK           0x00000010u
 #define GLD_CTRL_CHIP_RESET_SHIFT       8u
 #define GLD_CTRL_CHIP_RESET_MASK        0x00000F00u
 #define GLD_CTRL_FORCE_QUARANTINE_SHIFT 16u
@@ -97,6 +106,11 @@
 /* TMR_UPSET is sticky until CTRL.COUNTER_CLEAR */
 #define GLD_STATUS_TMR_UPSET_SHIFT      3u
 #define GLD_STATUS_TMR_UPSET_MASK       0x00000008u
+/* ECC_FATAL is sticky until CTRL.COUNTER_CLEAR; GUARANTEE_AT_RISK follows PAGES_LOST */
+#define GLD_STATUS_ECC_FATAL_SHIFT         4u
+#define GLD_STATUS_ECC_FATAL_MASK          0x00000010u
+#define GLD_STATUS_GUARANTEE_AT_RISK_SHIFT 5u
+#define GLD_STATUS_GUARANTEE_AT_RISK_MASK  0x00000020u
 #define GLD_STATUS_LOCKED_SHIFT         8u
 #define GLD_STATUS_LOCKED_MASK          0x00000F00u
 #define GLD_STATUS_HEALTH_SHIFT         16u
@@ -176,6 +190,40 @@
 #define GLD_LOCK_LOSS_LIMIT_CYCLES_SHIFT 0u
 #define GLD_LOCK_LOSS_LIMIT_CYCLES_MASK  0x0000FFFFu
 #define GLD_LOCK_LOSS_LIMIT_RESET        0x00001000u
+
+/* ECC_INJECT: ARMED clears when the flip is applied to the next buffer word stored */
+#define GLD_ECC_INJECT_CHECK_BIT_SHIFT 0u
+#define GLD_ECC_INJECT_CHECK_BIT_MASK  0x00000007u
+#define GLD_ECC_INJECT_CODEWORD_SHIFT  8u
+#define GLD_ECC_INJECT_CODEWORD_MASK   0x00000100u
+#define GLD_ECC_INJECT_DOUBLE_SHIFT    9u
+#define GLD_ECC_INJECT_DOUBLE_MASK     0x00000200u
+#define GLD_ECC_INJECT_ARMED_SHIFT     16u
+#define GLD_ECC_INJECT_ARMED_MASK      0x00010000u
+#define GLD_ECC_INJECT_RESET           0x00000000u
+
+/* ECC_ERROR_INFO: the first fatal error since the last clear, valid with STATUS.ECC_FATAL */
+#define GLD_ECC_ERROR_INFO_ADDRESS_SHIFT 0u
+#define GLD_ECC_ERROR_INFO_ADDRESS_MASK  0x000001FFu
+#define GLD_ECC_ERROR_INFO_ARRAY_SHIFT   16u
+#define GLD_ECC_ERROR_INFO_ARRAY_MASK    0x00030000u
+#define GLD_ECC_ERROR_INFO_RESET         0x00000000u
+
+/* Arrays in ECC_ERROR_INFO */
+#define GLD_ECC_ARRAY_DESCRIPTORS  0u
+#define GLD_ECC_ARRAY_LINK_TABLE   1u
+#define GLD_ECC_ARRAY_RETURN_FIFO  2u
+
+/* PAGES_LOST: cleared by reset and by a rebuild of the free store, not by COUNTER_CLEAR */
+#define GLD_PAGES_LOST_PAGES_SHIFT 0u
+#define GLD_PAGES_LOST_PAGES_MASK  0x000003FFu
+#define GLD_PAGES_LOST_RESET       0x00000000u
+
+/* Event packet trailer, first word: bit 16 + chip marks a corrupted fragment */
+#define GLD_TRAILER_LENGTH_SHIFT    0u
+#define GLD_TRAILER_LENGTH_MASK     0x0000FFFFu
+#define GLD_TRAILER_CORRUPTED_SHIFT 16u
+#define GLD_TRAILER_CORRUPTED_MASK  0x000F0000u
 
 /* Counters reset to zero, are read only and wrap at 32 bits */
 #define GLD_COUNTER_RESET 0x00000000u
