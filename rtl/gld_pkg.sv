@@ -279,6 +279,7 @@ package gld_pkg;
   typedef struct packed {
     logic [PageW-1:0] head_page;
     logic [FragWordsW-1:0] words;
+    logic [ChipW-1:0] chip;
   } gld_read_cmd_t;
 
   // Check-bit flip request, registers to buffer
@@ -370,6 +371,14 @@ package gld_pkg;
   localparam int unsigned CounterSources = 6;
 
   // Helpers
+  // Check bits of a SECDED code over data_w bits: Hamming bits plus one overall parity bit
+  function automatic int unsigned secded_check_w(input int unsigned data_w);
+    int unsigned hamming_w;
+    hamming_w = 1;
+    while ((1 << hamming_w) < data_w + hamming_w + 1) hamming_w++;
+    return hamming_w + 1;
+  endfunction
+
   function automatic logic [RecordLenW-1:0] record_length(input logic [HitMapW-1:0] hit_map);
     record_length = RecordLenW'(RegionAddrW + HitMapW) + RecordLenW'(TotW * $countones(hit_map));
   endfunction

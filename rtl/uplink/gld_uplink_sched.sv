@@ -330,6 +330,7 @@ module gld_uplink_sched
     command_in = '0;
     command_in.head_page = desc_rsp.head_page;
     command_in.words = desc_rsp.words;
+    command_in.chip = answer_chip;
   end
 
   gld_fifo #(
