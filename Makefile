@@ -20,7 +20,8 @@ SEED ?=
 # SG13G2 views for synthesis and layout, slow corner first
 PDK_ROOT ?= $(error PDK_ROOT must name the folder that holds ihp-sg13g2)
 SG13G2 = $(PDK_ROOT)/ihp-sg13g2/libs.ref
-SRAM_MACROS := RM_IHPSG13_1P_2048x64_c2_bm_bist RM_IHPSG13_2P_512x16_c2_bm_bist \
+SRAM_MACROS := RM_IHPSG13_1P_2048x64_c2_bm_bist RM_IHPSG13_1P_1024x32_c2_bm_bist \
+  RM_IHPSG13_2P_512x16_c2_bm_bist \
   RM_IHPSG13_2P_256x32_c2_bm_bist RM_IHPSG13_2P_256x16_c2_bm_bist
 SLOW_LIBS = $(SG13G2)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
   $(foreach m,$(SRAM_MACROS),$(SG13G2)/sg13g2_sram/lib/$(m)_slow_1p08V_125C.lib)
@@ -35,7 +36,7 @@ SYNTH_NETLIST = $(BUILD)/syn/$(TOP)/$(TOP).v
 CELL_MODELS = $(SG13G2)/sg13g2_stdcell/verilog/sg13g2_udp.v \
   $(SG13G2)/sg13g2_stdcell/verilog/sg13g2_stdcell.v
 
-# Layout runs unit by unit, the fragment buffer with its six SRAM macros
+# Layout runs unit by unit, the fragment buffer with its seven SRAM macros
 PNR_UNITS := gld_link_frontend gld_frag_parser gld_hit_filter gld_event_core gld_uplink_sched \
   gld_regs gld_frag_buffer
 PNR_CONFIG := syn/config.mk

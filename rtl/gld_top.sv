@@ -278,6 +278,15 @@ module gld_top
   );
 
   // Shared fragment buffer
+  // Error correction outputs, not yet taken by the registers and the formatter
+  logic read_corrupt;
+  logic desc_rsp_corrupt;
+  logic ecc_inject_taken;
+  gld_ecc_report_t ecc_report;
+  logic unused_ecc;
+
+  assign unused_ecc = ^{read_corrupt, desc_rsp_corrupt, ecc_inject_taken, ecc_report};
+
   gld_frag_buffer u_frag_buffer (
       .clk            (clk),
       .rst_n          (core_rst_n),
@@ -301,10 +310,17 @@ module gld_top
       .read_valid     (read_valid),
       .read_ready     (read_ready),
       .read_data      (read_data),
+      .read_corrupt   (read_corrupt),
+      .desc_rsp_corrupt(desc_rsp_corrupt),
       .used_pages     (used_pages),
       .counts         (chip_counts[4]),
+      .ecc_inject     ('0),
+      .ecc_inject_taken(ecc_inject_taken),
+      .reclaim        (1'b0),
+      .ecc_report     (ecc_report),
       .tmr_mismatch   (frag_buffer_mismatch)
   );
+
 
   // Uplink scheduler and formatter
   gld_uplink_sched u_uplink_sched (

@@ -19,7 +19,8 @@ export SETUP_SLACK_MARGIN = 0.05
 
 # SRAM macros, only for the units that hold them
 SRAM_VIEWS := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-UNIT_MACROS_gld_frag_buffer := RM_IHPSG13_1P_2048x64_c2_bm_bist RM_IHPSG13_2P_512x16_c2_bm_bist \
+UNIT_MACROS_gld_frag_buffer := RM_IHPSG13_1P_2048x64_c2_bm_bist RM_IHPSG13_1P_1024x32_c2_bm_bist \
+  RM_IHPSG13_2P_512x16_c2_bm_bist \
   RM_IHPSG13_2P_256x32_c2_bm_bist RM_IHPSG13_2P_256x16_c2_bm_bist
 UNIT_MACROS := $(UNIT_MACROS_$(LAYOUT_UNIT))
 
@@ -30,7 +31,7 @@ export ADDITIONAL_FAST_LIBS = $(foreach m,$(UNIT_MACROS),$(SRAM_VIEWS)/lib/$(m)_
 export ADDITIONAL_TYP_LIBS = $(foreach m,$(UNIT_MACROS),$(SRAM_VIEWS)/lib/$(m)_typ_1p20V_25C.lib)
 export ADDITIONAL_GDS = $(foreach m,$(UNIT_MACROS),$(SRAM_VIEWS)/gds/$(m).gds)
 export PDN_TCL = $(LAYOUT_HOME)/pdn_macros.tcl
-# Two 2048x64 macros of 784 x 627 um and four smaller ones
+# Two 2048x64 macros of 784 x 627 um and five smaller ones
 export DIE_AREA = 0 0 2000 1700
 export CORE_AREA = 30 30 1970 1670
 export MACRO_PLACE_HALO = 20 20

@@ -23,6 +23,11 @@ package gld_buf_pkg;
   // Descriptor size limit
   localparam logic [FragBitsW-1:0] MaxFragBits = FragBitsW'(((1 << FragWordsW) - 1) * UpW);
 
+  // Error correction: two codewords per buffer word, over its even and its odd bits
+  localparam int unsigned HalfWordW = BufWordW / 2;
+  localparam int unsigned HalfCheckW = secded_check_w(HalfWordW);
+  localparam int unsigned WordCheckW = 2 * HalfCheckW;
+
   // Page link entry with owner
   typedef struct packed {
     logic [ChipW-1:0] owner;
@@ -34,27 +39,47 @@ package gld_buf_pkg;
     gld_link_entry_t  entry;
   } gld_link_write_t;
 
+  localparam int unsigned LinkDataW = $bits(gld_link_entry_t);
+  localparam int unsigned LinkCheckW = secded_check_w(LinkDataW);
+
   typedef struct packed {
     logic [BufAddrW-1:0] address;
     logic [BufWordW-1:0] data;
   } gld_buf_write_t;
 
-  // Page returned to the free store, with the chip it was charged to
+  // Page returned to the free store, with the chip it was charged to. The reader marks the last
+  // page it frees of a chain, and after a broken link also the pages of the chain it gave up.
   typedef struct packed {
-    logic [PageW-1:0] page;
-    logic [ChipW-1:0] owner;
+    logic [PageW-1:0]      page;
+    logic [ChipW-1:0]      owner;
+    logic                  last;
+    logic [PageCountW-1:0] abandoned;
   } gld_page_free_t;
 
-  // Chain page to read
+  // Chain page to read. A fill page stands for words lost behind a broken link and is sent as
+  // zero words without a buffer read.
   typedef struct packed {
-    logic [PageW-1:0] page;
-    logic [ChipW-1:0] owner;
-    logic [PageLaneW-1:0] last_lane;
+    logic [PageW-1:0]      page;
+    logic [ChipW-1:0]      owner;
+    logic [PageLaneW-1:0]  last_lane;
+    logic                  fill;
+    logic                  fragment_start;
+    logic                  chain_end;
+    logic [PageCountW-1:0] abandoned;
   } gld_read_page_t;
+
+  // Buffer word on its way from the SRAM to the prefetch FIFO
+  typedef struct packed {
+    logic             valid;
+    logic [LaneW-1:0] last_lane;
+    logic [ChipW-1:0] owner;
+    logic             fill;
+    logic             fragment_start;
+  } gld_read_tag_t;
 
   typedef struct packed {
     logic [LaneW-1:0] last_lane;
-    logic [BufWordW-1:0] data;
-  } gld_read_word_t;
+    logic             corrupt;
+  } gld_read_lanes_t;
 
 endpackage

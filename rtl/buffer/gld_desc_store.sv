@@ -2,7 +2,9 @@
 //
 // Done requests drain by round robin into a RAM addressed by entry and chip. Each done reaches
 // the table on the edge after its descriptor is written, which keeps the table from marking a
-// chip done before the descriptor can be read. Control state is held in protected registers.
+// chip done before the descriptor can be read. The descriptor is stored with its check bits and
+// decoded on its way to the response register. A double error answers a descriptor of zero words
+// marked corrupt. Control state is held in protected registers.
 module gld_desc_store
   import gld_pkg::*;
 #(
@@ -28,6 +30,13 @@ module gld_desc_store
     input  desc_req_t desc_req,
     output logic      desc_rsp_valid,
     output desc_t     desc_rsp,
+    output logic      desc_rsp_corrupt,
+
+    // Error report, with the response
+    output logic                    desc_corrected,
+    output logic                    chain_stranded,
+    output logic [   ChipW-1:0]     desc_rsp_chip,
+    output logic [EntryW+ChipW-1:0] desc_rsp_address,
 
     // Upset report
     output logic tmr_mismatch
@@ -37,6 +46,9 @@ module gld_desc_store
   localparam int unsigned DescAddrW = EntryW + ChipW;
   localparam int unsigned DescDepth = Entries * NumChips;
   localparam int unsigned ReadLatency = 2;
+  localparam int unsigned DescCheckW = secded_check_w(DescW);
+  localparam int unsigned ChainCopies = 3;
+  localparam int unsigned StoredW = ChainCopies + DescCheckW + DescW;
 
   typedef struct packed {
     logic  valid;
@@ -46,8 +58,16 @@ module gld_desc_store
   typedef struct packed {
     logic request_valid;
     logic bypass;
+    logic [DescAddrW-1:0] address;
     logic response_valid;
   } response_stage_t;
+
+  typedef struct packed {
+    logic corrected;
+    logic corrupt;
+    logic holds_chain;
+    logic [DescAddrW-1:0] address;
+  } response_status_t;
 
   logic [ChipW-1:0] grant_index;
   logic grant_valid;
@@ -55,7 +75,18 @@ module gld_desc_store
   logic [DescAddrW-1:0] read_address;
   logic collision;
   logic read_enable;
-  logic [DescW-1:0] read_data;
+  logic [StoredW-1:0] write_word;
+  logic [StoredW-1:0] read_word;
+  logic [DescCheckW-1:0] write_check;
+  logic write_holds_chain;
+  desc_t decoded_desc;
+  logic decode_single;
+  logic decode_double;
+  logic [ChainCopies-1:0] read_chain;
+  logic read_holds_chain;
+  logic decode_counts;
+  response_status_t status;
+  response_status_t status_next;
   done_stage_t done_stage;
   done_stage_t done_stage_next;
   response_stage_t response;
@@ -69,6 +100,7 @@ module gld_desc_store
   logic response_mismatch;
   logic bypass_mismatch;
   logic desc_rsp_mismatch;
+  logic status_mismatch;
 
   gld_rr_arb #(
       .N(NumChips)
@@ -90,18 +122,45 @@ module gld_desc_store
   assign collision = grant_valid && (write_address == read_address);
   assign read_enable = desc_req_valid && !collision;
 
+  // Stored word: chain flag in three copies, check bits, descriptor. The flag tells whether the
+  // slot holds a chain even when the descriptor itself cannot be decoded.
+  gld_secded_enc #(
+      .DataW(DescW)
+  ) u_encoder (
+      .data (done_request_desc[grant_index]),
+      .check(write_check)
+  );
+
+  assign write_holds_chain = (done_request_desc[grant_index].words != '0);
+  assign write_word = {{ChainCopies{write_holds_chain}}, write_check,
+      DescW'(done_request_desc[grant_index])};
+
   gld_ram_2p #(
-      .WIDTH(DescW),
+      .WIDTH(StoredW),
       .DEPTH(DescDepth)
   ) u_descriptors (
       .clk          (clk),
       .write_enable (grant_valid),
       .write_address(write_address),
-      .write_data   (done_request_desc[grant_index]),
+      .write_data   (write_word),
       .read_enable  (read_enable),
       .read_address (read_address),
-      .read_data    (read_data)
+      .read_data    (read_word)
   );
+
+  gld_secded_dec #(
+      .DataW(DescW)
+  ) u_decoder (
+      .data        (read_word[DescW-1:0]),
+      .check       (read_word[DescW+:DescCheckW]),
+      .data_out    (decoded_desc),
+      .single_error(decode_single),
+      .double_error(decode_double)
+  );
+
+  assign read_chain = read_word[StoredW-1-:ChainCopies];
+  assign read_holds_chain = (read_chain[0] && read_chain[1]) || (read_chain[1] && read_chain[2])
+      || (read_chain[0] && read_chain[2]);
 
   // Done to the table
   always_comb begin
@@ -131,6 +190,7 @@ module gld_desc_store
   always_comb begin
     response_next.request_valid = desc_req_valid;
     response_next.bypass = desc_req_valid && collision;
+    response_next.address = read_address;
     response_next.response_valid = response.request_valid;
   end
 
@@ -160,7 +220,17 @@ module gld_desc_store
       .mismatch(bypass_mismatch)
   );
 
-  assign desc_rsp_next = response.bypass ? bypass_desc : desc_t'(read_data);
+  assign decode_counts = response.request_valid && !response.bypass;
+
+  always_comb begin
+    if (response.bypass) begin
+      desc_rsp_next = bypass_desc;
+    end else if (decode_double) begin
+      desc_rsp_next = '0;
+    end else begin
+      desc_rsp_next = decoded_desc;
+    end
+  end
 
   gld_tmr_reg #(
       .T(desc_t)
@@ -173,8 +243,31 @@ module gld_desc_store
       .mismatch(desc_rsp_mismatch)
   );
 
+  // Decode outcome, with the response
+  assign status_next.corrected = decode_counts && decode_single;
+  assign status_next.corrupt = decode_counts && decode_double;
+  assign status_next.holds_chain = read_holds_chain;
+  assign status_next.address = response.address;
+
+  gld_tmr_reg #(
+      .T(response_status_t)
+  ) u_tmr_status (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (response.request_valid),
+      .next    (status_next),
+      .value   (status),
+      .mismatch(status_mismatch)
+  );
+
+  assign desc_rsp_corrupt = desc_rsp_valid && status.corrupt;
+  assign desc_corrected = desc_rsp_valid && status.corrected;
+  assign chain_stranded = desc_rsp_corrupt && status.holds_chain;
+  assign desc_rsp_chip = status.address[ChipW-1:0];
+  assign desc_rsp_address = status.address;
+
   assign tmr_mismatch = arb_mismatch || done_mismatch || response_mismatch || bypass_mismatch
-      || desc_rsp_mismatch;
+      || desc_rsp_mismatch || status_mismatch;
 
 `ifndef SYNTHESIS
   // Descriptors written so far
@@ -183,6 +276,11 @@ module gld_desc_store
   desc_t expected_desc;
   logic expected_known;
   logic [DescAddrW-1:0] done_address;
+  logic expected_known_read;
+
+  always_ff @(posedge clk) begin
+    expected_known_read <= written_valid[read_address];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,9 +322,17 @@ module gld_desc_store
   // Response is the last descriptor written
   response_data_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      desc_req_valid && expected_known |-> ##ReadLatency desc_rsp_valid && (desc_rsp == $past(
+      desc_req_valid && expected_known |-> ##ReadLatency desc_rsp_valid && (desc_rsp_corrupt
+      || (desc_rsp == $past(
       expected_desc, ReadLatency
-  )));
+  ))));
+
+  corrupt_is_empty_a :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_rsp_corrupt |-> desc_rsp == '0);
+
+  decode_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decode_counts && expected_known_read |-> !$isunknown({decode_single, decode_double}));
 `endif
 
 endmodule

@@ -1,8 +1,10 @@
 // Fragment reader
 //
 // A walker follows each command's page chain through the link table, and a fetcher reads the
-// pages' words and frees each page after its last word. Commands queue behind each other to keep
-// the next fragment's words back to back. Control state is held in protected registers.
+// pages' words and frees each page after its last word. The words pass a register stage and the
+// decoder before they enter the prefetch FIFO. A link entry with a double error ends the walk, and
+// the rest of the fragment goes out as zero words marked corrupt, so its length holds. Control
+// state is held in protected registers.
 module gld_frag_reader
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -19,22 +21,34 @@ module gld_frag_reader
     output logic                read_valid,
     input  logic                read_ready,
     output logic      [UpW-1:0] read_data,
+    output logic                read_corrupt,
 
-    // Link table
-    output logic                        link_read_enable,
-    output logic            [PageW-1:0] link_read_page,
-    input  gld_link_entry_t             link_read_data,
+    // Link table, entry and check bits
+    output logic                                  link_read_enable,
+    output logic [                     PageW-1:0] link_read_page,
+    input  logic [LinkCheckW+LinkDataW-1:0]       link_read_data,
 
     // Buffer SRAM
-    output logic                buf_read_request,
-    output logic [BufAddrW-1:0] buf_read_address,
-    input  logic                buf_read_grant,
-    input  logic [BufWordW-1:0] buf_read_data,
+    output logic                  buf_read_request,
+    output logic [  BufAddrW-1:0] buf_read_address,
+    input  logic                  buf_read_grant,
+    input  logic [  BufWordW-1:0] buf_read_data,
+    input  logic [WordCheckW-1:0] buf_read_check,
 
     // Page release
     output logic           release_valid,
     input  logic           release_ready,
     output gld_page_free_t release_page,
+
+    // Error report
+    output logic [         1:0] word_corrected,
+    output logic [         1:0] word_uncorrectable,
+    output logic                link_corrected,
+    output logic                link_uncorrectable,
+    output logic [   PageW-1:0] link_error_page,
+    output logic [NumChips-1:0] fragment_corrupted,
+
+    output logic idle,
 
     // Upset report
     output logic tmr_mismatch
@@ -44,6 +58,7 @@ module gld_frag_reader
   localparam int unsigned PrefetchDepth = 4;
   localparam int unsigned PrefetchCountW = $clog2(PrefetchDepth + 1);
   localparam int unsigned PageQueueCountW = $clog2(PageQueueDepth + 1);
+  localparam int unsigned PageShift = $clog2(PageLanes);
 
   typedef enum logic [1:0] {
     WalkIdle = 2'd0,
@@ -55,12 +70,10 @@ module gld_frag_reader
     gld_walk_state_e       state;
     logic [PageW-1:0]      page;
     logic [FragWordsW-1:0] lanes_left;
+    logic [ChipW-1:0]      owner;
+    logic                  first;
+    logic                  broken;
   } walk_t;
-
-  typedef struct packed {
-    logic             valid;
-    logic [LaneW-1:0] last_lane;
-  } inflight_t;
 
   typedef struct packed {
     logic           valid;
@@ -75,6 +88,12 @@ module gld_frag_reader
   gld_read_page_t walk_entry;
   logic page_push;
   logic page_in_ready;
+  gld_link_entry_t link_entry;
+  logic link_single;
+  logic link_double;
+  logic link_checked;
+  logic link_broken;
+  logic [ChipW-1:0] unused_link_owner;
 
   // Fetcher
   logic page_valid;
@@ -87,16 +106,36 @@ module gld_frag_reader
   logic [LaneW-1:0] fetch_last_lane;
   logic fetch_room;
   logic release_room;
-  inflight_t inflight;
-  inflight_t inflight_next;
+  logic fill_issue;
+  logic word_issue;
+  gld_read_tag_t inflight;
+  gld_read_tag_t inflight_next;
+  gld_read_tag_t read_tag;
   pending_release_t pending_release;
   pending_release_t pending_release_next;
 
+  // Read flops and decoder
+  logic [BufWordW-1:0] read_word;
+  logic [WordCheckW-1:0] read_check;
+  logic [1:0][HalfWordW-1:0] half_in;
+  logic [1:0][HalfWordW-1:0] half_out;
+  logic [1:0] half_single;
+  logic [1:0] half_double;
+  logic [BufWordW-1:0] decoded_word;
+  logic word_checked;
+  logic word_double;
+  logic word_corrupt;
+  logic marked;
+  logic marked_next;
+  logic fragment_hit;
+
   // Prefetch FIFO and output
-  gld_read_word_t prefetch_in;
+  gld_read_lanes_t prefetch_lanes_in;
+  gld_read_lanes_t prefetch_lanes;
+  logic [BufWordW-1:0] prefetch_word_in;
+  logic [BufWordW-1:0] prefetch_word;
   logic prefetch_in_ready;
   logic prefetch_valid;
-  gld_read_word_t prefetch_head;
   logic prefetch_pop;
   logic [PrefetchCountW-1:0] prefetch_count;
   logic prefetch_data_in_ready;
@@ -110,6 +149,8 @@ module gld_frag_reader
   logic page_queue_mismatch;
   logic fetch_word_mismatch;
   logic inflight_mismatch;
+  logic read_tag_mismatch;
+  logic marked_mismatch;
   logic release_mismatch;
   logic prefetch_mismatch;
   logic prefetch_data_mismatch;
@@ -118,14 +159,40 @@ module gld_frag_reader
   // Chain walker, two cycles a page
   assign read_cmd_ready = (walk.state == WalkIdle);
   assign command_accept = read_cmd_valid && read_cmd_ready;
-  assign link_read_enable = command_accept || (walk.state == WalkRead);
+  assign link_read_enable = command_accept || ((walk.state == WalkRead) && !walk.broken);
   assign link_read_page = command_accept ? read_cmd.head_page : walk.page;
 
+  gld_secded_dec #(
+      .DataW(LinkDataW)
+  ) u_link_decoder (
+      .data        (link_read_data[LinkDataW-1:0]),
+      .check       (link_read_data[LinkCheckW+LinkDataW-1:LinkDataW]),
+      .data_out    (link_entry),
+      .single_error(link_single),
+      .double_error(link_double)
+  );
+
+  // The owner comes with the command, so the entry's copy is only covered by the code
+  assign unused_link_owner = link_entry.owner;
+
+  // Only an entry whose chain goes on is decoded, since a last page's entry is never needed
   assign walk_last_page = (walk.lanes_left <= FragWordsW'(PageLanes));
-  assign walk_entry.page = walk.page;
-  assign walk_entry.owner = link_read_data.owner;
-  assign walk_entry.last_lane = walk_last_page ? PageLaneW'(walk.lanes_left - 1'b1) : '1;
+  assign link_checked = (walk.state == WalkWait) && !walk.broken && !walk_last_page;
+  assign link_broken = link_checked && link_double;
   assign page_push = (walk.state == WalkWait) && page_in_ready;
+
+  always_comb begin
+    walk_entry.page = walk.page;
+    walk_entry.owner = walk.owner;
+    walk_entry.last_lane = walk_last_page ? PageLaneW'(walk.lanes_left - 1'b1) : '1;
+    walk_entry.fill = walk.broken;
+    walk_entry.fragment_start = walk.first;
+    walk_entry.chain_end = !walk.broken && (walk_last_page || link_broken);
+    walk_entry.abandoned = '0;
+    if (link_broken) begin
+      walk_entry.abandoned = PageCountW'((walk.lanes_left - 1'b1) >> PageShift);
+    end
+  end
 
   always_comb begin
     walk_next = walk;
@@ -135,6 +202,9 @@ module gld_frag_reader
           walk_next.state = WalkWait;
           walk_next.page = read_cmd.head_page;
           walk_next.lanes_left = read_cmd.words;
+          walk_next.owner = read_cmd.chip;
+          walk_next.first = 1'b1;
+          walk_next.broken = 1'b0;
         end
       end
       WalkRead: begin
@@ -143,8 +213,10 @@ module gld_frag_reader
       WalkWait: begin
         if (page_push) begin
           walk_next.lanes_left = walk.lanes_left - FragWordsW'(PageLanes);
-          walk_next.page = link_read_data.next;
+          walk_next.page = link_entry.next;
           walk_next.state = walk_last_page ? WalkIdle : WalkRead;
+          walk_next.first = 1'b0;
+          walk_next.broken = walk.broken || link_broken;
         end
       end
       default: begin
@@ -164,6 +236,10 @@ module gld_frag_reader
       .mismatch(walk_mismatch)
   );
 
+  assign link_corrected = page_push && link_checked && link_single;
+  assign link_uncorrectable = page_push && link_broken;
+  assign link_error_page = walk.page;
+
   gld_fifo #(
       .T           (gld_read_page_t),
       .DEPTH       (PageQueueDepth),
@@ -181,14 +257,18 @@ module gld_frag_reader
       .tmr_mismatch(page_queue_mismatch)
   );
 
-  // Fetcher
+  // Fetcher, one word a cycle for fill pages
   assign fetch_last_word = (fetch_word == page_head.last_lane[PageLaneW-1:LaneW]);
   assign fetch_last_lane = fetch_last_word ? page_head.last_lane[LaneW-1:0] : '1;
-  assign fetch_room = (32'(prefetch_count) + 32'(inflight.valid)) < PrefetchDepth;
+  assign fetch_room = (32'(prefetch_count) + 32'(inflight.valid) + 32'(read_tag.valid))
+      < PrefetchDepth;
   assign release_room = !pending_release.valid || release_ready;
-  assign buf_read_request = page_valid && fetch_room && (!fetch_last_word || release_room);
+  assign buf_read_request = page_valid && !page_head.fill && fetch_room
+      && (!fetch_last_word || release_room);
   assign buf_read_address = {page_head.page, fetch_word};
-  assign page_pop = buf_read_grant && fetch_last_word;
+  assign fill_issue = page_valid && page_head.fill && fetch_room;
+  assign word_issue = buf_read_grant || fill_issue;
+  assign page_pop = word_issue && fetch_last_word;
 
   // Word counter
   assign fetch_word_next = fetch_last_word ? '0 : fetch_word + 1'b1;
@@ -198,20 +278,23 @@ module gld_frag_reader
   ) u_tmr_fetch_word (
       .clk     (clk),
       .rst_n   (rst_n),
-      .load    (buf_read_grant),
+      .load    (word_issue),
       .next    (fetch_word_next),
       .value   (fetch_word),
       .mismatch(fetch_word_mismatch)
   );
 
-  // Read in flight
+  // Word in the SRAM, then in the read flops
   always_comb begin
-    inflight_next.valid = buf_read_grant;
-    inflight_next.last_lane = buf_read_grant ? fetch_last_lane : inflight.last_lane;
+    inflight_next.valid = word_issue;
+    inflight_next.last_lane = fetch_last_lane;
+    inflight_next.owner = page_head.owner;
+    inflight_next.fill = page_head.fill;
+    inflight_next.fragment_start = page_head.fragment_start && (fetch_word == '0);
   end
 
   gld_tmr_reg #(
-      .T(inflight_t)
+      .T(gld_read_tag_t)
   ) u_tmr_inflight (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -221,12 +304,36 @@ module gld_frag_reader
       .mismatch(inflight_mismatch)
   );
 
+  gld_tmr_reg #(
+      .T(gld_read_tag_t)
+  ) u_tmr_read_tag (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (inflight),
+      .value   (read_tag),
+      .mismatch(read_tag_mismatch)
+  );
+
+  // The macros' read data goes straight into these payload flops, with no logic in between
+  always_ff @(posedge clk) begin
+    if (inflight.valid && !inflight.fill) begin
+      read_word  <= buf_read_data;
+      read_check <= buf_read_check;
+    end
+  end
+
   // Page release
   always_comb begin
     pending_release_next = pending_release;
-    if (page_pop) begin
+    if (page_pop && !page_head.fill) begin
       pending_release_next.valid = 1'b1;
-      pending_release_next.page  = '{page: page_head.page, owner: page_head.owner};
+      pending_release_next.page = '{
+          page: page_head.page,
+          owner: page_head.owner,
+          last: page_head.chain_end,
+          abandoned: page_head.abandoned
+      };
     end else if (release_ready) begin
       pending_release_next.valid = 1'b0;
     end
@@ -246,25 +353,76 @@ module gld_frag_reader
   assign release_valid = pending_release.valid;
   assign release_page = pending_release.page;
 
-  // Prefetch FIFO
-  assign prefetch_in.last_lane = inflight.last_lane;
-  assign prefetch_in.data = buf_read_data;
+  // Decoder, codeword 0 over the even bits and codeword 1 over the odd bits
+  always_comb begin
+    for (int unsigned i = 0; i < HalfWordW; i++) begin
+      half_in[0][i] = read_word[2*i];
+      half_in[1][i] = read_word[2*i+1];
+      decoded_word[2*i] = half_out[0][i];
+      decoded_word[2*i+1] = half_out[1][i];
+    end
+  end
 
-  // The words are payload and sit in a FIFO of their own, so only the lane counts are
-  // triplicated. Both FIFOs push and pop together.
+  for (genvar half = 0; half < 2; half++) begin : gen_decoder
+    gld_secded_dec #(
+        .DataW(HalfWordW)
+    ) u_decoder (
+        .data        (half_in[half]),
+        .check       (read_check[half*HalfCheckW+:HalfCheckW]),
+        .data_out    (half_out[half]),
+        .single_error(half_single[half]),
+        .double_error(half_double[half])
+    );
+  end
+
+  assign word_checked = read_tag.valid && !read_tag.fill;
+  assign word_double = word_checked && (half_double != '0);
+  assign word_corrupt = word_double || (read_tag.valid && read_tag.fill);
+  assign word_corrected = 2'(word_checked && half_single[0]) + 2'(word_checked && half_single[1]);
+  assign word_uncorrectable = 2'(word_checked && half_double[0])
+      + 2'(word_checked && half_double[1]);
+
+  // One count per corrupted fragment, in word order
+  assign fragment_hit = word_corrupt && (read_tag.fragment_start || !marked);
+  assign marked_next = read_tag.valid ? (word_corrupt || (marked && !read_tag.fragment_start))
+      : marked;
+
+  gld_tmr_reg #(
+      .T(logic)
+  ) u_tmr_marked (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (marked_next),
+      .value   (marked),
+      .mismatch(marked_mismatch)
+  );
+
+  always_comb begin
+    fragment_corrupted = '0;
+    fragment_corrupted[read_tag.owner] = fragment_hit;
+  end
+
+  // Prefetch FIFO
+  assign prefetch_lanes_in.last_lane = read_tag.last_lane;
+  assign prefetch_lanes_in.corrupt = word_corrupt;
+  assign prefetch_word_in = read_tag.fill ? '0 : decoded_word;
+
+  // The words are payload and sit in a FIFO of their own, so only the lane counts and the
+  // corrupt marks are triplicated. Both FIFOs push and pop together.
   gld_fifo #(
-      .T           (logic [LaneW-1:0]),
+      .T           (gld_read_lanes_t),
       .DEPTH       (PrefetchDepth),
       .PROTECT_DATA(1'b1)
   ) u_prefetch (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_valid    (inflight.valid),
+      .in_valid    (read_tag.valid),
       .in_ready    (prefetch_in_ready),
-      .in_data     (prefetch_in.last_lane),
+      .in_data     (prefetch_lanes_in),
       .out_valid   (prefetch_valid),
       .out_ready   (prefetch_pop),
-      .out_data    (prefetch_head.last_lane),
+      .out_data    (prefetch_lanes),
       .count       (prefetch_count),
       .tmr_mismatch(prefetch_mismatch)
   );
@@ -275,20 +433,21 @@ module gld_frag_reader
   ) u_prefetch_data (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_valid    (inflight.valid),
+      .in_valid    (read_tag.valid),
       .in_ready    (prefetch_data_in_ready),
-      .in_data     (prefetch_in.data),
+      .in_data     (prefetch_word_in),
       .out_valid   (prefetch_data_valid),
       .out_ready   (prefetch_pop),
-      .out_data    (prefetch_head.data),
+      .out_data    (prefetch_word),
       .count       (prefetch_data_count),
       .tmr_mismatch(prefetch_data_mismatch)
   );
 
   // Output lanes
   assign read_valid = prefetch_valid;
-  assign read_data = prefetch_head.data[int'(out_lane)*UpW+:UpW];
-  assign prefetch_pop = read_valid && read_ready && (out_lane == prefetch_head.last_lane);
+  assign read_data = prefetch_word[int'(out_lane)*UpW+:UpW];
+  assign read_corrupt = prefetch_lanes.corrupt;
+  assign prefetch_pop = read_valid && read_ready && (out_lane == prefetch_lanes.last_lane);
   assign out_lane_next = prefetch_pop ? '0 : out_lane + 1'b1;
 
   gld_tmr_reg #(
@@ -302,15 +461,18 @@ module gld_frag_reader
       .mismatch(out_lane_mismatch)
   );
 
+  assign idle = (walk.state == WalkIdle) && (page_count == '0) && !inflight.valid
+      && !read_tag.valid && (prefetch_count == '0) && !pending_release.valid;
+
   assign tmr_mismatch = walk_mismatch || page_queue_mismatch || fetch_word_mismatch
-      || inflight_mismatch || release_mismatch || prefetch_mismatch || prefetch_data_mismatch
-      || out_lane_mismatch;
+      || inflight_mismatch || read_tag_mismatch || marked_mismatch || release_mismatch
+      || prefetch_mismatch || prefetch_data_mismatch || out_lane_mismatch;
 
 `ifndef SYNTHESIS
   // Prefetch room bound
   prefetch_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(prefetch_count) + 32'(inflight.valid) <= PrefetchDepth);
+      32'(prefetch_count) + 32'(inflight.valid) + 32'(read_tag.valid) <= PrefetchDepth);
 
   // Page kept queued until its last word
   page_held_a :
@@ -330,10 +492,12 @@ module gld_frag_reader
   assert property (@(posedge clk) disable iff (!rst_n)
       read_valid && !read_ready |=> read_valid && $stable(
       read_data
+  ) && $stable(
+      read_corrupt
   ));
 
   prefetch_push_a :
-  assert property (@(posedge clk) disable iff (!rst_n) inflight.valid |-> prefetch_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) read_tag.valid |-> prefetch_in_ready);
 
   // Word FIFO in step with the lane FIFO
   prefetch_lockstep_a :
@@ -352,7 +516,16 @@ module gld_frag_reader
 
   lane_in_word_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid |-> out_lane <= prefetch_head.last_lane);
+      read_valid |-> out_lane <= prefetch_lanes.last_lane);
+
+  // Decodes only of words written for this read
+  decode_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      word_checked |-> !$isunknown({half_single, half_double}));
+
+  link_decode_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_checked |-> !$isunknown({link_single, link_double}));
 `endif
 
 endmodule

@@ -5,7 +5,13 @@
 // per cycle by round robin among the writers, and the quota is decided at that grant: the page
 // is charged to the chip as it leaves, and uncharged when the reader frees it or the writer
 // returns it unused. A writer taking its spare into a chain therefore never touches the counts.
-// Control state is held in protected registers.
+//
+// Every page is free, charged or lost. We count the pages each writer holds and the chains each
+// chip has stored, so that the charge of a chain that can no longer be read (its descriptor or a
+// link was lost) moves to lost once the chip has nothing stored and nothing on its way back.
+// When pages are lost, or software asks, and the buffer is idle, the free store is rebuilt with
+// every page. The returned-page FIFO stores its pages with check bits, and an entry with a double
+// error is dropped and its page lost. Control state is held in protected registers.
 module gld_page_alloc
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -35,8 +41,23 @@ module gld_page_alloc
     output logic [NumChips-1:0]            spare_return_ready,
     input  logic [NumChips-1:0][PageW-1:0] spare_return_page,
 
+    // Chains stored and stranded, writers' pages
+    input  logic [NumChips-1:0]                 chain_stored,
+    input  logic [NumChips-1:0][PageCountW-1:0] chain_pages,
+    input  logic [NumChips-1:0]                 chain_stranded,
+    input  logic                                reader_idle,
+    input  logic                                reclaim,
+
     output logic [PageCountW-1:0] used_pages,
     output logic [PageCountW-1:0] free_pages,
+    output logic [PageCountW-1:0] lost_pages,
+    output logic                  rebuild,
+    output logic                  guarantee_at_risk,
+
+    // Returned-page FIFO decode
+    output logic             free_corrected,
+    output logic             free_uncorrectable,
+    output logic [PageW-1:0] free_error_slot,
 
     // Upset report
     output logic tmr_mismatch
@@ -50,6 +71,8 @@ module gld_page_alloc
   localparam int unsigned PrefetchDepth = 2;
   localparam int unsigned PrefetchCountW = $clog2(PrefetchDepth + 1);
   localparam logic [NumChips-1:0] FirstChip = NumChips'(1'b1);
+  localparam int unsigned FreeCheckW = secded_check_w(PageIndexW);
+  localparam int unsigned FreeWordW = FreeCheckW + PageIndexW;
 
   // The FIFO pointers wrap at a power of two
   if (NumPages != (1 << PageIndexW) || NumPages > Pages) begin : g_size_check
@@ -84,6 +107,24 @@ module gld_page_alloc
     logic [2:0]            pool_recent;
   } pool_t;
 
+  // Pages a writer holds (its spare and its open chain) and chains the chip has stored
+  typedef struct packed {
+    logic [CountW-1:0]      held;
+    logic [EntryCountW-1:0] stored;
+  } chip_chains_t;
+
+  // Charge of the pages behind a broken link, moved to lost on a later cycle
+  typedef struct packed {
+    logic              valid;
+    logic [ChipW-1:0]  owner;
+    logic [CountW-1:0] amount;
+  } abandon_t;
+
+  typedef struct packed {
+    logic [CountW-1:0] lost;
+    logic              draining;
+  } loss_t;
+
   // Fresh pages
   logic [CountW-1:0] fresh_count;
   logic [CountW-1:0] fresh_count_next;
@@ -95,7 +136,14 @@ module gld_page_alloc
   logic ram_write;
   logic [PageIndexW-1:0] ram_write_page;
   logic ram_read;
+  logic [FreeWordW-1:0] ram_write_word;
+  logic [FreeCheckW-1:0] ram_write_check;
+  logic [FreeWordW-1:0] ram_read_word;
   logic [PageIndexW-1:0] ram_read_data;
+  logic read_single;
+  logic read_double;
+  logic fetch_keep;
+  logic fetch_drop;
   logic prefetch_in_ready;
   logic prefetch_valid;
   logic prefetch_pop;
@@ -115,7 +163,8 @@ module gld_page_alloc
   logic [Sources-1:0] source_grant;
   logic [SourceW-1:0] source_index;
   logic source_valid;
-  gld_page_free_t released;
+  logic [PageW-1:0] released_page;
+  logic [ChipW-1:0] released_owner;
 
   // Pages out
   logic [PageCountW-1:0] used_pages_next;
@@ -136,7 +185,28 @@ module gld_page_alloc
   logic [PoolTotalW-1:0] pool_free;
   logic [ScaledW-1:0] pool_free_scaled;
 
+  // Chains, losses and rebuild
+  logic [NumChips-1:0] chains_mismatch;
+  chip_chains_t [NumChips-1:0] chains;
+  chip_chains_t [NumChips-1:0] chains_next;
+  logic [NumChips-1:0] spare_taken;
+  logic [NumChips-1:0] last_freed;
+  abandon_t abandon;
+  abandon_t abandon_next;
+  logic abandon_apply;
+  loss_t loss;
+  loss_t loss_next;
+  logic [NumChips-1:0] strand_ready;
+  logic [NumChips-1:0] strand;
+  logic strand_any;
+  logic [CountW-1:0] strand_amount;
+  logic [NumChips-1:0] transfer;
+  logic idle;
+  logic drain_pop;
+
   // Upset flags
+  logic abandon_mismatch;
+  logic loss_mismatch;
   logic fresh_mismatch;
   logic queue_mismatch;
   logic used_mismatch;
@@ -157,7 +227,7 @@ module gld_page_alloc
   ) u_grant_arb (
       .clk         (clk),
       .rst_n       (rst_n),
-      .request     (page_request & grant_eligible & {NumChips{offer_valid}}),
+      .request     (page_request & grant_eligible & {NumChips{offer_valid && !loss.draining}}),
       .advance     (1'b1),
       .grant       (page_grant),
       .grant_index (grant_index),
@@ -166,7 +236,8 @@ module gld_page_alloc
   );
 
   // Releases and spare returns share the FIFO's write port
-  assign source_request = {spare_return_valid, release_valid};
+  // A release waits while the charge behind a broken link is still being moved
+  assign source_request = {spare_return_valid, release_valid && !abandon.valid};
 
   gld_rr_arb #(
       .N(Sources)
@@ -185,33 +256,65 @@ module gld_page_alloc
   assign spare_return_ready = source_grant[Sources-1:1];
 
   always_comb begin
-    released = release_page;
+    released_page  = release_page.page;
+    released_owner = release_page.owner;
     if (source_index != '0) begin
-      released.page  = spare_return_page[ChipW'(source_index-1'b1)];
-      released.owner = ChipW'(source_index - 1'b1);
+      released_page  = spare_return_page[ChipW'(source_index-1'b1)];
+      released_owner = ChipW'(source_index - 1'b1);
     end
   end
 
   assign ram_write = source_valid;
-  assign ram_write_page = released.page[PageIndexW-1:0];
+  assign ram_write_page = released_page[PageIndexW-1:0];
 
-  // Read ahead into the prefetch FIFO, one page in flight
-  assign prefetch_pop = grant_any && !fresh_left;
-  assign ram_read = (queue.count != '0)
+  // Read ahead into the prefetch FIFO, one page in flight. A rebuild first drains the prefetch
+  // FIFO into the lost count, which it then clears.
+  assign drain_pop = loss.draining && prefetch_valid;
+  assign prefetch_pop = (grant_any && !fresh_left) || drain_pop;
+  assign ram_read = (queue.count != '0) && !loss.draining
       && ((32'(prefetch_count) + 32'(queue.fetch_inflight) - 32'(prefetch_pop)) < PrefetchDepth);
 
+  gld_secded_enc #(
+      .DataW(PageIndexW)
+  ) u_encoder (
+      .data (ram_write_page),
+      .check(ram_write_check)
+  );
+
+  assign ram_write_word = {ram_write_check, ram_write_page};
+
   gld_ram_2p #(
-      .WIDTH(PageIndexW),
+      .WIDTH(FreeWordW),
       .DEPTH(NumPages)
   ) u_returned_pages (
       .clk          (clk),
       .write_enable (ram_write),
       .write_address(queue.write_pointer),
-      .write_data   (ram_write_page),
+      .write_data   (ram_write_word),
       .read_enable  (ram_read),
       .read_address (queue.read_pointer),
-      .read_data    (ram_read_data)
+      .read_data    (ram_read_word)
   );
+
+  gld_secded_dec #(
+      .DataW(PageIndexW)
+  ) u_decoder (
+      .data        (ram_read_word[PageIndexW-1:0]),
+      .check       (ram_read_word[FreeWordW-1:PageIndexW]),
+      .data_out    (ram_read_data),
+      .single_error(read_single),
+      .double_error(read_double)
+  );
+
+  // An entry with a double error may name a page in use, so it is dropped and its page lost
+  assign fetch_drop = queue.fetch_inflight && read_double;
+  assign fetch_keep = queue.fetch_inflight && !read_double;
+  assign free_corrected = queue.fetch_inflight && read_single;
+  assign free_uncorrectable = fetch_drop;
+  always_comb begin
+    free_error_slot = '0;
+    free_error_slot[PageIndexW-1:0] = queue.read_pointer - 1'b1;
+  end
 
   gld_fifo #(
       .T           (logic [PageIndexW-1:0]),
@@ -220,7 +323,7 @@ module gld_page_alloc
   ) u_prefetch (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_valid    (queue.fetch_inflight),
+      .in_valid    (fetch_keep),
       .in_ready    (prefetch_in_ready),
       .in_data     (ram_read_data),
       .out_valid   (prefetch_valid),
@@ -230,8 +333,16 @@ module gld_page_alloc
       .tmr_mismatch(prefetch_mismatch)
   );
 
-  // Fresh-page counter
-  assign fresh_count_next = (grant_any && fresh_left) ? fresh_count + 1'b1 : fresh_count;
+  // Fresh-page counter, which hands out every page again after a rebuild
+  always_comb begin
+    if (rebuild) begin
+      fresh_count_next = '0;
+    end else if (grant_any && fresh_left) begin
+      fresh_count_next = fresh_count + 1'b1;
+    end else begin
+      fresh_count_next = fresh_count;
+    end
+  end
 
   gld_tmr_reg #(
       .T(logic [CountW-1:0])
@@ -255,6 +366,9 @@ module gld_page_alloc
     end
     queue_next.count = queue.count + CountW'(ram_write) - CountW'(ram_read);
     queue_next.fetch_inflight = ram_read;
+    if (rebuild) begin
+      queue_next = '0;
+    end
   end
 
   gld_tmr_reg #(
@@ -268,8 +382,15 @@ module gld_page_alloc
       .mismatch(queue_mismatch)
   );
 
-  // Pages out
-  assign used_pages_next = used_pages + PageCountW'(grant_any) - PageCountW'(ram_write);
+  // Pages out, lost ones included
+  always_comb begin
+    if (rebuild) begin
+      used_pages_next = '0;
+    end else begin
+      used_pages_next = used_pages + PageCountW'(grant_any) - PageCountW'(ram_write)
+          + PageCountW'(fetch_drop) + PageCountW'(drain_pop);
+    end
+  end
 
   gld_tmr_reg #(
       .T(logic [PageCountW-1:0])
@@ -292,7 +413,9 @@ module gld_page_alloc
   assign guaranteed_total = PoolTotalW'(NumChips) * PoolTotalW'(guarantee);
   assign pool_size = (guaranteed_total >= PoolTotalW'(NumPages)) ? '0
       : PoolTotalW'(NumPages) - guaranteed_total;
-  assign pool_free = (pool_size > pool_total) ? pool_size - pool_total : '0;
+  // Lost pages come out of the pool
+  assign pool_free = (pool_size > pool_total + PoolTotalW'(loss.lost))
+      ? pool_size - pool_total - PoolTotalW'(loss.lost) : '0;
   assign pool_free_scaled = ScaledW'(pool_free) << cfg_now.pool_alpha_log2;
 
   // Grant rule
@@ -310,19 +433,31 @@ module gld_page_alloc
 
   assign pool_grant = grant_any && !quota[grant_index].below_guarantee;
 
+  for (genvar chip = 0; chip < NumChips; chip++) begin : gen_uncharge
+    assign uncharge[chip] = ram_write && (released_owner == ChipW'(chip));
+  end
+
   // Charged pages, pool use and decision per chip
   // The count moves by one at most, so both neighbours are ready from the register and the grant
   // only selects. The pool total adds the registered pool use.
   always_comb begin
     pool_total_next = '0;
     for (int unsigned chip = 0; chip < NumChips; chip++) begin
-      uncharge[chip] = ram_write && (released.owner == ChipW'(chip));
-      case ({page_grant[chip], uncharge[chip]})
-        2'b10:   quota_next[chip].charged = charged_up[chip];
-        2'b01:   quota_next[chip].charged = charged_down[chip];
-        default: quota_next[chip].charged = quota[chip].charged;
-      endcase
-      quota_next[chip].recent = {quota[chip].recent[1:0], page_grant[chip] || uncharge[chip]};
+      if (rebuild) begin
+        quota_next[chip].charged = '0;
+      end else if (strand[chip]) begin
+        quota_next[chip].charged = chains[chip].held;
+      end else if (transfer[chip]) begin
+        quota_next[chip].charged = quota[chip].charged - abandon.amount;
+      end else begin
+        case ({page_grant[chip], uncharge[chip]})
+          2'b10:   quota_next[chip].charged = charged_up[chip];
+          2'b01:   quota_next[chip].charged = charged_down[chip];
+          default: quota_next[chip].charged = quota[chip].charged;
+        endcase
+      end
+      quota_next[chip].recent = {quota[chip].recent[1:0],
+          page_grant[chip] || uncharge[chip] || strand[chip] || transfer[chip] || rebuild};
       quota_next[chip].below_guarantee = (quota[chip].charged < guarantee);
       if (quota[chip].charged >= guarantee) begin
         quota_next[chip].pool_used = quota[chip].charged - guarantee;
@@ -367,7 +502,124 @@ module gld_page_alloc
 
   assign pool_total = pool.pool_total;
 
-  assign tmr_mismatch = fresh_mismatch || queue_mismatch || used_mismatch
+  // Writers' pages and stored chains
+  assign spare_taken = spare_return_valid & spare_return_ready;
+
+  always_comb begin
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      last_freed[chip] = release_valid && release_ready && release_page.last
+          && (release_page.owner == ChipW'(chip));
+      chains_next[chip].held = chains[chip].held + CountW'(page_grant[chip])
+          - CountW'(spare_taken[chip]) - (chain_stored[chip] ? chain_pages[chip][CountW-1:0] : '0);
+      chains_next[chip].stored = chains[chip].stored + EntryCountW'(chain_stored[chip])
+          - EntryCountW'(last_freed[chip]) - EntryCountW'(chain_stranded[chip]);
+    end
+  end
+
+  for (genvar chip = 0; chip < NumChips; chip++) begin : gen_chip_chains
+    gld_tmr_reg #(
+        .T(chip_chains_t)
+    ) u_tmr_chains (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (1'b1),
+        .next    (chains_next[chip]),
+        .value   (chains[chip]),
+        .mismatch(chains_mismatch[chip])
+    );
+  end
+
+  // Pages given up behind a broken link. Their charge moves to lost on a cycle in which the
+  // chip's count does not move otherwise.
+  assign abandon_apply = abandon.valid && !page_grant[abandon.owner] && !uncharge[abandon.owner];
+
+  always_comb begin
+    abandon_next = abandon;
+    if (abandon_apply) begin
+      abandon_next.valid = 1'b0;
+    end
+    if (release_valid && release_ready && (release_page.abandoned != '0)) begin
+      abandon_next.valid = 1'b1;
+      abandon_next.owner = release_page.owner;
+      abandon_next.amount = release_page.abandoned[CountW-1:0];
+    end
+  end
+
+  gld_tmr_reg #(
+      .T(abandon_t)
+  ) u_tmr_abandon (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (abandon_next),
+      .value   (abandon),
+      .mismatch(abandon_mismatch)
+  );
+
+  // A chip with no stored chain and no page on its way back holds only its writer's pages, so
+  // any charge beyond them is stranded. One chip moves per cycle.
+  always_comb begin
+    strand = '0;
+    strand_any = 1'b0;
+    strand_amount = '0;
+    transfer = '0;
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      strand_ready[chip] = (chains[chip].stored == '0) && !abandon.valid && !loss.draining
+          && !(release_valid && (release_page.owner == ChipW'(chip)))
+          && !page_grant[chip] && !uncharge[chip] && !chain_stranded[chip]
+          && (quota[chip].charged != chains[chip].held);
+      if (strand_ready[chip] && !strand_any) begin
+        strand[chip] = 1'b1;
+        strand_any = 1'b1;
+        strand_amount = quota[chip].charged - chains[chip].held;
+      end
+      transfer[chip] = abandon_apply && (abandon.owner == ChipW'(chip));
+    end
+  end
+
+  // Idle: nothing stored, nothing held by a writer, nothing on its way back
+  always_comb begin
+    idle = reader_idle && !release_valid && (spare_return_valid == '0) && !abandon.valid
+        && (chain_stored == '0) && (chain_stranded == '0);
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      idle = idle && (chains[chip].stored == '0) && (chains[chip].held == '0);
+    end
+  end
+
+  assign rebuild = loss.draining && idle && !prefetch_valid && !queue.fetch_inflight;
+
+  always_comb begin
+    loss_next = loss;
+    if (rebuild) begin
+      loss_next = '0;
+    end else begin
+      loss_next.lost = loss.lost + CountW'(fetch_drop) + CountW'(drain_pop) + strand_amount
+          + (abandon_apply ? abandon.amount : '0);
+      if (idle && ((loss.lost != '0) || reclaim)) begin
+        loss_next.draining = 1'b1;
+      end
+    end
+  end
+
+  gld_tmr_reg #(
+      .T(loss_t)
+  ) u_tmr_loss (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (loss_next),
+      .value   (loss),
+      .mismatch(loss_mismatch)
+  );
+
+  always_comb begin
+    lost_pages = '0;
+    lost_pages[CountW-1:0] = loss.lost;
+  end
+  assign guarantee_at_risk = PoolTotalW'(loss.lost) > pool_size;
+
+  assign tmr_mismatch = (chains_mismatch != '0) || abandon_mismatch || loss_mismatch
+      || fresh_mismatch || queue_mismatch || used_mismatch
       || (quota_mismatch != '0) || pool_mismatch || grant_arb_mismatch || release_arb_mismatch
       || prefetch_mismatch;
 
@@ -413,7 +665,29 @@ module gld_page_alloc
   end
 
   charged_is_used_a :
-  assert property (@(posedge clk) disable iff (!rst_n) charged_total == PoolTotalW'(used_pages));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      charged_total + PoolTotalW'(loss.lost) == PoolTotalW'(used_pages));
+
+  for (genvar chip = 0; chip < NumChips; chip++) begin : g_chain_checks
+    held_is_charged_a :
+    assert property (@(posedge clk) disable iff (!rst_n) chains[chip].held <= quota[chip].charged);
+
+    held_no_underflow_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chain_stored[chip] |-> chain_pages[chip][CountW-1:0] <= chains[chip].held);
+
+    stored_no_underflow_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        last_freed[chip] || chain_stranded[chip] |-> chains[chip].stored != '0);
+  end
+
+  abandon_within_charge_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abandon_apply |-> abandon.amount <= quota[abandon.owner].charged);
+
+  // The drain keeps its idle condition, since no grant is made while it runs
+  drain_stays_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) loss.draining |-> idle);
 
   pool_grants_apart_a :
   assert property (@(posedge clk) disable iff (!rst_n) pool_grant |-> pool.pool_recent == '0);

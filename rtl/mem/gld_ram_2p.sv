@@ -43,7 +43,10 @@ module gld_ram_2p #(
     logic [NarrowSliceWidth-WIDTH:0] unused_read_bits;
     logic [NarrowSliceWidth-1:0] unused_write_port_data;
 
-    assign padded_write_data = NarrowSliceWidth'(write_data);
+    always_comb begin
+      padded_write_data = '0;
+      padded_write_data[WIDTH-1:0] = write_data;
+    end
     assign read_data = padded_read_data[WIDTH-1:0];
     assign unused_read_bits = {padded_read_data[NarrowSliceWidth-1:WIDTH-1]};
 

@@ -83,8 +83,19 @@ module tb_gld_frag_buffer;
   logic read_valid;
   logic read_ready;
   logic [UpW-1:0] read_data;
+  logic read_corrupt;
+  logic desc_rsp_corrupt;
   logic [PageCountW-1:0] used_pages;
   gld_chip_counts_t [Chips-1:0] counts;
+  gld_ecc_inject_t ecc_inject;
+  logic ecc_inject_taken;
+  logic reclaim;
+  gld_ecc_report_t ecc_report;
+
+  initial begin
+    ecc_inject = '0;
+    reclaim = 1'b0;
+  end
 
   gld_frag_buffer #(
       .token_t   (gld_token_t),
@@ -111,14 +122,20 @@ module tb_gld_frag_buffer;
       .desc_req       (desc_req),
       .desc_rsp_valid (desc_rsp_valid),
       .desc_rsp       (desc_rsp),
+      .desc_rsp_corrupt(desc_rsp_corrupt),
       .read_cmd_valid (read_cmd_valid),
       .read_cmd_ready (read_cmd_ready),
       .read_cmd       (read_cmd),
       .read_valid     (read_valid),
       .read_ready     (read_ready),
       .read_data      (read_data),
+      .read_corrupt   (read_corrupt),
       .used_pages     (used_pages),
-      .counts         (counts)
+      .counts         (counts),
+      .ecc_inject     (ecc_inject),
+      .ecc_inject_taken(ecc_inject_taken),
+      .reclaim        (reclaim),
+      .ecc_report     (ecc_report)
   );
 
   // Test settings
@@ -672,7 +689,7 @@ module tb_gld_frag_buffer;
         read_pool.delete(pick);
         reading.push_back(f);
         read_cmd_valid <= 1'b1;
-        read_cmd <= '{head_page: PageW'(f.head), words: FragWordsW'(f.words)};
+        read_cmd <= '{head_page: PageW'(f.head), words: FragWordsW'(f.words), chip: ChipW'(f.chip)};
       end
     end
   end

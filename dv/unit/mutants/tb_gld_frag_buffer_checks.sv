@@ -72,7 +72,9 @@ module tb_gld_frag_buffer_checks;
       .read_ready     (read_ready),
       .read_data      (read_data),
       .used_pages     (used_pages),
-      .counts         (counts)
+      .counts         (counts),
+      .ecc_inject     ('0),
+      .reclaim        (1'b0)
   );
 
   int errors = 0;
