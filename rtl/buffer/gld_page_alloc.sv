@@ -595,7 +595,9 @@ module gld_page_alloc
     end else begin
       loss_next.lost = loss.lost + CountW'(fetch_drop) + CountW'(drain_pop) + strand_amount
           + (abandon_apply ? abandon.amount : '0);
-      if (idle && ((loss.lost != '0) || reclaim)) begin
+      // Counts settle for three cycles after a rebuild, which also gives the registers time to
+      // clear the reclaim request before it could start a second one
+      if (idle && ((loss.lost != '0) || reclaim) && (settled == '1)) begin
         loss_next.draining = 1'b1;
       end
     end

@@ -2,10 +2,21 @@
 module tb_gld_frag_buffer;
 
   import gld_pkg::*;
+  import gld_buf_pkg::HalfWordW;
+  import gld_buf_pkg::WordCheckW;
 
   localparam int unsigned Chips = NumChips;
   localparam int unsigned PageLanes = 16;
-  localparam int unsigned FirstWordLatency = 4;
+  localparam int unsigned FirstWordLatency = 5;
+  localparam int unsigned NoZeroFill = 1 << 30;
+
+  // SRAM model arrays, for flips by the testbench
+`define GLD_DATA_SLICE(s) u_dut.u_storage.gen_2048x128.gen_slice[s].u_macro.u_core.storage
+`define GLD_CHECK_ARRAY u_dut.u_check.gen_2048x16.u_macro.u_core.storage
+`define GLD_LINK_ARRAY u_dut.u_link_table.gen_512x16.u_macro.u_core.storage
+`define GLD_FREE_ARRAY u_dut.u_page_alloc.u_returned_pages.gen_512x16.u_macro.u_core.storage
+`define GLD_DESC_LOW u_dut.u_desc_store.u_descriptors.gen_256xwide.u_low.u_core.storage
+`define GLD_DESC_HIGH u_dut.u_desc_store.u_descriptors.gen_256xwide.gen_high.u_high.u_core.storage
 
   typedef enum int {
     CloseOpen     = 0,
@@ -45,6 +56,14 @@ module tb_gld_frag_buffer;
     int reset_limit;
     bit desc_checked;
     bit desc_truncated;
+    // Errors put into its storage and what they must do
+    int total_words;
+    bit ecc_touched;
+    bit desc_double;
+    gld_desc_t true_desc;
+    int zero_from = NoZeroFill;
+    logic [UpW-1:0] lane_xor[int];
+    bit corrupt_lane[int];
   endclass
 
   // Clock, reset, watchdog
@@ -206,6 +225,31 @@ module tb_gld_frag_buffer;
   int max_lone_truncate_latency = 0;
   bit lone_truncate[Chips];
   longint last_close[Chips];
+
+  // Error correction: what the flips must give, and what the buffer reported
+  typedef struct {
+    int array;
+    int address;
+  } fatal_t;
+
+  bit inject_enabled;
+  int inject_stop_percent;
+  longint expected_corrected = 0;
+  longint expected_uncorrectable = 0;
+  longint expected_corrupted[Chips];
+  longint expected_lost = 0;
+  longint expected_rebuilds = 0;
+  fatal_t expected_fatal[$];
+  longint seen_corrected = 0;
+  longint seen_uncorrectable = 0;
+  longint seen_corrupted[Chips];
+  longint seen_lost = 0;
+  longint seen_rebuilds = 0;
+  longint corrupt_words_checked = 0;
+  int stranded_pages = 0;
+  int injections[10];
+  logic [PageCountW-1:0] last_lost = '0;
+  logic last_draining = 1'b0;
 
   // Per-chip driver state
   bit taken[Chips];
@@ -544,7 +588,13 @@ module tb_gld_frag_buffer;
         if (!desc_rsp_valid) begin
           $error("descriptor response missing two cycles after the request");
           errors++;
+        end else if (f.desc_double) begin
+          check_lost_descriptor(f);
         end else begin
+          if (desc_rsp_corrupt !== 1'b0) begin
+            $error("frag %0d: descriptor marked corrupt with no double error", f.id);
+            errors++;
+          end
           check_descriptor(f, desc_rsp);
         end
       end else if (desc_rsp_valid) begin
@@ -586,6 +636,7 @@ module tb_gld_frag_buffer;
       errors++;
     end
     f.words = ceil_div(kept_bits(f, f.kept), UpW);
+    f.total_words = f.words;
     f.pages = ceil_div(f.words, PageLanes);
     f.head  = desc.head_page;
     if (desc.words != FragWordsW'(f.words)) begin
@@ -642,6 +693,27 @@ module tb_gld_frag_buffer;
         end
       end
       read_pool.push_back(f);
+    end
+  endtask
+
+  // A descriptor with a double error: zero words, marked corrupt, chain stranded. The testbench
+  // books the fragment with the descriptor it flipped, so the region counts still balance.
+  task automatic check_lost_descriptor(Frag f);
+    if (desc_rsp_corrupt !== 1'b1 || desc_rsp !== '0) begin
+      $error("frag %0d: descriptor with a double error answered %h, corrupt %0b", f.id, desc_rsp,
+             desc_rsp_corrupt);
+      errors++;
+    end
+    check_descriptor(f, f.true_desc);
+    if (f.words != 0) begin
+      foreach (read_pool[i]) begin
+        if (read_pool[i] == f) begin
+          read_pool.delete(i);
+          break;
+        end
+      end
+      stranded_pages += f.pages;
+      release_slot(f);
     end
   endtask
 
@@ -726,12 +798,22 @@ module tb_gld_frag_buffer;
         end else begin
           automatic logic [UpW-1:0] expected = expected_words.pop_front();
           automatic Frag f = expected_owner.pop_front();
+          automatic int lane = f.total_words - f.words;
+          automatic bit want_corrupt = f.corrupt_lane.exists(lane) || (lane >= f.zero_from);
           void'(expected_since.pop_front());
+          if (lane >= f.zero_from) expected = '0;
+          else if (f.lane_xor.exists(lane)) expected = expected ^ f.lane_xor[lane];
           f.words--;
           words_checked++;
+          if (want_corrupt) corrupt_words_checked++;
           if (read_data !== expected) begin
             $error("frag %0d chip %0d: read word %08h, expected %08h", f.id, f.chip, read_data,
                    expected);
+            errors++;
+          end
+          if (read_corrupt !== want_corrupt) begin
+            $error("frag %0d chip %0d word %0d: read_corrupt %0b, expected %0b", f.id, f.chip,
+                   lane, read_corrupt, want_corrupt);
             errors++;
           end
           if (f.words == 0) begin
@@ -759,6 +841,7 @@ module tb_gld_frag_buffer;
       foreach (reading[i]) upper += reading[i].pages;
       foreach (done_pool[i]) upper += ceil_div(done_pool[i].accepted_bits, 512);
       foreach (desc_inflight[i]) upper += ceil_div(desc_inflight[i].accepted_bits, 512);
+      upper += stranded_pages + int'(u_dut.u_page_alloc.lost_pages);
       for (int c = 0; c < Chips; c++) begin
         foreach (wait_done[c][i]) upper += ceil_div(wait_done[c][i].accepted_bits, 512);
       end
@@ -1052,6 +1135,309 @@ module tb_gld_frag_buffer;
     end
   end
 
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_lost <= '0;
+      last_draining <= 1'b0;
+    end else begin
+      seen_corrected += ecc_report.corrected;
+      seen_uncorrectable += ecc_report.uncorrectable;
+      for (int c = 0; c < Chips; c++) seen_corrupted[c] += counts[c].fragment_corrupted;
+      if (ecc_report.rebuild) begin
+        seen_rebuilds++;
+        stranded_pages = 0;
+      end
+      if (ecc_report.fatal) begin
+        automatic bit found = 1'b0;
+        foreach (expected_fatal[i]) begin
+          if (expected_fatal[i].array == int'(ecc_report.fatal_array)
+              && expected_fatal[i].address == int'(ecc_report.fatal_address)) begin
+            expected_fatal.delete(i);
+            found = 1'b1;
+            break;
+          end
+        end
+        if (!found) begin
+          $error("fatal error reported in array %0d at %0d with no double error there",
+                 ecc_report.fatal_array, ecc_report.fatal_address);
+          errors++;
+        end
+      end
+      // Pages lost by errors, leaving out the prefetched pages that a rebuild drains
+      if (u_dut.u_page_alloc.lost_pages > last_lost && !last_draining) begin
+        seen_lost += longint'(u_dut.u_page_alloc.lost_pages - last_lost);
+      end
+      last_lost <= u_dut.u_page_alloc.lost_pages;
+      last_draining <= u_dut.u_page_alloc.loss.draining;
+      if (ecc_report.guarantee_at_risk
+          !== (int'(ecc_report.pages_lost) > int'(Pages) - Chips * int'(cfg.guarantee_pages))) begin
+        $error("guarantee at risk %0b with %0d pages lost", ecc_report.guarantee_at_risk,
+               ecc_report.pages_lost);
+        errors++;
+      end
+    end
+  end
+
+  // Buffer word bit: columns 0 to 127 hold data, 128 to 143 the check bits of codeword 0 then 1
+  task automatic flip_buffer_bit(int address, int column);
+    if (column < 64) begin
+      `GLD_DATA_SLICE(0)[address][column] = ~`GLD_DATA_SLICE(0)[address][column];
+    end else if (column < BufWordW) begin
+      `GLD_DATA_SLICE(1)[address][column-64] = ~`GLD_DATA_SLICE(1)[address][column-64];
+    end else begin
+      automatic int row = address / 2;
+      automatic int position = (address % 2) * 16 + column - BufWordW;
+      `GLD_CHECK_ARRAY[row][position] = ~`GLD_CHECK_ARRAY[row][position];
+    end
+  endtask
+
+  task automatic flip_desc_bit(int address, int position);
+    if (position < 32) begin
+      `GLD_DESC_LOW[address][position] = ~`GLD_DESC_LOW[address][position];
+    end else begin
+      `GLD_DESC_HIGH[address][position-32] = ~`GLD_DESC_HIGH[address][position-32];
+    end
+  endtask
+
+  function automatic Frag pick_untouched(ref Frag pool[$], input int min_words);
+    Frag candidates[$];
+    foreach (pool[i]) begin
+      if (!pool[i].ecc_touched && pool[i].words >= min_words) candidates.push_back(pool[i]);
+    end
+    if (candidates.size() == 0) return null;
+    return candidates[$urandom_range(candidates.size() - 1)];
+  endfunction
+
+  // One flip or pair of flips in a word that will be read, with the outcome the specification
+  // gives. Returns once the flip is made, or at once when no target is there.
+  task automatic inject_one(int kind);
+    Frag f;
+    case (kind)
+      // Buffer word of a fragment whose descriptor was read and whose chain was not
+      0, 1, 2, 3: begin
+        int word;
+        int address;
+        f = pick_untouched(read_pool, 1);
+        if (f == null) return;
+        word = $urandom_range((f.total_words < PageLanes ? ceil_div(f.total_words, 4) : 4) - 1);
+        address = f.head * WordsPerPage + word;
+        if (kind == 0) begin
+          flip_buffer_bit(address, $urandom_range(BufWordW - 1));
+          expected_corrected++;
+        end else if (kind == 1) begin
+          flip_buffer_bit(address, BufWordW + $urandom_range(WordCheckW - 1));
+          expected_corrected++;
+        end else if (kind == 2) begin
+          flip_buffer_bit(address, 2 * $urandom_range(HalfWordW - 1));
+          flip_buffer_bit(address, 2 * $urandom_range(HalfWordW - 1) + 1);
+          expected_corrected += 2;
+        end else begin
+          automatic int codeword = $urandom_range(1);
+          automatic int first = $urandom_range(HalfWordW - 1);
+          automatic int second = (first + 1 + $urandom_range(HalfWordW - 2)) % HalfWordW;
+          for (int i = 0; i < 2; i++) begin
+            automatic int column = 2 * ((i == 0) ? first : second) + codeword;
+            automatic int lane = 4 * word + column / UpW;
+            flip_buffer_bit(address, column);
+            if (!f.lane_xor.exists(lane)) f.lane_xor[lane] = '0;
+            f.lane_xor[lane][column%UpW] = ~f.lane_xor[lane][column%UpW];
+          end
+          for (int lane = 4 * word; lane < 4 * word + 4 && lane < f.total_words; lane++) begin
+            f.corrupt_lane[lane] = 1'b1;
+          end
+          expected_uncorrectable++;
+          expected_corrupted[f.chip]++;
+        end
+      end
+      // Descriptor of a done fragment not yet asked for
+      4, 5: begin
+        int address;
+        logic [47:0] stored;
+        // Descriptors wait only a few cycles to be asked for, so we watch for one
+        for (int tries = 0; tries < 400 && f == null; tries++) begin
+          f = pick_untouched(done_pool, 0);
+          if (f == null) @(negedge clk);
+        end
+        if (f == null || stop_traffic) return;
+        address = f.entry * Chips + f.chip;
+        stored = {`GLD_DESC_HIGH[address], `GLD_DESC_LOW[address]};
+        if (kind == 4) begin
+          flip_desc_bit(address, $urandom_range($bits(gld_desc_t) + 6));
+          expected_corrected++;
+        end else begin
+          automatic int first = $urandom_range($bits(gld_desc_t) + 6);
+          automatic int second = (first + 1 + $urandom_range($bits(gld_desc_t) + 5))
+              % ($bits(gld_desc_t) + 7);
+          f.desc_double = 1'b1;
+          f.true_desc = gld_desc_t'(stored[$bits(gld_desc_t)-1:0]);
+          flip_desc_bit(address, first);
+          flip_desc_bit(address, second);
+          expected_uncorrectable++;
+          expected_corrupted[f.chip]++;
+          expected_fatal.push_back('{array: 0, address: address});
+          expected_lost += ceil_div(int'(f.true_desc.words), PageLanes);
+        end
+      end
+      // Link entry of a head page whose chain goes on
+      6, 7: begin
+        int first;
+        int second;
+        f = pick_untouched(read_pool, PageLanes + 1);
+        if (f == null) return;
+        first = $urandom_range(15);
+        second = (first + 1 + $urandom_range(14)) % 16;
+        `GLD_LINK_ARRAY[f.head][first] = ~`GLD_LINK_ARRAY[f.head][first];
+        if (kind == 6) begin
+          expected_corrected++;
+        end else begin
+          `GLD_LINK_ARRAY[f.head][second] = ~`GLD_LINK_ARRAY[f.head][second];
+          f.zero_from = PageLanes;
+          expected_uncorrectable++;
+          expected_corrupted[f.chip]++;
+          expected_fatal.push_back('{array: 1, address: f.head});
+          expected_lost += f.pages - 1;
+        end
+      end
+      // Returned-page FIFO entry, the second in line, which is read after the next grant or two
+      8, 9: begin
+        int slot;
+        int first;
+        int second;
+        if (u_dut.u_page_alloc.queue.count < 3) return;
+        slot = (int'(u_dut.u_page_alloc.queue.read_pointer) + 1) % Pages;
+        first = $urandom_range(13);
+        second = (first + 1 + $urandom_range(12)) % 14;
+        `GLD_FREE_ARRAY[slot][first] = ~`GLD_FREE_ARRAY[slot][first];
+        if (kind == 9) `GLD_FREE_ARRAY[slot][second] = ~`GLD_FREE_ARRAY[slot][second];
+        // A rebuild may clear the FIFO before the entry is read, and then nothing is owed
+        while (1) begin
+          @(posedge clk);
+          if (u_dut.u_page_alloc.rebuild || !rst_n) return;
+          if (u_dut.u_page_alloc.queue.fetch_inflight
+              && int'(u_dut.u_page_alloc.queue.read_pointer) == (slot + 1) % Pages)
+            break;
+        end
+        if (kind == 8) begin
+          expected_corrected++;
+        end else begin
+          expected_uncorrectable++;
+          expected_fatal.push_back('{array: 2, address: slot});
+          expected_lost++;
+        end
+        injections[kind]++;
+        return;
+      end
+      default: return;
+    endcase
+    f.ecc_touched = 1'b1;
+    injections[kind]++;
+  endtask
+
+  initial begin : injector
+    inject_enabled = 1'b0;
+    for (int c = 0; c < Chips; c++) begin
+      expected_corrupted[c] = 0;
+      seen_corrupted[c] = 0;
+    end
+    forever begin
+      repeat ($urandom_range(60, 200)) @(negedge clk);
+      if (inject_enabled && rst_n && !stop_traffic
+          && sent_counter[0] * 100 < frags_per_chip * inject_stop_percent) begin
+        inject_one($urandom_range(9));
+      end
+    end
+  end
+
+  // A flip of the check bits of the first word that the next fragment of chip 2 stores, through
+  // the inject port
+  task automatic directed_inject(bit codeword, bit double_flip, logic [2:0] check_bit);
+    localparam int Chip = 2;
+    Frag f;
+    int quiet = 0;
+    @(negedge clk);
+    ecc_inject = '{armed: 1'b1, codeword: codeword, double_flip: double_flip, check_bit: check_bit};
+    directed_records[Chip] = 30;
+    wait (directed_frag[Chip] != null);
+    f = directed_frag[Chip];
+    directed_frag[Chip] = null;
+    f.ecc_touched = 1'b1;
+    if (double_flip) begin
+      for (int lane = 0; lane < 4; lane++) f.corrupt_lane[lane] = 1'b1;
+      expected_uncorrectable++;
+      expected_corrupted[Chip]++;
+    end else begin
+      expected_corrected++;
+    end
+    @(posedge clk iff ecc_inject_taken);
+    @(negedge clk);
+    ecc_inject.armed = 1'b0;
+    while (!f.desc_checked || live_frags[Chip] != 0 || quiet < 8) begin
+      @(negedge clk);
+      quiet = token_valid[Chip] ? 0 : quiet + 1;
+    end
+    $display("inject codeword %0d bit %0d %s: fragment of %0d words read back", codeword,
+             check_bit, double_flip ? "double" : "single", f.total_words);
+  endtask
+
+  // A rebuild asked for at idle with nothing lost
+  task automatic directed_reclaim();
+    longint rebuilds_before = seen_rebuilds;
+    repeat (10) @(negedge clk);
+    reclaim = 1'b1;
+    // The registers clear the request on the edge after the rebuild's report
+    fork
+      begin
+        @(posedge clk iff ecc_report.rebuild);
+        reclaim <= 1'b0;
+      end
+      repeat (20) @(negedge clk);
+    join
+    if (seen_rebuilds != rebuilds_before + 1) begin
+      $error("reclaim at idle: %0d rebuilds, expected one", seen_rebuilds - rebuilds_before);
+      errors++;
+    end
+    expected_rebuilds++;
+    if (used_pages != '0 || u_dut.u_page_alloc.free_pages != PageCountW'(Pages)) begin
+      $error("after reclaim: %0d pages used, %0d free", used_pages, u_dut.u_page_alloc.free_pages);
+      errors++;
+    end
+  endtask
+
+  task automatic check_ecc(string when);
+    if (seen_corrected != expected_corrected || seen_uncorrectable != expected_uncorrectable) begin
+      $error("%s: %0d codewords corrected and %0d uncorrectable, expected %0d and %0d", when,
+             seen_corrected, seen_uncorrectable, expected_corrected, expected_uncorrectable);
+      errors++;
+    end
+    for (int c = 0; c < Chips; c++) begin
+      if (seen_corrupted[c] != expected_corrupted[c]) begin
+        $error("%s: chip %0d counted %0d corrupted fragments, expected %0d", when, c,
+               seen_corrupted[c], expected_corrupted[c]);
+        errors++;
+      end
+    end
+    if (expected_fatal.size() != 0) begin
+      $error("%s: %0d fatal errors not reported, the first in array %0d at %0d", when,
+             expected_fatal.size(), expected_fatal[0].array, expected_fatal[0].address);
+      errors++;
+    end
+    if (seen_lost != expected_lost) begin
+      $error("%s: %0d pages lost, expected %0d", when, seen_lost, expected_lost);
+      errors++;
+    end
+    // At idle every lost page has come back through a rebuild
+    if ((expected_lost == 0 && seen_rebuilds != expected_rebuilds)
+        || (expected_lost != 0 && seen_rebuilds <= expected_rebuilds)) begin
+      $error("%s: %0d rebuilds with %0d pages lost and %0d asked for", when, seen_rebuilds,
+             expected_lost, expected_rebuilds);
+      errors++;
+    end
+    if (ecc_report.pages_lost != '0 || ecc_report.guarantee_at_risk) begin
+      $error("%s: %0d pages lost at idle", when, ecc_report.pages_lost);
+      errors++;
+    end
+  endtask
+
   task automatic apply_mode();
     cfg = CfgReset;
     frags_per_chip = 300;
@@ -1134,6 +1520,21 @@ module tb_gld_frag_buffer;
         read_ready_percent = 60;
         live_limit = 16;
       end
+      // Random traffic with flips in every SRAM
+      "ecc": begin
+        truncate_percent = 10;
+        read_ready_percent = 60;
+        live_limit = 16;
+        max_records = 60;
+        inject_enabled = 1'b1;
+        inject_stop_percent = 70;
+        fast_desc_percent = 20;
+      end
+      // Flips through the inject port and a rebuild asked for at idle, then traffic
+      "ecc_directed": begin
+        frags_per_chip = 100;
+        live_limit = 16;
+      end
       default: $fatal(1, "unknown mode %s", mode);
     endcase
   endtask
@@ -1209,6 +1610,7 @@ module tb_gld_frag_buffer;
 
   task automatic check_idle(string when);
     repeat (5) @(negedge clk);
+    check_ecc(when);
     if (used_pages != '0 || u_dut.u_page_alloc.free_pages != PageCountW'(Pages)) begin
       $error("%s: %0d pages used and %0d free at idle", when, used_pages,
              u_dut.u_page_alloc.free_pages);
@@ -1385,6 +1787,16 @@ module tb_gld_frag_buffer;
       stop_traffic = 1'b0;
     end
 
+    if (mode == "ecc_directed") begin
+      stop_traffic = 1'b1;
+      repeat (20) @(negedge clk);
+      for (int k = 0; k < 4; k++) directed_inject(k[0], k[1], 3'($urandom_range(7)));
+      directed_inject(1'b1, 1'b1, 3'd7);
+      repeat (20) @(negedge clk);
+      directed_reclaim();
+      stop_traffic = 1'b0;
+    end
+
     // Traffic until every chip has sent its fragments
     wait (sent_counter[0] >= (chip_enabled[0] ? frags_per_chip : 0)
           && sent_counter[1] >= (chip_enabled[1] ? frags_per_chip : 0)
@@ -1416,6 +1828,9 @@ module tb_gld_frag_buffer;
              max_first_word_latency);
     $display("reader bubbles %0d in %0d cycles with words owed past the first-word latency",
              read_bubbles, read_cycles);
+    $display("flips by kind %p, %0d corrected and %0d uncorrectable codewords, %0d corrupt words",
+             injections, seen_corrected, seen_uncorrectable, corrupt_words_checked);
+    $display("%0d pages lost, %0d rebuilds", seen_lost, seen_rebuilds);
     $display("truncation to done: %0d cycles at most, %0d for a lone writer", max_truncate_latency,
              max_lone_truncate_latency);
     for (int c = 0; c < Chips; c++) begin
