@@ -832,6 +832,7 @@ module tb_gld_frag_buffer;
 
   // Page ownership from the ports, every cycle
   always @(posedge clk) begin
+    ecc_monitor();
     if (rst_n) begin
       automatic int held = 0;
       automatic int upper = Chips;
@@ -1135,49 +1136,6 @@ module tb_gld_frag_buffer;
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      last_lost <= '0;
-      last_draining <= 1'b0;
-    end else begin
-      seen_corrected += ecc_report.corrected;
-      seen_uncorrectable += ecc_report.uncorrectable;
-      for (int c = 0; c < Chips; c++) seen_corrupted[c] += counts[c].fragment_corrupted;
-      if (ecc_report.rebuild) begin
-        seen_rebuilds++;
-        stranded_pages = 0;
-      end
-      if (ecc_report.fatal) begin
-        automatic bit found = 1'b0;
-        foreach (expected_fatal[i]) begin
-          if (expected_fatal[i].array == int'(ecc_report.fatal_array)
-              && expected_fatal[i].address == int'(ecc_report.fatal_address)) begin
-            expected_fatal.delete(i);
-            found = 1'b1;
-            break;
-          end
-        end
-        if (!found) begin
-          $error("fatal error reported in array %0d at %0d with no double error there",
-                 ecc_report.fatal_array, ecc_report.fatal_address);
-          errors++;
-        end
-      end
-      // Pages lost by errors, leaving out the prefetched pages that a rebuild drains
-      if (u_dut.u_page_alloc.lost_pages > last_lost && !last_draining) begin
-        seen_lost += longint'(u_dut.u_page_alloc.lost_pages - last_lost);
-      end
-      last_lost <= u_dut.u_page_alloc.lost_pages;
-      last_draining <= u_dut.u_page_alloc.loss.draining;
-      if (ecc_report.guarantee_at_risk
-          !== (int'(ecc_report.pages_lost) > int'(Pages) - Chips * int'(cfg.guarantee_pages))) begin
-        $error("guarantee at risk %0b with %0d pages lost", ecc_report.guarantee_at_risk,
-               ecc_report.pages_lost);
-        errors++;
-      end
-    end
-  end
-
   // Buffer word bit: columns 0 to 127 hold data, 128 to 143 the check bits of codeword 0 then 1
   task automatic flip_buffer_bit(int address, int column);
     if (column < 64) begin
@@ -1333,21 +1291,6 @@ module tb_gld_frag_buffer;
     injections[kind]++;
   endtask
 
-  initial begin : injector
-    inject_enabled = 1'b0;
-    for (int c = 0; c < Chips; c++) begin
-      expected_corrupted[c] = 0;
-      seen_corrupted[c] = 0;
-    end
-    forever begin
-      repeat ($urandom_range(60, 200)) @(negedge clk);
-      if (inject_enabled && rst_n && !stop_traffic
-          && sent_counter[0] * 100 < frags_per_chip * inject_stop_percent) begin
-        inject_one($urandom_range(9));
-      end
-    end
-  end
-
   // A flip of the check bits of the first word that the next fragment of chip 2 stores, through
   // the inject port
   task automatic directed_inject(bit codeword, bit double_flip, logic [2:0] check_bit);
@@ -1435,6 +1378,60 @@ module tb_gld_frag_buffer;
     if (ecc_report.pages_lost != '0 || ecc_report.guarantee_at_risk) begin
       $error("%s: %0d pages lost at idle", when, ecc_report.pages_lost);
       errors++;
+    end
+  endtask
+
+  // Error correction monitor, called from the page ownership check on every edge
+  task automatic ecc_monitor();
+    if (!rst_n) begin
+      last_lost = '0;
+      last_draining = 1'b0;
+    end else begin
+      seen_corrected += ecc_report.corrected;
+      seen_uncorrectable += ecc_report.uncorrectable;
+      for (int c = 0; c < Chips; c++) seen_corrupted[c] += counts[c].fragment_corrupted;
+      if (ecc_report.rebuild) begin
+        seen_rebuilds++;
+        stranded_pages = 0;
+      end
+      if (ecc_report.fatal) begin
+        automatic bit found = 1'b0;
+        foreach (expected_fatal[i]) begin
+          if (expected_fatal[i].array == int'(ecc_report.fatal_array)
+              && expected_fatal[i].address == int'(ecc_report.fatal_address)) begin
+            expected_fatal.delete(i);
+            found = 1'b1;
+            break;
+          end
+        end
+        if (!found) begin
+          $error("fatal error reported in array %0d at %0d with no double error there",
+                 ecc_report.fatal_array, ecc_report.fatal_address);
+          errors++;
+        end
+      end
+      // Pages lost by errors, leaving out the prefetched pages that a rebuild drains
+      if (u_dut.u_page_alloc.lost_pages > last_lost && !last_draining) begin
+        seen_lost += longint'(u_dut.u_page_alloc.lost_pages - last_lost);
+      end
+      last_lost = u_dut.u_page_alloc.lost_pages;
+      last_draining = u_dut.u_page_alloc.loss.draining;
+      if (ecc_report.guarantee_at_risk
+          !== (int'(ecc_report.pages_lost) > int'(Pages) - Chips * int'(cfg.guarantee_pages))) begin
+        $error("guarantee at risk %0b with %0d pages lost", ecc_report.guarantee_at_risk,
+               ecc_report.pages_lost);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic injector();
+    forever begin
+      repeat ($urandom_range(60, 200)) @(negedge clk);
+      if (inject_enabled && rst_n && !stop_traffic
+          && sent_counter[0] * 100 < frags_per_chip * inject_stop_percent) begin
+        inject_one($urandom_range(9));
+      end
     end
   endtask
 
@@ -1733,6 +1730,11 @@ module tb_gld_frag_buffer;
       directed_trailer_gap[c] = 0;
       directed_frag[c] = null;
     end
+    for (int c = 0; c < Chips; c++) begin
+      expected_corrupted[c] = 0;
+      seen_corrupted[c] = 0;
+    end
+    inject_enabled = 1'b0;
     stop_traffic = 1'b0;
     driver_flush = 1'b0;
     midreset_cycle = 0;
@@ -1797,6 +1799,13 @@ module tb_gld_frag_buffer;
       stop_traffic = 1'b0;
     end
 
+    // Only the modes that flip bits start the injector, so the others keep their random streams
+    if (inject_enabled) begin
+      fork
+        injector();
+      join_none
+    end
+
     // Traffic until every chip has sent its fragments
     wait (sent_counter[0] >= (chip_enabled[0] ? frags_per_chip : 0)
           && sent_counter[1] >= (chip_enabled[1] ? frags_per_chip : 0)
@@ -1841,6 +1850,18 @@ module tb_gld_frag_buffer;
     if (mode == "exact" && (multi_trailer_cycles == 0 || four_trailer_cycles == 0)) begin
       $error("too few cycles with trailers of two (%0d) and four (%0d) chips while reading",
              multi_trailer_cycles, four_trailer_cycles);
+      errors++;
+    end
+    if (mode == "ecc") begin
+      foreach (injections[kind]) begin
+        if (injections[kind] == 0) begin
+          $error("no flip of kind %0d was made", kind);
+          errors++;
+        end
+      end
+    end
+    if (mode == "ecc_directed" && corrupt_words_checked != 3 * 4) begin
+      $error("%0d words marked corrupt, expected 12 from three double flips", corrupt_words_checked);
       errors++;
     end
     if (max_lone_truncate_latency > 5) begin
