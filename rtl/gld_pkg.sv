@@ -352,4 +352,14 @@ package gld_pkg;
     record_length = RecordLenW'(RegionAddrW + HitMapW) + RecordLenW'(TotW * $countones(hit_map));
   endfunction
 
+  // Check bits of a SECDED codeword over data_w bits: the Hamming bound plus one
+  function automatic int unsigned secded_check_w(int unsigned data_w);
+    int unsigned parity_w;
+    parity_w = 1;
+    while ((32'd1 << parity_w) < data_w + parity_w + 1) begin
+      parity_w++;
+    end
+    return parity_w + 1;
+  endfunction
+
 endpackage
