@@ -379,6 +379,18 @@ The reset synchronizer also has a unit test, ``gld_reset_sync_unit``. It asserts
 cycles. The internal reset must follow a single chain without upsets, and the mismatch flag
 must be high for exactly one cycle per flip that the reset does not clear first.
 
+The SECDED codec has a unit test of its own, ``gld_secded_unit``, with the encoder and decoder
+back to back at each width in use (64, 36, 11 and 9 data bits). For each word it checks the
+word with no flip, every single flip in the codeword and either every pair of flips or 64
+random pairs. The 64-bit and 36-bit widths flip every pair on their first 8 and 16 words, and
+the 11-bit and 9-bit widths on every word, where the 9-bit width takes all 512 values. A single
+flip must return the original data with only ``single_error`` set, and a pair must set only
+``double_error``. The expected result comes from the flips the test made, never from the
+design. The test also decodes an all-zero codeword given as constants, checks that a zero word
+encodes to zero check bits, and checks that the check bits of the XOR of two words are the XOR
+of their check bits. The checker of the codec proofs is instantiated at each width and runs as
+concurrent assertions.
+
 Review findings
 ~~~~~~~~~~~~~~~
 

@@ -140,9 +140,10 @@ instead. The nine cover points of ``reset_sync_upset_cg`` record upsets of each 
 and stage, in traffic, in reset and at its release.
 
 Exclusions stand in ``dv/coverage_waivers.txt``, each with its reason: the constant functions of
-``gld_crc32`` that build its parity masks run only at elaboration, ``clear`` of ``gld_crc32``
-never comes without ``enable``, and the ``default`` arm of the chip health ``case`` decodes no
-value. The lines and arms that no run reaches are these (line numbers as measured):
+``gld_crc32`` and of the SECDED encoder and decoder that build their parity masks run only at
+elaboration, ``clear`` of ``gld_crc32`` never comes without ``enable``, and the ``default`` arm
+of the chip health ``case`` decodes no value. The lines and arms that no run reaches are these
+(line numbers as measured):
 
 .. list-table::
    :header-rows: 1
@@ -321,6 +322,13 @@ event table, the FIFO and the page allocator reads ``gld_tmr_reg`` unchanged and
 assumption on the copies. On commit ``59a0281``, before the protection, the same 11 proofs
 took 402 s on 8 cores. The upset model of ``tmr_reg`` is described in the Formal
 proofs README.
+
+The SECDED codec proofs (``secded_64``, ``secded_36``, ``secded_11`` and ``secded_9``, one for
+each data width in use) were added after that run and have not been part of a whole ``make
+formal`` run yet. We ran them with ``dv/formal/run.sh`` on a copy of the folder that held only
+these four, two at a time on a machine with a load average of about 25. All four passed, the
+64-bit and 36-bit proofs in 164 s and 170 s and the 11-bit and 9-bit ones in 10 s and 4 s. Run
+alone with SymbiYosys before that, the 64-bit proof took 35 s.
 
 Known issues
 ------------

@@ -82,7 +82,7 @@ the mutants. The make targets can also be run one by one:
 | `make test` | unit and top-level tests on fixed seeds in the simulator, assertions on |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets, and reads that can pass the end of an array |
 | `make coverage` | the test list under Verilator with line, branch and cover point coverage, less the tests of `dv/coverage_skip.txt` |
-| `make formal` | SymbiYosys proofs of the FIFO, the event table, the page allocator and the protected register |
+| `make formal` | SymbiYosys proofs of the FIFO, the event table, the page allocator, the protected register and the SECDED codec |
 | `make mutants-ci` | the deliberate one-line faults of the mutation table, each against its test, and the equivalence proofs of those that no test can catch |
 | `make model` | the two Murphi protocol models (rumur, not run in CI) |
 | `make targets` | the tests that measure the requirement targets, with the 100,000-trigger run |
@@ -161,3 +161,5 @@ The verification and implementation documents give the details and say what was 
   wall-clock limit of a run on a heavily loaded machine.
 - Error correction on the SRAMs of the fragment buffer is not built yet. An upset in the
   fragment buffer, the link table, the returned-page FIFO or the descriptors is not covered.
+  The SECDED encoder and decoder are in `rtl/common` with their unit test and proofs, but no
+  array uses them yet.
