@@ -1,39 +1,45 @@
-// SECDED encoder: extended Hamming code over DataW bits
-module gld_secded_enc
-  import gld_pkg::*;
-#(
-    parameter int unsigned DataW = 64,
-    localparam int unsigned CheckW = secded_check_w(DataW)
+// SECDED encoder: the check bits of a Hsiao code over DataW data bits
+//
+// Each check bit is the parity of the data bits whose column has a one in its row, so a zero
+// word gets zero check bits. Every column has odd weight, and the check bits together therefore
+// carry the parity of the word. There is no separate overall parity bit.
+module gld_secded_enc #(
+    parameter  int unsigned DataW  = 64,
+    localparam int unsigned CheckW = gld_pkg::secded_check_w(DataW)
 ) (
     input  logic [ DataW-1:0] data,
     output logic [CheckW-1:0] check
 );
 
-  localparam int unsigned HammingW = CheckW - 1;
+  typedef logic [CheckW-1:0][DataW-1:0] row_mask_t;
 
-  // Code position of data bit, skipping the powers of two
-  function automatic int unsigned data_position(input int unsigned index);
-    int unsigned position;
-    int unsigned seen;
-    position = 2;
-    seen = 0;
-    while (seen <= index) begin
-      position++;
-      if ((position & (position - 1)) != 0) seen++;
-    end
-    return position;
-  endfunction
-
-  always_comb begin
-    for (int unsigned bit_index = 0; bit_index < HammingW; bit_index++) begin
-      check[bit_index] = 1'b0;
-      for (int unsigned i = 0; i < DataW; i++) begin
-        if (((data_position(i) >> bit_index) & 1) != 0) begin
-          check[bit_index] = check[bit_index] ^ data[i];
-        end
+  // Data bits of each check bit
+  function automatic row_mask_t row_masks();
+    row_mask_t masks;
+    logic [CheckW-1:0] column;
+    masks = '0;
+    for (int unsigned bit_index = 0; bit_index < DataW; bit_index++) begin
+      column = CheckW'(gld_secded_pkg::secded_column(CheckW, bit_index));
+      for (int unsigned row = 0; row < CheckW; row++) begin
+        masks[row][bit_index] = column[row];
       end
     end
-    check[HammingW] = (^data) ^ (^check[HammingW-1:0]);
+    return masks;
+  endfunction
+
+  localparam row_mask_t RowMask = row_masks();
+
+  always_comb begin
+    for (int unsigned row = 0; row < CheckW; row++) begin
+      check[row] = ^(data & RowMask[row]);
+    end
   end
+
+`ifndef SYNTHESIS
+  // Odd columns
+  always_comb begin
+    parity_a : assert final ($isunknown(data) || ^check == ^data);
+  end
+`endif
 
 endmodule
