@@ -2,7 +2,9 @@
 //
 // A deficit round robin in words picks the event or the monitoring class between packets,
 // and the first word of the winner is loaded in the same cycle. The CRC takes each word as
-// it enters the output register. Control state is held in protected registers.
+// it enters the output register. The corrupt marks of an event's payload words and descriptors
+// are gathered per chip for the first trailer word. Control state is held in protected
+// registers.
 module gld_uplink_formatter
   import gld_pkg::*;
   import gld_uplink_pkg::*;
@@ -17,6 +19,7 @@ module gld_uplink_formatter
     output logic               job_pop,
     input  logic               payload_valid,
     input  logic     [UpW-1:0] payload,
+    input  logic               payload_corrupt,
     output logic               payload_pop,
     input  logic               monitor_valid,
     input  monitor_t           monitor,
@@ -84,6 +87,10 @@ module gld_uplink_formatter
   logic             [   PacketLengthW-1:0]          packet_length_next;
   gld_packet_type_e                                 monitor_kind;
   logic             [MonitorBodyWords-1:0][UpW-1:0] monitor_body;
+  logic             [        NumChips-1:0]          corrupt_seen;
+  logic             [        NumChips-1:0]          corrupt_seen_next;
+  logic             [        NumChips-1:0]          corrupt_chips;
+  logic                                             corrupt_mismatch;
   logic                                             packet_mismatch;
   logic                                             remaining_mismatch;
   logic                                             length_mismatch;
@@ -190,8 +197,10 @@ module gld_uplink_formatter
     end
   end
 
-  // Current fragment
+  // Current fragment, whose corrupt mark reaches the trailer through corrupt_chips
+  // verilator lint_off UNUSEDSIGNAL
   gld_uplink_fragment_t           fragment;
+  // verilator lint_on UNUSEDSIGNAL
   logic                 [UpW-1:0] flags_word;
   logic                           last_chip;
 
@@ -203,6 +212,13 @@ module gld_uplink_formatter
     flags_word[0+:BcidW] = job.bcid;
     for (int unsigned c = 0; c < NumChips; c++) begin
       flags_word[BcidW+FlagsW*c+:FlagsW] = job.fragment[c].flags;
+    end
+  end
+
+  // Corrupted fragments of the event
+  always_comb begin
+    for (int unsigned c = 0; c < NumChips; c++) begin
+      corrupt_chips[c] = corrupt_seen[c] || job.fragment[c].corrupt;
     end
   end
 
@@ -241,6 +257,9 @@ module gld_uplink_formatter
         end
         StepLength: begin
           word = UpW'(packet_length);
+          if (packet_class == ClassEvent) begin
+            word[TrailerCorruptLsb+:NumChips] = corrupt_chips;
+          end
         end
         StepCrc: begin
           word = crc;
@@ -353,6 +372,26 @@ module gld_uplink_formatter
       .next    (packet_length_next),
       .value   (packet_length),
       .mismatch(length_mismatch)
+  );
+
+  always_comb begin
+    corrupt_seen_next = corrupt_seen;
+    if (produce && !active) begin
+      corrupt_seen_next = '0;
+    end else if (payload_pop && payload_corrupt) begin
+      corrupt_seen_next[chip] = 1'b1;
+    end
+  end
+
+  gld_tmr_reg #(
+      .T(logic [NumChips-1:0])
+  ) u_tmr_corrupt_seen (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (corrupt_seen_next),
+      .value   (corrupt_seen),
+      .mismatch(corrupt_mismatch)
   );
 
   gld_tmr_reg #(
@@ -486,7 +525,8 @@ module gld_uplink_formatter
 
   // Upset report
   assign tmr_mismatch = packet_mismatch || length_mismatch || remaining_mismatch ||
-      arbiter_mismatch || up_valid_mismatch || up_data_mismatch || tag_mismatch;
+      arbiter_mismatch || up_valid_mismatch || up_data_mismatch || tag_mismatch ||
+      corrupt_mismatch;
 
 `ifndef SYNTHESIS
   // Assertions

@@ -28,8 +28,12 @@ package gld_uplink_pkg;
   localparam int unsigned StatusBusyBit = 12;
   localparam int unsigned OccupancyEntriesLsb = 16;
 
+  // Corrupted-fragment bits in the first trailer word
+  localparam int unsigned TrailerCorruptLsb = 16;
+
   // One fragment of a formatted event
   typedef struct packed {
+    logic corrupt;
     gld_chip_flags_t flags;
     logic [FragRegionsW-1:0] regions;
     logic [FragWordsW-1:0] words;

@@ -2,7 +2,9 @@
 //
 // We read the descriptors of the oldest complete event and queue one buffer read per fragment
 // with payload. A short job queue lets the next event's reads go out while the formatter sends
-// the current one. Control state is held in protected registers.
+// the current one. A descriptor with a double error gives a fragment with no payload, and each
+// payload word carries its corrupt mark to the formatter for the trailer. Control state is held
+// in protected registers.
 module gld_uplink_sched
   import gld_pkg::*;
   import gld_uplink_pkg::*;
@@ -28,12 +30,14 @@ module gld_uplink_sched
     output desc_req_t                     desc_req,
     input  logic                          desc_rsp_valid,
     input  desc_t                         desc_rsp,
+    input  logic                          desc_rsp_corrupt,
     output logic                          read_cmd_valid,
     input  logic                          read_cmd_ready,
     output read_cmd_t                     read_cmd,
     input  logic                          read_valid,
     output logic                          read_ready,
     input  logic        [        UpW-1:0] read_data,
+    input  logic                          read_corrupt,
     input  logic        [   NumChips-1:0] readback_valid,
     input  readback_t   [   NumChips-1:0] readback,
     input  gld_health_e [   NumChips-1:0] health,
@@ -208,6 +212,7 @@ module gld_uplink_sched
     logic [FragRegionsW-1:0] regions;
     logic                    truncated;
     logic                    crc_error;
+    logic                    corrupt;
   } descriptor_t;
 
   descriptor_t [     NumChips-1:0] stored;
@@ -220,11 +225,16 @@ module gld_uplink_sched
   logic        [PacketLengthW-1:0] length_total;
   logic                            length_mismatch;
 
+  // Nothing of a corrupt descriptor is used
   always_comb begin
-    answered_desc.words = desc_rsp.words;
-    answered_desc.regions = desc_rsp.regions;
-    answered_desc.truncated = desc_rsp.truncated;
-    answered_desc.crc_error = desc_rsp.crc_error;
+    answered_desc = '0;
+    answered_desc.corrupt = desc_rsp_corrupt;
+    if (!desc_rsp_corrupt) begin
+      answered_desc.words = desc_rsp.words;
+      answered_desc.regions = desc_rsp.regions;
+      answered_desc.truncated = desc_rsp.truncated;
+      answered_desc.crc_error = desc_rsp.crc_error;
+    end
   end
 
   for (genvar c = 0; c < NumChips; c++) begin : g_stored
@@ -243,7 +253,7 @@ module gld_uplink_sched
   // Keep a single adder here, fed by registers only. With one adder for the running sum and
   // another for the job, synthesis shared them behind an operand select on accept, which put the
   // release handshake in front of the carry chain.
-  assign length_answered = length_sum + PacketLengthW'(desc_rsp.words);
+  assign length_answered = length_sum + PacketLengthW'(answered_desc.words);
   assign length_total = answer ? length_answered : length_sum;
   assign length_sum_next = accept ? BaseLength : length_total;
 
@@ -280,6 +290,7 @@ module gld_uplink_sched
       job_in.fragment[c].flags.truncated = done_mask[c] && desc_now[c].truncated;
       job_in.fragment[c].flags.crc_error = done_mask[c] && desc_now[c].crc_error;
       job_in.fragment[c].flags.quarantined = (release_event.state[c] == ChipQuarantined);
+      job_in.fragment[c].corrupt = done_mask[c] && desc_now[c].corrupt;
       if (done_mask[c]) begin
         job_in.fragment[c].regions = desc_now[c].regions;
         job_in.fragment[c].words   = desc_now[c].words;
@@ -324,7 +335,7 @@ module gld_uplink_sched
   read_cmd_t command_in;
   logic      command_queue_mismatch;
 
-  assign command_push = answer && (desc_rsp.words != '0);
+  assign command_push = answer && (answered_desc.words != '0);
 
   always_comb begin
     command_in = '0;
@@ -355,6 +366,11 @@ module gld_uplink_sched
   logic [       UpW-1:0] payload;
   logic [ReadCountW-1:0] payload_count;
   logic                  payload_queue_mismatch;
+  logic                  payload_corrupt;
+  logic                  corrupt_valid;
+  logic                  corrupt_ready;
+  logic [ReadCountW-1:0] corrupt_count;
+  logic                  corrupt_queue_mismatch;
 
   gld_fifo #(
       .T    (logic [UpW-1:0]),
@@ -370,6 +386,25 @@ module gld_uplink_sched
       .out_data    (payload),
       .count       (payload_count),
       .tmr_mismatch(payload_queue_mismatch)
+  );
+
+  // The corrupt marks run beside the payload in a protected queue of their own, because a mark
+  // names the fragment whose trailer bit it sets while the payload words need no protection.
+  gld_fifo #(
+      .T           (logic),
+      .DEPTH       (ReadDepth),
+      .PROTECT_DATA(1'b1)
+  ) u_corrupt_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (read_valid),
+      .in_ready    (corrupt_ready),
+      .in_data     (read_corrupt),
+      .out_valid   (corrupt_valid),
+      .out_ready   (payload_pop),
+      .out_data    (payload_corrupt),
+      .count       (corrupt_count),
+      .tmr_mismatch(corrupt_queue_mismatch)
   );
 
   // Monitoring class
@@ -417,6 +452,7 @@ module gld_uplink_sched
       .job_pop      (job_pop),
       .payload_valid(payload_valid),
       .payload      (payload),
+      .payload_corrupt(payload_corrupt),
       .payload_pop  (payload_pop),
       .monitor_valid(monitor_valid),
       .monitor      (monitor),
@@ -489,7 +525,8 @@ module gld_uplink_sched
 
   assign mismatch_any = lookup_mismatch || request_mismatch || (stored_mismatch != '0) ||
       length_mismatch || job_queue_mismatch || command_queue_mismatch ||
-      payload_queue_mismatch || monitor_mismatch || formatter_mismatch || (epoch_mismatch != '0);
+      payload_queue_mismatch || corrupt_queue_mismatch || monitor_mismatch || formatter_mismatch ||
+      (epoch_mismatch != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -518,6 +555,14 @@ module gld_uplink_sched
     release_valid && !release_ready |=> release_valid && $stable(
       release_event
   ));
+
+  // The corrupt marks move with the payload words
+  corrupt_queue_in_step_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    corrupt_count == payload_count && corrupt_valid == payload_valid && corrupt_ready == read_ready);
+
+  corrupt_descriptor_no_read_a :
+  assert property (@(posedge clk) disable iff (!rst_n) answer && desc_rsp_corrupt |-> !command_push);
 
   command_no_overflow_a :
   assert property (@(posedge clk) disable iff (!rst_n) command_push |-> command_in_ready);

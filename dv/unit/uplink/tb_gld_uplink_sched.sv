@@ -4,7 +4,8 @@
 // read data as a stream) and the serializer. It builds every expected packet itself, with the
 // CRC from zlib through DPI, and checks each uplink word, the pulses, epoch_busy, readback
 // drops, status records and resets in mid-traffic, and in some scenarios the release latency,
-// idle cycles under backlog and the monitoring share. The scenario is picked with
+// idle cycles under backlog, the monitoring share, and descriptors and words that the buffer
+// marks corrupt. The scenario is picked with
 // +scenario=random|backlog|latency|monitor|reset.
 module tb_gld_uplink_sched;
 
@@ -40,6 +41,8 @@ module tb_gld_uplink_sched;
   int unsigned reset_per_10k;
   bit          buffer_single;
   bit          idle_reported;
+  int unsigned desc_corrupt_per_mille;
+  int unsigned word_corrupt_per_mille;
 
   // Clock and reset
   logic        clk = 1'b0;
@@ -61,12 +64,14 @@ module tb_gld_uplink_sched;
   gld_desc_req_t                      desc_req;
   logic                               desc_rsp_valid;
   gld_desc_t                          desc_rsp;
+  logic                               desc_rsp_corrupt;
   logic                               read_cmd_valid;
   logic                               read_cmd_ready;
   gld_read_cmd_t                      read_cmd;
   logic                               read_valid;
   logic                               read_ready;
   logic             [        UpW-1:0] read_data;
+  logic                               read_corrupt;
   logic             [   NumChips-1:0] readback_valid;
   gld_readback_t    [   NumChips-1:0] readback;
   gld_health_e      [   NumChips-1:0] health;
@@ -102,12 +107,14 @@ module tb_gld_uplink_sched;
       .desc_req      (desc_req),
       .desc_rsp_valid(desc_rsp_valid),
       .desc_rsp      (desc_rsp),
+      .desc_rsp_corrupt(desc_rsp_corrupt),
       .read_cmd_valid(read_cmd_valid),
       .read_cmd_ready(read_cmd_ready),
       .read_cmd      (read_cmd),
       .read_valid    (read_valid),
       .read_ready    (read_ready),
       .read_data     (read_data),
+      .read_corrupt  (read_corrupt),
       .readback_valid(readback_valid),
       .readback      (readback),
       .health        (health),
@@ -137,6 +144,8 @@ module tb_gld_uplink_sched;
     int unsigned regions[NumChips];
     bit truncated[NumChips];
     bit crc_error[NumChips];
+    bit desc_corrupt[NumChips];
+    bit words_corrupt[NumChips];
     int unsigned payload[$];
     int unsigned packet[$];
     int unsigned done_count;
@@ -148,6 +157,7 @@ module tb_gld_uplink_sched;
     int unsigned head_page;
     int unsigned words;
     int unsigned data[$];
+    bit corrupt[$];
   endclass
 
   int unsigned errors = 0;
@@ -169,17 +179,25 @@ module tb_gld_uplink_sched;
     return ($urandom % 1000) < per_mille;
   endfunction
 
-  // Flags of one chip, from the lowest bit: present, missing, truncated, CRC error, quarantined
+  // Flags of one chip, from the lowest bit: present, missing, truncated, CRC error, quarantined.
+  // A fragment whose descriptor was lost is present with its other flags clear.
   function automatic logic [4:0] chip_flags(tb_event ev, int chip);
     logic present;
+    logic intact;
     present = (ev.state[chip] == ChipDone);
+    intact  = present && !ev.desc_corrupt[chip];
     return {
       ev.state[chip] == ChipQuarantined,
-      present && ev.crc_error[chip],
-      present && ev.truncated[chip],
+      intact && ev.crc_error[chip],
+      intact && ev.truncated[chip],
       !present,
       present
     };
+  endfunction
+
+  // Words and records that the fragment header gives
+  function automatic int unsigned fragment_words_of(tb_event ev, int chip);
+    return (ev.state[chip] == ChipDone && !ev.desc_corrupt[chip]) ? ev.words[chip] : 0;
   endfunction
 
   function automatic int unsigned crc_of(int unsigned words[$]);
@@ -194,9 +212,14 @@ module tb_gld_uplink_sched;
     int unsigned length;
     int unsigned word;
     int unsigned offset;
+    int unsigned corrupted;
     length = 3 + 2;
+    corrupted = 0;
     for (int chip = 0; chip < NumChips; chip++) begin
-      length += 1 + ((ev.state[chip] == ChipDone) ? ev.words[chip] : 0);
+      length += 1 + fragment_words_of(ev, chip);
+      if (ev.state[chip] == ChipDone && (ev.desc_corrupt[chip] || ev.words_corrupt[chip])) begin
+        corrupted |= 1 << chip;
+      end
     end
     ev.packet.delete();
     ev.packet.push_back({4'h1, 12'h000, length[15:0]});
@@ -210,8 +233,9 @@ module tb_gld_uplink_sched;
     for (int chip = 0; chip < NumChips; chip++) begin
       int unsigned fragment_words;
       int unsigned fragment_regions;
-      fragment_words   = (ev.state[chip] == ChipDone) ? ev.words[chip] : 0;
-      fragment_regions = (ev.state[chip] == ChipDone) ? ev.regions[chip] : 0;
+      fragment_words   = fragment_words_of(ev, chip);
+      fragment_regions = (ev.state[chip] == ChipDone && !ev.desc_corrupt[chip]) ?
+          ev.regions[chip] : 0;
       ev.packet.push_back((chip << 30) | (32'(chip_flags(ev, chip
                           )) << 25) | (fragment_regions << 13) | fragment_words);
       for (int i = 0; i < int'(fragment_words); i++) begin
@@ -219,12 +243,17 @@ module tb_gld_uplink_sched;
         offset++;
       end
     end
-    ev.packet.push_back(length);
+    ev.packet.push_back(length | (corrupted << 16));
     ev.packet.push_back(crc_of(ev.packet));
   endfunction
 
   // Table contents and queues of the models
   gld_desc_t                    descriptor_memory    [Entries] [NumChips];
+  bit                           desc_corrupt_memory  [Entries] [NumChips];
+  bit                           buffer_corrupt       [      $];
+  int unsigned                  corrupt_descriptors;
+  int unsigned                  corrupt_words;
+  int unsigned                  corrupt_trailers;
   tb_event                      table_queue          [      $];
   tb_event                      expected_events      [      $];
   tb_command                    expected_commands    [      $];
@@ -330,6 +359,8 @@ module tb_gld_uplink_sched;
       ev.regions[chip]   = random_below(1 << FragRegionsW);
       ev.truncated[chip] = chance_percent(15);
       ev.crc_error[chip] = chance_percent(10);
+      ev.desc_corrupt[chip] = 1'b0;
+      ev.words_corrupt[chip] = 1'b0;
       if (ev.state[chip] == ChipDone) begin
         tb_command command;
         ev.done_count++;
@@ -340,17 +371,32 @@ module tb_gld_uplink_sched;
             truncated: ev.truncated[chip],
             crc_error: ev.crc_error[chip]
         };
-        if (ev.words[chip] != 0) begin
+        // A lost descriptor reads as anything, and none of it may be used
+        ev.desc_corrupt[chip] = chance_per_mille(desc_corrupt_per_mille);
+        desc_corrupt_memory[ev.entry][chip] = ev.desc_corrupt[chip];
+        if (ev.desc_corrupt[chip]) begin
+          descriptor_memory[ev.entry][chip] = '{
+              head_page: PageW'($urandom),
+              words: FragWordsW'($urandom),
+              regions: FragRegionsW'($urandom),
+              truncated: 1'($urandom),
+              crc_error: 1'($urandom)
+          };
+        end
+        if (ev.words[chip] != 0 && !ev.desc_corrupt[chip]) begin
           command = new();
           command.head_page = ev.head_page[chip];
           command.words = ev.words[chip];
           for (int i = 0; i < int'(ev.words[chip]); i++) begin
             command.data.push_back($urandom);
+            command.corrupt.push_back(chance_per_mille(word_corrupt_per_mille));
+            ev.words_corrupt[chip] |= command.corrupt[i];
             ev.payload.push_back(command.data[i]);
           end
           expected_commands.push_back(command);
         end
       end else begin
+        desc_corrupt_memory[ev.entry][chip] = 1'($urandom);
         // Stale contents that must never be read
         descriptor_memory[ev.entry][chip] = '{
             head_page: PageW'($urandom),
@@ -407,8 +453,11 @@ module tb_gld_uplink_sched;
     length = words[0] & 32'hFFFF;
     if (((words[0] >> 16) & 12'hFFF) != 0)
       fail($sformatf("reserved header bits set: %08h", words[0]));
-    if (words[length-2] != length)
-      fail($sformatf("trailer length %0d, header %0d", words[length-2], length));
+    if ((words[length-2] & 32'hFFFF) != length)
+      fail($sformatf("trailer length %0d, header %0d", words[length-2] & 32'hFFFF, length));
+    if ((words[length-2] >> 20) != 0 || (kind != 1 && (words[length-2] >> 16) != 0))
+      fail($sformatf("trailer word %08h in a packet of type %0d", words[length-2], kind));
+    corrupt_trailers += ((words[length-2] >> 16) != 0);
     if (words[length-1] != crc_of(words[0:length-2])) begin
       fail($sformatf("packet CRC %08h, expected %08h", words[length-1], crc_of(words[0:length-2])));
     end
@@ -549,6 +598,7 @@ module tb_gld_uplink_sched;
     table_queue.delete();
     expected_commands.delete();
     buffer_words.delete();
+    buffer_corrupt.delete();
     buffer_ready_cycle.delete();
     packet_words.delete();
     word_held = 0;
@@ -577,9 +627,11 @@ module tb_gld_uplink_sched;
       release_event <= '0;
       desc_rsp_valid <= 1'b0;
       desc_rsp <= '0;
+      desc_rsp_corrupt <= 1'b0;
       read_cmd_ready <= 1'b0;
       read_valid <= 1'b0;
       read_data <= '0;
+      read_corrupt <= 1'b0;
       readback_valid <= '0;
       readback <= '0;
       up_ready <= 1'b0;
@@ -631,8 +683,11 @@ module tb_gld_uplink_sched;
         answered_mask <= answered_mask | (NumChips'(1) << pipe_answer_chip);
       end
       desc_rsp_valid <= pipe_valid;
+      desc_rsp_corrupt <= 1'b0;
       if (pipe_valid) begin
         desc_rsp <= descriptor_memory[pipe_request.entry][pipe_request.chip];
+        desc_rsp_corrupt <= desc_corrupt_memory[pipe_request.entry][pipe_request.chip];
+        corrupt_descriptors += desc_corrupt_memory[pipe_request.entry][pipe_request.chip];
         pipe_answer_chip <= pipe_request.chip;
       end
       pipe_valid = 1'b0;
@@ -696,6 +751,7 @@ module tb_gld_uplink_sched;
           end
           foreach (command.data[i]) begin
             buffer_words.push_back(command.data[i]);
+            buffer_corrupt.push_back(command.corrupt[i]);
             buffer_ready_cycle.push_back(cycle + int'(buffer_latency) + i / 4);
           end
         end
@@ -707,6 +763,7 @@ module tb_gld_uplink_sched;
       // Buffer read data, held until taken
       if (read_valid && read_ready) begin
         void'(buffer_words.pop_front());
+        corrupt_words += buffer_corrupt.pop_front();
         void'(buffer_ready_cycle.pop_front());
         read_valid <= 1'b0;
       end
@@ -716,8 +773,10 @@ module tb_gld_uplink_sched;
             )) begin
           read_valid <= 1'b1;
           read_data  <= buffer_words[0];
+          read_corrupt <= buffer_corrupt[0];
         end else begin
           read_valid <= 1'b0;
+          read_corrupt <= 1'($urandom);
         end
       end
 
@@ -743,8 +802,13 @@ module tb_gld_uplink_sched;
         end else if (counts[chip].readback_overflow) begin
           fail($sformatf("chip %0d overflow counted with no readback", chip));
         end
-        if (counts[chip] != gld_chip_counts_t'(counts[chip].readback_overflow)) begin
-          fail($sformatf("chip %0d counts other than readback overflows", chip));
+        begin
+          gld_chip_counts_t overflow_only;
+          overflow_only = '0;
+          overflow_only.readback_overflow = counts[chip].readback_overflow;
+          if (counts[chip] != overflow_only) begin
+            fail($sformatf("chip %0d counts other than readback overflows", chip));
+          end
         end
         if (burst_left[chip] != 0) begin
           burst_left[chip]--;
@@ -887,8 +951,12 @@ module tb_gld_uplink_sched;
     reset_per_10k = 0;
     buffer_single = 0;
     idle_reported = 0;
+    desc_corrupt_per_mille = 0;
+    word_corrupt_per_mille = 0;
     case (scenario)
       "random": begin
+        desc_corrupt_per_mille = 40;
+        word_corrupt_per_mille = 5;
         ready_percent = 70;
         stall_per_mille = 2;
         read_gap_percent = 30;
@@ -909,6 +977,8 @@ module tb_gld_uplink_sched;
         readback_burst_per_mille = 1;
         period = 150;
         reset_per_10k = 8;
+        desc_corrupt_per_mille = 40;
+        word_corrupt_per_mille = 5;
       end
       "backlog": begin
         event_total = 600;
@@ -1022,6 +1092,12 @@ module tb_gld_uplink_sched;
       if (resets_done == 0) fail($sformatf("no reset happened"));
     end
     if (period != 0 && status_received == 0) fail($sformatf("no status packet received"));
+    $display("corrupt descriptors %0d, corrupt words %0d, trailers with corrupt bits %0d",
+             corrupt_descriptors, corrupt_words, corrupt_trailers);
+    if (desc_corrupt_per_mille != 0 && (corrupt_descriptors < 10 || corrupt_words < 10 ||
+                                        corrupt_trailers < 20)) begin
+      fail($sformatf("too few corrupt descriptors or words for the scenario"));
+    end
     if (wait_idle) begin
       for (int done = 0; done <= NumChips; done++) begin
         $display("release latency, %0d done chips: worst %0d cycles over %0d events", done,
