@@ -12,6 +12,7 @@ module gld_trigger_throttle
     // verilator lint_on UNUSEDSIGNAL
     input  logic [ PageCountW-1:0] used_pages,
     input  logic [EntryCountW-1:0] open_entries,
+    input  logic                   reclaim,
     output logic                   busy,
 
     // Upset report
@@ -23,8 +24,10 @@ module gld_trigger_throttle
   logic busy_next;
   logic busy_mismatch;
 
+  // A reclaim request holds busy like a reached high mark until the buffer has rebuilt its free
+  // store
   assign reach_high = (used_pages >= cfg_now.busy_pages_high)
-      || (open_entries >= cfg_now.busy_entries_high);
+      || (open_entries >= cfg_now.busy_entries_high) || reclaim;
   assign below_low = (used_pages <= cfg_now.busy_pages_low)
       && (open_entries <= cfg_now.busy_entries_low);
 
@@ -65,6 +68,9 @@ module gld_trigger_throttle
   assert property (@(posedge clk) disable iff (!rst_n)
     (used_pages >= cfg_now.busy_pages_high) || (open_entries >= cfg_now.busy_entries_high) |=>
     busy);
+
+  reclaim_busy_a :
+  assert property (@(posedge clk) disable iff (!rst_n) reclaim |=> busy);
 
   // Busy held until both counts are at their low marks
   busy_hold_a :

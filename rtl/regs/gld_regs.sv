@@ -13,6 +13,8 @@ module gld_regs
     parameter type global_counts_t = gld_pkg::gld_global_counts_t,
     parameter type cam_entry_t = gld_pkg::gld_cam_entry_t,
     parameter type cam_load_t = gld_pkg::gld_cam_load_t,
+    parameter type ecc_inject_t = gld_pkg::gld_ecc_inject_t,
+    parameter type ecc_report_t = gld_pkg::gld_ecc_report_t,
     parameter int unsigned CountSources = CounterSources
 ) (
     input  logic                                            clk,
@@ -48,6 +50,12 @@ module gld_regs
     input  counts_t        [CountSources-1:0][NumChips-1:0] chip_counts,
     input  global_counts_t                                  global_counts,
 
+    // Error correction
+    output ecc_inject_t ecc_inject,
+    input  logic        ecc_inject_taken,
+    output logic        reclaim,
+    input  ecc_report_t ecc_report,
+
     // Upset report
     input  logic tmr_mismatch_units,
     output logic tmr_mismatch
@@ -67,18 +75,22 @@ module gld_regs
   localparam logic [ApbAddrW-1:0] AddrStatusPeriod = 12'h028;
   localparam logic [ApbAddrW-1:0] AddrHealth = 12'h02C;
   localparam logic [ApbAddrW-1:0] AddrLockLossLimit = 12'h030;
+  localparam logic [ApbAddrW-1:0] AddrEccInject = 12'h040;
+  localparam logic [ApbAddrW-1:0] AddrEccErrorInfo = 12'h044;
+  localparam logic [ApbAddrW-1:0] AddrPagesLost = 12'h048;
   localparam logic [ApbAddrW-1:0] AddrGlobalCounters = 12'h080;
   localparam logic [ApbAddrW-1:0] AddrChipCounters = 12'h100;
   localparam logic [ApbAddrW-1:0] AddrChipCountersEnd = 12'h300;
   localparam logic [ApbAddrW-1:0] AddrCam = 12'h400;
   localparam logic [ApbAddrW-1:0] AddrCamEnd = 12'h800;
-  localparam logic [ApbDataW-1:0] BlockId = 32'h474C_4401;
+  localparam logic [ApbDataW-1:0] BlockId = 32'h474C_4402;
   localparam int unsigned MaxGuarantee = Pages / NumChips;
   localparam logic [PoolAlphaW-1:0] IllegalPoolAlpha = PoolAlphaW'(7);
 
   // CTRL fields
   localparam int unsigned CtrlCommit = 0;
   localparam int unsigned CtrlCounterClear = 1;
+  localparam int unsigned CtrlReclaim = 4;
   localparam int unsigned CtrlChipResetLsb = 8;
   localparam int unsigned CtrlForceQuarantineLsb = 16;
   localparam int unsigned CtrlReleaseLsb = 20;
@@ -88,6 +100,8 @@ module gld_regs
   localparam int unsigned StatusBusyBit = 1;
   localparam int unsigned StatusEpochBit = 2;
   localparam int unsigned StatusTmrUpsetBit = 3;
+  localparam int unsigned StatusEccFatalBit = 4;
+  localparam int unsigned StatusGuaranteeAtRiskBit = 5;
   localparam int unsigned StatusLockedLsb = 8;
   localparam int unsigned StatusHealthLsb = 16;
   localparam int unsigned HealthW = $bits(gld_health_e);
@@ -101,13 +115,23 @@ module gld_regs
   localparam int unsigned BusyEntriesLowLsb = 16;
   localparam int unsigned HealthErrorsLsb = 16;
 
+  // ECC register fields
+  localparam int unsigned InjectCheckBitW = 3;
+  localparam int unsigned InjectCodewordBit = 8;
+  localparam int unsigned InjectDoubleBit = 9;
+  localparam int unsigned InjectArmedBit = 16;
+  localparam int unsigned ErrorInfoArrayLsb = 16;
+
   // CAM entry fields
   localparam int unsigned CamPixelMaskLsb = 16;
   localparam int unsigned CamValidBit = ApbDataW - 1;
 
   // Address fields
   localparam int unsigned WordLsb = 2;
-  localparam int unsigned GlobalIndexW = $clog2(GlobalCounters);
+  localparam int unsigned EccCounters = 2;
+  localparam int unsigned EccStepW = $bits(ecc_report.corrected);
+  localparam int unsigned AllGlobal = GlobalCounters + EccCounters;
+  localparam int unsigned GlobalIndexW = $clog2(AllGlobal);
   localparam int unsigned GlobalBlockLsb = WordLsb + GlobalIndexW;
   localparam int unsigned CounterIndexW = $bits(gld_chip_counter_e);
   localparam int unsigned CounterChipLsb = 7;
@@ -204,6 +228,9 @@ module gld_regs
   logic                     is_ctrl;
   logic                     is_status;
   logic                     is_occupancy;
+  logic                     is_ecc_inject;
+  logic                     is_ecc_error_info;
+  logic                     is_pages_lost;
   logic                     is_cfg;
   logic                     is_global_counter;
   logic                     is_chip_counter;
@@ -233,11 +260,14 @@ module gld_regs
   assign is_ctrl = paddr == AddrCtrl;
   assign is_status = paddr == AddrStatus;
   assign is_occupancy = paddr == AddrOccupancy;
+  assign is_ecc_inject = paddr == AddrEccInject;
+  assign is_ecc_error_info = paddr == AddrEccErrorInfo;
+  assign is_pages_lost = paddr == AddrPagesLost;
   assign is_cfg = aligned && (paddr >= AddrTimeout) && (paddr <= AddrLockLossLimit);
   assign global_index = paddr[WordLsb+:GlobalIndexW];
   assign is_global_counter = aligned
       && (paddr[ApbAddrW-1:GlobalBlockLsb] == AddrGlobalCounters[ApbAddrW-1:GlobalBlockLsb])
-      && (global_index < GlobalIndexW'(GlobalCounters));
+      && (global_index < GlobalIndexW'(AllGlobal));
   assign counter_chip = ChipW'((paddr - AddrChipCounters) >> CounterChipLsb);
   assign counter_index = paddr[WordLsb+:CounterIndexW];
   assign is_chip_counter = aligned && (paddr >= AddrChipCounters) && (paddr < AddrChipCountersEnd)
@@ -246,8 +276,9 @@ module gld_regs
   assign cam_index = paddr[WordLsb+:CamIndexW];
   assign is_cam = aligned && (paddr >= AddrCam) && (paddr < AddrCamEnd);
   assign mapped = is_id || is_ctrl || is_status || is_occupancy || is_cfg || is_global_counter
-      || is_chip_counter || is_cam;
-  assign read_only = is_id || is_status || is_occupancy || is_global_counter || is_chip_counter;
+      || is_chip_counter || is_cam || is_ecc_inject || is_ecc_error_info || is_pages_lost;
+  assign read_only = is_id || is_status || is_occupancy || is_global_counter || is_chip_counter
+      || is_ecc_error_info || is_pages_lost;
 
   always_comb begin
     for (int unsigned byte_index = 0; byte_index < ApbStrobeW; byte_index++) begin
@@ -274,16 +305,28 @@ module gld_regs
 
   // Control bits
   logic counter_clear;
+  logic [ApbDataW-1:0] inject_word;
 
   always_comb begin
     ctrl_word = '0;
+    ctrl_word[CtrlReclaim] = reclaim;
     ctrl_word[CtrlChipResetLsb+:NumChips] = chip_reset;
     ctrl_word[CtrlForceQuarantineLsb+:NumChips] = force_quarantine;
   end
 
   always_comb begin
+    inject_word = '0;
+    inject_word[InjectCheckBitW-1:0] = ecc_inject.check_bit;
+    inject_word[InjectCodewordBit] = ecc_inject.codeword;
+    inject_word[InjectDoubleBit] = ecc_inject.double_flip;
+    inject_word[InjectArmedBit] = ecc_inject.armed;
+  end
+
+  always_comb begin
     if (is_ctrl) begin
       current_word = ctrl_word;
+    end else if (is_ecc_inject) begin
+      current_word = inject_word;
     end else if (is_cam) begin
       current_word = cam_word;
     end else begin
@@ -339,9 +382,12 @@ module gld_regs
     logic                      ctrl;
     logic                      status;
     logic                      occupancy;
+    logic                      ecc_inject;
+    logic                      ecc_error_info;
+    logic                      pages_lost;
     logic                      cam;
     logic [CfgWords-1:0]       cfg;
-    logic [GlobalCounters-1:0] global_counter;
+    logic [AllGlobal-1:0]      global_counter;
     logic [NumChips-1:0]       counter_chip;
     logic [ChipCounters-1:0]   chip_counter;
     logic [ChipW-1:0]          cam_chip;
@@ -356,9 +402,12 @@ module gld_regs
     read_select_next.ctrl = is_ctrl;
     read_select_next.status = is_status;
     read_select_next.occupancy = is_occupancy;
+    read_select_next.ecc_inject = is_ecc_inject;
+    read_select_next.ecc_error_info = is_ecc_error_info;
+    read_select_next.pages_lost = is_pages_lost;
     read_select_next.cam = is_cam;
     read_select_next.cfg = cfg_selected;
-    for (int unsigned counter = 0; counter < GlobalCounters; counter++) begin
+    for (int unsigned counter = 0; counter < AllGlobal; counter++) begin
       read_select_next.global_counter[counter] = is_global_counter
           && (global_index == GlobalIndexW'(counter));
     end
@@ -516,6 +565,7 @@ module gld_regs
 
   // Control register and pulses
   typedef struct packed {
+    logic                reclaim;
     logic [NumChips-1:0] chip_reset;
     logic [NumChips-1:0] force_quarantine;
   } ctrl_t;
@@ -533,9 +583,16 @@ module gld_regs
   logic    ctrl_mismatch;
   logic    pulses_mismatch;
 
+  // A rebuild clears RECLAIM, and a write on the same edge wins
   always_comb begin
-    ctrl_next.chip_reset = written_word[CtrlChipResetLsb+:NumChips];
-    ctrl_next.force_quarantine = written_word[CtrlForceQuarantineLsb+:NumChips];
+    ctrl_next = ctrl;
+    if (write_ok && is_ctrl) begin
+      ctrl_next.reclaim = written_word[CtrlReclaim];
+      ctrl_next.chip_reset = written_word[CtrlChipResetLsb+:NumChips];
+      ctrl_next.force_quarantine = written_word[CtrlForceQuarantineLsb+:NumChips];
+    end else if (ecc_report.rebuild) begin
+      ctrl_next.reclaim = 1'b0;
+    end
   end
 
   gld_tmr_reg #(
@@ -543,7 +600,7 @@ module gld_regs
   ) u_tmr_ctrl (
       .clk     (clk),
       .rst_n   (rst_n),
-      .load    (write_ok && is_ctrl),
+      .load    (1'b1),
       .next    (ctrl_next),
       .value   (ctrl),
       .mismatch(ctrl_mismatch)
@@ -567,6 +624,7 @@ module gld_regs
       .mismatch(pulses_mismatch)
   );
 
+  assign reclaim = ctrl.reclaim;
   assign chip_reset = ctrl.chip_reset;
   assign force_quarantine = ctrl.force_quarantine;
   assign release_request = pulses.release_request;
@@ -658,9 +716,91 @@ module gld_regs
   assign commit_epoch   = commit_state.epoch;
   assign drained_last   = commit_state.drained_last;
 
+  // Error injection, a write wins over the buffer taking the old request
+  ecc_inject_t inject_next;
+  logic        inject_mismatch;
+
+  always_comb begin
+    inject_next = ecc_inject;
+    if (write_ok && is_ecc_inject) begin
+      inject_next.check_bit = written_word[InjectCheckBitW-1:0];
+      inject_next.codeword = written_word[InjectCodewordBit];
+      inject_next.double_flip = written_word[InjectDoubleBit];
+      inject_next.armed = written_word[InjectArmedBit];
+    end else if (ecc_inject_taken) begin
+      inject_next.armed = 1'b0;
+    end
+  end
+
+  gld_tmr_reg #(
+      .T(ecc_inject_t)
+  ) u_tmr_inject (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (inject_next),
+      .value   (ecc_inject),
+      .mismatch(inject_mismatch)
+  );
+
+  // Fatal error record
+  //
+  // The report is staged for one edge like the counter steps, so a fatal error reported in the
+  // cycle of a clear write meets the clear pulse in the stage and is kept.
+  typedef struct packed {
+    logic                                fatal;
+    logic [$bits(ecc_report.fatal_array)-1:0]   array;
+    logic [$bits(ecc_report.fatal_address)-1:0] address;
+  } fatal_t;
+
+  fatal_t fatal_stage;
+  fatal_t fatal_stage_next;
+  fatal_t fatal_record;
+  fatal_t fatal_record_next;
+  logic   fatal_stage_mismatch;
+  logic   fatal_record_mismatch;
+
+  always_comb begin
+    fatal_stage_next.fatal = ecc_report.fatal;
+    fatal_stage_next.array = ecc_report.fatal_array;
+    fatal_stage_next.address = ecc_report.fatal_address;
+  end
+
+  gld_tmr_reg #(
+      .T(fatal_t)
+  ) u_tmr_fatal_stage (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (fatal_stage_next),
+      .value   (fatal_stage),
+      .mismatch(fatal_stage_mismatch)
+  );
+
+  always_comb begin
+    fatal_record_next = fatal_record;
+    if (counter_clear) begin
+      fatal_record_next = fatal_stage.fatal ? fatal_stage : '0;
+    end else if (!fatal_record.fatal && fatal_stage.fatal) begin
+      fatal_record_next = fatal_stage;
+    end
+  end
+
+  gld_tmr_reg #(
+      .T(fatal_t)
+  ) u_tmr_fatal_record (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (fatal_record_next),
+      .value   (fatal_record),
+      .mismatch(fatal_record_mismatch)
+  );
+
   // Counters
   logic [NumChips-1:0][ChipCounters-1:0][CounterW-1:0] chip_value;
-  logic [GlobalCounters-1:0][CounterW-1:0] global_value;
+  logic [AllGlobal-1:0][CounterW-1:0] global_value;
+  logic [EccCounters-1:0][EccStepW-1:0] ecc_counts;
   global_counts_t counted;
   logic tmr_upset;
 
@@ -670,15 +810,21 @@ module gld_regs
     counted.tmr_correction = tmr_mismatch_units;
   end
 
+  assign ecc_counts[0] = ecc_report.corrected;
+  assign ecc_counts[1] = ecc_report.uncorrectable;
+
   gld_regs_counters #(
       .counts_t       (counts_t),
       .global_counts_t(global_counts_t),
-      .CountSources   (CountSources)
+      .CountSources   (CountSources),
+      .EccCounters    (EccCounters),
+      .EccStepW       (EccStepW)
   ) u_counters (
       .clk          (clk),
       .rst_n        (rst_n),
       .chip_counts  (chip_counts),
       .global_counts(counted),
+      .ecc_counts   (ecc_counts),
       .clear        (counter_clear),
       .chip_value   (chip_value),
       .global_value (global_value),
@@ -688,6 +834,8 @@ module gld_regs
   // Read data
   logic [ApbDataW-1:0] status_word;
   logic [ApbDataW-1:0] occupancy_word;
+  logic [ApbDataW-1:0] error_info_word;
+  logic [ApbDataW-1:0] pages_lost_word;
   logic [NumChips-1:0][ApbDataW-1:0] chip_word;
   logic [ApbDataW-1:0] read_word;
 
@@ -697,6 +845,8 @@ module gld_regs
     status_word[StatusBusyBit] = busy;
     status_word[StatusEpochBit] = epoch;
     status_word[StatusTmrUpsetBit] = tmr_upset;
+    status_word[StatusEccFatalBit] = fatal_record.fatal;
+    status_word[StatusGuaranteeAtRiskBit] = ecc_report.guarantee_at_risk;
     status_word[StatusLockedLsb+:NumChips] = link_locked;
     for (int unsigned chip = 0; chip < NumChips; chip++) begin
       status_word[StatusHealthLsb+HealthW*chip+:HealthW] = health[chip];
@@ -707,6 +857,14 @@ module gld_regs
     occupancy_word = '0;
     occupancy_word[EntryCountW-1:0] = open_entries;
     occupancy_word[OccupancyUsedPagesLsb+:PageCountW] = used_pages;
+  end
+
+  always_comb begin
+    error_info_word = '0;
+    error_info_word[$bits(fatal_record.address)-1:0] = fatal_record.address;
+    error_info_word[ErrorInfoArrayLsb+:$bits(fatal_record.array)] = fatal_record.array;
+    pages_lost_word = '0;
+    pages_lost_word[PageCountW-1:0] = ecc_report.pages_lost;
   end
 
   // Counter words, the counter select shared by the chips
@@ -725,11 +883,14 @@ module gld_regs
         | ({ApbDataW{read_select.ctrl}} & ctrl_word)
         | ({ApbDataW{read_select.status}} & status_word)
         | ({ApbDataW{read_select.occupancy}} & occupancy_word)
+        | ({ApbDataW{read_select.ecc_inject}} & inject_word)
+        | ({ApbDataW{read_select.ecc_error_info}} & error_info_word)
+        | ({ApbDataW{read_select.pages_lost}} & pages_lost_word)
         | ({ApbDataW{read_select.cam}} & cam_word);
     for (int unsigned word = 0; word < CfgWords; word++) begin
       read_word |= {ApbDataW{read_select.cfg[word]}} & cfg_words[word];
     end
-    for (int unsigned counter = 0; counter < GlobalCounters; counter++) begin
+    for (int unsigned counter = 0; counter < AllGlobal; counter++) begin
       read_word |= {ApbDataW{read_select.global_counter[counter]}} & global_value[counter];
     end
     for (int unsigned chip = 0; chip < NumChips; chip++) begin
@@ -745,7 +906,8 @@ module gld_regs
   logic any_mismatch;
 
   assign any_mismatch = ctrl_mismatch || pulses_mismatch || shadow_mismatch || now_mismatch
-      || (bank_mismatch != '0) || commit_mismatch || staging_mismatch || (slot_mismatch != '0);
+      || (bank_mismatch != '0) || commit_mismatch || staging_mismatch || (slot_mismatch != '0)
+      || inject_mismatch || fatal_stage_mismatch || fatal_record_mismatch;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -762,7 +924,8 @@ module gld_regs
   // A refused access changes no register and starts no pulse
   error_changes_nothing_a :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |=> $stable(
-      {shadow, cfg_now, cfg_epoch, chip_reset, force_quarantine, staged_count}
+      {shadow, cfg_now, cfg_epoch, chip_reset, force_quarantine, staged_count,
+       ecc_inject.check_bit, ecc_inject.codeword, ecc_inject.double_flip}
   ) && !commit_request && !counter_clear && (release_request == '0));
 
   // Outside a commit the epoch in use runs on cfg_now
@@ -825,12 +988,18 @@ module gld_regs
       read_by_address = status_word;
     end else if (is_occupancy) begin
       read_by_address = occupancy_word;
+    end else if (is_ecc_inject) begin
+      read_by_address = inject_word;
+    end else if (is_ecc_error_info) begin
+      read_by_address = error_info_word;
+    end else if (is_pages_lost) begin
+      read_by_address = pages_lost_word;
     end else if (is_cfg) begin
       read_by_address = cfg_word(shadow, paddr);
     end else if (is_cam) begin
       read_by_address = cam_word;
     end else if (is_global_counter) begin
-      for (int unsigned counter = 0; counter < GlobalCounters; counter++) begin
+      for (int unsigned counter = 0; counter < AllGlobal; counter++) begin
         if (global_index == GlobalIndexW'(counter)) begin
           read_by_address = global_value[counter];
         end

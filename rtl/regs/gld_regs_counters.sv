@@ -2,7 +2,7 @@
 //
 // Each unit reports its increments every cycle. We sum them into a registered step and add the
 // step on the next edge, and a clear drops the increments reported in the cycle of the clear
-// write. A counter is kept as a low part that takes the step, its carry out, and a high part
+// write. The two ECC counters follow the global ones and can step by more than one. A counter is kept as a low part that takes the step, its carry out, and a high part
 // that takes that carry one edge later, and the value read is the high part plus the carry. The
 // upset flag is a global count like the others, and tmr_upset is set with each of its counts
 // until the next clear.
@@ -11,15 +11,18 @@ module gld_regs_counters
 #(
     parameter type counts_t = gld_pkg::gld_chip_counts_t,
     parameter type global_counts_t = gld_pkg::gld_global_counts_t,
-    parameter int unsigned CountSources = CounterSources
+    parameter int unsigned CountSources = CounterSources,
+    parameter int unsigned EccCounters = 2,
+    parameter int unsigned EccStepW = 3
 ) (
     input  logic                                                                clk,
     input  logic                                                                rst_n,
     input  counts_t        [  CountSources-1:0][    NumChips-1:0]               chip_counts,
     input  global_counts_t                                                      global_counts,
+    input  logic           [   EccCounters-1:0][    EccStepW-1:0]               ecc_counts,
     input  logic                                                                clear,
     output logic           [      NumChips-1:0][ChipCounters-1:0][CounterW-1:0] chip_value,
-    output logic           [GlobalCounters-1:0][    CounterW-1:0]               global_value,
+    output logic [GlobalCounters+EccCounters-1:0][  CounterW-1:0]               global_value,
     output logic                                                                tmr_upset
 );
 
@@ -28,6 +31,7 @@ module gld_regs_counters
   localparam int unsigned LowW = StepW + 1;
   localparam int unsigned HighW = CounterW - LowW;
   localparam int unsigned TmrCorrectionIndex = GlobalCounters - 1;
+  localparam int unsigned AllGlobal = GlobalCounters + EccCounters;
 
   typedef logic [ChipCounters-1:0][TrailerCountW-1:0] chip_steps_t;
 
@@ -53,13 +57,14 @@ module gld_regs_counters
     steps[CntTimeouts] = TrailerCountW'(counts.timeout);
     steps[CntQuarantines] = TrailerCountW'(counts.quarantine);
     steps[CntReadbackOverflows] = TrailerCountW'(counts.readback_overflow);
+    steps[CntFragmentsCorrupted] = TrailerCountW'(counts.fragment_corrupted);
     return steps;
   endfunction
 
   // Steps summed over the sources
   logic [NumChips-1:0][ChipCounters-1:0][StepW-1:0] chip_step_sum;
   logic [NumChips-1:0][ChipCounters-1:0][StepW-1:0] chip_step;
-  logic [GlobalCounters-1:0] global_step;
+  logic [AllGlobal-1:0][EccStepW-1:0] global_step;
 
   always_comb begin
     chip_steps_t steps;
@@ -80,15 +85,16 @@ module gld_regs_counters
       global_step <= '0;
     end else begin
       chip_step <= chip_step_sum;
-      global_step <= {
-        global_counts.tmr_correction,
-        global_counts.monitor_packet,
-        global_counts.busy_cycle,
-        global_counts.uplink_word,
-        global_counts.event_sent,
-        global_counts.trigger_rejected,
-        global_counts.trigger_accepted
-      };
+      global_step[0] <= EccStepW'(global_counts.trigger_accepted);
+      global_step[1] <= EccStepW'(global_counts.trigger_rejected);
+      global_step[2] <= EccStepW'(global_counts.event_sent);
+      global_step[3] <= EccStepW'(global_counts.uplink_word);
+      global_step[4] <= EccStepW'(global_counts.busy_cycle);
+      global_step[5] <= EccStepW'(global_counts.monitor_packet);
+      global_step[6] <= EccStepW'(global_counts.tmr_correction);
+      for (int unsigned counter = 0; counter < EccCounters; counter++) begin
+        global_step[GlobalCounters+counter] <= ecc_counts[counter];
+      end
     end
   end
 
@@ -100,9 +106,9 @@ module gld_regs_counters
   logic [NumChips-1:0][ChipCounters-1:0][LowW-1:0] chip_low;
   logic [NumChips-1:0][ChipCounters-1:0][HighW-1:0] chip_high;
   logic [NumChips-1:0][ChipCounters-1:0] chip_carry;
-  logic [GlobalCounters-1:0][LowW-1:0] global_low;
-  logic [GlobalCounters-1:0][HighW-1:0] global_high;
-  logic [GlobalCounters-1:0] global_carry;
+  logic [AllGlobal-1:0][LowW-1:0] global_low;
+  logic [AllGlobal-1:0][HighW-1:0] global_high;
+  logic [AllGlobal-1:0] global_carry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,7 +133,7 @@ module gld_regs_counters
           chip_high[chip][counter] <= chip_high[chip][counter] + HighW'(chip_carry[chip][counter]);
         end
       end
-      for (int unsigned counter = 0; counter < GlobalCounters; counter++) begin
+      for (int unsigned counter = 0; counter < AllGlobal; counter++) begin
         {global_carry[counter], global_low[counter]} <=
             {1'b0, global_low[counter]} + (LowW + 1)'(global_step[counter]);
         global_high[counter] <= global_high[counter] + HighW'(global_carry[counter]);
@@ -143,7 +149,7 @@ module gld_regs_counters
         };
       end
     end
-    for (int unsigned counter = 0; counter < GlobalCounters; counter++) begin
+    for (int unsigned counter = 0; counter < AllGlobal; counter++) begin
       global_value[counter] = {global_high[counter] + HighW'(global_carry[counter]),
                                global_low[counter]};
     end
@@ -155,7 +161,7 @@ module gld_regs_counters
       tmr_upset <= 1'b0;
     end else if (clear) begin
       tmr_upset <= 1'b0;
-    end else if (global_step[TmrCorrectionIndex]) begin
+    end else if (global_step[TmrCorrectionIndex] != '0) begin
       tmr_upset <= 1'b1;
     end
   end
@@ -181,7 +187,7 @@ module gld_regs_counters
     end
   end
 
-  for (genvar counter = 0; counter < GlobalCounters; counter++) begin : g_global_check
+  for (genvar counter = 0; counter < AllGlobal; counter++) begin : g_global_check
     logic [CounterW-1:0] model_value;
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -200,7 +206,7 @@ module gld_regs_counters
 
   tmr_upset_with_count_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      global_step[TmrCorrectionIndex] && !clear |=> tmr_upset);
+      (global_step[TmrCorrectionIndex] != '0) && !clear |=> tmr_upset);
 `endif
 
 endmodule

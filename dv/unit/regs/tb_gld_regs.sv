@@ -11,14 +11,23 @@ module tb_gld_regs;
   localparam logic [11:0] AddrStatus = 12'h008;
   localparam logic [11:0] AddrOccupancy = 12'h00C;
   localparam logic [11:0] AddrCfgFirst = 12'h010;
+  localparam logic [11:0] AddrEccInject = 12'h040;
+  localparam logic [11:0] AddrEccErrorInfo = 12'h044;
+  localparam logic [11:0] AddrPagesLost = 12'h048;
   localparam logic [11:0] AddrGlobal = 12'h080;
   localparam logic [11:0] AddrTmrCorrections = 12'h098;
+  localparam logic [11:0] AddrEccCorrected = 12'h09C;
+  localparam logic [11:0] AddrEccUncorrectable = 12'h0A0;
+  localparam int unsigned AllGlobal = GlobalCounters + 2;
   localparam logic [11:0] AddrChip = 12'h100;
   localparam logic [11:0] AddrCam = 12'h400;
   localparam logic [11:0] AddrCamEnd = 12'h800;
   localparam logic [31:0] CamFields = 32'h80FF_7FFF;
   localparam int unsigned TmrCounter = 6;
   localparam int unsigned StatusTmrUpsetBit = 3;
+  localparam int unsigned StatusEccFatalBit = 4;
+  localparam int unsigned CtrlReclaimBit = 4;
+  localparam logic [31:0] InjectMask = 32'h0001_0307;
 
   localparam logic [31:0] CfgMask[CfgRegs] = '{
       32'h0000_FFFF,
@@ -42,15 +51,15 @@ module tb_gld_regs;
       32'h0004_2000,
       32'h0000_1000
   };
-  localparam logic [31:0] CtrlMask = 32'h000F_0F00;
+  localparam logic [31:0] CtrlMask = 32'h000F_0F10;
   localparam logic [11:0] UnmappedAddress[16] = '{
       12'h001,
       12'h006,
       12'h013,
       12'h034,
-      12'h07C,
-      12'h09C,
-      12'h0FC,
+      12'h03C,
+      12'h04C,
+      12'h0A4,
       12'h148,
       12'h17C,
       12'h2C8,
@@ -111,6 +120,10 @@ module tb_gld_regs;
   gld_global_counts_t                                  global_counts = '0;
   logic                                                tmr_mismatch_units = 1'b0;
   logic                                                tmr_mismatch;
+  gld_ecc_inject_t                                     ecc_inject;
+  logic                                                ecc_inject_taken = 1'b0;
+  logic                                                reclaim;
+  gld_ecc_report_t                                     ecc_report = '0;
 
   gld_regs #(
       .cfg_t          (gld_cfg_t),
@@ -152,6 +165,10 @@ module tb_gld_regs;
       .used_pages        (used_pages),
       .chip_counts       (chip_counts),
       .global_counts     (global_counts),
+      .ecc_inject        (ecc_inject),
+      .ecc_inject_taken  (ecc_inject_taken),
+      .reclaim           (reclaim),
+      .ecc_report        (ecc_report),
       .tmr_mismatch_units(tmr_mismatch_units),
       .tmr_mismatch      (tmr_mismatch)
   );
@@ -167,9 +184,14 @@ module tb_gld_regs;
   logic clear_step;
   logic tmr_upset;
   logic [31:0] chip_model[NumChips][ChipCounters];
-  logic [31:0] global_model[GlobalCounters];
+  logic [31:0] global_model[AllGlobal];
   longint unsigned chip_step[NumChips][ChipCounters];
-  longint unsigned global_step[GlobalCounters];
+  longint unsigned global_step[AllGlobal];
+  logic [31:0] inject_rw;
+  logic fatal_set;
+  logic [31:0] error_info;
+  logic fatal_step;
+  logic [31:0] error_info_step;
   logic [NumChips-1:0] release_expected;
 
   // CAM model: every accepted write as software sees it, the staging queue, the load due on
@@ -208,6 +230,14 @@ module tb_gld_regs;
   int unsigned tmr_reads_set = 0;
   int unsigned own_flag_cycles = 0;
   int unsigned own_flips = 0;
+  int unsigned injects_taken = 0;
+  int unsigned injects_replaced = 0;
+  int unsigned inject_write_wins = 0;
+  int unsigned reclaims_cleared = 0;
+  int unsigned reclaim_write_wins = 0;
+  int unsigned fatal_records = 0;
+  int unsigned fatal_kept_at_clear = 0;
+  int unsigned ecc_multi_steps = 0;
 
   function automatic int cfg_index(logic [11:0] address);
     if (address[1:0] == 2'b00 && address >= AddrCfgFirst &&
@@ -266,19 +296,23 @@ module tb_gld_regs;
       14: return 16'(counts.data_outside);
       15: return 16'(counts.timeout);
       16: return 16'(counts.quarantine);
-      default: return 16'(counts.readback_overflow);
+      17: return 16'(counts.readback_overflow);
+      default: return 16'(counts.fragment_corrupted);
     endcase
   endfunction
 
-  function automatic logic global_field(gld_global_counts_t counts, int unsigned counter);
+  function automatic logic [2:0] global_field(gld_global_counts_t counts, gld_ecc_report_t report,
+                                             int unsigned counter);
     case (counter)
-      0: return counts.trigger_accepted;
-      1: return counts.trigger_rejected;
-      2: return counts.event_sent;
-      3: return counts.uplink_word;
-      4: return counts.busy_cycle;
-      5: return counts.monitor_packet;
-      default: return 1'b0;
+      0: return 3'(counts.trigger_accepted);
+      1: return 3'(counts.trigger_rejected);
+      2: return 3'(counts.event_sent);
+      3: return 3'(counts.uplink_word);
+      4: return 3'(counts.busy_cycle);
+      5: return 3'(counts.monitor_packet);
+      7: return report.corrected;
+      8: return report.uncorrectable;
+      default: return 3'd0;
     endcase
   endfunction
 
@@ -312,7 +346,7 @@ module tb_gld_regs;
     if (paddr[1:0] != 2'b00) begin
       error = 1'b1;
     end else if (paddr == AddrId) begin
-      read_value = 32'h474C_4401;
+      read_value = 32'h474C_4402;
     end else if (paddr == AddrCtrl) begin
       read_only  = 1'b0;
       read_value = ctrl_rw;
@@ -320,16 +354,24 @@ module tb_gld_regs;
         error = 1'b1;
       end
     end else if (paddr == AddrStatus) begin
-      read_value = {8'h00, health, 4'h0, link_locked, 4'h0, tmr_upset, epoch, busy, pending};
+      read_value = {8'h00, health, 4'h0, link_locked, 2'b00, ecc_report.guarantee_at_risk,
+                    fatal_set, tmr_upset, epoch, busy, pending};
     end else if (paddr == AddrOccupancy) begin
       read_value = {6'h00, used_pages, 9'h000, open_entries};
+    end else if (paddr == AddrEccInject) begin
+      read_only  = 1'b0;
+      read_value = inject_rw;
+    end else if (paddr == AddrEccErrorInfo) begin
+      read_value = error_info;
+    end else if (paddr == AddrPagesLost) begin
+      read_value = {22'h0, ecc_report.pages_lost};
     end else if (index >= 0) begin
       read_only  = 1'b0;
       read_value = cfg_word[index];
       if (pwrite && !cfg_word_legal(index, (cfg_word[index] & ~mask) | (pwdata & mask))) begin
         error = 1'b1;
       end
-    end else if (paddr >= AddrGlobal && paddr < AddrGlobal + 12'(4 * GlobalCounters)) begin
+    end else if (paddr >= AddrGlobal && paddr < AddrGlobal + 12'(4 * AllGlobal)) begin
       read_value = global_model[(paddr-AddrGlobal)>>2];
       tmr_reads_set += (paddr == AddrTmrCorrections && read_value != '0);
     end else if (paddr >= AddrChip && paddr < 12'h300 && paddr[6:2] < 5'(ChipCounters)) begin
@@ -393,6 +435,11 @@ module tb_gld_regs;
         global_model[n] = '0;
         global_step[n]  = 0;
       end
+      inject_rw = '0;
+      fatal_set = 1'b0;
+      error_info = '0;
+      fatal_step = 1'b0;
+      error_info_step = '0;
     end else begin
       logic [31:0] read_value;
       logic error;
@@ -425,6 +472,15 @@ module tb_gld_regs;
               bank_word[1]
           )) begin
         $error("cycle %0d: configuration banks differ from the model", cycle);
+        errors++;
+      end
+      if (ecc_inject.armed !== inject_rw[16] || ecc_inject.double_flip !== inject_rw[9] ||
+          ecc_inject.codeword !== inject_rw[8] || ecc_inject.check_bit !== inject_rw[2:0]) begin
+        $error("cycle %0d: ecc_inject %p, expected ECC_INJECT %h", cycle, ecc_inject, inject_rw);
+        errors++;
+      end
+      if (reclaim !== ctrl_rw[CtrlReclaimBit]) begin
+        $error("cycle %0d: reclaim %b, expected %b", cycle, reclaim, ctrl_rw[CtrlReclaimBit]);
         errors++;
       end
       release_expected = '0;
@@ -506,8 +562,13 @@ module tb_gld_regs;
             cam_model[write.chip][write.index] = write.word;
             staged.push_back(write);
             cam_writes++;
+          end else if (paddr == AddrEccInject) begin
+            injects_replaced += inject_rw[16];
+            inject_write_wins += ecc_inject_taken;
+            inject_rw = ((inject_rw & ~mask) | (pwdata & mask)) & InjectMask;
           end else if (paddr == AddrCtrl) begin
             automatic logic [31:0] word = (ctrl_rw & ~mask) | (pwdata & mask);
+            reclaim_write_wins += (ecc_report.rebuild && word[CtrlReclaimBit]);
             ctrl_rw = word & CtrlMask;
             release_expected = word[23:20];
             clear_now = word[1];
@@ -529,6 +590,16 @@ module tb_gld_regs;
       end else if (pslverr !== 1'b0 || prdata !== '0) begin
         $error("cycle %0d: pslverr or prdata outside an access", cycle);
         errors++;
+      end
+
+      // The buffer's take and rebuild lose to a write on the same edge
+      if (!(psel && penable && pwrite && !error && paddr == AddrEccInject) && ecc_inject_taken) begin
+        injects_taken += inject_rw[16];
+        inject_rw[16] = 1'b0;
+      end
+      if (!(psel && penable && pwrite && !error && paddr == AddrCtrl) && ecc_report.rebuild) begin
+        reclaims_cleared += ctrl_rw[CtrlReclaimBit];
+        ctrl_rw[CtrlReclaimBit] = 1'b0;
       end
 
       if (commit_now) begin
@@ -555,9 +626,24 @@ module tb_gld_regs;
       tmr_counts += (!clear_step && global_step[TmrCounter] != 0);
       foreach (global_model[n]) begin
         global_model[n] = clear_step ? '0 : global_model[n] + 32'(global_step[n]);
-        global_step[n]  = global_field(global_counts, n);
+        global_step[n]  = global_field(global_counts, ecc_report, n);
+        ecc_multi_steps += (n >= GlobalCounters && global_step[n] > 1);
       end
       global_step[TmrCounter] = longint'(tmr_mismatch_units);
+
+      // A fatal error is recorded one edge after its report like a counter step, and one that
+      // meets the clear is kept
+      if (clear_step) begin
+        fatal_kept_at_clear += fatal_step;
+        fatal_set  = fatal_step;
+        error_info = fatal_step ? error_info_step : '0;
+      end else if (!fatal_set && fatal_step) begin
+        fatal_records++;
+        fatal_set  = 1'b1;
+        error_info = error_info_step;
+      end
+      fatal_step = ecc_report.fatal;
+      error_info_step = {14'h0, ecc_report.fatal_array, 7'h0, ecc_report.fatal_address};
       clear_step = clear_now;
     end
   end
@@ -621,6 +707,8 @@ module tb_gld_regs;
   bit count_traffic = 1'b0;
   bit big_steps = 1'b0;
   bit every_source = 1'b0;
+  bit directed_ecc = 1'b0;
+  bit corrupt_pulse = 1'b0;
 
   always @(negedge clk) begin
     busy = $urandom_range(1);
@@ -632,6 +720,21 @@ module tb_gld_regs;
     used_pages = PageCountW'($urandom());
     chip_counts = '0;
     global_counts = '0;
+    if (!directed_ecc) begin
+      ecc_report.pages_lost = PageCountW'($urandom());
+      ecc_report.guarantee_at_risk = $urandom_range(1);
+      ecc_report.corrected = '0;
+      ecc_report.uncorrectable = '0;
+      ecc_report.fatal = 1'b0;
+      ecc_report.fatal_array = 2'($urandom_range(2));
+      ecc_report.fatal_address = 9'($urandom());
+      ecc_report.rebuild = ($urandom_range(15) == 0);
+      ecc_inject_taken = ecc_inject.armed && ($urandom_range(15) == 0);
+    end
+    if (corrupt_pulse) begin
+      chip_counts[SourceBuffer][2].fragment_corrupted = 1'b1;
+      corrupt_pulse = 1'b0;
+    end
     if (count_traffic) begin
       for (int unsigned s = 0; s < CountSources; s++) begin
         for (int unsigned c = 0; c < NumChips; c++) begin
@@ -641,9 +744,19 @@ module tb_gld_regs;
         end
       end
       global_counts = $bits(gld_global_counts_t)'($urandom());
+    end
+    if (count_traffic && !directed_ecc) begin
+      ecc_report.corrected = 3'($urandom());
+      ecc_report.uncorrectable = ($urandom_range(3) == 0) ? 3'($urandom()) : 3'd0;
+      ecc_report.fatal = ($urandom_range(63) == 0);
       if (every_source) begin
-        global_counts = '1;
+        ecc_report.corrected = 3'd7;
+        ecc_report.uncorrectable = 3'd7;
+        ecc_report.fatal = 1'b1;
       end
+    end
+    if (count_traffic && every_source) begin
+      global_counts = '1;
     end
 
     // Upset flags from the units, at random with traffic or as the directed test asks
@@ -682,6 +795,7 @@ module tb_gld_regs;
     counts.timeout = bits[16];
     counts.quarantine = bits[17];
     counts.readback_overflow = bits[18];
+    counts.fragment_corrupted = bits[19];
     counts.regions_truncated = big ? 16'($urandom_range(65535, 49152)) : 16'($urandom_range(3));
     counts.regions_dropped = big ? 16'($urandom_range(65535, 49152)) : 16'($urandom_range(3));
     return counts;
@@ -717,9 +831,10 @@ module tb_gld_regs;
         9
     ))
       0: return AddrId + 12'(4 * $urandom_range(3));
-      1, 2: return AddrCtrl;
+      1: return AddrCtrl;
+      2: return ($urandom_range(1) == 0) ? AddrEccInject : AddrEccInject + 12'(4 * $urandom_range(3));
       3, 4, 5: return AddrCfgFirst + 12'(4 * $urandom_range(CfgRegs - 1));
-      6: return AddrGlobal + 12'(4 * $urandom_range(7));
+      6: return AddrGlobal + 12'(4 * $urandom_range(AllGlobal));
       7: return AddrChip + 12'(128 * $urandom_range(3)) + 12'(4 * $urandom_range(31));
       8: return 12'(4 * $urandom_range(1023));
       default: return 12'($urandom());
@@ -732,6 +847,8 @@ module tb_gld_regs;
       // Commit and clear now and then, so that most commits find the epoch idle
       data[0] = ($urandom_range(7) == 0);
       data[1] = ($urandom_range(7) == 0);
+    end else if (address == AddrEccInject) begin
+      data[16] = ($urandom_range(3) != 0);
     end else if ($urandom_range(1) == 0) begin
       data = data & 32'h0000_03FF;
     end
@@ -755,7 +872,10 @@ module tb_gld_regs;
     for (int unsigned i = 0; i < CfgRegs; i++) begin
       read_reg(AddrCfgFirst + 12'(4 * i));
     end
-    for (int unsigned i = 0; i < GlobalCounters; i++) begin
+    read_reg(AddrEccInject);
+    read_reg(AddrEccErrorInfo);
+    read_reg(AddrPagesLost);
+    for (int unsigned i = 0; i < AllGlobal; i++) begin
       read_reg(AddrGlobal + 12'(4 * i));
     end
     for (int unsigned c = 0; c < NumChips; c++) begin
@@ -773,6 +893,11 @@ module tb_gld_regs;
     write_reg(AddrGlobal, 32'h5);
     write_reg(AddrTmrCorrections, 32'h5);
     write_reg(AddrChip + 12'h084, 32'h5);
+    write_reg(AddrEccErrorInfo, 32'h1);
+    write_reg(AddrPagesLost, 32'h1);
+    write_reg(AddrEccCorrected, 32'h1);
+    write_reg(AddrEccUncorrectable, 32'h1);
+    write_reg(AddrChip + 12'(4 * CntFragmentsCorrupted), 32'h1);
     // Illegal values, also made by strobes
     write_reg(AddrCfgFirst, 32'h0000_0000);
     write_reg(AddrCfgFirst, 32'hFFFF_0000);
@@ -853,7 +978,7 @@ module tb_gld_regs;
     for (int unsigned n = 0; n < ChipCounters; n++) begin
       read_reg(AddrChip + 12'(4 * n));
     end
-    for (int unsigned n = 0; n < GlobalCounters; n++) begin
+    for (int unsigned n = 0; n < AllGlobal; n++) begin
       read_reg(AddrGlobal + 12'(4 * n));
     end
   endtask
@@ -912,7 +1037,7 @@ module tb_gld_regs;
   // One copy of CTRL flipped: the outputs hold, the copy is repaired on the next edge and the
   // registers' own flag is high for one cycle after it
   task automatic own_flag_flip();
-    logic [2*NumChips-1:0] copy_bits;
+    logic [2*NumChips:0] copy_bits;
     logic [  NumChips-1:0] reset_before;
     @(negedge clk);
     reset_before = chip_reset;
@@ -939,6 +1064,135 @@ module tb_gld_regs;
       $error("flipped CTRL copy: tmr_mismatch still high two edges later");
       errors++;
     end
+  endtask
+
+  // Error correction registers with fixed expectations from the specification
+  task automatic ecc_registers();
+    localparam logic [31:0] FatalMask = 32'(1) << StatusEccFatalBit;
+    localparam logic [31:0] ReclaimMask = 32'(1) << CtrlReclaimBit;
+    directed_ecc = 1'b1;
+    @(negedge clk);
+    ecc_report = '0;
+    ecc_inject_taken = 1'b0;
+    // Injection: armed until taken, a write while armed replaces the request, ARMED clear cancels
+    write_reg(AddrEccInject, 32'hFFFF_FFFF);
+    expect_value(AddrEccInject, '1, 32'h0001_0307, "armed with every field");
+    write_reg(AddrEccInject, 32'h0001_0105);
+    expect_value(AddrEccInject, '1, 32'h0001_0105, "replaced while armed");
+    write_reg(AddrEccInject, 32'h0000_0105);
+    expect_value(AddrEccInject, '1, 32'h0000_0105, "cancelled");
+    write_reg(AddrEccInject, 32'h0001_0202);
+    @(negedge clk);
+    ecc_inject_taken = 1'b1;
+    @(negedge clk);
+    ecc_inject_taken = 1'b0;
+    expect_value(AddrEccInject, '1, 32'h0000_0202, "taken");
+    // A take on the edge of a write loses to the write
+    write_reg(AddrEccInject, 32'h0001_0001);
+    @(negedge clk);
+    psel = 1'b1;
+    pwrite = 1'b1;
+    paddr = AddrEccInject;
+    pwdata = 32'h0001_0306;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    ecc_inject_taken = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    ecc_inject_taken = 1'b0;
+    expect_value(AddrEccInject, '1, 32'h0001_0306, "write on the edge of a take");
+    write_reg(AddrEccInject, 32'h0);
+
+    // Reclaim: set by software, cleared by the rebuild, and a set on the rebuild edge stays
+    write_reg(AddrCtrl, ReclaimMask);
+    expect_value(AddrCtrl, '1, ReclaimMask, "reclaim set");
+    @(negedge clk);
+    ecc_report.rebuild = 1'b1;
+    @(negedge clk);
+    ecc_report.rebuild = 1'b0;
+    expect_value(AddrCtrl, '1, 32'h0, "reclaim cleared by a rebuild");
+    @(negedge clk);
+    psel = 1'b1;
+    pwrite = 1'b1;
+    paddr = AddrCtrl;
+    pwdata = ReclaimMask;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    ecc_report.rebuild = 1'b1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    ecc_report.rebuild = 1'b0;
+    expect_value(AddrCtrl, '1, ReclaimMask, "reclaim set on the rebuild edge");
+    write_reg(AddrCtrl, 32'h0);
+    expect_value(AddrCtrl, '1, 32'h0, "reclaim cleared by software");
+
+    // Fatal errors: the first is recorded until a clear, and one in the cycle of the clear
+    // write is kept
+    write_reg(AddrCtrl, 32'h0000_0002);
+    expect_value(AddrStatus, FatalMask, 32'h0, "no fatal error after a clear");
+    expect_value(AddrEccErrorInfo, '1, 32'h0, "no fatal error after a clear");
+    @(negedge clk);
+    ecc_report.fatal = 1'b1;
+    ecc_report.fatal_array = 2'd1;
+    ecc_report.fatal_address = 9'h1A5;
+    @(negedge clk);
+    ecc_report.fatal_array = 2'd2;
+    ecc_report.fatal_address = 9'h003;
+    @(negedge clk);
+    ecc_report.fatal = 1'b0;
+    repeat (2) @(negedge clk);
+    expect_value(AddrStatus, FatalMask, FatalMask, "fatal error");
+    expect_value(AddrEccErrorInfo, '1, 32'h0001_01A5, "first fatal error kept");
+    @(negedge clk);
+    psel = 1'b1;
+    pwrite = 1'b1;
+    paddr = AddrCtrl;
+    pwdata = 32'h0000_0002;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    ecc_report.fatal = 1'b1;
+    ecc_report.fatal_array = 2'd0;
+    ecc_report.fatal_address = 9'h0FE;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    ecc_report.fatal = 1'b0;
+    repeat (2) @(negedge clk);
+    expect_value(AddrStatus, FatalMask, FatalMask, "fatal error in the cycle of a clear");
+    expect_value(AddrEccErrorInfo, '1, 32'h0000_00FE, "fatal error in the cycle of a clear");
+    write_reg(AddrCtrl, 32'h0000_0002);
+    expect_value(AddrStatus, FatalMask, 32'h0, "fatal error cleared");
+    expect_value(AddrEccErrorInfo, '1, 32'h0, "fatal error cleared");
+
+    // Multi-step ECC counters and the corrupted-fragment counter
+    @(negedge clk);
+    ecc_report.corrected = 3'd5;
+    ecc_report.uncorrectable = 3'd2;
+    corrupt_pulse = 1'b1;
+    @(negedge clk);
+    ecc_report.corrected = 3'd7;
+    ecc_report.uncorrectable = 3'd0;
+    @(negedge clk);
+    ecc_report.corrected = 3'd0;
+    repeat (2) @(negedge clk);
+    expect_value(AddrEccCorrected, '1, 32'd12, "corrected codewords");
+    expect_value(AddrEccUncorrectable, '1, 32'd2, "uncorrectable codewords");
+    expect_value(AddrChip + 12'(128 * 2 + 4 * CntFragmentsCorrupted), '1, 32'd1,
+                 "corrupted fragment");
+
+    // Status levels and the lost-page mirror, which a clear leaves alone
+    @(negedge clk);
+    ecc_report.pages_lost = 10'd321;
+    ecc_report.guarantee_at_risk = 1'b1;
+    write_reg(AddrCtrl, 32'h0000_0002);
+    expect_value(AddrPagesLost, '1, 32'd321, "lost pages after a clear");
+    expect_value(AddrStatus, 32'h0000_0020, 32'h0000_0020, "guarantee at risk");
+    directed_ecc = 1'b0;
   endtask
 
   initial begin
@@ -1000,6 +1254,9 @@ module tb_gld_regs;
       cam_sequence();
     end
 
+    // Error correction registers
+    ecc_registers();
+
     // Upset counter and the registers' own flag
     upset_counting();
     write_reg(AddrCtrl, 32'h0000_0500);
@@ -1041,6 +1298,12 @@ module tb_gld_regs;
              tmr_reads_set);
     $display("CTRL copies flipped %0d, cycles with the registers' own flag %0d", own_flips,
              own_flag_cycles);
+    $display("injections taken %0d, replaced %0d, write over take %0d", injects_taken,
+             injects_replaced, inject_write_wins);
+    $display("reclaims cleared %0d, set on a rebuild edge %0d", reclaims_cleared,
+             reclaim_write_wins);
+    $display("fatal errors recorded %0d, kept at a clear %0d, ECC steps above one %0d",
+             fatal_records, fatal_kept_at_clear, ecc_multi_steps);
     if (own_flag_cycles != own_flips) begin
       $error("tmr_mismatch high in %0d cycles for %0d flipped copies", own_flag_cycles, own_flips);
       errors++;
@@ -1048,7 +1311,10 @@ module tb_gld_regs;
     if (illegal_writes < 8 || commits < 12 || commits_refused < 8 || pending_clears < 10 ||
         clears < 5 || counter_reads < 1000 || counter_wraps == 0 || first_cycle_accesses == 0 ||
         cam_refused < 6 || cam_loads < 12 || cam_loads_empty == 0 || cam_reads_staged < 12 ||
-        cam_reads_loaded < 12 || tmr_counts < 100 || tmr_reads_set < 10 || own_flips < 2) begin
+        cam_reads_loaded < 12 || tmr_counts < 100 || tmr_reads_set < 10 || own_flips < 2 ||
+        injects_taken < 10 || injects_replaced < 5 || inject_write_wins == 0 ||
+        reclaims_cleared < 5 || reclaim_write_wins == 0 || fatal_records < 5 ||
+        fatal_kept_at_clear < 2 || ecc_multi_steps < 100) begin
       $error("a planned case never ran");
       errors++;
     end

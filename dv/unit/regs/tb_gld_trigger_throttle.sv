@@ -1,4 +1,4 @@
-// Trigger throttle unit test: hysteresis at the marks, walks and random occupancy
+// Trigger throttle unit test: hysteresis at the marks, reclaim hold, walks and random occupancy
 module tb_gld_trigger_throttle;
   import gld_pkg::*;
 
@@ -21,6 +21,7 @@ module tb_gld_trigger_throttle;
   gld_cfg_t                   cfg_now = CfgReset;
   logic     [ PageCountW-1:0] used_pages = '0;
   logic     [EntryCountW-1:0] open_entries = '0;
+  logic                       reclaim = 1'b0;
   logic                       busy;
   logic                       tmr_mismatch;
 
@@ -32,18 +33,20 @@ module tb_gld_trigger_throttle;
       .cfg_now     (cfg_now),
       .used_pages  (used_pages),
       .open_entries(open_entries),
+      .reclaim     (reclaim),
       .busy        (busy),
       .tmr_mismatch(tmr_mismatch)
   );
 
-  // Model: rise on the edge after a high mark is reached, fall on the edge after both are at
-  // or below their low marks
+  // Model: rise on the edge after a high mark is reached or reclaim is set, fall on the edge
+  // after both are at or below their low marks and reclaim is clear
   logic expected = 1'b1;
   int unsigned rises = 0;
   int unsigned falls = 0;
   int unsigned checks = 0;
   int unsigned flips = 0;
   int unsigned flag_cycles = 0;
+  int unsigned reclaim_holds = 0;
 
   // The throttle's flag is high one cycle for each flipped copy
   always @(posedge clk) begin
@@ -62,7 +65,10 @@ module tb_gld_trigger_throttle;
         errors++;
       end
       checks++;
-      if (used_pages >= cfg_now.busy_pages_high || open_entries >= cfg_now.busy_entries_high) begin
+      reclaim_holds += (reclaim && used_pages <= cfg_now.busy_pages_low &&
+                        open_entries <= cfg_now.busy_entries_low);
+      if (used_pages >= cfg_now.busy_pages_high || open_entries >= cfg_now.busy_entries_high ||
+          reclaim) begin
         rises += !expected;
         expected = 1'b1;
       end else if (used_pages <= cfg_now.busy_pages_low &&
@@ -161,6 +167,21 @@ module tb_gld_trigger_throttle;
     expect_busy(1'b0, "after the flips");
   endtask
 
+  // Reclaim from idle: busy on the edge after it is set, held while set, and then the marks
+  // decide again
+  task automatic walk_reclaim();
+    set_occupancy(0, 0);
+    expect_busy(1'b0, "idle before reclaim");
+    reclaim = 1'b1;
+    expect_busy(1'b1, "reclaim set");
+    repeat (5) expect_busy(1'b1, "reclaim held");
+    set_occupancy(cfg_now.busy_pages_low + 1, 0);
+    reclaim = 1'b0;
+    expect_busy(1'b1, "reclaim cleared, pages above low");
+    set_occupancy(cfg_now.busy_pages_low, 0);
+    expect_busy(1'b0, "reclaim cleared, pages at low");
+  endtask
+
   initial begin
     if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
       max_cycles = 50000;
@@ -176,6 +197,7 @@ module tb_gld_trigger_throttle;
     // Reset marks, then random legal marks with gaps of at least two
     walk_pages();
     walk_entries();
+    walk_reclaim();
     upset_busy();
     repeat (40) begin
       @(negedge clk);
@@ -196,6 +218,9 @@ module tb_gld_trigger_throttle;
         cfg_now.busy_entries_high = EntryCountW'($urandom_range(64));
         cfg_now.busy_entries_low = EntryCountW'($urandom_range(cfg_now.busy_entries_high));
       end
+      if ($urandom_range(49) == 0) begin
+        reclaim = !reclaim;
+      end
       used_pages   = PageCountW'($urandom_range(cfg_now.busy_pages_high + 2));
       open_entries = EntryCountW'($urandom_range(cfg_now.busy_entries_high + 2));
       if (cycle == 3000) begin
@@ -209,13 +234,14 @@ module tb_gld_trigger_throttle;
       end
     end
 
-    $display("checks %0d, rises %0d, falls %0d", checks, rises, falls);
+    $display("checks %0d, rises %0d, falls %0d, cycles held by reclaim alone %0d", checks, rises,
+             falls, reclaim_holds);
     $display("busy copies flipped %0d, cycles with the throttle's flag %0d", flips, flag_cycles);
     if (flag_cycles != flips) begin
       $error("tmr_mismatch high in %0d cycles for %0d flipped copies", flag_cycles, flips);
       errors++;
     end
-    if (rises < 100 || falls < 100 || flips != 6) begin
+    if (rises < 100 || falls < 100 || flips != 6 || reclaim_holds < 20) begin
       $error("a planned case never ran");
       errors++;
     end
