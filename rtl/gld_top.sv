@@ -110,9 +110,19 @@ module gld_top
   logic read_valid;
   logic read_ready;
   logic [UpW-1:0] read_data;
+  logic desc_rsp_corrupt;
+  logic read_corrupt;
   logic event_sent;
   logic uplink_word;
   logic monitor_packet;
+
+  // Error correction
+  // verilator lint_off UNUSEDSIGNAL
+  gld_ecc_inject_t ecc_inject;
+  // verilator lint_on UNUSEDSIGNAL
+  logic ecc_inject_taken;
+  logic reclaim;
+  gld_ecc_report_t ecc_report;
 
   // Counters
   gld_chip_counts_t [CountSources-1:0][NumChips-1:0] chip_counts;
@@ -306,6 +316,12 @@ module gld_top
       .tmr_mismatch   (frag_buffer_mismatch)
   );
 
+  // The buffer does not have its error correction ports yet
+  assign ecc_inject_taken = 1'b0;
+  assign desc_rsp_corrupt = 1'b0;
+  assign read_corrupt = 1'b0;
+  assign ecc_report = '0;
+
   // Uplink scheduler and formatter
   gld_uplink_sched u_uplink_sched (
       .clk           (clk),
@@ -318,12 +334,14 @@ module gld_top
       .desc_req      (desc_req),
       .desc_rsp_valid(desc_rsp_valid),
       .desc_rsp      (desc_rsp),
+      .desc_rsp_corrupt(desc_rsp_corrupt),
       .read_cmd_valid(read_cmd_valid),
       .read_cmd_ready(read_cmd_ready),
       .read_cmd      (read_cmd),
       .read_valid    (read_valid),
       .read_ready    (read_ready),
       .read_data     (read_data),
+      .read_corrupt  (read_corrupt),
       .readback_valid(readback_valid),
       .readback      (readback),
       .health        (health),
@@ -349,6 +367,7 @@ module gld_top
       .cfg_now     (cfg_now),
       .used_pages  (used_pages),
       .open_entries(open_entries),
+      .reclaim     (reclaim),
       .busy        (busy),
       .tmr_mismatch(throttle_mismatch)
   );
@@ -412,14 +431,20 @@ module gld_top
       .used_pages        (used_pages),
       .chip_counts       (chip_counts),
       .global_counts     (global_counts),
+      .ecc_inject        (ecc_inject),
+      .ecc_inject_taken  (ecc_inject_taken),
+      .reclaim           (reclaim),
+      .ecc_report        (ecc_report),
       .tmr_mismatch_units(tmr_mismatch_units),
       .tmr_mismatch      (regs_mismatch)
   );
 
 `ifndef SYNTHESIS
-  // Addresses refused without a register decode: misaligned, past LOCK_LOSS_LIMIT up to the
-  // global counters, and above the CAM
+  // Addresses refused without a register decode: misaligned, the gaps after LOCK_LOSS_LIMIT and
+  // after PAGES_LOST up to the global counters, and above the CAM
   localparam logic [ApbAddrW-1:0] AddrConfigEnd = 12'h034;
+  localparam logic [ApbAddrW-1:0] AddrEccFirst = 12'h040;
+  localparam logic [ApbAddrW-1:0] AddrEccEnd = 12'h04C;
   localparam logic [ApbAddrW-1:0] AddrGlobalCounters = 12'h080;
   localparam logic [ApbAddrW-1:0] AddrCamEnd = 12'h800;
 
@@ -440,7 +465,8 @@ module gld_top
   assign in_reset = !release_edges[1];
   assign apb_access = psel && penable;
   assign apb_unlisted = (paddr[1:0] != 2'b00) || ((paddr >= AddrConfigEnd) &&
-      (paddr < AddrGlobalCounters)) || (paddr >= AddrCamEnd);
+      (paddr < AddrEccFirst)) || ((paddr >= AddrEccEnd) && (paddr < AddrGlobalCounters))
+      || (paddr >= AddrCamEnd);
 
   // Uplink
   uplink_hold_a :
