@@ -140,6 +140,13 @@ while packets are waiting. Monitoring packets (chip register readbacks and the p
 record) share the uplink with events through a deficit round robin in words at 15 to 1. Packets
 are not split.
 
+The buffer marks a descriptor answer or a read word as corrupt when its decoder found a double
+error. We keep the mark of a descriptor in the job, and the scheduler then uses none of the
+descriptor's fields, issues no read command, and queues an empty fragment. The marks of the read
+words travel to the formatter in a small protected queue beside the payload queue, which stays
+unprotected, and the formatter gathers them per chip while it sends the event. The first trailer
+word takes the gathered bits at 19:16, and the CRC covers them like any other word.
+
 
 Registers, throttle and health
 ------------------------------
@@ -161,8 +168,16 @@ returns the entry with the pending and staged writes laid over it.
 Each unit reports counter increments in one ``gld_chip_counts_t`` per chip, and the registers
 sum the increments of all sources. No unit needs to know where its counts end up.
 
-The throttle raises ``busy`` on page or entry occupancy with hysteresis. The chip health state
+The throttle raises ``busy`` on page or entry occupancy with hysteresis, and ``CTRL.RECLAIM``
+counts as a reached high mark until the buffer's rebuild clears it. The chip health state
 decides which chips the table waits for.
+
+The buffer reports its error correction every cycle in one ``gld_ecc_report_t``. The corrected
+and uncorrectable codeword counts feed two more counters that can step by up to seven a cycle,
+and the lost-page count and the guarantee warning are read straight from the report. A fatal
+error passes one protected stage before it is recorded, the same delay as a counter step, so
+that the counter clear meets it there and keeps it rather than dropping it like an increment.
+``ECC_INJECT`` is a protected register that the buffer clears through ``ecc_inject_taken``.
 
 A resyncing chip rejoins on the first header that came after its resync request, and the
 health unit only sees headers when they reach the matcher, 4 to 16 cycles after the link. To
