@@ -778,7 +778,7 @@ once in ``ECC_UNCORRECTABLE``.
    * - Where
      - What the block does with a double error
    * - buffer word
-     - The four uplink words taken from it go out as read. The chip's trailer bit is set.
+     - The uplink words taken from it go out as read. The chip's trailer bit is set.
    * - descriptor
      - The chip's fragment goes out with no payload word and its trailer bit is set. The
        fragment's pages cannot be found and are stranded (see Lost pages).
