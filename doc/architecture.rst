@@ -128,6 +128,61 @@ chip to a fair part of the uplink. The cost of a kept record is registered and t
 balance on the next cycle, and the next record is checked against the balance less that cost.
 Both limits cut only the fragment of the chip that is short.
 
+Error correction in the buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every SRAM word of the buffer is stored with SECDED check bits and decoded where it is read. A
+buffer word carries two (72,64) codewords, one over its even data bits and one over its odd
+ones. Their 16 check bits sit in an ``RM_IHPSG13_1P_1024x32`` macro with two words to a row:
+address bit 0 picks the half, and the bit mask writes only that half. The check macro is
+enabled with the data macros on every access, so the arbiter is unchanged. Read data and check
+bits go straight into a register stage, and the decoder sits in the stage after it, in front of
+the prefetch FIFO, whose room now counts both stages in flight. An injected flip from
+``ECC_INJECT`` is XORed into the check bits of the next word that the arbiter writes.
+
+The link table (16,11), the returned-page FIFO (14,9) and the descriptors (43,36) keep their
+check bits in the spare columns of their macros and are decoded in the cycle after the read,
+where these small codes fit behind the two-port macros' clock-to-output. The descriptor word
+also holds a flag in three copies that says whether the slot holds a chain. A descriptor with a
+double error no longer gives its page count, but the flag still tells whether the chip's count
+of stored chains must fall. The scheduler answers such a descriptor with zero words and the
+corrupt mark.
+
+The reader takes each page's owner from the read command, which carries the chip, so a broken
+link entry never leaves a page without an owner. A link entry is decoded only where the chain
+goes on past its page. When the entry has a double error, the reader frees the page it is on,
+marks that release as the chain's last and puts the number of pages left in the chain on it.
+The walker then queues fill pages until the fragment's length is reached, and the fetcher turns
+them into zero words marked corrupt without a buffer read. A fragment is counted as corrupted
+when its first corrupt word leaves the decoder, so a fragment with several bad words counts
+once.
+
+The allocator keeps free, charged and lost pages summing to 512, and counts lost pages as used.
+For each chip it counts the pages its writer holds (grants, less spare returns, less the pages of
+each chain handed to the descriptor store) and the chains the chip has stored. The stored count
+rises when a done with pages is accepted and falls when the allocator accepts the page that the
+reader marked as the last of its chain, or when the chain's descriptor is read with a double
+error. A chip whose stored count is zero and that has no page in the release path holds only
+its writer's pages, so any charge beyond them is stranded and moves to lost in one step. For
+example, a lost descriptor of a 28-page fragment leaves those 28 pages charged until the chip's
+other stored fragments have been read, and then the chip has its whole guarantee again. The
+charge behind a broken link moves to lost on the first cycle after its release in which the
+chip's charge does not move otherwise, and the next release waits for it. A returned-page FIFO
+entry with a double error is not pushed into the prefetch FIFO, so its page is lost.
+
+When pages are lost or ``reclaim`` is set, and the buffer is idle (no stored chain, no page held
+by any writer, the reader finished and nothing in the release path), the allocator stops its
+FIFO reads, drains the prefetch FIFO into the lost count and then rebuilds. The fresh-page
+counter starts again at zero, the FIFO empties, and every charge and the lost count return to
+zero. The rebuild waits three cycles for the quota counts to settle, which also gives the
+registers time to clear ``CTRL.RECLAIM`` before it could start a second rebuild.
+
+Two choices differ from the specification's wording in ways that software cannot tell apart at
+idle. The stranded charge moves once the chip has nothing stored, even while its writer has a
+fragment open, because the writer's open chain is among the pages it holds and keeps its
+charge. The rebuild also waits until the writers hold no spare page, since a writer that is not
+inside a fragment returns its spare at once, and then every page is free after it.
+
 
 Uplink scheduler and formatter
 ------------------------------

@@ -52,6 +52,10 @@ module page_alloc_top
   logic [NumChips-1:0] chain_stranded;
   logic reader_idle;
   logic alloc_reclaim;
+  logic abandon_valid;
+  logic abandon_ready;
+  logic [ChipW-1:0] abandon_owner;
+  logic [PageCountW-1:0] abandon_pages;
 
   always @(posedge clk) started <= 1'b1;
   always @(*) if (!started) assume (!rst_n);
@@ -77,6 +81,10 @@ module page_alloc_top
       .chain_pages       (chain_pages),
       .chain_stranded    (chain_stranded),
       .reader_idle       (reader_idle),
+      .abandon_valid     (abandon_valid),
+      .abandon_ready     (abandon_ready),
+      .abandon_owner     (abandon_owner),
+      .abandon_pages     (abandon_pages),
       .reclaim           (alloc_reclaim),
       .used_pages        (used_pages),
       .free_pages        (free_pages),
@@ -99,9 +107,12 @@ module page_alloc_top
     assign chain_stranded = '0;
     assign reader_idle = 1'b0;
     assign alloc_reclaim = 1'b0;
+    assign abandon_valid = 1'b0;
+    assign abandon_owner = '0;
+    assign abandon_pages = '0;
 
     always @(*) begin
-      if (rst_n) assume (!release_page.last && (release_page.abandoned == '0));
+      if (rst_n) assume (!release_page.last);
     end
 
     gld_page_alloc_props #(
@@ -308,8 +319,12 @@ module page_alloc_top
       end
       release_next.owner = reading_chip;
       release_next.last = abandon_now || (reading_left == CountW'(1));
-      release_next.abandoned = abandon_now ? PageCountW'(reading_left - 1'b1) : '0;
     end
+
+    // The pages left in an abandoned chain go to the allocator as the reader stops
+    assign abandon_valid = release_issue && abandon_now;
+    assign abandon_owner = reading_chip;
+    assign abandon_pages = PageCountW'(reading_left - 1'b1);
 
     assign alloc_release_valid = release_pending;
     assign alloc_release_page = release_held;
@@ -351,6 +366,7 @@ module page_alloc_top
                  && ((strand_select & read_select) != '0))));
         assume (!release_issue || (($countones(free_select) == 1)
             && ((free_select & ~reading_mask) == '0)));
+        assume (!(release_issue && abandon_now) || abandon_ready);
       end
     end
 

@@ -68,12 +68,11 @@ package gld_buf_pkg;
   } gld_buf_write_t;
 
   // Page returned to the free store, with the chip it was charged to. The reader marks the last
-  // page it frees of a chain, and after a broken link also the pages of the chain it gave up.
+  // page it frees of each chain.
   typedef struct packed {
-    logic [PageW-1:0]      page;
-    logic [ChipW-1:0]      owner;
-    logic                  last;
-    logic [PageCountW-1:0] abandoned;
+    logic [PageW-1:0] page;
+    logic [ChipW-1:0] owner;
+    logic             last;
   } gld_page_free_t;
 
   // Chain page to read. A fill page stands for words lost behind a broken link and is sent as
@@ -85,7 +84,6 @@ package gld_buf_pkg;
     logic                  fill;
     logic                  fragment_start;
     logic                  chain_end;
-    logic [PageCountW-1:0] abandoned;
   } gld_read_page_t;
 
   // Buffer word on its way from the SRAM to the prefetch FIFO

@@ -115,6 +115,10 @@ module gld_frag_buffer
   logic [NumChips-1:0][PageCountW-1:0] chain_pages;
   logic [NumChips-1:0] chain_stranded;
   logic reader_idle;
+  logic abandon_valid;
+  logic abandon_ready;
+  logic [ChipW-1:0] abandon_owner;
+  logic [PageCountW-1:0] abandon_pages;
 
   // Error report
   logic [1:0] word_corrected;
@@ -227,6 +231,10 @@ module gld_frag_buffer
       .chain_pages       (chain_pages),
       .chain_stranded    (chain_stranded),
       .reader_idle       (reader_idle),
+      .abandon_valid     (abandon_valid),
+      .abandon_ready     (abandon_ready),
+      .abandon_owner     (abandon_owner),
+      .abandon_pages     (abandon_pages),
       .reclaim           (reclaim),
       .used_pages        (used_pages),
       .free_pages        (free_pages),
@@ -372,6 +380,10 @@ module gld_frag_buffer
       .release_valid   (release_valid),
       .release_ready   (release_ready),
       .release_page    (release_page),
+      .abandon_valid   (abandon_valid),
+      .abandon_ready   (abandon_ready),
+      .abandon_owner   (abandon_owner),
+      .abandon_pages   (abandon_pages),
       .word_corrected    (word_corrected),
       .word_uncorrectable(word_uncorrectable),
       .link_corrected    (link_corrected),

@@ -35,10 +35,14 @@ module gld_frag_reader
     input  logic [  BufWordW-1:0] buf_read_data,
     input  logic [WordCheckW-1:0] buf_read_check,
 
-    // Page release
+    // Page release, and the pages of a chain given up behind a broken link
     output logic           release_valid,
     input  logic           release_ready,
     output gld_page_free_t release_page,
+    output logic                  abandon_valid,
+    input  logic                  abandon_ready,
+    output logic [     ChipW-1:0] abandon_owner,
+    output logic [PageCountW-1:0] abandon_pages,
 
     // Error report
     output logic [         1:0] word_corrected,
@@ -179,7 +183,11 @@ module gld_frag_reader
   assign walk_last_page = (walk.lanes_left <= FragWordsW'(PageLanes));
   assign link_checked = (walk.state == WalkWait) && !walk.broken && !walk_last_page;
   assign link_broken = link_checked && link_double;
-  assign page_push = (walk.state == WalkWait) && page_in_ready;
+  // The pages behind a broken link are given up as the walk stops, one chain at a time
+  assign page_push = (walk.state == WalkWait) && page_in_ready && (!link_broken || abandon_ready);
+  assign abandon_valid = (walk.state == WalkWait) && page_in_ready && link_broken;
+  assign abandon_owner = walk.owner;
+  assign abandon_pages = PageCountW'((walk.lanes_left - 1'b1) >> PageShift);
 
   always_comb begin
     walk_entry.page = walk.page;
@@ -188,10 +196,6 @@ module gld_frag_reader
     walk_entry.fill = walk.broken;
     walk_entry.fragment_start = walk.first;
     walk_entry.chain_end = !walk.broken && (walk_last_page || link_broken);
-    walk_entry.abandoned = '0;
-    if (link_broken) begin
-      walk_entry.abandoned = PageCountW'((walk.lanes_left - 1'b1) >> PageShift);
-    end
   end
 
   always_comb begin
@@ -331,8 +335,7 @@ module gld_frag_reader
       pending_release_next.page = '{
           page: page_head.page,
           owner: page_head.owner,
-          last: page_head.chain_end,
-          abandoned: page_head.abandoned
+          last: page_head.chain_end
       };
     end else if (release_ready) begin
       pending_release_next.valid = 1'b0;

@@ -46,6 +46,10 @@ module gld_page_alloc
     input  logic [NumChips-1:0][PageCountW-1:0] chain_pages,
     input  logic [NumChips-1:0]                 chain_stranded,
     input  logic                                reader_idle,
+    input  logic                                abandon_valid,
+    output logic                                abandon_ready,
+    input  logic [   ChipW-1:0]                 abandon_owner,
+    input  logic [PageCountW-1:0]               abandon_pages,
     input  logic                                reclaim,
 
     output logic [PageCountW-1:0] used_pages,
@@ -236,8 +240,7 @@ module gld_page_alloc
   );
 
   // Releases and spare returns share the FIFO's write port
-  // A release waits while the charge behind a broken link is still being moved
-  assign source_request = {spare_return_valid, release_valid && !abandon.valid};
+  assign source_request = {spare_return_valid, release_valid};
 
   gld_rr_arb #(
       .N(Sources)
@@ -529,19 +532,20 @@ module gld_page_alloc
     );
   end
 
-  // Pages given up behind a broken link. Their charge moves to lost on a cycle in which the
-  // chip's count does not move otherwise.
+  // Pages given up behind a broken link. Their charge moves to lost on the first cycle in which
+  // the chip's count does not move otherwise, and the reader waits with the next one until then.
   assign abandon_apply = abandon.valid && !page_grant[abandon.owner] && !uncharge[abandon.owner];
+  assign abandon_ready = !abandon.valid;
 
   always_comb begin
     abandon_next = abandon;
     if (abandon_apply) begin
       abandon_next.valid = 1'b0;
     end
-    if (release_valid && release_ready && (release_page.abandoned != '0)) begin
+    if (abandon_valid && abandon_ready && (abandon_pages != '0)) begin
       abandon_next.valid = 1'b1;
-      abandon_next.owner = release_page.owner;
-      abandon_next.amount = release_page.abandoned[CountW-1:0];
+      abandon_next.owner = abandon_owner;
+      abandon_next.amount = abandon_pages[CountW-1:0];
     end
   end
 
