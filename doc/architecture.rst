@@ -150,9 +150,9 @@ corrupt mark.
 
 The reader takes each page's owner from the read command, which carries the chip, so a broken
 link entry never leaves a page without an owner. A link entry is decoded only where the chain
-goes on past its page. When the entry has a double error, the reader frees the page it is on,
-marks that release as the chain's last and puts the number of pages left in the chain on it.
-The walker then queues fill pages until the fragment's length is reached, and the fetcher turns
+goes on past its page. When the entry has a double error, the walker hands the number of pages
+left in the chain to the allocator at once, and the page it is on is freed after its words as
+the chain's last. The walker then queues fill pages until the fragment's length is reached, and the fetcher turns
 them into zero words marked corrupt without a buffer read. A fragment is counted as corrupted
 when its first corrupt word leaves the decoder, so a fragment with several bad words counts
 once.
@@ -166,8 +166,8 @@ error. A chip whose stored count is zero and that has no page in the release pat
 its writer's pages, so any charge beyond them is stranded and moves to lost in one step. For
 example, a lost descriptor of a 28-page fragment leaves those 28 pages charged until the chip's
 other stored fragments have been read, and then the chip has its whole guarantee again. The
-charge behind a broken link moves to lost on the first cycle after its release in which the
-chip's charge does not move otherwise, and the next release waits for it. A returned-page FIFO
+charge behind a broken link moves to lost on the first cycle in which the chip's charge does not
+move otherwise, and a second broken link waits until then. A returned-page FIFO
 entry with a double error is not pushed into the prefetch FIFO, so its page is lost.
 
 When pages are lost or ``reclaim`` is set, and the buffer is idle (no stored chain, no page held
