@@ -247,6 +247,8 @@ module tb_gld_frag_buffer;
   longint seen_rebuilds = 0;
   longint corrupt_words_checked = 0;
   int stranded_pages = 0;
+  int guarantee_override;
+  longint at_risk_cycles = 0;
   int injections[10];
   logic [PageCountW-1:0] last_lost = '0;
   logic last_draining = 1'b0;
@@ -1416,6 +1418,7 @@ module tb_gld_frag_buffer;
       end
       last_lost = u_dut.u_page_alloc.lost_pages;
       last_draining = u_dut.u_page_alloc.loss.draining;
+      if (ecc_report.guarantee_at_risk) at_risk_cycles++;
       if (ecc_report.guarantee_at_risk
           !== (int'(ecc_report.pages_lost) > int'(Pages) - Chips * int'(cfg.guarantee_pages))) begin
         $error("guarantee at risk %0b with %0d pages lost", ecc_report.guarantee_at_risk,
@@ -1746,6 +1749,9 @@ module tb_gld_frag_buffer;
     void'($value$plusargs("trace_to=%d", trace_to));
     apply_mode();
     void'($value$plusargs("read_ready_percent=%d", read_ready_percent));
+    if ($value$plusargs("guarantee=%d", guarantee_override)) begin
+      cfg.guarantee_pages = PageW'(guarantee_override);
+    end
     sched_desc_valid = 1'b0;
     sched_desc = '0;
     fast_desc = 1'b0;
@@ -1839,7 +1845,8 @@ module tb_gld_frag_buffer;
              read_bubbles, read_cycles);
     $display("flips by kind %p, %0d corrected and %0d uncorrectable codewords, %0d corrupt words",
              injections, seen_corrected, seen_uncorrectable, corrupt_words_checked);
-    $display("%0d pages lost, %0d rebuilds", seen_lost, seen_rebuilds);
+    $display("%0d pages lost, %0d rebuilds, guarantee at risk in %0d cycles", seen_lost,
+             seen_rebuilds, at_risk_cycles);
     $display("truncation to done: %0d cycles at most, %0d for a lone writer", max_truncate_latency,
              max_lone_truncate_latency);
     for (int c = 0; c < Chips; c++) begin
@@ -1859,6 +1866,11 @@ module tb_gld_frag_buffer;
           errors++;
         end
       end
+    end
+    // With the pool empty, every lost page puts the guarantee at risk
+    if (mode == "ecc" && 32'(cfg.guarantee_pages) * Chips >= Pages && at_risk_cycles == 0) begin
+      $error("no cycle with the guarantee at risk although the pool is empty");
+      errors++;
     end
     if (mode == "ecc_directed" && corrupt_words_checked != 3 * 4) begin
       $error("%0d words marked corrupt, expected 12 from three double flips", corrupt_words_checked);
