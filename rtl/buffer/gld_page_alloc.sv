@@ -148,6 +148,8 @@ module gld_page_alloc
   logic read_double;
   logic fetch_keep;
   logic fetch_drop;
+  logic drop_pending;
+  logic drop_mismatch;
   logic prefetch_in_ready;
   logic prefetch_valid;
   logic prefetch_pop;
@@ -178,6 +180,11 @@ module gld_page_alloc
   chip_quota_t [NumChips-1:0] quota_next;
   logic [NumChips-1:0] uncharge;
   (* keep *) logic [NumChips-1:0][CountW-1:0] charged_up;
+  logic [NumChips-1:0][CountW-1:0] held_up;
+  logic [NumChips-1:0][CountW-1:0] held_down;
+  logic [NumChips-1:0][CountW-1:0] kept;
+  logic [NumChips-1:0][CountW-1:0] kept_up;
+  logic [NumChips-1:0][CountW-1:0] kept_down;
   (* keep *) logic [NumChips-1:0][CountW-1:0] charged_down;
   logic [QuotaW-1:0] guarantee;
   logic [PoolTotalW-1:0] guaranteed_total;
@@ -314,6 +321,19 @@ module gld_page_alloc
   assign fetch_keep = queue.fetch_inflight && !read_double;
   assign free_corrected = queue.fetch_inflight && read_single;
   assign free_uncorrectable = fetch_drop;
+
+  // A dropped page counts as lost one cycle later, and as free until then, which keeps the
+  // decoder out of the count adders behind the macro's late read data
+  gld_tmr_reg #(
+      .T(logic)
+  ) u_tmr_drop (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (fetch_drop && !rebuild),
+      .value   (drop_pending),
+      .mismatch(drop_mismatch)
+  );
   always_comb begin
     free_error_slot = '0;
     free_error_slot[PageIndexW-1:0] = queue.read_pointer - 1'b1;
@@ -391,7 +411,7 @@ module gld_page_alloc
       used_pages_next = '0;
     end else begin
       used_pages_next = used_pages + PageCountW'(grant_any) - PageCountW'(ram_write)
-          + PageCountW'(fetch_drop) + PageCountW'(drain_pop);
+          + PageCountW'(drop_pending) + PageCountW'(drain_pop);
     end
   end
 
@@ -407,7 +427,7 @@ module gld_page_alloc
   );
 
   assign free_pages = (AllPages - fresh_count) + queue.count + CountW'(prefetch_count)
-      + CountW'(queue.fetch_inflight);
+      + CountW'(queue.fetch_inflight) + CountW'(drop_pending);
 
   // Quota, two register stages and a third for the pool total, so a decision sees counts up to
   // three cycles old
@@ -431,6 +451,11 @@ module gld_page_alloc
         && (quota[chip].below_guarantee || (pool.pool_recent == '0));
     assign quota_refused[chip] = !quota[chip].quota_ok && settled[chip];
     assign charged_up[chip] = quota[chip].charged + 1'b1;
+    assign held_up[chip] = chains[chip].held + 1'b1;
+    assign held_down[chip] = chains[chip].held - 1'b1;
+    assign kept[chip] = quota[chip].charged - abandon.amount;
+    assign kept_up[chip] = kept[chip] + 1'b1;
+    assign kept_down[chip] = kept[chip] - 1'b1;
     assign charged_down[chip] = quota[chip].charged - 1'b1;
   end
 
@@ -446,12 +471,22 @@ module gld_page_alloc
   always_comb begin
     pool_total_next = '0;
     for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      // A stranded or abandoned charge leaves from register values, and a grant or a spare
+      // return of the same cycle still moves the count by one
       if (rebuild) begin
         quota_next[chip].charged = '0;
       end else if (strand[chip]) begin
-        quota_next[chip].charged = chains[chip].held;
+        case ({page_grant[chip], uncharge[chip]})
+          2'b10:   quota_next[chip].charged = held_up[chip];
+          2'b01:   quota_next[chip].charged = held_down[chip];
+          default: quota_next[chip].charged = chains[chip].held;
+        endcase
       end else if (transfer[chip]) begin
-        quota_next[chip].charged = quota[chip].charged - abandon.amount;
+        case ({page_grant[chip], uncharge[chip]})
+          2'b10:   quota_next[chip].charged = kept_up[chip];
+          2'b01:   quota_next[chip].charged = kept_down[chip];
+          default: quota_next[chip].charged = kept[chip];
+        endcase
       end else begin
         case ({page_grant[chip], uncharge[chip]})
           2'b10:   quota_next[chip].charged = charged_up[chip];
@@ -532,9 +567,9 @@ module gld_page_alloc
     );
   end
 
-  // Pages given up behind a broken link. Their charge moves to lost on the first cycle in which
-  // the chip's count does not move otherwise, and the reader waits with the next one until then.
-  assign abandon_apply = abandon.valid && !page_grant[abandon.owner] && !uncharge[abandon.owner];
+  // Pages given up behind a broken link. Their charge moves to lost on the next cycle, and the
+  // reader waits with another one until then.
+  assign abandon_apply = abandon.valid;
   assign abandon_ready = !abandon.valid;
 
   always_comb begin
@@ -561,7 +596,8 @@ module gld_page_alloc
   );
 
   // A chip with no stored chain and no page on its way back holds only its writer's pages, so
-  // any charge beyond them is stranded. One chip moves per cycle.
+  // any charge beyond them is stranded. One chip moves per cycle, and the choice rests on
+  // registers only, since the grant arrives late in the cycle.
   always_comb begin
     strand = '0;
     strand_any = 1'b0;
@@ -570,7 +606,7 @@ module gld_page_alloc
     for (int unsigned chip = 0; chip < NumChips; chip++) begin
       strand_ready[chip] = (chains[chip].stored == '0) && !abandon.valid && !loss.draining
           && !(release_valid && (release_page.owner == ChipW'(chip)))
-          && !page_grant[chip] && !uncharge[chip] && !chain_stranded[chip]
+          && !chain_stranded[chip]
           && (quota[chip].charged != chains[chip].held);
       if (strand_ready[chip] && !strand_any) begin
         strand[chip] = 1'b1;
@@ -590,14 +626,15 @@ module gld_page_alloc
     end
   end
 
-  assign rebuild = loss.draining && idle && !prefetch_valid && !queue.fetch_inflight;
+  assign rebuild = loss.draining && idle && !prefetch_valid && !queue.fetch_inflight
+      && !drop_pending;
 
   always_comb begin
     loss_next = loss;
     if (rebuild) begin
       loss_next = '0;
     end else begin
-      loss_next.lost = loss.lost + CountW'(fetch_drop) + CountW'(drain_pop) + strand_amount
+      loss_next.lost = loss.lost + CountW'(drop_pending) + CountW'(drain_pop) + strand_amount
           + (abandon_apply ? abandon.amount : '0);
       // Counts settle for three cycles after a rebuild, which also gives the registers time to
       // clear the reclaim request before it could start a second one
@@ -625,7 +662,7 @@ module gld_page_alloc
   assign guarantee_at_risk = PoolTotalW'(loss.lost) > pool_size;
 
   assign tmr_mismatch = (chains_mismatch != '0) || abandon_mismatch || loss_mismatch
-      || fresh_mismatch || queue_mismatch || used_mismatch
+      || drop_mismatch || fresh_mismatch || queue_mismatch || used_mismatch
       || (quota_mismatch != '0) || pool_mismatch || grant_arb_mismatch || release_arb_mismatch
       || prefetch_mismatch;
 
