@@ -166,9 +166,12 @@ error. A chip whose stored count is zero and that has no page in the release pat
 its writer's pages, so any charge beyond them is stranded and moves to lost in one step. For
 example, a lost descriptor of a 28-page fragment leaves those 28 pages charged until the chip's
 other stored fragments have been read, and then the chip has its whole guarantee again. The
-charge behind a broken link moves to lost on the first cycle in which the chip's charge does not
-move otherwise, and a second broken link waits until then. A returned-page FIFO
-entry with a double error is not pushed into the prefetch FIFO, so its page is lost.
+charge behind a broken link moves to lost on the next cycle, and a second broken link waits
+until then. Both moves are decided from register values, and a grant or spare return of the same
+cycle still moves the chip's charge by one, so the late grant stays out of the count adders. A
+returned-page FIFO entry with a double error is not pushed into the prefetch FIFO, so its page
+is lost, and it is counted lost one cycle later to keep the decoder behind the macro's late read
+data out of the count adders.
 
 When pages are lost or ``reclaim`` is set, and the buffer is idle (no stored chain, no page held
 by any writer, the reader finished and nothing in the release path), the allocator stops its

@@ -65,9 +65,10 @@ module gld_frag_reader
   localparam int unsigned PageShift = $clog2(PageLanes);
 
   typedef enum logic [1:0] {
-    WalkIdle = 2'd0,
-    WalkRead = 2'd1,
-    WalkWait = 2'd2
+    WalkIdle   = 2'd0,
+    WalkRead   = 2'd1,
+    WalkWait   = 2'd2,
+    WalkDecode = 2'd3
   } gld_walk_state_e;
 
   typedef struct packed {
@@ -92,6 +93,7 @@ module gld_frag_reader
   gld_read_page_t walk_entry;
   logic page_push;
   logic page_in_ready;
+  logic [LinkCheckW+LinkDataW-1:0] link_word;
   gld_link_entry_t link_entry;
   logic link_single;
   logic link_double;
@@ -160,17 +162,26 @@ module gld_frag_reader
   logic prefetch_data_mismatch;
   logic out_lane_mismatch;
 
-  // Chain walker, two cycles a page
+  // Chain walker, three cycles a page. The link entry goes into a register as it leaves the
+  // macro and is decoded in the next cycle, since the macro's read data arrives too late for
+  // the decoder and the page queue in one cycle.
   assign read_cmd_ready = (walk.state == WalkIdle);
   assign command_accept = read_cmd_valid && read_cmd_ready;
   assign link_read_enable = command_accept || ((walk.state == WalkRead) && !walk.broken);
   assign link_read_page = command_accept ? read_cmd.head_page : walk.page;
 
+  // Payload like the buffer's read flops, whose upsets the decoder corrects
+  always_ff @(posedge clk) begin
+    if (walk.state == WalkWait) begin
+      link_word <= link_read_data;
+    end
+  end
+
   gld_secded_dec #(
       .DataW(LinkDataW)
   ) u_link_decoder (
-      .data        (link_read_data[LinkDataW-1:0]),
-      .check       (link_read_data[LinkCheckW+LinkDataW-1:LinkDataW]),
+      .data        (link_word[LinkDataW-1:0]),
+      .check       (link_word[LinkCheckW+LinkDataW-1:LinkDataW]),
       .data_out    (link_entry),
       .single_error(link_single),
       .double_error(link_double)
@@ -181,11 +192,12 @@ module gld_frag_reader
 
   // Only an entry whose chain goes on is decoded, since a last page's entry is never needed
   assign walk_last_page = (walk.lanes_left <= FragWordsW'(PageLanes));
-  assign link_checked = (walk.state == WalkWait) && !walk.broken && !walk_last_page;
+  assign link_checked = (walk.state == WalkDecode) && !walk.broken && !walk_last_page;
   assign link_broken = link_checked && link_double;
   // The pages behind a broken link are given up as the walk stops, one chain at a time
-  assign page_push = (walk.state == WalkWait) && page_in_ready && (!link_broken || abandon_ready);
-  assign abandon_valid = (walk.state == WalkWait) && page_in_ready && link_broken;
+  assign page_push = (walk.state == WalkDecode) && page_in_ready
+      && (!link_broken || abandon_ready);
+  assign abandon_valid = (walk.state == WalkDecode) && page_in_ready && link_broken;
   assign abandon_owner = walk.owner;
   assign abandon_pages = PageCountW'((walk.lanes_left - 1'b1) >> PageShift);
 
@@ -215,6 +227,9 @@ module gld_frag_reader
         walk_next.state = WalkWait;
       end
       WalkWait: begin
+        walk_next.state = WalkDecode;
+      end
+      WalkDecode: begin
         if (page_push) begin
           walk_next.lanes_left = walk.lanes_left - FragWordsW'(PageLanes);
           walk_next.page = link_entry.next;
@@ -222,9 +237,6 @@ module gld_frag_reader
           walk_next.first = 1'b0;
           walk_next.broken = walk.broken || link_broken;
         end
-      end
-      default: begin
-        walk_next.state = WalkIdle;
       end
     endcase
   end

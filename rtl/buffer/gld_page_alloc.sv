@@ -617,10 +617,11 @@ module gld_page_alloc
     end
   end
 
-  // Idle: nothing stored, nothing held by a writer, nothing on its way back
+  // Idle: nothing stored, nothing held by a writer, nothing on its way back. A spare on its way
+  // back or a chain being stored is still held, and a chain being stranded is still stored, so
+  // registers alone decide.
   always_comb begin
-    idle = reader_idle && !release_valid && (spare_return_valid == '0) && !abandon.valid
-        && (chain_stored == '0) && (chain_stranded == '0);
+    idle = reader_idle && !release_valid && !abandon.valid;
     for (int unsigned chip = 0; chip < NumChips; chip++) begin
       idle = idle && (chains[chip].stored == '0) && (chains[chip].held == '0);
     end
@@ -727,6 +728,10 @@ module gld_page_alloc
   abandon_within_charge_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       abandon_apply |-> abandon.amount <= quota[abandon.owner].charged);
+
+  idle_implies_quiet_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> (spare_return_valid == '0) && (chain_stored == '0) && (chain_stranded == '0));
 
   // The drain keeps its idle condition, since no grant is made while it runs
   drain_stays_idle_a :

@@ -7,7 +7,7 @@ module tb_gld_frag_buffer;
 
   localparam int unsigned Chips = NumChips;
   localparam int unsigned PageLanes = 16;
-  localparam int unsigned FirstWordLatency = 5;
+  localparam int unsigned FirstWordLatency = 6;
   localparam int unsigned NoZeroFill = 1 << 30;
 
   // SRAM model arrays, for flips by the testbench
