@@ -185,6 +185,9 @@ module gld_page_alloc
   logic [NumChips-1:0][CountW-1:0] kept;
   logic [NumChips-1:0][CountW-1:0] kept_up;
   logic [NumChips-1:0][CountW-1:0] kept_down;
+  logic [NumChips-1:0][CountW-1:0] charged_stay;
+  logic [NumChips-1:0][CountW-1:0] charged_rise;
+  logic [NumChips-1:0][CountW-1:0] charged_fall;
   (* keep *) logic [NumChips-1:0][CountW-1:0] charged_down;
   logic [QuotaW-1:0] guarantee;
   logic [PoolTotalW-1:0] guaranteed_total;
@@ -472,28 +475,30 @@ module gld_page_alloc
     pool_total_next = '0;
     for (int unsigned chip = 0; chip < NumChips; chip++) begin
       // A stranded or abandoned charge leaves from register values, and a grant or a spare
-      // return of the same cycle still moves the count by one
+      // return of the same cycle still moves the count by one. The grant selects last. A rebuild
+      // comes with no grant and no return.
       if (rebuild) begin
-        quota_next[chip].charged = '0;
+        charged_stay[chip] = '0;
+        charged_rise[chip] = '0;
+        charged_fall[chip] = '0;
       end else if (strand[chip]) begin
-        case ({page_grant[chip], uncharge[chip]})
-          2'b10:   quota_next[chip].charged = held_up[chip];
-          2'b01:   quota_next[chip].charged = held_down[chip];
-          default: quota_next[chip].charged = chains[chip].held;
-        endcase
+        charged_stay[chip] = chains[chip].held;
+        charged_rise[chip] = held_up[chip];
+        charged_fall[chip] = held_down[chip];
       end else if (transfer[chip]) begin
-        case ({page_grant[chip], uncharge[chip]})
-          2'b10:   quota_next[chip].charged = kept_up[chip];
-          2'b01:   quota_next[chip].charged = kept_down[chip];
-          default: quota_next[chip].charged = kept[chip];
-        endcase
+        charged_stay[chip] = kept[chip];
+        charged_rise[chip] = kept_up[chip];
+        charged_fall[chip] = kept_down[chip];
       end else begin
-        case ({page_grant[chip], uncharge[chip]})
-          2'b10:   quota_next[chip].charged = charged_up[chip];
-          2'b01:   quota_next[chip].charged = charged_down[chip];
-          default: quota_next[chip].charged = quota[chip].charged;
-        endcase
+        charged_stay[chip] = quota[chip].charged;
+        charged_rise[chip] = charged_up[chip];
+        charged_fall[chip] = charged_down[chip];
       end
+      case ({page_grant[chip], uncharge[chip]})
+        2'b10:   quota_next[chip].charged = charged_rise[chip];
+        2'b01:   quota_next[chip].charged = charged_fall[chip];
+        default: quota_next[chip].charged = charged_stay[chip];
+      endcase
       quota_next[chip].recent = {quota[chip].recent[1:0],
           page_grant[chip] || uncharge[chip] || strand[chip] || transfer[chip] || rebuild};
       quota_next[chip].below_guarantee = (quota[chip].charged < guarantee);
