@@ -262,6 +262,7 @@ module tb_gld_frag_buffer;
   bit [Chips-1:0] at_barrier;
   bit barrier_go;
   int sync_age;
+  int sync_patience;
   int barrier_age;
   bit sync_go;
   int sync_records;
@@ -1113,7 +1114,7 @@ module tb_gld_frag_buffer;
           if (sync_wait[c]) waiting++;
         end
         sync_age++;
-        if (waiting == $countones(chip_enabled) || sync_age > 80) begin
+        if (waiting == $countones(chip_enabled) || sync_age > sync_patience) begin
           sync_age = 0;
           sync_records = $urandom_range(1, max_records);
           sync_go = 1'b1;
@@ -1452,6 +1453,7 @@ module tb_gld_frag_buffer;
     gap_max = 6;
     sync_percent = 0;
     live_limit = 8;
+    sync_patience = 80;
     exact_prediction = 1'b0;
     hold_reads = 1'b0;
     chip_enabled = '1;
@@ -1462,6 +1464,8 @@ module tb_gld_frag_buffer;
         cfg.credit_depth = 16'hFFFF;
         cfg.credit_rate = 12'hFFF;
         sync_percent = 30;
+        // Long enough for a group of all four chips to form often while the reader is busy
+        sync_patience = 400;
         exact_prediction = 1'b1;
       end
       // No refill, so credit alone decides the cut
