@@ -137,7 +137,11 @@ ones. Their 16 check bits sit in an ``RM_IHPSG13_1P_1024x32`` macro with two wor
 address bit 0 picks the half, and the bit mask writes only that half. The check macro is
 enabled with the data macros on every access, so the arbiter is unchanged. Read data and check
 bits go straight into a register stage, and the decoder sits in the stage after it, in front of
-the prefetch FIFO, whose room now counts both stages in flight. An injected flip from
+the prefetch FIFO, whose room now counts both stages in flight. The walker also registers each
+link entry before decoding it, so a page takes three cycles to walk. An idle reader therefore
+gives its first word six cycles after taking a command instead of four, which the formatter's
+header words hide: the last trailer to the first uplink word stays at 21 cycles in
+``gld_top_single_event`` and at most 24 in ``gld_top_random_traffic`` (``make test``). An injected flip from
 ``ECC_INJECT`` is XORed into the check bits of the next word that the arbiter writes.
 
 The link table (16,11), the returned-page FIFO (14,9) and the descriptors (43,36) keep their
