@@ -128,6 +128,68 @@ chip to a fair part of the uplink. The cost of a kept record is registered and t
 balance on the next cycle, and the next record is checked against the balance less that cost.
 Both limits cut only the fragment of the chip that is short.
 
+Error correction in the buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every SRAM word of the buffer is stored with SECDED check bits and decoded where it is read. A
+buffer word carries two (72,64) codewords, one over its even data bits and one over its odd
+ones. Their 16 check bits sit in an ``RM_IHPSG13_1P_1024x32`` macro with two words to a row:
+address bit 0 picks the half, and the bit mask writes only that half. The check macro is
+enabled with the data macros on every access, so the arbiter is unchanged. Read data and check
+bits go straight into a register stage, and the decoder sits in the stage after it, in front of
+the prefetch FIFO, whose room now counts both stages in flight. The walker also registers each
+link entry before decoding it, so a page takes three cycles to walk. An idle reader therefore
+gives its first word six cycles after taking a command instead of four, which the formatter's
+header words hide: the last trailer to the first uplink word stays at 21 cycles in
+``gld_top_single_event`` and at most 24 in ``gld_top_random_traffic`` (``make test``). An injected flip from
+``ECC_INJECT`` is XORed into the check bits of the next word that the arbiter writes.
+
+The link table (16,11), the returned-page FIFO (14,9) and the descriptors (43,36) keep their
+check bits in the spare columns of their macros and are decoded in the cycle after the read,
+where these small codes fit behind the two-port macros' clock-to-output. The descriptor word
+also holds a flag in three copies that says whether the slot holds a chain. A descriptor with a
+double error no longer gives its page count, but the flag still tells whether the chip's count
+of stored chains must fall. The scheduler answers such a descriptor with zero words and the
+corrupt mark.
+
+The reader takes each page's owner from the read command, which carries the chip, so a broken
+link entry never leaves a page without an owner. A link entry is decoded only where the chain
+goes on past its page. When the entry has a double error, the walker hands the number of pages
+left in the chain to the allocator at once, and the page it is on is freed after its words as
+the chain's last. The walker then queues fill pages until the fragment's length is reached, and the fetcher turns
+them into zero words marked corrupt without a buffer read. A fragment is counted as corrupted
+when its first corrupt word leaves the decoder, so a fragment with several bad words counts
+once.
+
+The allocator keeps free, charged and lost pages summing to 512, and counts lost pages as used.
+For each chip it counts the pages its writer holds (grants, less spare returns, less the pages of
+each chain handed to the descriptor store) and the chains the chip has stored. The stored count
+rises when a done with pages is accepted and falls when the allocator accepts the page that the
+reader marked as the last of its chain, or when the chain's descriptor is read with a double
+error. A chip whose stored count is zero and that has no page in the release path holds only
+its writer's pages, so any charge beyond them is stranded and moves to lost in one step. For
+example, a lost descriptor of a 28-page fragment leaves those 28 pages charged until the chip's
+other stored fragments have been read, and then the chip has its whole guarantee again. The
+charge behind a broken link moves to lost on the next cycle, and a second broken link waits
+until then. Both moves are decided from register values, and a grant or spare return of the same
+cycle still moves the chip's charge by one, so the late grant stays out of the count adders. A
+returned-page FIFO entry with a double error is not pushed into the prefetch FIFO, so its page
+is lost, and it is counted lost one cycle later to keep the decoder behind the macro's late read
+data out of the count adders.
+
+When pages are lost or ``reclaim`` is set, and the buffer is idle (no stored chain, no page held
+by any writer, the reader finished and nothing in the release path), the allocator stops its
+FIFO reads, drains the prefetch FIFO into the lost count and then rebuilds. The fresh-page
+counter starts again at zero, the FIFO empties, and every charge and the lost count return to
+zero. The rebuild waits three cycles for the quota counts to settle, which also gives the
+registers time to clear ``CTRL.RECLAIM`` before it could start a second rebuild.
+
+Two choices differ from the specification's wording in ways that software cannot tell apart at
+idle. The stranded charge moves once the chip has nothing stored, even while its writer has a
+fragment open, because the writer's open chain is among the pages it holds and keeps its
+charge. The rebuild also waits until the writers hold no spare page, since a writer that is not
+inside a fragment returns its spare at once, and then every page is free after it.
+
 
 Uplink scheduler and formatter
 ------------------------------
@@ -139,6 +201,13 @@ the next event's set-up run ahead of the output to keep the uplink carrying a wo
 while packets are waiting. Monitoring packets (chip register readbacks and the periodic status
 record) share the uplink with events through a deficit round robin in words at 15 to 1. Packets
 are not split.
+
+The buffer marks a descriptor answer or a read word as corrupt when its decoder found a double
+error. We keep the mark of a descriptor in the job, and the scheduler then uses none of the
+descriptor's fields, issues no read command, and queues an empty fragment. The marks of the read
+words travel to the formatter in a small protected queue beside the payload queue, which stays
+unprotected, and the formatter gathers them per chip while it sends the event. The first trailer
+word takes the gathered bits at 19:16, and the CRC covers them like any other word.
 
 
 Registers, throttle and health
@@ -161,8 +230,16 @@ returns the entry with the pending and staged writes laid over it.
 Each unit reports counter increments in one ``gld_chip_counts_t`` per chip, and the registers
 sum the increments of all sources. No unit needs to know where its counts end up.
 
-The throttle raises ``busy`` on page or entry occupancy with hysteresis. The chip health state
+The throttle raises ``busy`` on page or entry occupancy with hysteresis, and ``CTRL.RECLAIM``
+counts as a reached high mark until the buffer's rebuild clears it. The chip health state
 decides which chips the table waits for.
+
+The buffer reports its error correction every cycle in one ``gld_ecc_report_t``. The corrected
+and uncorrectable codeword counts feed two more counters that can step by up to seven a cycle,
+and the lost-page count and the guarantee warning are read straight from the report. A fatal
+error passes one protected stage before it is recorded, the same delay as a counter step, so
+that the counter clear meets it there and keeps it rather than dropping it like an increment.
+``ECC_INJECT`` is a protected register that the buffer clears through ``ecc_inject_taken``.
 
 A resyncing chip rejoins on the first header that came after its resync request, and the
 health unit only sees headers when they reach the matcher, 4 to 16 cycles after the link. To

@@ -5,7 +5,13 @@
 // per cycle by round robin among the writers, and the quota is decided at that grant: the page
 // is charged to the chip as it leaves, and uncharged when the reader frees it or the writer
 // returns it unused. A writer taking its spare into a chain therefore never touches the counts.
-// Control state is held in protected registers.
+//
+// Every page is free, charged or lost. We count the pages each writer holds and the chains each
+// chip has stored, so that the charge of a chain that can no longer be read (its descriptor or a
+// link was lost) moves to lost once the chip has nothing stored and nothing on its way back.
+// When pages are lost, or software asks, and the buffer is idle, the free store is rebuilt with
+// every page. The returned-page FIFO stores its pages with check bits, and an entry with a double
+// error is dropped and its page lost. Control state is held in protected registers.
 module gld_page_alloc
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -35,8 +41,27 @@ module gld_page_alloc
     output logic [NumChips-1:0]            spare_return_ready,
     input  logic [NumChips-1:0][PageW-1:0] spare_return_page,
 
+    // Chains stored and stranded, writers' pages
+    input  logic [NumChips-1:0]                 chain_stored,
+    input  logic [NumChips-1:0][PageCountW-1:0] chain_pages,
+    input  logic [NumChips-1:0]                 chain_stranded,
+    input  logic                                reader_idle,
+    input  logic                                abandon_valid,
+    output logic                                abandon_ready,
+    input  logic [   ChipW-1:0]                 abandon_owner,
+    input  logic [PageCountW-1:0]               abandon_pages,
+    input  logic                                reclaim,
+
     output logic [PageCountW-1:0] used_pages,
     output logic [PageCountW-1:0] free_pages,
+    output logic [PageCountW-1:0] lost_pages,
+    output logic                  rebuild,
+    output logic                  guarantee_at_risk,
+
+    // Returned-page FIFO decode
+    output logic             free_corrected,
+    output logic             free_uncorrectable,
+    output logic [PageW-1:0] free_error_slot,
 
     // Upset report
     output logic tmr_mismatch
@@ -50,6 +75,8 @@ module gld_page_alloc
   localparam int unsigned PrefetchDepth = 2;
   localparam int unsigned PrefetchCountW = $clog2(PrefetchDepth + 1);
   localparam logic [NumChips-1:0] FirstChip = NumChips'(1'b1);
+  localparam int unsigned FreeCheckW = secded_check_w(PageIndexW);
+  localparam int unsigned FreeWordW = FreeCheckW + PageIndexW;
 
   // The FIFO pointers wrap at a power of two
   if (NumPages != (1 << PageIndexW) || NumPages > Pages) begin : g_size_check
@@ -84,6 +111,24 @@ module gld_page_alloc
     logic [2:0]            pool_recent;
   } pool_t;
 
+  // Pages a writer holds (its spare and its open chain) and chains the chip has stored
+  typedef struct packed {
+    logic [CountW-1:0]      held;
+    logic [EntryCountW-1:0] stored;
+  } chip_chains_t;
+
+  // Charge of the pages behind a broken link, moved to lost on a later cycle
+  typedef struct packed {
+    logic              valid;
+    logic [ChipW-1:0]  owner;
+    logic [CountW-1:0] amount;
+  } abandon_t;
+
+  typedef struct packed {
+    logic [CountW-1:0] lost;
+    logic              draining;
+  } loss_t;
+
   // Fresh pages
   logic [CountW-1:0] fresh_count;
   logic [CountW-1:0] fresh_count_next;
@@ -95,7 +140,16 @@ module gld_page_alloc
   logic ram_write;
   logic [PageIndexW-1:0] ram_write_page;
   logic ram_read;
+  logic [FreeWordW-1:0] ram_write_word;
+  logic [FreeCheckW-1:0] ram_write_check;
+  logic [FreeWordW-1:0] ram_read_word;
   logic [PageIndexW-1:0] ram_read_data;
+  logic read_single;
+  logic read_double;
+  logic fetch_keep;
+  logic fetch_drop;
+  logic drop_pending;
+  logic drop_mismatch;
   logic prefetch_in_ready;
   logic prefetch_valid;
   logic prefetch_pop;
@@ -115,7 +169,8 @@ module gld_page_alloc
   logic [Sources-1:0] source_grant;
   logic [SourceW-1:0] source_index;
   logic source_valid;
-  gld_page_free_t released;
+  logic [PageW-1:0] released_page;
+  logic [ChipW-1:0] released_owner;
 
   // Pages out
   logic [PageCountW-1:0] used_pages_next;
@@ -125,6 +180,14 @@ module gld_page_alloc
   chip_quota_t [NumChips-1:0] quota_next;
   logic [NumChips-1:0] uncharge;
   (* keep *) logic [NumChips-1:0][CountW-1:0] charged_up;
+  logic [NumChips-1:0][CountW-1:0] held_up;
+  logic [NumChips-1:0][CountW-1:0] held_down;
+  logic [NumChips-1:0][CountW-1:0] kept;
+  logic [NumChips-1:0][CountW-1:0] kept_up;
+  logic [NumChips-1:0][CountW-1:0] kept_down;
+  logic [NumChips-1:0][CountW-1:0] charged_stay;
+  logic [NumChips-1:0][CountW-1:0] charged_rise;
+  logic [NumChips-1:0][CountW-1:0] charged_fall;
   (* keep *) logic [NumChips-1:0][CountW-1:0] charged_down;
   logic [QuotaW-1:0] guarantee;
   logic [PoolTotalW-1:0] guaranteed_total;
@@ -136,7 +199,28 @@ module gld_page_alloc
   logic [PoolTotalW-1:0] pool_free;
   logic [ScaledW-1:0] pool_free_scaled;
 
+  // Chains, losses and rebuild
+  logic [NumChips-1:0] chains_mismatch;
+  chip_chains_t [NumChips-1:0] chains;
+  chip_chains_t [NumChips-1:0] chains_next;
+  logic [NumChips-1:0] spare_taken;
+  logic [NumChips-1:0] last_freed;
+  abandon_t abandon;
+  abandon_t abandon_next;
+  logic abandon_apply;
+  loss_t loss;
+  loss_t loss_next;
+  logic [NumChips-1:0] strand_ready;
+  logic [NumChips-1:0] strand;
+  logic strand_any;
+  logic [CountW-1:0] strand_amount;
+  logic [NumChips-1:0] transfer;
+  logic idle;
+  logic drain_pop;
+
   // Upset flags
+  logic abandon_mismatch;
+  logic loss_mismatch;
   logic fresh_mismatch;
   logic queue_mismatch;
   logic used_mismatch;
@@ -157,7 +241,7 @@ module gld_page_alloc
   ) u_grant_arb (
       .clk         (clk),
       .rst_n       (rst_n),
-      .request     (page_request & grant_eligible & {NumChips{offer_valid}}),
+      .request     (page_request & grant_eligible & {NumChips{offer_valid && !loss.draining}}),
       .advance     (1'b1),
       .grant       (page_grant),
       .grant_index (grant_index),
@@ -185,33 +269,78 @@ module gld_page_alloc
   assign spare_return_ready = source_grant[Sources-1:1];
 
   always_comb begin
-    released = release_page;
+    released_page  = release_page.page;
+    released_owner = release_page.owner;
     if (source_index != '0) begin
-      released.page  = spare_return_page[ChipW'(source_index-1'b1)];
-      released.owner = ChipW'(source_index - 1'b1);
+      released_page  = spare_return_page[ChipW'(source_index-1'b1)];
+      released_owner = ChipW'(source_index - 1'b1);
     end
   end
 
   assign ram_write = source_valid;
-  assign ram_write_page = released.page[PageIndexW-1:0];
+  assign ram_write_page = released_page[PageIndexW-1:0];
 
-  // Read ahead into the prefetch FIFO, one page in flight
-  assign prefetch_pop = grant_any && !fresh_left;
-  assign ram_read = (queue.count != '0)
+  // Read ahead into the prefetch FIFO, one page in flight. A rebuild first drains the prefetch
+  // FIFO into the lost count, which it then clears.
+  assign drain_pop = loss.draining && prefetch_valid;
+  assign prefetch_pop = (grant_any && !fresh_left) || drain_pop;
+  assign ram_read = (queue.count != '0) && !loss.draining
       && ((32'(prefetch_count) + 32'(queue.fetch_inflight) - 32'(prefetch_pop)) < PrefetchDepth);
 
+  gld_secded_enc #(
+      .DataW(PageIndexW)
+  ) u_encoder (
+      .data (ram_write_page),
+      .check(ram_write_check)
+  );
+
+  assign ram_write_word = {ram_write_check, ram_write_page};
+
   gld_ram_2p #(
-      .WIDTH(PageIndexW),
+      .WIDTH(FreeWordW),
       .DEPTH(NumPages)
   ) u_returned_pages (
       .clk          (clk),
       .write_enable (ram_write),
       .write_address(queue.write_pointer),
-      .write_data   (ram_write_page),
+      .write_data   (ram_write_word),
       .read_enable  (ram_read),
       .read_address (queue.read_pointer),
-      .read_data    (ram_read_data)
+      .read_data    (ram_read_word)
   );
+
+  gld_secded_dec #(
+      .DataW(PageIndexW)
+  ) u_decoder (
+      .data        (ram_read_word[PageIndexW-1:0]),
+      .check       (ram_read_word[FreeWordW-1:PageIndexW]),
+      .data_out    (ram_read_data),
+      .single_error(read_single),
+      .double_error(read_double)
+  );
+
+  // An entry with a double error may name a page in use, so it is dropped and its page lost
+  assign fetch_drop = queue.fetch_inflight && read_double;
+  assign fetch_keep = queue.fetch_inflight && !read_double;
+  assign free_corrected = queue.fetch_inflight && read_single;
+  assign free_uncorrectable = fetch_drop;
+
+  // A dropped page counts as lost one cycle later, and as free until then, which keeps the
+  // decoder out of the count adders behind the macro's late read data
+  gld_tmr_reg #(
+      .T(logic)
+  ) u_tmr_drop (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (fetch_drop && !rebuild),
+      .value   (drop_pending),
+      .mismatch(drop_mismatch)
+  );
+  always_comb begin
+    free_error_slot = '0;
+    free_error_slot[PageIndexW-1:0] = queue.read_pointer - 1'b1;
+  end
 
   gld_fifo #(
       .T           (logic [PageIndexW-1:0]),
@@ -220,7 +349,7 @@ module gld_page_alloc
   ) u_prefetch (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_valid    (queue.fetch_inflight),
+      .in_valid    (fetch_keep),
       .in_ready    (prefetch_in_ready),
       .in_data     (ram_read_data),
       .out_valid   (prefetch_valid),
@@ -230,8 +359,16 @@ module gld_page_alloc
       .tmr_mismatch(prefetch_mismatch)
   );
 
-  // Fresh-page counter
-  assign fresh_count_next = (grant_any && fresh_left) ? fresh_count + 1'b1 : fresh_count;
+  // Fresh-page counter, which hands out every page again after a rebuild
+  always_comb begin
+    if (rebuild) begin
+      fresh_count_next = '0;
+    end else if (grant_any && fresh_left) begin
+      fresh_count_next = fresh_count + 1'b1;
+    end else begin
+      fresh_count_next = fresh_count;
+    end
+  end
 
   gld_tmr_reg #(
       .T(logic [CountW-1:0])
@@ -255,6 +392,9 @@ module gld_page_alloc
     end
     queue_next.count = queue.count + CountW'(ram_write) - CountW'(ram_read);
     queue_next.fetch_inflight = ram_read;
+    if (rebuild) begin
+      queue_next = '0;
+    end
   end
 
   gld_tmr_reg #(
@@ -268,8 +408,15 @@ module gld_page_alloc
       .mismatch(queue_mismatch)
   );
 
-  // Pages out
-  assign used_pages_next = used_pages + PageCountW'(grant_any) - PageCountW'(ram_write);
+  // Pages out, lost ones included
+  always_comb begin
+    if (rebuild) begin
+      used_pages_next = '0;
+    end else begin
+      used_pages_next = used_pages + PageCountW'(grant_any) - PageCountW'(ram_write)
+          + PageCountW'(drop_pending) + PageCountW'(drain_pop);
+    end
+  end
 
   gld_tmr_reg #(
       .T(logic [PageCountW-1:0])
@@ -283,7 +430,7 @@ module gld_page_alloc
   );
 
   assign free_pages = (AllPages - fresh_count) + queue.count + CountW'(prefetch_count)
-      + CountW'(queue.fetch_inflight);
+      + CountW'(queue.fetch_inflight) + CountW'(drop_pending);
 
   // Quota, two register stages and a third for the pool total, so a decision sees counts up to
   // three cycles old
@@ -292,7 +439,9 @@ module gld_page_alloc
   assign guaranteed_total = PoolTotalW'(NumChips) * PoolTotalW'(guarantee);
   assign pool_size = (guaranteed_total >= PoolTotalW'(NumPages)) ? '0
       : PoolTotalW'(NumPages) - guaranteed_total;
-  assign pool_free = (pool_size > pool_total) ? pool_size - pool_total : '0;
+  // Lost pages come out of the pool
+  assign pool_free = (pool_size > pool_total + PoolTotalW'(loss.lost))
+      ? pool_size - pool_total - PoolTotalW'(loss.lost) : '0;
   assign pool_free_scaled = ScaledW'(pool_free) << cfg_now.pool_alpha_log2;
 
   // Grant rule
@@ -305,10 +454,19 @@ module gld_page_alloc
         && (quota[chip].below_guarantee || (pool.pool_recent == '0));
     assign quota_refused[chip] = !quota[chip].quota_ok && settled[chip];
     assign charged_up[chip] = quota[chip].charged + 1'b1;
+    assign held_up[chip] = chains[chip].held + 1'b1;
+    assign held_down[chip] = chains[chip].held - 1'b1;
+    assign kept[chip] = quota[chip].charged - abandon.amount;
+    assign kept_up[chip] = kept[chip] + 1'b1;
+    assign kept_down[chip] = kept[chip] - 1'b1;
     assign charged_down[chip] = quota[chip].charged - 1'b1;
   end
 
   assign pool_grant = grant_any && !quota[grant_index].below_guarantee;
+
+  for (genvar chip = 0; chip < NumChips; chip++) begin : gen_uncharge
+    assign uncharge[chip] = ram_write && (released_owner == ChipW'(chip));
+  end
 
   // Charged pages, pool use and decision per chip
   // The count moves by one at most, so both neighbours are ready from the register and the grant
@@ -316,13 +474,33 @@ module gld_page_alloc
   always_comb begin
     pool_total_next = '0;
     for (int unsigned chip = 0; chip < NumChips; chip++) begin
-      uncharge[chip] = ram_write && (released.owner == ChipW'(chip));
+      // A stranded or abandoned charge leaves from register values, and a grant or a spare
+      // return of the same cycle still moves the count by one. The grant selects last. A rebuild
+      // comes with no grant and no return.
+      if (rebuild) begin
+        charged_stay[chip] = '0;
+        charged_rise[chip] = '0;
+        charged_fall[chip] = '0;
+      end else if (strand[chip]) begin
+        charged_stay[chip] = chains[chip].held;
+        charged_rise[chip] = held_up[chip];
+        charged_fall[chip] = held_down[chip];
+      end else if (transfer[chip]) begin
+        charged_stay[chip] = kept[chip];
+        charged_rise[chip] = kept_up[chip];
+        charged_fall[chip] = kept_down[chip];
+      end else begin
+        charged_stay[chip] = quota[chip].charged;
+        charged_rise[chip] = charged_up[chip];
+        charged_fall[chip] = charged_down[chip];
+      end
       case ({page_grant[chip], uncharge[chip]})
-        2'b10:   quota_next[chip].charged = charged_up[chip];
-        2'b01:   quota_next[chip].charged = charged_down[chip];
-        default: quota_next[chip].charged = quota[chip].charged;
+        2'b10:   quota_next[chip].charged = charged_rise[chip];
+        2'b01:   quota_next[chip].charged = charged_fall[chip];
+        default: quota_next[chip].charged = charged_stay[chip];
       endcase
-      quota_next[chip].recent = {quota[chip].recent[1:0], page_grant[chip] || uncharge[chip]};
+      quota_next[chip].recent = {quota[chip].recent[1:0],
+          page_grant[chip] || uncharge[chip] || strand[chip] || transfer[chip] || rebuild};
       quota_next[chip].below_guarantee = (quota[chip].charged < guarantee);
       if (quota[chip].charged >= guarantee) begin
         quota_next[chip].pool_used = quota[chip].charged - guarantee;
@@ -367,7 +545,130 @@ module gld_page_alloc
 
   assign pool_total = pool.pool_total;
 
-  assign tmr_mismatch = fresh_mismatch || queue_mismatch || used_mismatch
+  // Writers' pages and stored chains
+  assign spare_taken = spare_return_valid & spare_return_ready;
+
+  always_comb begin
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      last_freed[chip] = release_valid && release_ready && release_page.last
+          && (release_page.owner == ChipW'(chip));
+      chains_next[chip].held = chains[chip].held + CountW'(page_grant[chip])
+          - CountW'(spare_taken[chip]) - (chain_stored[chip] ? chain_pages[chip][CountW-1:0] : '0);
+      chains_next[chip].stored = chains[chip].stored + EntryCountW'(chain_stored[chip])
+          - EntryCountW'(last_freed[chip]) - EntryCountW'(chain_stranded[chip]);
+    end
+  end
+
+  for (genvar chip = 0; chip < NumChips; chip++) begin : gen_chip_chains
+    gld_tmr_reg #(
+        .T(chip_chains_t)
+    ) u_tmr_chains (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (1'b1),
+        .next    (chains_next[chip]),
+        .value   (chains[chip]),
+        .mismatch(chains_mismatch[chip])
+    );
+  end
+
+  // Pages given up behind a broken link. Their charge moves to lost on the next cycle, and the
+  // reader waits with another one until then.
+  assign abandon_apply = abandon.valid;
+  assign abandon_ready = !abandon.valid;
+
+  always_comb begin
+    abandon_next = abandon;
+    if (abandon_apply) begin
+      abandon_next.valid = 1'b0;
+    end
+    if (abandon_valid && abandon_ready && (abandon_pages != '0)) begin
+      abandon_next.valid = 1'b1;
+      abandon_next.owner = abandon_owner;
+      abandon_next.amount = abandon_pages[CountW-1:0];
+    end
+  end
+
+  gld_tmr_reg #(
+      .T(abandon_t)
+  ) u_tmr_abandon (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (abandon_next),
+      .value   (abandon),
+      .mismatch(abandon_mismatch)
+  );
+
+  // A chip with no stored chain and no page on its way back holds only its writer's pages, so
+  // any charge beyond them is stranded. One chip moves per cycle, and the choice rests on
+  // registers only, since the grant arrives late in the cycle.
+  always_comb begin
+    strand = '0;
+    strand_any = 1'b0;
+    strand_amount = '0;
+    transfer = '0;
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      strand_ready[chip] = (chains[chip].stored == '0) && !abandon.valid && !loss.draining
+          && !(release_valid && (release_page.owner == ChipW'(chip)))
+          && !chain_stranded[chip]
+          && (quota[chip].charged != chains[chip].held);
+      if (strand_ready[chip] && !strand_any) begin
+        strand[chip] = 1'b1;
+        strand_any = 1'b1;
+        strand_amount = quota[chip].charged - chains[chip].held;
+      end
+      transfer[chip] = abandon_apply && (abandon.owner == ChipW'(chip));
+    end
+  end
+
+  // Idle: nothing stored, nothing held by a writer, nothing on its way back. A spare on its way
+  // back or a chain being stored is still held, and a chain being stranded is still stored, so
+  // registers alone decide.
+  always_comb begin
+    idle = reader_idle && !release_valid && !abandon.valid;
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      idle = idle && (chains[chip].stored == '0) && (chains[chip].held == '0);
+    end
+  end
+
+  assign rebuild = loss.draining && idle && !prefetch_valid && !queue.fetch_inflight
+      && !drop_pending;
+
+  always_comb begin
+    loss_next = loss;
+    if (rebuild) begin
+      loss_next = '0;
+    end else begin
+      loss_next.lost = loss.lost + CountW'(drop_pending) + CountW'(drain_pop) + strand_amount
+          + (abandon_apply ? abandon.amount : '0);
+      // Counts settle for three cycles after a rebuild, which also gives the registers time to
+      // clear the reclaim request before it could start a second one
+      if (idle && ((loss.lost != '0) || reclaim) && (settled == '1)) begin
+        loss_next.draining = 1'b1;
+      end
+    end
+  end
+
+  gld_tmr_reg #(
+      .T(loss_t)
+  ) u_tmr_loss (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (loss_next),
+      .value   (loss),
+      .mismatch(loss_mismatch)
+  );
+
+  always_comb begin
+    lost_pages = '0;
+    lost_pages[CountW-1:0] = loss.lost;
+  end
+  assign guarantee_at_risk = PoolTotalW'(loss.lost) > pool_size;
+
+  assign tmr_mismatch = (chains_mismatch != '0) || abandon_mismatch || loss_mismatch
+      || drop_mismatch || fresh_mismatch || queue_mismatch || used_mismatch
       || (quota_mismatch != '0) || pool_mismatch || grant_arb_mismatch || release_arb_mismatch
       || prefetch_mismatch;
 
@@ -413,7 +714,33 @@ module gld_page_alloc
   end
 
   charged_is_used_a :
-  assert property (@(posedge clk) disable iff (!rst_n) charged_total == PoolTotalW'(used_pages));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      charged_total + PoolTotalW'(loss.lost) == PoolTotalW'(used_pages));
+
+  for (genvar chip = 0; chip < NumChips; chip++) begin : g_chain_checks
+    held_is_charged_a :
+    assert property (@(posedge clk) disable iff (!rst_n) chains[chip].held <= quota[chip].charged);
+
+    held_no_underflow_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chain_stored[chip] |-> chain_pages[chip][CountW-1:0] <= chains[chip].held);
+
+    stored_no_underflow_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        last_freed[chip] || chain_stranded[chip] |-> chains[chip].stored != '0);
+  end
+
+  abandon_within_charge_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abandon_apply |-> abandon.amount <= quota[abandon.owner].charged);
+
+  idle_implies_quiet_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idle |-> (spare_return_valid == '0) && (chain_stored == '0) && (chain_stranded == '0));
+
+  // The drain keeps its idle condition, since no grant is made while it runs
+  drain_stays_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) loss.draining |-> idle);
 
   pool_grants_apart_a :
   assert property (@(posedge clk) disable iff (!rst_n) pool_grant |-> pool.pool_recent == '0);
