@@ -26,6 +26,93 @@ module gld_sram_model #(
 
   localparam int unsigned AddressWidth = $clog2(WORDS);
 
+`ifndef SYNTHESIS
+  // Upset injection, called by the testbench through hierarchical paths.
+  // A word is unread from its write until its next read. A watched word
+  // reports its next read or write once.
+  bit unread  [WORDS];
+  bit watched [WORDS];
+  bit log_writes;
+  int last_read = -1;
+  int watched_reads[$];
+  int watched_writes[$];
+  int write_log[$];
+
+  function automatic bit is_unread(logic [AddressWidth-1:0] address);
+    return unread[address];
+  endfunction
+
+  function automatic int unread_count();
+    int n = 0;
+    foreach (unread[a]) n += int'(unread[a]);
+    return n;
+  endfunction
+
+  // A random unread word, or -1
+  function automatic int pick_unread();
+    int n = unread_count();
+    int k;
+    if (n == 0) return -1;
+    k = $urandom_range(n - 1);
+    foreach (unread[a]) begin
+      if (!unread[a]) continue;
+      if (k == 0) return a;
+      k--;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [BITS-1:0] peek(logic [AddressWidth-1:0] address);
+    return storage[address];
+  endfunction
+
+  function automatic void flip(logic [AddressWidth-1:0] address, logic [BITS-1:0] mask);
+    storage[address] = storage[address] ^ mask;
+  endfunction
+
+  function automatic void watch(logic [AddressWidth-1:0] address);
+    watched[address] = 1'b1;
+  endfunction
+
+  function automatic void set_write_log(bit on);
+    log_writes = on;
+    write_log.delete();
+  endfunction
+
+  function automatic bit take_read(output int address);
+    address = -1;
+    if (watched_reads.size() == 0) return 0;
+    address = watched_reads.pop_front();
+    return 1;
+  endfunction
+
+  function automatic bit take_write(output int address);
+    address = -1;
+    if (watched_writes.size() == 0) return 0;
+    address = watched_writes.pop_front();
+    return 1;
+  endfunction
+
+  function automatic void clear_tracking();
+    foreach (unread[a]) begin
+      unread[a] = 1'b0;
+      watched[a] = 1'b0;
+    end
+    watched_reads.delete();
+    watched_writes.delete();
+    write_log.delete();
+  endfunction
+
+  // Power-up contents for the tests that start from random SRAM bits
+  initial begin
+    if ($test$plusargs("sram_random_fill")) begin
+      foreach (storage[a]) begin
+        for (int unsigned b = 0; b < BITS; b++) storage[a][b] = 1'($urandom_range(1));
+      end
+    end
+  end
+`endif
+
   for (genvar port = 0; port < PORTS; port++) begin : gen_port
     logic [AddressWidth-1:0] address;
     logic [BITS-1:0]         write_data;
@@ -56,6 +143,26 @@ module gld_sram_model #(
         end
       end
     end
+
+`ifndef SYNTHESIS
+    // Tracking for injection, on the same accesses. A write-through leaves
+    // the word read.
+    always @(posedge port_clk[port]) begin
+      if (port_enable[port] === 1'b1 && !$isunknown({port_write[port], port_read[port], address})) begin
+        if (port_write[port]) begin
+          if (watched[address]) watched_writes.push_back(int'(address));
+          if (log_writes) write_log.push_back(int'(address));
+          watched[address] <= 1'b0;
+          unread[address] <= !port_read[port];
+        end else if (port_read[port]) begin
+          if (watched[address]) watched_reads.push_back(int'(address));
+          last_read = int'(address);
+          watched[address] <= 1'b0;
+          unread[address] <= 1'b0;
+        end
+      end
+    end
+`endif
 
     delay_tied_a :
     assert property (@(posedge port_clk[port]) port_delay[port] === 1'b1);

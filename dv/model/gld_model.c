@@ -55,22 +55,30 @@ enum {
   REG_ID = 0x000, REG_CTRL = 0x004, REG_STATUS = 0x008, REG_OCCUPANCY = 0x00C,
   REG_TIMEOUT = 0x010, REG_FILTER = 0x014, REG_QUOTA = 0x018, REG_CREDIT = 0x01C,
   REG_BUSY_PAGES = 0x020, REG_BUSY_ENTRIES = 0x024, REG_STATUS_PERIOD = 0x028,
-  REG_HEALTH = 0x02C, REG_LOCK_LOSS_LIMIT = 0x030
+  REG_HEALTH = 0x02C, REG_LOCK_LOSS_LIMIT = 0x030, REG_ECC_INJECT = 0x040, REG_ECC_ERROR_INFO = 0x044,
+  REG_PAGES_LOST = 0x048
 };
+
+#define ID_VALUE 0x474C4402u
+#define CTRL_FIELDS 0x000F0F10u
+#define CTRL_RECLAIM 0x00000010u
+#define ECC_INJECT_FIELDS 0x00010307u
+#define ECC_INJECT_ARMED 0x00010000u
 
 enum {
   C_LOCK_LOSSES, C_BIT_ERRORS, C_CRC_ERRORS, C_REGIONS_RECEIVED, C_REGIONS_MASKED,
   C_REGIONS_TRUNCATED, C_REGIONS_DROPPED, C_FRAGMENTS_LATE, C_FRAGMENTS_DUPLICATE,
   C_FRAGMENTS_UNMATCHED, C_FRAGMENTS_DESYNC, C_FRAGMENTS_QUARANTINED, C_FRAGMENTS_TRUNCATED,
   C_FRAGMENTS_LOST, C_DATA_OUTSIDE, C_TIMEOUTS, C_QUARANTINES, C_READBACK_OVERFLOWS,
-  NUM_CHIP_COUNTERS
+  C_FRAGMENTS_CORRUPTED, NUM_CHIP_COUNTERS
 };
 
 static const char *chip_counter_names[NUM_CHIP_COUNTERS] = {
   "LOCK_LOSSES", "BIT_ERRORS", "CRC_ERRORS", "REGIONS_RECEIVED", "REGIONS_MASKED",
   "REGIONS_TRUNCATED", "REGIONS_DROPPED", "FRAGMENTS_LATE", "FRAGMENTS_DUPLICATE",
   "FRAGMENTS_UNMATCHED", "FRAGMENTS_DESYNC", "FRAGMENTS_QUARANTINED", "FRAGMENTS_TRUNCATED",
-  "FRAGMENTS_LOST", "DATA_OUTSIDE", "TIMEOUTS", "QUARANTINES", "READBACK_OVERFLOWS"
+  "FRAGMENTS_LOST", "DATA_OUTSIDE", "TIMEOUTS", "QUARANTINES", "READBACK_OVERFLOWS",
+  "FRAGMENTS_CORRUPTED"
 };
 
 typedef struct {
@@ -83,6 +91,7 @@ typedef struct {
   uint32_t ctrl_rw;
   uint32_t timeout, filter, quota, credit, busy_pages, busy_entries, status_period;
   uint32_t health, lock_loss_limit;
+  uint32_t ecc_inject;
   uint32_t cam[NUM_CHIPS][CAM_ENTRIES];
   int cam_staged;
 } shadow_t;
@@ -230,6 +239,9 @@ static rejoin_check_t rejoin_check[NUM_CHIPS];
 static int rejoin_matches(int newest, uint16_t bcid);
 void gm_expect_quarantine(int chip, long long low, long long high);
 static int errors_total;
+/* Double errors read so far, and events taken since reset, whose count gives the table entry */
+static int ecc_double_count;
+static int64_t events_taken;
 static int strict_truncation[NUM_CHIPS];
 static cycle_t reset_cycle;
 static int64_t triggers_accepted, triggers_rejected, events_sent, monitor_words, event_words;
@@ -286,6 +298,8 @@ void gm_reset(long long cycle) {
   fragment_counter_start = 0;
   reset_cycle = cycle;
   triggers_accepted = triggers_rejected = events_sent = monitor_words = event_words = 0;
+  ecc_double_count = 0;
+  events_taken = 0;
 }
 
 void gm_strict_truncation(int chip, int strict) { strict_truncation[chip] = strict; }
@@ -358,9 +372,13 @@ void gm_uplink_held(int held) { uplink_held = held; }
 int gm_apb_write(long long cycle, int address, int data, int strobe, int actual_error) {
   uint32_t a = (uint32_t)address, d = (uint32_t)data;
   if (a & 3) return 1;
-  if (a == REG_ID || a == REG_STATUS || a == REG_OCCUPANCY || (a >= 0x080 && a <= 0x094) ||
-      (a >= 0x100 && a < 0x300))
+  if (a == REG_ID || a == REG_STATUS || a == REG_OCCUPANCY || a == REG_ECC_ERROR_INFO ||
+      a == REG_PAGES_LOST || (a >= 0x080 && a <= 0x0A0) || (a >= 0x100 && a < 0x300))
     return 1;
+  if (a == REG_ECC_INJECT) {
+    if (!actual_error) shadow.ecc_inject = strobe_merge(shadow.ecc_inject, d, strobe) & ECC_INJECT_FIELDS;
+    return 0;
+  }
   if (a >= 0x400 && a < 0x800) {
     int chip = (a - 0x400) >> 8, entry = ((a - 0x400) & 0xFF) >> 2;
     if (entry >= CAM_ENTRIES) return 1;
@@ -388,7 +406,7 @@ int gm_apb_write(long long cycle, int address, int data, int strobe, int actual_
       epoch_count++;
       shadow.cam_staged = 0;
     }
-    uint32_t rw = value & 0x000F0F00;
+    uint32_t rw = value & CTRL_FIELDS;
     for (int c = 0; c < NUM_CHIPS; c++) {
       int was_reset = (shadow.ctrl_rw >> (8 + c)) & 1, now_reset = (rw >> (8 + c)) & 1;
       if (now_reset && !was_reset) {
@@ -440,12 +458,14 @@ int gm_apb_read(int address, int *value, int *error) {
   *value = 0;
   *error = 0;
   if (a & 3) { *error = 1; return 1; }
-  if (a == REG_ID) { *value = 0x474C4401; return 1; }
-  if (a == REG_CTRL) { *value = (int)shadow.ctrl_rw; return 1; }
-  if (a == REG_STATUS || a == REG_OCCUPANCY) return 0;
+  if (a == REG_ID) { *value = (int)ID_VALUE; return 1; }
+  /* RECLAIM and ARMED clear by themselves, so these reads are exact only while they are clear */
+  if (a == REG_CTRL) { *value = (int)shadow.ctrl_rw; return !(shadow.ctrl_rw & CTRL_RECLAIM); }
+  if (a == REG_ECC_INJECT) { *value = (int)shadow.ecc_inject; return !(shadow.ecc_inject & ECC_INJECT_ARMED); }
+  if (a == REG_STATUS || a == REG_OCCUPANCY || a == REG_ECC_ERROR_INFO || a == REG_PAGES_LOST) return 0;
   int index = config_index(a);
   if (index >= 0) { *value = (int)*config_slot(index); return 1; }
-  if (a >= 0x080 && a <= 0x098) return 0;
+  if (a >= 0x080 && a <= 0x0A0) return 0;
   if (a >= 0x100 && a < 0x300) {
     int n = ((a - 0x100) & 0x7F) >> 2;
     if (n < NUM_CHIP_COUNTERS) return 0;
@@ -458,6 +478,12 @@ int gm_apb_read(int address, int *value, int *error) {
   }
   *error = 1;
   return 1;
+}
+
+/* The testbench saw RECLAIM or ARMED clear, which the block does by itself */
+void gm_ecc_self_cleared(int ctrl, int inject) {
+  if (ctrl) shadow.ctrl_rw &= ~CTRL_RECLAIM;
+  if (inject) shadow.ecc_inject &= ~ECC_INJECT_ARMED;
 }
 
 /* Trigger side */
@@ -923,6 +949,137 @@ static void account_chip(const accept_t *a, int chip, const chip_prediction_t *p
   }
 }
 
+/* Error correction */
+
+/* Double errors whose read the testbench saw, waiting for the event that shows them. A buffer
+   word is found by its stored words and a link entry by the first buffer word of its page,
+   because the testbench cannot tell from the SRAMs alone which fragment a page holds. */
+#define MAX_DOUBLES 4096
+typedef struct {
+  int kind;
+  uint32_t value[4];
+  uint32_t mask[4];
+  int entry, chip;
+  cycle_t read_cycle;
+  int used;
+} ecc_double_t;
+
+enum { DOUBLE_BUFFER, DOUBLE_LINK, DOUBLE_DESCRIPTOR };
+
+static ecc_double_t ecc_doubles[MAX_DOUBLES];
+
+static ecc_double_t *new_double(int kind, long long cycle) {
+  if (ecc_double_count >= MAX_DOUBLES) {
+    model_error("too many double errors to follow", NULL);
+    return NULL;
+  }
+  ecc_double_t *e = &ecc_doubles[ecc_double_count++];
+  memset(e, 0, sizeof *e);
+  e->kind = kind;
+  e->read_cycle = cycle;
+  return e;
+}
+
+/* A buffer word with two flipped bits in one codeword was read. value holds the four uplink
+   words it was written with and mask the flipped bits of each. */
+void gm_ecc_buffer_double(const svOpenArrayHandle value, const svOpenArrayHandle mask, long long cycle) {
+  ecc_double_t *e = new_double(DOUBLE_BUFFER, cycle);
+  if (!e) return;
+  for (int l = 0; l < 4; l++) {
+    e->value[l] = *(uint32_t *)svGetArrElemPtr1(value, l);
+    e->mask[l] = *(uint32_t *)svGetArrElemPtr1(mask, l);
+  }
+}
+
+/* A link entry with a double error was read on a walk. first holds the first buffer word of
+   its page, which the chain continues past. */
+void gm_ecc_link_double(const svOpenArrayHandle first, long long cycle) {
+  ecc_double_t *e = new_double(DOUBLE_LINK, cycle);
+  if (!e) return;
+  for (int l = 0; l < 4; l++) e->value[l] = *(uint32_t *)svGetArrElemPtr1(first, l);
+}
+
+void gm_ecc_descriptor_double(int entry, int chip, long long cycle) {
+  ecc_double_t *e = new_double(DOUBLE_DESCRIPTOR, cycle);
+  if (!e) return;
+  e->entry = entry;
+  e->chip = chip;
+}
+
+/* Double errors that no event has shown yet */
+int gm_ecc_doubles_unseen(void) {
+  int unseen = 0;
+  char text[160];
+  for (int i = 0; i < ecc_double_count; i++) {
+    ecc_double_t *e = &ecc_doubles[i];
+    if (e->used) continue;
+    unseen++;
+    snprintf(text, sizeof text, "double error of kind %d read at cycle %lld (entry %d chip %d, word 0x%08x) shown by no event",
+             e->kind, (long long)e->read_cycle, e->entry, e->chip, e->value[0]);
+    model_error(text, NULL);
+  }
+  return unseen;
+}
+
+static ecc_double_t *descriptor_double(int entry, int chip) {
+  for (int i = 0; i < ecc_double_count; i++) {
+    ecc_double_t *e = &ecc_doubles[i];
+    if (!e->used && e->kind == DOUBLE_DESCRIPTOR && e->entry == entry && e->chip == chip) return e;
+  }
+  return NULL;
+}
+
+/* Applies the double errors read so far to a fragment's payload, returns whether any did */
+static int apply_payload_doubles(uint32_t *payload, int words, cycle_t cycle) {
+  int corrupted = 0;
+  for (int i = 0; i < ecc_double_count; i++) {
+    ecc_double_t *e = &ecc_doubles[i];
+    if (e->used || e->kind != DOUBLE_BUFFER || e->read_cycle > cycle) continue;
+    for (int g = 0; 4 * g < words; g++) {
+      int lanes = words - 4 * g < 4 ? words - 4 * g : 4, same = 1;
+      for (int l = 0; l < lanes; l++) same &= payload[4 * g + l] == e->value[l];
+      if (!same) continue;
+      for (int l = 0; l < lanes; l++) payload[4 * g + l] ^= e->mask[l];
+      e->used = 1;
+      corrupted = 1;
+      break;
+    }
+  }
+  /* Pages of 16 words: the walk stops on the page whose link entry failed */
+  for (int i = 0; i < ecc_double_count; i++) {
+    ecc_double_t *e = &ecc_doubles[i];
+    if (e->used || e->kind != DOUBLE_LINK || e->read_cycle > cycle) continue;
+    for (int page = 0; 16 * (page + 1) < words; page++) {
+      int same = 1;
+      for (int l = 0; l < 4; l++) same &= payload[16 * page + l] == e->value[l];
+      if (!same) continue;
+      for (int w = 16 * (page + 1); w < words; w++) payload[w] = 0;
+      e->used = 1;
+      corrupted = 1;
+      break;
+    }
+  }
+  return corrupted;
+}
+
+/* Counters of a fragment whose descriptor failed: only its received regions are known, since
+   its record count never reaches the uplink */
+static void account_lost_descriptor(const accept_t *a, int chip, const chip_prediction_t *p) {
+  fragment_t *f = &fragments[p->fragment];
+  cycle_t first = f->header_cycle;
+  cycle_t last = (f->trailer_cycle >= 0 ? f->trailer_cycle : a->deadline) + TRAILER_SETTLE;
+  int prefix = p->prefix_allowed;
+  int kept_low = prefix ? 0 : p->survivor_count, kept_high = p->survivor_count;
+  int all = p->survivor_count + p->cap_truncated;
+  int cut_surely = p->cap_truncated || p->lockloss_truncated;
+  count_span(chip, C_REGIONS_MASKED, p->masked, p->masked, first, last);
+  count_span(chip, C_REGIONS_TRUNCATED, all - kept_high, all - kept_low, first, last);
+  count_span(chip, C_FRAGMENTS_TRUNCATED, cut_surely, cut_surely || prefix, first, last);
+  if (after_clear(first)) regions_kept[chip].low += kept_low;
+  if (after_clear(last)) regions_kept[chip].high += kept_high;
+  f->decided = 1;
+}
+
 /* The scoreboard hands over an event packet. We check which outcomes it
    shows per chip, then build the expected packet from the allowed outcome
    that is closest to it. Returns the expected length. */
@@ -962,6 +1119,8 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
   int length = 3;
   expected[1] = a->id;
   expected[2] = a->bcid;
+  int entry = (int)(events_taken++ % TABLE_ENTRIES);
+  uint32_t corrupted = 0;
 
   /* Walk the actual packet's fragment headers alongside */
   int actual_position = 3;
@@ -1003,6 +1162,23 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
     uint32_t payload[8192];
     memset(payload, 0, sizeof payload);
     int words = 0;
+    ecc_double_t *lost_descriptor = descriptor_double(entry, chip);
+    if (lost_descriptor) {
+      /* A descriptor is written only when its chip is done */
+      lost_descriptor->used = 1;
+      corrupted |= 1u << chip;
+      if (p.allowed & (OUT_BOUND | OUT_BOUND_TRUNCATED) && p.survivors) {
+        account_lost_descriptor(a, chip, &p);
+      } else {
+        snprintf(text, sizeof text, "L1 ID 0x%08x: descriptor of entry %d chip %d read with a double error, but the chip cannot be done",
+                 a->id, entry, chip);
+        model_error(text, NULL);
+      }
+      expected[2] |= 1u << (12 + 5 * chip);
+      expected[length++] = ((uint32_t)chip << 30) | (1u << 25);
+      free(p.survivors);
+      continue;
+    }
     if (outcome & (OUT_BOUND | OUT_BOUND_TRUNCATED)) {
       kept = p.survivor_count;
       int prefix_ok = p.prefix_allowed || outcome == OUT_BOUND_TRUNCATED;
@@ -1010,6 +1186,7 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
       int cut = kept < p.survivor_count || p.cap_truncated || p.lockloss_truncated || outcome == OUT_BOUND_TRUNCATED;
       flags = 1 | (cut ? 4 : 0) | (p.crc_error ? 8 : 0);
       words = encode_records(p.survivors, kept, payload);
+      if (apply_payload_doubles(payload, words, cycle)) corrupted |= 1u << chip;
     } else if (outcome == OUT_QUARANTINED) {
       flags = 2 | 16;
     } else {
@@ -1021,9 +1198,11 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
     for (int w = 0; w < words; w++) expected[length++] = payload[w];
     free(p.survivors);
   }
+  for (int chip = 0; chip < NUM_CHIPS; chip++)
+    if (((corrupted >> chip) & 1) && after_clear(cycle)) count(chip, C_FRAGMENTS_CORRUPTED, 1, 1);
   length += 2;
   expected[0] = (1u << 28) | (uint32_t)length;
-  expected[length - 2] = (uint32_t)length;
+  expected[length - 2] = (corrupted << 16) | (uint32_t)length;
   expected[length - 1] = packet_crc(expected, length - 1);
   for (int i = 0; i < length; i++) *(uint32_t *)svGetArrElemPtr1(expected_handle, i) = expected[i];
   /* The testbench holds the uplink around a clear in traffic, so no packet straddles it */
@@ -1133,7 +1312,7 @@ int gm_check_chip_counters(int chip, const svOpenArrayHandle values_handle) {
     errors++;
   }
 
-  static const int checked[] = {C_CRC_ERRORS, C_REGIONS_MASKED, C_REGIONS_TRUNCATED, C_REGIONS_DROPPED,
+  static const int checked[] = {C_FRAGMENTS_CORRUPTED, C_CRC_ERRORS, C_REGIONS_MASKED, C_REGIONS_TRUNCATED, C_REGIONS_DROPPED,
                                 C_FRAGMENTS_LATE, C_FRAGMENTS_DUPLICATE, C_FRAGMENTS_UNMATCHED,
                                 C_FRAGMENTS_DESYNC, C_FRAGMENTS_QUARANTINED, C_FRAGMENTS_TRUNCATED,
                                 C_FRAGMENTS_LOST, C_DATA_OUTSIDE, C_TIMEOUTS, C_QUARANTINES,

@@ -45,6 +45,12 @@ package gld_tb_pkg;
   import "DPI-C" function int gm_fragment_crc_error(input int handle);
   import "DPI-C" function int gm_fragment_records(input int handle);
   import "DPI-C" function void gm_fragment_lockloss(input int handle, input longint cycle);
+  import "DPI-C" function void gm_ecc_buffer_double(input int unsigned value[4], input int unsigned mask[4],
+                                                    input longint cycle);
+  import "DPI-C" function void gm_ecc_link_double(input int unsigned first[4], input longint cycle);
+  import "DPI-C" function void gm_ecc_descriptor_double(input int entry, input int chip, input longint cycle);
+  import "DPI-C" function int gm_ecc_doubles_unseen();
+  import "DPI-C" function void gm_ecc_self_cleared(input int ctrl, input int inject);
 
   localparam int NumChips = 4;
   localparam int EventTime = 80;
@@ -63,6 +69,9 @@ package gld_tb_pkg;
   localparam int RegStatusPeriod = 'h028;
   localparam int RegHealth = 'h02C;
   localparam int RegLockLossLimit = 'h030;
+  localparam int RegEccInject = 'h040;
+  localparam int RegEccErrorInfo = 'h044;
+  localparam int RegPagesLost = 'h048;
   localparam int RegTriggersAccepted = 'h080;
   localparam int RegTriggersRejected = 'h084;
   localparam int RegEventsSent = 'h088;
@@ -70,9 +79,11 @@ package gld_tb_pkg;
   localparam int RegBusyCycles = 'h090;
   localparam int RegMonitorPackets = 'h094;
   localparam int RegTmrCorrections = 'h098;
+  localparam int RegEccCorrected = 'h09C;
+  localparam int RegEccUncorrectable = 'h0A0;
   localparam int RegChipCounters = 'h100;
   localparam int RegCam = 'h400;
-  localparam int NumChipCounters = 18;
+  localparam int NumChipCounters = 19;
 
   // Chip counter numbers
   localparam int CntLockLosses = 0;
@@ -93,6 +104,12 @@ package gld_tb_pkg;
   localparam int CntTimeouts = 15;
   localparam int CntQuarantines = 16;
   localparam int CntReadbackOverflows = 17;
+  localparam int CntFragmentsCorrupted = 18;
+
+  // CTRL and STATUS bits of error correction
+  localparam int CtrlReclaim = 'h10;
+  localparam int StatusEccFatal = 4;
+  localparam int StatusGuaranteeAtRisk = 5;
 
   // Chip link
   localparam bit [1:0] SyncData = 2'b10;
@@ -896,6 +913,7 @@ package gld_tb_pkg;
     int cover_types[$];
     int unsigned expected[16384];
     longint transfer_cycles;
+    longint corrupted_trailers;
     bit enabled = 1;
     bit trace_packets;
 
@@ -966,9 +984,13 @@ package gld_tb_pkg;
       int length = packet.size();
       if (length > 16384) length = 16384;
       foreach (packet[i]) if (i < length) words[i] = packet[i];
-      if (words[length-2] != length)
+      if (words[length-2][15:0] != length)
         tb_error($sformatf("cycle %0d: packet trailer length %0d, packet has %0d words", cycle,
-                           words[length-2], length));
+                           words[length-2][15:0], length));
+      if (words[length-2][31:20] != 0 || (words[0][31:28] != 4'd1 && words[length-2][19:16] != 0))
+        tb_error($sformatf("cycle %0d: first trailer word 0x%08h in a packet of type %0d", cycle, words[length-2],
+                           words[0][31:28]));
+      if (words[0][31:28] == 4'd1) corrupted_trailers += words[length-2][19:16] != 0;
       crc = gm_crc32_words(words, length - 1);
       if (words[length-1] != crc)
         tb_error($sformatf("cycle %0d: packet CRC 0x%08h, computed 0x%08h", cycle, words[length-1], crc));

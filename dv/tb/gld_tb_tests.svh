@@ -1996,6 +1996,38 @@ task automatic test_rejoin_meets_quarantine();
   check_counters();
 endtask
 
+// From random SRAM contents (+sram_random_fill) with nothing injected, every
+// error correction counter and status bit stays zero. The lost pages and the
+// guarantee bit are not sticky, so they are read all through the run.
+task automatic test_ecc_random_start();
+  int unsigned value;
+  int triggers = 800;
+  int reads = 0;
+  void'($value$plusargs("triggers=%d", triggers));
+  bring_up();
+  serializer.mode = ReadyRandom;
+  serializer.ready_percent = 60;
+  trig.start(triggers);
+  while (trig.remaining > 0 || !chips_idle()) begin
+    wait_cycles(uniform(200, 600));
+    reg_read(RegStatus, value);
+    if (value[StatusEccFatal] || value[StatusGuaranteeAtRisk])
+      tb_error($sformatf("cycle %0d: STATUS 0x%08h with nothing injected", cycle, value));
+    reg_read(RegPagesLost, value);
+    if (value != 0) tb_error($sformatf("cycle %0d: PAGES_LOST %0d with nothing injected", cycle, value));
+    reg_read(RegEccCorrected, value);
+    if (value != 0) tb_error($sformatf("cycle %0d: ECC_CORRECTED %0d with nothing injected", cycle, value));
+    reg_read(RegEccUncorrectable, value);
+    if (value != 0) tb_error($sformatf("cycle %0d: ECC_UNCORRECTABLE %0d with nothing injected", cycle, value));
+    reads++;
+  end
+  drain();
+  check_counters();
+  $display("ecc_random_start: registers read %0d times in traffic, %0d corrupted trailers", reads,
+           board.corrupted_trailers);
+  if (board.corrupted_trailers != 0) tb_error("an event trailer marked a corrupted fragment");
+endtask
+
 task automatic run_test(string name);
   set_strict(1);
   case (name)
@@ -2038,6 +2070,20 @@ task automatic run_test(string name);
     "rejoin_after_request": test_rejoin_after_request();
     "spare_at_close": test_spare_at_close();
     "rejoin_meets_quarantine": test_rejoin_meets_quarantine();
+    "ecc_random_start": test_ecc_random_start();
+`ifdef GLD_TB_ECC
+    "ecc_random": test_ecc_random();
+    "ecc_inject": test_ecc_inject();
+    "ecc_double_buffer": test_ecc_double_buffer();
+    "ecc_double_link": test_ecc_double_link();
+    "ecc_double_fifo": test_ecc_double_fifo();
+    "ecc_double_descriptor": test_ecc_double_descriptor();
+    "ecc_reclaim": test_ecc_reclaim();
+    "ecc_clear_lost": test_ecc_clear_lost();
+    "ecc_release_race": test_ecc_release_race();
+    "ecc_head_stall": test_ecc_head_stall();
+    "ecc_quarantine": test_ecc_quarantine();
+`endif
     "upset_random": begin
       upset_test = 1;
       test_random_traffic();

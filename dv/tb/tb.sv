@@ -67,6 +67,12 @@ module tb;
   bit     upset_reset_seen;
   int     upset_plans_in_flight;
 
+  // Error correction expected at the end of a test
+  longint ecc_corrected_low, ecc_corrected_high;
+  longint ecc_uncorrectable_low, ecc_uncorrectable_high;
+  bit     ecc_fatal_expected;
+  int unsigned ecc_info_expected;
+
   // Cover points, kept in a module of their own
   gld_tb_cover cover_unit ();
 
@@ -109,6 +115,9 @@ module tb;
 
   function automatic void sample_all();
     bit working = ports_working();
+`ifdef GLD_TB_ECC
+    ecc_poll();
+`endif
     board.sample(cycle, working);
     sample_cover();
     if (apb.phase == 2 && vif.pready === 1'b1 && is_counter_clear(apb.current)) upsets.counter_cleared(cycle);
@@ -404,6 +413,36 @@ module tb;
     for (int c = 0; c < NumChips; c++)
       if (expect_health_normal[c] && value[16+2*c+:2] != 0)
         tb_error($sformatf("chip %0d health state %0d at the end, expected normal", c, value[16+2*c+:2]));
+    check_ecc("end of test");
+  endtask
+
+  // Error correction registers against what the testbench injected. The
+  // block is idle, so any lost page has been rebuilt into the free store.
+  task automatic check_ecc(string where);
+    int unsigned corrected, uncorrectable, status, info, lost, occupancy;
+    reg_read(RegEccCorrected, corrected);
+    reg_read(RegEccUncorrectable, uncorrectable);
+    reg_read(RegStatus, status);
+    reg_read(RegEccErrorInfo, info);
+    reg_read(RegPagesLost, lost);
+    reg_read(RegOccupancy, occupancy);
+    $display("%s: ECC_CORRECTED %0d ECC_UNCORRECTABLE %0d STATUS 0x%08h ECC_ERROR_INFO 0x%08h PAGES_LOST %0d", where,
+             corrected, uncorrectable, status, info, lost);
+    if (corrected < ecc_corrected_low || corrected > ecc_corrected_high)
+      tb_error($sformatf("%s: ECC_CORRECTED %0d, expected %0d to %0d", where, corrected, ecc_corrected_low,
+                         ecc_corrected_high));
+    if (uncorrectable < ecc_uncorrectable_low || uncorrectable > ecc_uncorrectable_high)
+      tb_error($sformatf("%s: ECC_UNCORRECTABLE %0d, expected %0d to %0d", where, uncorrectable,
+                         ecc_uncorrectable_low, ecc_uncorrectable_high));
+    if (status[StatusEccFatal] != ecc_fatal_expected)
+      tb_error($sformatf("%s: STATUS.ECC_FATAL %0d, expected %0d", where, status[StatusEccFatal], ecc_fatal_expected));
+    if (info != (ecc_fatal_expected ? ecc_info_expected : 0))
+      tb_error($sformatf("%s: ECC_ERROR_INFO 0x%08h, expected 0x%08h", where, info,
+                         ecc_fatal_expected ? ecc_info_expected : 0));
+    if (lost != 0 || occupancy[25:16] != 0)
+      tb_error($sformatf("%s: %0d pages lost and %0d used at idle, expected none", where, lost, occupancy[25:16]));
+    if (status[StatusGuaranteeAtRisk]) tb_error($sformatf("%s: STATUS.GUARANTEE_AT_RISK set at idle", where));
+    if (gm_ecc_doubles_unseen() != 0) tb_error($sformatf("%s: double errors that no event showed", where));
   endtask
 
   // Latency from the last trailer to the first uplink word, with the uplink
@@ -454,6 +493,9 @@ module tb;
   endtask
 
   `include "gld_tb_tests.svh"
+`ifdef GLD_TB_ECC
+  `include "gld_tb_ecc.svh"
+`endif
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "single_event";

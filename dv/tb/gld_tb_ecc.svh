@@ -1,0 +1,773 @@
+// Error correction tests: upsets flipped in the SRAM macro models
+
+// Storage layout of the codes, the one place that knows it. A buffer word
+// is the two 2048x64 data macros (bits 63:0 and 127:64) and 16 check bits in
+// the 1024x32 check macro, two words to a row with the even word in bits
+// 15:0. Codeword k holds the data bits whose index is k modulo 2 and check
+// bits 8k to 8k+7 of the word's half row. A link entry and a returned-page
+// FIFO entry are codewords in the low bits of their 512x16 macros, and a
+// descriptor is one codeword in the low 43 bits of its 256x32 and 256x16
+// pair, at address 4 x entry + chip.
+`define GLD_ECC_DATA0 tb.dut.u_frag_buffer.u_storage.gen_2048x128.gen_slice[0].u_macro.u_core
+`define GLD_ECC_DATA1 tb.dut.u_frag_buffer.u_storage.gen_2048x128.gen_slice[1].u_macro.u_core
+`define GLD_ECC_CHECK tb.dut.u_frag_buffer.u_check.u_macro.u_core
+`define GLD_ECC_LINK tb.dut.u_frag_buffer.u_link_table.gen_512x16.u_macro.u_core
+`define GLD_ECC_FIFO tb.dut.u_frag_buffer.u_page_alloc.u_returned_pages.gen_512x16.u_macro.u_core
+`define GLD_ECC_DESC_LOW tb.dut.u_frag_buffer.u_desc_store.u_descriptors.gen_256xwide.u_low.u_core
+`define GLD_ECC_DESC_HIGH tb.dut.u_frag_buffer.u_desc_store.u_descriptors.gen_256xwide.gen_high.u_high.u_core
+
+localparam int EccBuffer = 0;
+localparam int EccLink = 1;
+localparam int EccFifo = 2;
+localparam int EccDescriptor = 3;
+localparam int EccTargets = 4;
+
+localparam int EccCodeBits[EccTargets] = '{72, 16, 14, 43};
+localparam int EccCodewords[EccTargets] = '{2, 1, 1, 1};
+localparam int EccWords[EccTargets] = '{2048, 512, 512, 256};
+// ECC_ERROR_INFO array numbers, -1 where a double error is not fatal
+localparam int EccInfoArray[EccTargets] = '{-1, 1, 2, 0};
+localparam int BufferDataBits = 64;
+localparam int WordsPerPage = 4;
+
+function automatic string ecc_target_name(int target);
+  case (target)
+    EccBuffer: return "buffer word";
+    EccLink: return "link entry";
+    EccFifo: return "returned-page FIFO entry";
+    default: return "descriptor";
+  endcase
+endfunction
+
+// A flip: up to two positions in each codeword. In a buffer codeword,
+// positions 0 to 63 are its data bits and 64 to 71 its check bits. Elsewhere
+// a position is the column of the macro word (the 256x16 half of a
+// descriptor starts at 32).
+typedef struct {
+  int          target;
+  int          address;
+  int          count[2];
+  int          position[2][2];
+  longint      cycle;
+  int unsigned stored[4];
+} ecc_flip_t;
+
+ecc_flip_t ecc_pending[$];
+int     ecc_flips_read[EccTargets];
+int     ecc_flips_made[EccTargets];
+int     ecc_doubles_read[EccTargets];
+int     ecc_overwritten;
+bit     ecc_overwrite_allowed;
+int     ecc_lost_expected;
+longint ecc_read_cycle[$];
+
+// Words as the uplink takes them, lane l is bits 32l+31:32l
+function automatic logic [127:0] buffer_peek(int address);
+  return {`GLD_ECC_DATA1.peek(11'(address)), `GLD_ECC_DATA0.peek(11'(address))};
+endfunction
+
+function automatic void buffer_lanes(logic [127:0] word, output int unsigned lanes[4]);
+  for (int l = 0; l < 4; l++) lanes[l] = word[32*l+:32];
+endfunction
+
+function automatic bit ecc_unread(int target, int address);
+  case (target)
+    EccBuffer: return `GLD_ECC_DATA0.is_unread(11'(address));
+    EccLink: return `GLD_ECC_LINK.is_unread(9'(address));
+    EccFifo: return `GLD_ECC_FIFO.is_unread(9'(address));
+    default: return `GLD_ECC_DESC_LOW.is_unread(8'(address));
+  endcase
+endfunction
+
+function automatic bit ecc_is_pending(int target, int address);
+  foreach (ecc_pending[i]) if (ecc_pending[i].target == target && ecc_pending[i].address == address) return 1;
+  return 0;
+endfunction
+
+// A random unread word of the target that holds no flip yet, or -1
+function automatic int ecc_pick(int target);
+  int address;
+  for (int attempt = 0; attempt < 8; attempt++) begin
+    case (target)
+      EccBuffer: address = `GLD_ECC_DATA0.pick_unread();
+      EccLink: address = `GLD_ECC_LINK.pick_unread();
+      EccFifo: address = `GLD_ECC_FIFO.pick_unread();
+      default: address = `GLD_ECC_DESC_LOW.pick_unread();
+    endcase
+    if (address < 0) return -1;
+    if (!ecc_is_pending(target, address)) return address;
+  end
+  return -1;
+endfunction
+
+// Flips the stored bits and watches the word for its read
+function automatic void ecc_apply(inout ecc_flip_t f);
+  logic [127:0] data_mask = '0;
+  logic [15:0] check_mask = '0;
+  logic [47:0] mask = '0;
+  f.cycle = cycle;
+  for (int k = 0; k < 2; k++) begin
+    for (int i = 0; i < f.count[k]; i++) begin
+      int position = f.position[k][i];
+      if (f.target == EccBuffer && position < BufferDataBits) data_mask[2*position+k] ^= 1'b1;
+      else if (f.target == EccBuffer) check_mask[8*k+position-BufferDataBits] ^= 1'b1;
+      else mask[position] ^= 1'b1;
+    end
+  end
+  case (f.target)
+    EccBuffer: begin
+      buffer_lanes(buffer_peek(f.address), f.stored);
+      `GLD_ECC_DATA0.flip(11'(f.address), data_mask[63:0]);
+      `GLD_ECC_DATA1.flip(11'(f.address), data_mask[127:64]);
+`ifndef GLD_TB_ECC_NO_CHECK_MACRO
+      if (check_mask != 0)
+        `GLD_ECC_CHECK.flip(10'(f.address >> 1), f.address[0] ? {check_mask, 16'h0} : {16'h0, check_mask});
+`endif
+      `GLD_ECC_DATA0.watch(11'(f.address));
+    end
+    EccLink: begin
+      buffer_lanes(buffer_peek(WordsPerPage * f.address), f.stored);
+      `GLD_ECC_LINK.flip(9'(f.address), mask[15:0]);
+      `GLD_ECC_LINK.watch(9'(f.address));
+    end
+    EccFifo: begin
+      `GLD_ECC_FIFO.flip(9'(f.address), mask[15:0]);
+      `GLD_ECC_FIFO.watch(9'(f.address));
+    end
+    default: begin
+      `GLD_ECC_DESC_LOW.flip(8'(f.address), mask[31:0]);
+      `GLD_ECC_DESC_HIGH.flip(8'(f.address), mask[47:32]);
+      `GLD_ECC_DESC_LOW.watch(8'(f.address));
+    end
+  endcase
+  ecc_pending.push_back(f);
+  ecc_flips_made[f.target]++;
+  if ($test$plusargs("ecc_trace"))
+    $display("ecc: cycle %0d flip %s %0d codeword flips %0d and %0d (%p)", cycle, ecc_target_name(f.target), f.address,
+             f.count[0], f.count[1], f.position);
+endfunction
+
+// Distinct positions for a flip of `count` bits in codeword k
+function automatic void ecc_positions(inout ecc_flip_t f, input int k, input int count);
+  int bits = f.target == EccBuffer ? 72 : EccCodeBits[f.target];
+  f.count[k] = count;
+  f.position[k][0] = $urandom_range(bits - 1);
+  if (count == 2) begin
+    do f.position[k][1] = $urandom_range(bits - 1);
+    while (f.position[k][1] == f.position[k][0]);
+  end
+endfunction
+
+// One flip of `count` bits in codeword 0 (or a random codeword of a buffer
+// word), or with `across` one bit in each codeword of a buffer word
+function automatic bit ecc_flip_random(int target, int count, bit across, int address = -1);
+  ecc_flip_t f;
+  if (address < 0) address = ecc_pick(target);
+  if (address < 0) return 0;
+  f.target = target;
+  f.address = address;
+  f.count = '{0, 0};
+  if (across) begin
+    ecc_positions(f, 0, 1);
+    ecc_positions(f, 1, 1);
+  end else begin
+    ecc_positions(f, EccCodewords[target] == 2 ? $urandom_range(1) : 0, count);
+  end
+  ecc_apply(f);
+  return 1;
+endfunction
+
+function automatic void ecc_fatal(int target, int address);
+  if (ecc_fatal_expected) return;
+  ecc_fatal_expected = 1;
+  ecc_info_expected = (EccInfoArray[target] << 16) | address;
+endfunction
+
+// A watched word was read: what the block must now show
+function automatic void ecc_read(ecc_flip_t f);
+  int doubles = 0;
+  logic [127:0] double_mask = '0;
+  int unsigned lanes[4];
+  for (int k = 0; k < 2; k++) begin
+    if (f.count[k] == 1) begin
+      ecc_corrected_low++;
+      ecc_corrected_high++;
+    end
+    if (f.count[k] == 2) begin
+      doubles++;
+      for (int i = 0; i < 2; i++)
+        if (f.target == EccBuffer && f.position[k][i] < BufferDataBits) double_mask[2*f.position[k][i]+k] ^= 1'b1;
+    end
+  end
+  ecc_flips_read[f.target]++;
+  ecc_read_cycle.push_back(cycle);
+  if (doubles == 0) return;
+  ecc_doubles_read[f.target]++;
+  ecc_uncorrectable_low += doubles;
+  ecc_uncorrectable_high += doubles;
+  case (f.target)
+    EccBuffer: begin
+      buffer_lanes(double_mask, lanes);
+      gm_ecc_buffer_double(f.stored, lanes, cycle);
+    end
+    EccLink: gm_ecc_link_double(f.stored, cycle);
+    EccFifo: ecc_lost_expected++;
+    default: gm_ecc_descriptor_double(f.address / NumChips, f.address % NumChips, cycle);
+  endcase
+  if (EccInfoArray[f.target] >= 0) ecc_fatal(f.target, f.address);
+  $display("ecc: cycle %0d double error read in %s %0d, flipped on edge %0d", cycle, ecc_target_name(f.target),
+           f.address, f.cycle);
+endfunction
+
+function automatic void ecc_take(int target, int address, bit was_read);
+  foreach (ecc_pending[i]) begin
+    if (ecc_pending[i].target != target || ecc_pending[i].address != address) continue;
+    if (was_read) begin
+      ecc_read(ecc_pending[i]);
+    end else begin
+      ecc_overwritten++;
+      if (!ecc_overwrite_allowed)
+        tb_error($sformatf("cycle %0d: flipped %s %0d written again before it was read", cycle,
+                           ecc_target_name(target), address));
+    end
+    ecc_pending.delete(i);
+    return;
+  end
+endfunction
+
+// Called in every sample phase, after the edge's accesses
+function automatic void ecc_poll();
+  int address;
+  while (`GLD_ECC_DATA0.take_read(address)) ecc_take(EccBuffer, address, 1);
+  while (`GLD_ECC_DATA0.take_write(address)) ecc_take(EccBuffer, address, 0);
+  while (`GLD_ECC_LINK.take_read(address)) ecc_take(EccLink, address, 1);
+  while (`GLD_ECC_LINK.take_write(address)) ecc_take(EccLink, address, 0);
+  while (`GLD_ECC_FIFO.take_read(address)) ecc_take(EccFifo, address, 1);
+  while (`GLD_ECC_FIFO.take_write(address)) ecc_take(EccFifo, address, 0);
+  while (`GLD_ECC_DESC_LOW.take_read(address)) ecc_take(EccDescriptor, address, 1);
+  while (`GLD_ECC_DESC_LOW.take_write(address)) ecc_take(EccDescriptor, address, 0);
+endfunction
+
+// Flips land between the sample phase and the next edge
+task automatic ecc_wait_flip_point();
+  @(negedge clk);
+  #5.5;
+endtask
+
+function automatic void ecc_report();
+  for (int t = 0; t < EccTargets; t++)
+    $display("ecc: %s: %0d flips, %0d read, %0d of them double", ecc_target_name(t), ecc_flips_made[t],
+             ecc_flips_read[t], ecc_doubles_read[t]);
+  $display("ecc: %0d flips still unread, %0d overwritten before their read", ecc_pending.size(), ecc_overwritten);
+endfunction
+
+// Random flips about every `every` cycles over the targets in `targets`
+// (a bit mask), single bits only, `across_percent` of the buffer flips with
+// one bit in each codeword
+bit ecc_random_on;
+
+task automatic ecc_random_loop(int every, int targets, int across_percent);
+  forever begin
+    int target;
+    repeat (uniform(every / 2, every + every / 2)) @(posedge clk);
+    if (!ecc_random_on) continue;
+    ecc_wait_flip_point();
+    if (!ports_working()) continue;
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      target = $urandom_range(EccTargets - 1);
+      if (!targets[target]) continue;
+      if (ecc_flip_random(target, 1, target == EccBuffer && $urandom_range(99) < across_percent)) break;
+    end
+  end
+endtask
+
+// Waits for an unread word of the target and flips it, or fails after
+// `limit` cycles
+task automatic ecc_flip_when(int target, int count, bit across, int limit = 20000);
+  longint start = cycle;
+  forever begin
+    ecc_wait_flip_point();
+    if (ecc_flip_random(target, count, across)) return;
+    if (cycle - start > limit) begin
+      tb_error($sformatf("no unread %s to flip within %0d cycles", ecc_target_name(target), limit));
+      return;
+    end
+  end
+endtask
+
+// A double flip in a FIFO entry a few places ahead of the last one read,
+// which the allocator takes soon, since the FIFO is a ring
+task automatic ecc_fifo_double_ahead(int limit = 40000);
+  longint start = cycle;
+  forever begin
+    ecc_wait_flip_point();
+    if (`GLD_ECC_FIFO.last_read >= 0) begin
+      int address = (`GLD_ECC_FIFO.last_read + 3) % EccWords[EccFifo];
+      if (ecc_unread(EccFifo, address) && !ecc_is_pending(EccFifo, address) &&
+          ecc_flip_random(EccFifo, 2, 0, address))
+        return;
+    end
+    if (cycle - start > limit) begin
+      tb_error($sformatf("no unread FIFO entry ahead of the allocator within %0d cycles", limit));
+      return;
+    end
+  end
+endtask
+
+// A double flip in the first word of `words` (addresses in write order) that
+// is still unread
+task automatic ecc_double_first_unread(int target, int words[$], bit across = 0);
+  ecc_wait_flip_point();
+  foreach (words[i]) begin
+    if (ecc_unread(target, words[i]) && !ecc_is_pending(target, words[i])) begin
+      void'(ecc_flip_random(target, 2, across, words[i]));
+      return;
+    end
+  end
+  tb_error($sformatf("none of %0d logged %s addresses is unread", words.size(), ecc_target_name(target)));
+endtask
+
+task automatic ecc_end(bit every_target);
+  drain();
+  ecc_report();
+  check_counters();
+  if (ecc_pending.size() != 0 && every_target) $display("ecc: flips left unread are not counted");
+endtask
+
+// Hold the uplink once `count` more events have gone out
+task automatic ecc_send_events(int count, int limit = 40000);
+  longint target = board.events_seen + count;
+  longint start = cycle;
+  serializer.hold = 0;
+  while (board.events_seen < target && cycle - start < limit) @(posedge clk);
+  serializer.hold = 1;
+  if (board.events_seen < target) tb_error($sformatf("only %0d of %0d events left", board.events_seen - target + count,
+                                                     count));
+endtask
+
+task automatic expect_register(int address, int unsigned mask, int unsigned expected, string name);
+  int unsigned value;
+  reg_read(address, value);
+  if ((value & mask) != expected)
+    tb_error($sformatf("cycle %0d: %s is 0x%08h, expected 0x%08h", cycle, name, value & mask, expected));
+endtask
+
+task automatic set_quota(int unsigned guarantee);
+  reg_write(RegQuota, 32'h0003_0000 | guarantee);
+  reg_write(RegBusyPages, 32'h01F0_01FF);
+  reg_write(RegCredit, 32'hFFFF_0FFF);
+  commit();
+endtask
+
+// Records of a fixed size on one chip, nothing on the others
+task automatic only_chip(int chip, int regions, int hits);
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].fixed_regions = c == chip ? regions : 0;
+    chips[c].fixed_hits = hits;
+    chips[c].padding_percent = 0;
+  end
+endtask
+
+task automatic all_chips_nominal();
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].fixed_regions = -1;
+    chips[c].fixed_hits = 0;
+    chips[c].padding_percent = 10;
+  end
+endtask
+
+// Random traffic with single flips in every array
+task automatic test_ecc_random();
+  int every = 200, across = 10, triggers = 1000;
+  void'($value$plusargs("ecc_every=%d", every));
+  void'($value$plusargs("ecc_across=%d", across));
+  void'($value$plusargs("triggers=%d", triggers));
+  bring_up();
+  serializer.mode = ReadyRandom;
+  serializer.ready_percent = 60;
+  ecc_random_on = 1;
+  fork
+    ecc_random_loop(every, 4'b1111, across);
+  join_none
+  run_triggers(triggers);
+  ecc_random_on = 0;
+  ecc_end(1);
+  for (int t = 0; t < EccTargets; t++)
+    if (ecc_flips_read[t] == 0) tb_error($sformatf("no flip of a %s was read", ecc_target_name(t)));
+endtask
+
+// ECC_INJECT in each mode, on a fragment of one chip with the others empty
+task automatic test_ecc_inject();
+  int unsigned value;
+  bring_up();
+  trig.mean_gap = 400.0;
+  foreach (chips[c]) chips[c].latency_min = 20;
+  foreach (chips[c]) chips[c].latency_max = 40;
+  for (int mode = 0; mode < 8; mode++) begin
+    int chip = mode % NumChips;
+    int unsigned inject = (1 << 16) | ((mode >> 1) & 1) << 9 | (mode & 1) << 8 | $urandom_range(7);
+    int address;
+    bit found = 0;
+    ecc_flip_t f;
+    bit is_double = inject[9];
+    only_chip(chip, 6, 4);
+    wait_cycles(200);
+    `GLD_ECC_DATA0.set_write_log(1);
+    reg_write(RegEccInject, inject);
+    expect_register(RegEccInject, 32'hFFFF_FFFF, inject, "ECC_INJECT before a word is stored");
+    if (`GLD_ECC_DATA0.write_log.size() != 0) tb_error("a buffer word was stored before the injection test's trigger");
+    run_triggers(1);
+    while (!found) begin
+      @(posedge clk);
+      if (`GLD_ECC_DATA0.write_log.size() > 0) begin
+        address = `GLD_ECC_DATA0.write_log[0];
+        found = 1;
+      end
+    end
+    `GLD_ECC_DATA0.set_write_log(0);
+    wait_cycles(4);
+    expect_register(RegEccInject, 32'hFFFF_FFFF, inject & ~(1 << 16), "ECC_INJECT after the flip");
+    gm_ecc_self_cleared(0, 1);
+    // The flip is in the check bits only: follow the word as a flip of no data bit
+    f.target = EccBuffer;
+    f.address = address;
+    f.count = '{0, 0};
+    f.count[inject[8]] = is_double ? 2 : 1;
+    f.position[inject[8]][0] = BufferDataBits + inject[2:0];
+    f.position[inject[8]][1] = BufferDataBits + ((inject[2:0] + 1) % 8);
+    f.cycle = cycle;
+    buffer_lanes(buffer_peek(address), f.stored);
+    `GLD_ECC_DATA0.watch(11'(address));
+    ecc_pending.push_back(f);
+    $display("ecc_inject: 0x%08h applied to buffer word %0d of chip %0d", inject, address, chip);
+    wait_cycles(600);
+  end
+  // A write with ARMED clear cancels the request
+  reg_write(RegEccInject, 32'h0001_0003);
+  reg_write(RegEccInject, 32'h0000_0003);
+  expect_register(RegEccInject, 32'hFFFF_FFFF, 32'h0000_0003, "ECC_INJECT after a cancel");
+  all_chips_nominal();
+  run_triggers(20);
+  ecc_end(1);
+  if (ecc_flips_read[EccBuffer] != 8) tb_error($sformatf("%0d of 8 injected words were read", ecc_flips_read[EccBuffer]));
+endtask
+
+// Double flips in buffer words: within a codeword (data, check, or one of
+// each) and across the two codewords, which counts two corrections
+task automatic test_ecc_double_buffer();
+  bring_up();
+  serializer.mode = ReadyRandom;
+  serializer.ready_percent = 60;
+  trig.start(400);
+  for (int k = 0; k < 12; k++) begin
+    wait_cycles(uniform(1000, 2000));
+    ecc_flip_when(EccBuffer, 2, k % 3 == 2);
+  end
+  while (trig.remaining > 0) wait_cycles(10);
+  ecc_end(0);
+  if (ecc_doubles_read[EccBuffer] != 8) tb_error($sformatf("%0d of 8 double errors were read", ecc_doubles_read[EccBuffer]));
+  if (ecc_flips_read[EccBuffer] != 12) tb_error($sformatf("%0d of 12 flipped words were read", ecc_flips_read[EccBuffer]));
+endtask
+
+// Double flips in link entries. The uplink is held so that chains of four
+// pages wait in the buffer, and PAGES_LOST is read while a later event still
+// holds pages, before the rebuild.
+task automatic test_ecc_double_link();
+  int unsigned lost;
+  bring_up();
+  ecc_overwrite_allowed = 1;
+  set_quota(48);
+  for (int k = 0; k < 4; k++) begin
+    int chip = k % NumChips;
+    int logged[$];
+    int sent = 0;
+    serializer.hold = 1;
+    only_chip(chip, 40, 4);
+    `GLD_ECC_LINK.set_write_log(1);
+    run_triggers(3);
+    while (!chips_idle()) wait_cycles(10);
+    wait_cycles(100);
+    // Entries of the first two chains, so that the third still holds pages
+    logged = `GLD_ECC_LINK.write_log;
+    `GLD_ECC_LINK.set_write_log(0);
+    while (logged.size() > 4) void'(logged.pop_back());
+    ecc_double_first_unread(EccLink, logged);
+    while (ecc_doubles_read[EccLink] != k + 1 && sent < 2) begin
+      ecc_send_events(1);
+      sent++;
+    end
+    wait_cycles(50);
+    reg_read(RegPagesLost, lost);
+    $display("ecc_double_link: case %0d chip %0d, PAGES_LOST %0d", k, chip, lost);
+    if (ecc_doubles_read[EccLink] != k + 1) tb_error($sformatf("case %0d: the flipped link entry was not read", k));
+    else if (lost == 0) tb_error($sformatf("case %0d: no page lost after a double error in a link entry", k));
+    serializer.hold = 0;
+    drain();
+    expect_register(RegPagesLost, 32'h3FF, 0, "PAGES_LOST at idle");
+    expect_register(RegOccupancy, 32'h03FF_0000, 0, "OCCUPANCY used pages at idle");
+  end
+  all_chips_nominal();
+  run_triggers(100);
+  ecc_end(0);
+endtask
+
+// Double flips in returned-page FIFO entries in traffic: each loses its page
+// until the buffer is idle again
+task automatic test_ecc_double_fifo();
+  bring_up();
+  ecc_overwrite_allowed = 1;
+  serializer.mode = ReadyRandom;
+  serializer.ready_percent = 60;
+  trig.start(600);
+  for (int k = 0; k < 6; k++) begin
+    wait_cycles(uniform(2000, 4000));
+    ecc_fifo_double_ahead();
+  end
+  while (trig.remaining > 0) wait_cycles(10);
+  drain();
+  // Entries flipped behind free pages are read once the allocator comes round to them
+  run_triggers(600);
+  ecc_end(0);
+  if (ecc_doubles_read[EccFifo] == 0) tb_error("no flipped FIFO entry was read");
+endtask
+
+// E1: a descriptor double error strands its chain. Once the chip's stored
+// fragments have gone, the charge moves to lost and the idle buffer rebuilds,
+// so the chip fills 120 of its 128 guaranteed pages with no region cut.
+task automatic test_ecc_double_descriptor();
+  int unsigned lost, status;
+  bring_up();
+  set_quota(128);
+  serializer.hold = 1;
+  // Chip 1 stores a small fragment, which the formatter takes at once, and a
+  // 16-page one behind it. The second event is entry 1 after reset.
+  ecc_overwrite_allowed = 1;
+  only_chip(1, 4, 2);
+  run_triggers(1);
+  only_chip(1, 140, 8);
+  run_triggers(1);
+  while (!chips_idle()) wait_cycles(10);
+  wait_cycles(200);
+  begin
+    int address[$] = '{NumChips * int'((accepts_since_reset - 1) % 64) + 1};
+    ecc_double_first_unread(EccDescriptor, address);
+  end
+  ecc_send_events(1);
+  wait_cycles(50);
+  reg_read(RegStatus, status);
+  reg_read(RegPagesLost, lost);
+  $display("ecc_double_descriptor: after the lost descriptor STATUS 0x%08h PAGES_LOST %0d", status, lost);
+  if (ecc_doubles_read[EccDescriptor] != 1) tb_error("the flipped descriptor was not read");
+  serializer.hold = 0;
+  drain();
+  expect_register(RegPagesLost, 32'h3FF, 0, "PAGES_LOST at idle");
+  // The full guarantee again: 8 fragments of 15 pages each, stored at once
+  serializer.hold = 1;
+  only_chip(1, 131, 8);
+  trig.mean_gap = 700.0;
+  run_triggers(8);
+  while (!chips_idle()) wait_cycles(10);
+  wait_cycles(200);
+  expect_register(RegStatus, 1 << StatusGuaranteeAtRisk, 0, "STATUS.GUARANTEE_AT_RISK");
+  serializer.hold = 0;
+  trig.mean_gap = 80.0;
+  all_chips_nominal();
+  run_triggers(50);
+  ecc_end(0);
+  expect_counter_value(1, CntRegionsTruncated, 0, "REGIONS_TRUNCATED");
+endtask
+
+// E2: pages lost at a guarantee of 128, so the pool is empty and the
+// guarantee at risk, then a rebuild forced with CTRL.RECLAIM in traffic,
+// then every chip fills 120 pages
+task automatic test_ecc_reclaim();
+  int unsigned lost, status, ctrl;
+  longint start;
+  bring_up();
+  set_quota(128);
+  // A held event keeps the buffer from being idle
+  serializer.hold = 1;
+  only_chip(0, 40, 4);
+  run_triggers(1);
+  all_chips_nominal();
+  trig.start(40);
+  ecc_overwrite_allowed = 1;
+  for (int k = 0; k < 3; k++) begin
+    ecc_fifo_double_ahead();
+    wait_cycles(100);
+  end
+  start = cycle;
+  do begin
+    wait_cycles(50);
+    reg_read(RegPagesLost, lost);
+  end while (lost < 3 && cycle - start < 40000);
+  reg_read(RegStatus, status);
+  $display("ecc_reclaim: PAGES_LOST %0d STATUS 0x%08h", lost, status);
+  if (lost != 3) tb_error($sformatf("PAGES_LOST %0d, expected 3", lost));
+  if (!status[StatusGuaranteeAtRisk]) tb_error("STATUS.GUARANTEE_AT_RISK clear with pages lost and an empty pool");
+  // Reclaim in traffic: busy holds the timing system until the rebuild
+  reg_write(RegCtrl, CtrlReclaim);
+  wait_cycles(4);
+  if (vif.busy !== 1'b1) tb_error("busy low with CTRL.RECLAIM set");
+  serializer.hold = 0;
+  start = cycle;
+  do begin
+    wait_cycles(20);
+    reg_read(RegCtrl, ctrl);
+  end while ((ctrl & CtrlReclaim) != 0 && cycle - start < 40000);
+  if ((ctrl & CtrlReclaim) != 0) tb_error("CTRL.RECLAIM never cleared");
+  gm_ecc_self_cleared(1, 0);
+  expect_register(RegPagesLost, 32'h3FF, 0, "PAGES_LOST after the rebuild");
+  expect_register(RegStatus, 1 << StatusGuaranteeAtRisk, 0, "STATUS.GUARANTEE_AT_RISK after the rebuild");
+  while (trig.remaining > 0) wait_cycles(10);
+  drain();
+  // Every chip fills 120 pages while the uplink is held
+  serializer.hold = 1;
+  trig.honour_busy = 0;
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].fixed_regions = 105;
+    chips[c].clone_source = null;
+    chips[c].fixed_hits = 8;
+    chips[c].padding_percent = 0;
+  end
+  trig.mean_gap = 800.0;
+  run_triggers(10);
+  while (!chips_idle()) wait_cycles(10);
+  wait_cycles(200);
+  serializer.hold = 0;
+  trig.mean_gap = 80.0;
+  trig.honour_busy = 1;
+  ecc_end(0);
+  for (int c = 0; c < NumChips; c++) expect_counter_value(c, CntRegionsTruncated, 0, "REGIONS_TRUNCATED");
+endtask
+
+// E5: a counter clear while a page is lost leaves PAGES_LOST, and the sum
+// of free and lost pages holds once idle
+task automatic test_ecc_clear_lost();
+  int unsigned lost, occupancy;
+  bring_up();
+  serializer.hold = 1;
+  only_chip(2, 40, 4);
+  run_triggers(1);
+  all_chips_nominal();
+  trig.start(30);
+  ecc_overwrite_allowed = 1;
+  ecc_fifo_double_ahead();
+  while (ecc_doubles_read[EccFifo] == 0 && trig.remaining > 0) wait_cycles(10);
+  wait_cycles(20);
+  while (trig.remaining > 0) wait_cycles(10);
+  while (!chips_idle()) wait_cycles(10);
+  wait_cycles(100);
+  reg_read(RegPagesLost, lost);
+  if (lost != 1) tb_error($sformatf("PAGES_LOST %0d before the clear, expected 1", lost));
+  expect_register(RegStatus, 1 << StatusEccFatal, 1 << StatusEccFatal, "STATUS.ECC_FATAL before the clear");
+  reg_write(RegCtrl, 32'h2);
+  gm_counter_clear_at(cycle);
+  wait_cycles(4);
+  expect_register(RegPagesLost, 32'h3FF, 1, "PAGES_LOST after the clear");
+  expect_register(RegStatus, 1 << StatusEccFatal, 0, "STATUS.ECC_FATAL after the clear");
+  expect_register(RegEccErrorInfo, 32'hFFFF_FFFF, 0, "ECC_ERROR_INFO after the clear");
+  expect_register(RegEccUncorrectable, 32'hFFFF_FFFF, 0, "ECC_UNCORRECTABLE after the clear");
+  reg_read(RegOccupancy, occupancy);
+  if (occupancy[25:16] < 1) tb_error($sformatf("OCCUPANCY shows %0d used pages with one lost", occupancy[25:16]));
+  ecc_uncorrectable_low = 0;
+  ecc_uncorrectable_high = 0;
+  ecc_fatal_expected = 0;
+  board.monitor_words = 0;
+  board.monitor_packets = 0;
+  serializer.hold = 0;
+  ecc_end(0);
+endtask
+
+// E7: chains end on one edge (four identical fragments read back to back
+// and spares handed back together) with a page lost, then the same with
+// nothing lost, where PAGES_LOST must stay zero on every read
+task automatic test_ecc_release_race();
+  int unsigned lost;
+  int nonzero = 0;
+  bring_up();
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].latency_min = 40;
+    chips[c].latency_max = 40;
+    chips[c].padding_percent = 0;
+    if (c > 0) chips[c].clone_source = chips[0];
+  end
+  chips[0].mean_regions = 14.0;
+  ecc_overwrite_allowed = 1;
+  trig.start(200);
+  for (int k = 0; k < 4; k++) begin
+    wait_cycles(uniform(1500, 3000));
+    ecc_fifo_double_ahead();
+  end
+  while (trig.remaining > 0) wait_cycles(10);
+  drain();
+  expect_register(RegPagesLost, 32'h3FF, 0, "PAGES_LOST at idle after the lost page");
+  trig.start(300);
+  while (trig.remaining > 0 || !chips_idle()) begin
+    wait_cycles(37);
+    reg_read(RegPagesLost, lost);
+    if (lost != 0) nonzero++;
+  end
+  if (nonzero != 0) tb_error($sformatf("PAGES_LOST read non-zero %0d times with nothing injected", nonzero));
+  ecc_end(0);
+endtask
+
+// A double error in the head event's data while the uplink stalls
+task automatic test_ecc_head_stall();
+  bring_up();
+  for (int k = 0; k < 4; k++) begin
+    int logged[$];
+    serializer.hold = 1;
+    only_chip(k, 30, 4);
+    `GLD_ECC_DATA0.set_write_log(1);
+    run_triggers(3);
+    while (!chips_idle()) wait_cycles(10);
+    wait_cycles(100);
+    // The head event's words were stored first. The reader may have fetched
+    // the first of them for the held uplink, so take the first still unread.
+    logged = `GLD_ECC_DATA0.write_log;
+    `GLD_ECC_DATA0.set_write_log(0);
+    ecc_double_first_unread(EccBuffer, logged);
+    wait_cycles(500);
+    serializer.mode = ReadyStalls;
+    serializer.hold = 0;
+    wait_cycles(3000);
+    serializer.mode = ReadyAlways;
+  end
+  all_chips_nominal();
+  run_triggers(50);
+  ecc_end(0);
+  if (ecc_doubles_read[EccBuffer] != 4) tb_error($sformatf("%0d of 4 double errors were read", ecc_doubles_read[EccBuffer]));
+endtask
+
+// A double error in a fragment of a chip that is quarantined while it writes
+task automatic test_ecc_quarantine();
+  gld_fragment open;
+  bring_up();
+  lenient_health();
+  for (int k = 0; k < 3; k++) begin
+    int logged[$];
+    longint start;
+    only_chip(2, 30, 8);
+    trig.start(6);
+    `GLD_ECC_DATA0.set_write_log(1);
+    wait_open_fragment(2, open);
+    start = cycle;
+    while (`GLD_ECC_DATA0.write_log.size() < 3 && cycle - start < 400) @(posedge clk);
+    logged = `GLD_ECC_DATA0.write_log;
+    `GLD_ECC_DATA0.set_write_log(0);
+    ecc_double_first_unread(EccBuffer, logged);
+    reg_write(RegCtrl, 32'h0004_0000);
+    while (trig.remaining > 0) wait_cycles(10);
+    drain();
+    reg_write(RegCtrl, 32'h0000_0000);
+    reg_write(RegCtrl, 32'h0040_0000);
+    chips[2].rejoin_armed = 1;
+    chips[2].rejoin_armed_at = cycle;
+    all_chips_nominal();
+    run_triggers(20);
+    drain();
+  end
+  ecc_end(0);
+  if (ecc_doubles_read[EccBuffer] != 3) tb_error($sformatf("%0d of 3 double errors were read", ecc_doubles_read[EccBuffer]));
+endtask
