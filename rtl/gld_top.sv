@@ -117,9 +117,7 @@ module gld_top
   logic monitor_packet;
 
   // Error correction
-  // verilator lint_off UNUSEDSIGNAL
   gld_ecc_inject_t ecc_inject;
-  // verilator lint_on UNUSEDSIGNAL
   logic ecc_inject_taken;
   logic reclaim;
   gld_ecc_report_t ecc_report;
@@ -311,16 +309,16 @@ module gld_top
       .read_valid     (read_valid),
       .read_ready     (read_ready),
       .read_data      (read_data),
+      .read_corrupt   (read_corrupt),
+      .desc_rsp_corrupt(desc_rsp_corrupt),
       .used_pages     (used_pages),
       .counts         (chip_counts[4]),
+      .ecc_inject     (ecc_inject),
+      .ecc_inject_taken(ecc_inject_taken),
+      .reclaim        (reclaim),
+      .ecc_report     (ecc_report),
       .tmr_mismatch   (frag_buffer_mismatch)
   );
-
-  // The buffer does not have its error correction ports yet
-  assign ecc_inject_taken = 1'b0;
-  assign desc_rsp_corrupt = 1'b0;
-  assign read_corrupt = 1'b0;
-  assign ecc_report = '0;
 
   // Uplink scheduler and formatter
   gld_uplink_sched u_uplink_sched (
