@@ -31,12 +31,14 @@ module gld_sram_model #(
   // A word is unread from its write until its next read. A watched word
   // reports its next read or write once.
   bit unread  [WORDS];
+  bit written [WORDS];
   bit watched [WORDS];
   bit log_writes;
   int last_read = -1;
   int watched_reads[$];
   int watched_writes[$];
   int write_log[$];
+  logic [BITS-1:0] write_mask_log[$];
 
   function automatic bit is_unread(logic [AddressWidth-1:0] address);
     return unread[address];
@@ -77,6 +79,14 @@ module gld_sram_model #(
   function automatic void set_write_log(bit on);
     log_writes = on;
     write_log.delete();
+    write_mask_log.delete();
+  endfunction
+
+  // Columns ever set in a word written since time zero
+  function automatic logic [BITS-1:0] written_columns();
+    logic [BITS-1:0] columns = '0;
+    foreach (written[a]) if (written[a]) columns |= storage[a];
+    return columns;
   endfunction
 
   function automatic bit take_read(output int address);
@@ -101,6 +111,7 @@ module gld_sram_model #(
     watched_reads.delete();
     watched_writes.delete();
     write_log.delete();
+    write_mask_log.delete();
   endfunction
 
   // Power-up contents for the tests that start from random SRAM bits
@@ -152,6 +163,8 @@ module gld_sram_model #(
         if (port_write[port]) begin
           if (watched[address]) watched_writes.push_back(int'(address));
           if (log_writes) write_log.push_back(int'(address));
+          if (log_writes) write_mask_log.push_back(bit_mask);
+          written[address] <= 1'b1;
           watched[address] <= 1'b0;
           unread[address] <= !port_read[port];
         end else if (port_read[port]) begin

@@ -962,9 +962,12 @@ typedef struct {
   int entry, chip;
   cycle_t read_cycle;
   int used;
+  int acted;
 } ecc_double_t;
 
-enum { DOUBLE_BUFFER, DOUBLE_LINK, DOUBLE_DESCRIPTOR };
+/* A link entry is decoded only where its chain goes on, so a link entry read with a single
+   error is followed like a double one, to learn whether it counts */
+enum { DOUBLE_BUFFER, DOUBLE_LINK, DOUBLE_DESCRIPTOR, SINGLE_LINK };
 
 static ecc_double_t ecc_doubles[MAX_DOUBLES];
 
@@ -991,12 +994,21 @@ void gm_ecc_buffer_double(const svOpenArrayHandle value, const svOpenArrayHandle
   }
 }
 
-/* A link entry with a double error was read on a walk. first holds the first buffer word of
-   its page, which the chain continues past. */
-void gm_ecc_link_double(const svOpenArrayHandle first, long long cycle) {
-  ecc_double_t *e = new_double(DOUBLE_LINK, cycle);
-  if (!e) return;
+/* A flipped link entry was read. first holds the first buffer word of its page, by which the
+   event finds the fragment and tells whether its chain goes on. Returns an id for
+   gm_ecc_link_outcome. */
+int gm_ecc_link_read(const svOpenArrayHandle first, int is_double, long long cycle) {
+  ecc_double_t *e = new_double(is_double ? DOUBLE_LINK : SINGLE_LINK, cycle);
+  if (!e) return -1;
   for (int l = 0; l < 4; l++) e->value[l] = *(uint32_t *)svGetArrElemPtr1(first, l);
+  return (int)(e - ecc_doubles);
+}
+
+/* -1 while no event has shown the link entry's fragment, else whether its chain went on past
+   the page, so that the decode counted */
+int gm_ecc_link_outcome(int id) {
+  if (id < 0 || id >= ecc_double_count || !ecc_doubles[id].used) return -1;
+  return ecc_doubles[id].acted;
 }
 
 void gm_ecc_descriptor_double(int entry, int chip, long long cycle) {
@@ -1014,6 +1026,12 @@ int gm_ecc_doubles_unseen(void) {
     ecc_double_t *e = &ecc_doubles[i];
     if (e->used) continue;
     unseen++;
+    if (e->kind == SINGLE_LINK) {
+      snprintf(text, sizeof text, "link entry read at cycle %lld with a single error: no event showed its page (word 0x%08x)",
+               (long long)e->read_cycle, e->value[0]);
+      model_error(text, NULL);
+      continue;
+    }
     snprintf(text, sizeof text, "double error of kind %d read at cycle %lld (entry %d chip %d, word 0x%08x) shown by no event",
              e->kind, (long long)e->read_cycle, e->entry, e->chip, e->value[0]);
     model_error(text, NULL);
@@ -1045,17 +1063,21 @@ static int apply_payload_doubles(uint32_t *payload, int words, cycle_t cycle) {
       break;
     }
   }
-  /* Pages of 16 words: the walk stops on the page whose link entry failed */
+  /* Pages of 16 words: the walk stops on the page whose link entry failed. The entry of the
+     last page is not decoded. */
   for (int i = 0; i < ecc_double_count; i++) {
     ecc_double_t *e = &ecc_doubles[i];
-    if (e->used || e->kind != DOUBLE_LINK || e->read_cycle > cycle) continue;
-    for (int page = 0; 16 * (page + 1) < words; page++) {
+    if (e->used || (e->kind != DOUBLE_LINK && e->kind != SINGLE_LINK) || e->read_cycle > cycle) continue;
+    for (int page = 0; 16 * page < words; page++) {
       int same = 1;
-      for (int l = 0; l < 4; l++) same &= payload[16 * page + l] == e->value[l];
+      for (int l = 0; l < 4 && 16 * page + l < words; l++) same &= payload[16 * page + l] == e->value[l];
       if (!same) continue;
-      for (int w = 16 * (page + 1); w < words; w++) payload[w] = 0;
       e->used = 1;
-      corrupted = 1;
+      e->acted = 16 * (page + 1) < words;
+      if (e->acted && e->kind == DOUBLE_LINK) {
+        for (int w = 16 * (page + 1); w < words; w++) payload[w] = 0;
+        corrupted = 1;
+      }
       break;
     }
   }

@@ -10,7 +10,7 @@
 // pair, at address 4 x entry + chip.
 `define GLD_ECC_DATA0 tb.dut.u_frag_buffer.u_storage.gen_2048x128.gen_slice[0].u_macro.u_core
 `define GLD_ECC_DATA1 tb.dut.u_frag_buffer.u_storage.gen_2048x128.gen_slice[1].u_macro.u_core
-`define GLD_ECC_CHECK tb.dut.u_frag_buffer.u_check.u_macro.u_core
+`define GLD_ECC_CHECK tb.dut.u_frag_buffer.u_check.gen_2048x16.u_macro.u_core
 `define GLD_ECC_LINK tb.dut.u_frag_buffer.u_link_table.gen_512x16.u_macro.u_core
 `define GLD_ECC_FIFO tb.dut.u_frag_buffer.u_page_alloc.u_returned_pages.gen_512x16.u_macro.u_core
 `define GLD_ECC_DESC_LOW tb.dut.u_frag_buffer.u_desc_store.u_descriptors.gen_256xwide.u_low.u_core
@@ -53,6 +53,22 @@ typedef struct {
 } ecc_flip_t;
 
 ecc_flip_t ecc_pending[$];
+
+// Counts known when the word is read, and the link entries, whose decode
+// counts only where the chain goes on, which the model tells once their
+// event is out
+longint ecc_corrected_base;
+longint ecc_uncorrectable_base;
+int     ecc_link_ids[$];
+bit     ecc_link_double[$];
+
+// Fatal errors in read order, with the link entry's model id or -1
+typedef struct {
+  int target;
+  int address;
+  int link_id;
+} ecc_fatal_t;
+ecc_fatal_t ecc_fatals[$];
 int     ecc_flips_read[EccTargets];
 int     ecc_flips_made[EccTargets];
 int     ecc_doubles_read[EccTargets];
@@ -126,7 +142,6 @@ function automatic void ecc_apply(inout ecc_flip_t f);
       `GLD_ECC_DATA0.watch(11'(f.address));
     end
     EccLink: begin
-      buffer_lanes(buffer_peek(WordsPerPage * f.address), f.stored);
       `GLD_ECC_LINK.flip(9'(f.address), mask[15:0]);
       `GLD_ECC_LINK.watch(9'(f.address));
     end
@@ -177,10 +192,45 @@ function automatic bit ecc_flip_random(int target, int count, bit across, int ad
   return 1;
 endfunction
 
-function automatic void ecc_fatal(int target, int address);
-  if (ecc_fatal_expected) return;
-  ecc_fatal_expected = 1;
-  ecc_info_expected = (EccInfoArray[target] << 16) | address;
+function automatic void ecc_fatal(int target, int address, int link_id = -1);
+  ecc_fatal_t f;
+  f.target = target;
+  f.address = address;
+  f.link_id = link_id;
+  ecc_fatals.push_back(f);
+endfunction
+
+// The expectations of check_ecc from what was read and what the model saw
+function automatic void ecc_settle();
+  longint corrected = ecc_corrected_base, uncorrectable = ecc_uncorrectable_base;
+  foreach (ecc_link_ids[i]) begin
+    int outcome = gm_ecc_link_outcome(ecc_link_ids[i]);
+    if (outcome < 0) tb_error($sformatf("a flipped link entry was read, but no event showed its page (model id %0d)",
+                                        ecc_link_ids[i]));
+    if (outcome == 1 && ecc_link_double[i]) uncorrectable++;
+    if (outcome == 1 && !ecc_link_double[i]) corrected++;
+  end
+  ecc_corrected_low = corrected;
+  ecc_corrected_high = corrected;
+  ecc_uncorrectable_low = uncorrectable;
+  ecc_uncorrectable_high = uncorrectable;
+  ecc_fatal_expected = 0;
+  ecc_info_expected = 0;
+  foreach (ecc_fatals[i]) begin
+    if (ecc_fatals[i].link_id >= 0 && gm_ecc_link_outcome(ecc_fatals[i].link_id) != 1) continue;
+    ecc_fatal_expected = 1;
+    ecc_info_expected = (EccInfoArray[ecc_fatals[i].target] << 16) | ecc_fatals[i].address;
+    break;
+  end
+endfunction
+
+// A counter clear with the block quiet: nothing read so far counts
+function automatic void ecc_cleared();
+  ecc_corrected_base = 0;
+  ecc_uncorrectable_base = 0;
+  ecc_link_ids.delete();
+  ecc_link_double.delete();
+  ecc_fatals.delete();
 endfunction
 
 // A watched word was read: what the block must now show
@@ -188,11 +238,21 @@ function automatic void ecc_read(ecc_flip_t f);
   int doubles = 0;
   logic [127:0] double_mask = '0;
   int unsigned lanes[4];
-  for (int k = 0; k < 2; k++) begin
-    if (f.count[k] == 1) begin
-      ecc_corrected_low++;
-      ecc_corrected_high++;
+  if (f.target == EccLink) begin
+    buffer_lanes(buffer_peek(WordsPerPage * f.address), lanes);
+    ecc_link_ids.push_back(gm_ecc_link_read(lanes, f.count[0] == 2, cycle));
+    ecc_link_double.push_back(f.count[0] == 2);
+    ecc_flips_read[f.target]++;
+    ecc_read_cycle.push_back(cycle);
+    if (f.count[0] == 2) begin
+      ecc_doubles_read[f.target]++;
+      ecc_fatal(f.target, f.address, ecc_link_ids[$]);
+      $display("ecc: cycle %0d double error read in link entry %0d, flipped on edge %0d", cycle, f.address, f.cycle);
     end
+    return;
+  end
+  for (int k = 0; k < 2; k++) begin
+    if (f.count[k] == 1) ecc_corrected_base++;
     if (f.count[k] == 2) begin
       doubles++;
       for (int i = 0; i < 2; i++)
@@ -203,14 +263,12 @@ function automatic void ecc_read(ecc_flip_t f);
   ecc_read_cycle.push_back(cycle);
   if (doubles == 0) return;
   ecc_doubles_read[f.target]++;
-  ecc_uncorrectable_low += doubles;
-  ecc_uncorrectable_high += doubles;
+  ecc_uncorrectable_base += doubles;
   case (f.target)
     EccBuffer: begin
       buffer_lanes(double_mask, lanes);
       gm_ecc_buffer_double(f.stored, lanes, cycle);
     end
-    EccLink: gm_ecc_link_double(f.stored, cycle);
     EccFifo: ecc_lost_expected++;
     default: gm_ecc_descriptor_double(f.address / NumChips, f.address % NumChips, cycle);
   endcase
@@ -295,17 +353,21 @@ task automatic ecc_flip_when(int target, int count, bit across, int limit = 2000
   end
 endtask
 
-// A double flip in a FIFO entry a few places ahead of the last one read,
-// which the allocator takes soon, since the FIFO is a ring
+// A double flip in the first unread FIFO entry after the last one read,
+// which the allocator takes next, since the FIFO is a ring. Pages that were
+// never used come from a count and not from the FIFO, so the FIFO has
+// entries only once pages have come back.
 task automatic ecc_fifo_double_ahead(int limit = 40000);
   longint start = cycle;
   forever begin
     ecc_wait_flip_point();
     if (`GLD_ECC_FIFO.last_read >= 0) begin
-      int address = (`GLD_ECC_FIFO.last_read + 3) % EccWords[EccFifo];
-      if (ecc_unread(EccFifo, address) && !ecc_is_pending(EccFifo, address) &&
-          ecc_flip_random(EccFifo, 2, 0, address))
+      for (int i = 1; i < EccWords[EccFifo]; i++) begin
+        int address = (`GLD_ECC_FIFO.last_read + i) % EccWords[EccFifo];
+        if (!ecc_unread(EccFifo, address) || ecc_is_pending(EccFifo, address)) continue;
+        void'(ecc_flip_random(EccFifo, 2, 0, address));
         return;
+      end
     end
     if (cycle - start > limit) begin
       tb_error($sformatf("no unread FIFO entry ahead of the allocator within %0d cycles", limit));
@@ -330,6 +392,7 @@ endtask
 task automatic ecc_end(bit every_target);
   drain();
   ecc_report();
+  ecc_settle();
   check_counters();
   if (ecc_pending.size() != 0 && every_target) $display("ecc: flips left unread are not counted");
 endtask
@@ -376,6 +439,30 @@ task automatic all_chips_nominal();
   end
 endtask
 
+// The table against the RTL's own writes: each buffer word written comes
+// with a write of its half row of check bits, on the same edge
+task automatic ecc_layout_check();
+  int checked = 0;
+  `GLD_ECC_DATA0.set_write_log(1);
+  `GLD_ECC_CHECK.set_write_log(1);
+  wait_cycles(3000);
+  foreach (`GLD_ECC_DATA0.write_log[i]) begin
+    int address = `GLD_ECC_DATA0.write_log[i];
+    if (i >= `GLD_ECC_CHECK.write_log.size()) break;
+    checked++;
+    if (`GLD_ECC_CHECK.write_log[i] != address >> 1 ||
+        `GLD_ECC_CHECK.write_mask_log[i] != (address[0] ? 32'hFFFF_0000 : 32'h0000_FFFF))
+      tb_error($sformatf("layout: buffer word %0d written with check row %0d mask 0x%08h", address,
+                         `GLD_ECC_CHECK.write_log[i], `GLD_ECC_CHECK.write_mask_log[i]));
+  end
+  if (checked == 0 || `GLD_ECC_DATA0.write_log.size() != `GLD_ECC_CHECK.write_log.size())
+    tb_error($sformatf("layout: %0d buffer words and %0d check rows written", `GLD_ECC_DATA0.write_log.size(),
+                       `GLD_ECC_CHECK.write_log.size()));
+  `GLD_ECC_DATA0.set_write_log(0);
+  `GLD_ECC_CHECK.set_write_log(0);
+  $display("layout: %0d buffer words written with their check half rows", checked);
+endtask
+
 // Random traffic with single flips in every array
 task automatic test_ecc_random();
   int every = 200, across = 10, triggers = 1000;
@@ -385,11 +472,13 @@ task automatic test_ecc_random();
   bring_up();
   serializer.mode = ReadyRandom;
   serializer.ready_percent = 60;
+  trig.start(triggers);
+  ecc_layout_check();
   ecc_random_on = 1;
   fork
     ecc_random_loop(every, 4'b1111, across);
   join_none
-  run_triggers(triggers);
+  while (trig.remaining > 0) wait_cycles(10);
   ecc_random_on = 0;
   ecc_end(1);
   for (int t = 0; t < EccTargets; t++)
@@ -469,38 +558,67 @@ task automatic test_ecc_double_buffer();
   if (ecc_flips_read[EccBuffer] != 12) tb_error($sformatf("%0d of 12 flipped words were read", ecc_flips_read[EccBuffer]));
 endtask
 
-// Double flips in link entries. The uplink is held so that chains of four
-// pages wait in the buffer, and PAGES_LOST is read while a later event still
-// holds pages, before the rebuild.
+// Double flips in link entries. The uplink is held while four chains of
+// four pages wait in the buffer (49 words each). The reader walks ahead of
+// the held uplink, so the flip takes the first entry still unread that is
+// not a chain's last, whose entry is never decoded. The events go out one by
+// one until it is read, and PAGES_LOST is read while a later chain still
+// holds pages, before the rebuild: the pages after the flipped one are lost.
 task automatic test_ecc_double_link();
   int unsigned lost;
   bring_up();
   ecc_overwrite_allowed = 1;
   set_quota(48);
   for (int k = 0; k < 4; k++) begin
+    int logged[$], candidates[$];
     int chip = k % NumChips;
-    int logged[$];
-    int sent = 0;
+    int sent = 0, index = -1;
     serializer.hold = 1;
     only_chip(chip, 40, 4);
     `GLD_ECC_LINK.set_write_log(1);
-    run_triggers(3);
+    run_triggers(4);
     while (!chips_idle()) wait_cycles(10);
     wait_cycles(100);
-    // Entries of the first two chains, so that the third still holds pages
     logged = `GLD_ECC_LINK.write_log;
     `GLD_ECC_LINK.set_write_log(0);
-    while (logged.size() > 4) void'(logged.pop_back());
-    ecc_double_first_unread(EccLink, logged);
-    while (ecc_doubles_read[EccLink] != k + 1 && sent < 2) begin
-      ecc_send_events(1);
-      sent++;
+    if (logged.size() != 16) tb_error($sformatf("case %0d: %0d link entries written for four chains of four pages", k,
+                                                logged.size()));
+    foreach (logged[i]) begin
+      if (i < 12 && i % 4 != 3 && index < 0 && ecc_unread(EccLink, logged[i])) index = i;
     end
-    wait_cycles(50);
-    reg_read(RegPagesLost, lost);
-    $display("ecc_double_link: case %0d chip %0d, PAGES_LOST %0d", k, chip, lost);
-    if (ecc_doubles_read[EccLink] != k + 1) tb_error($sformatf("case %0d: the flipped link entry was not read", k));
-    else if (lost == 0) tb_error($sformatf("case %0d: no page lost after a double error in a link entry", k));
+    if (index < 0) begin
+      tb_error($sformatf("case %0d: every link entry of the first three chains was read with the uplink held", k));
+    end else begin
+      candidates.push_back(logged[index]);
+      ecc_double_first_unread(EccLink, candidates);
+      while (ecc_doubles_read[EccLink] != k + 1 && sent < 3) begin
+        ecc_send_events(1);
+        sent++;
+      end
+      // At once, with the chain's event and a later one still in the buffer
+      wait_cycles(50);
+      reg_read(RegPagesLost, lost);
+      $display("ecc_double_link: case %0d chip %0d, page %0d of its chain, PAGES_LOST %0d once the entry is read", k,
+               chip, index % 4, lost);
+      if (ecc_doubles_read[EccLink] != k + 1) tb_error($sformatf("case %0d: the flipped link entry was not read", k));
+      else if (lost != 3 - index % 4)
+        tb_error($sformatf("case %0d: PAGES_LOST %0d once a double error on page %0d of a 4-page chain was read, expected %0d",
+                           k, lost, index % 4, 3 - index % 4));
+      // Once the event with the broken chain has gone out
+      begin
+        longint corrupted = board.corrupted_trailers;
+        while (board.corrupted_trailers == corrupted && sent < 4) begin
+          ecc_send_events(1);
+          sent++;
+        end
+      end
+      wait_cycles(50);
+      reg_read(RegPagesLost, lost);
+      $display("ecc_double_link: case %0d, PAGES_LOST %0d once its event has gone out", k, lost);
+      if (lost != 3 - index % 4)
+        tb_error($sformatf("case %0d: PAGES_LOST %0d once the broken chain's event was out, expected %0d", k, lost,
+                           3 - index % 4));
+    end
     serializer.hold = 0;
     drain();
     expect_register(RegPagesLost, 32'h3FF, 0, "PAGES_LOST at idle");
@@ -539,11 +657,12 @@ task automatic test_ecc_double_descriptor();
   bring_up();
   set_quota(128);
   serializer.hold = 1;
-  // Chip 1 stores a small fragment, which the formatter takes at once, and a
-  // 16-page one behind it. The second event is entry 1 after reset.
+  // Chip 1 stores small fragments, whose descriptors the scheduler fetches
+  // ahead of the held uplink, and a 16-page one behind them, entry 4 after
+  // reset
   ecc_overwrite_allowed = 1;
   only_chip(1, 4, 2);
-  run_triggers(1);
+  run_triggers(4);
   only_chip(1, 140, 8);
   run_triggers(1);
   while (!chips_idle()) wait_cycles(10);
@@ -585,6 +704,8 @@ task automatic test_ecc_reclaim();
   longint start;
   bring_up();
   set_quota(128);
+  run_triggers(60);
+  wait_cycles(400);
   // A held event keeps the buffer from being idle
   serializer.hold = 1;
   only_chip(0, 40, 4);
@@ -646,6 +767,8 @@ endtask
 task automatic test_ecc_clear_lost();
   int unsigned lost, occupancy;
   bring_up();
+  run_triggers(60);
+  wait_cycles(400);
   serializer.hold = 1;
   only_chip(2, 40, 4);
   run_triggers(1);
@@ -670,9 +793,7 @@ task automatic test_ecc_clear_lost();
   expect_register(RegEccUncorrectable, 32'hFFFF_FFFF, 0, "ECC_UNCORRECTABLE after the clear");
   reg_read(RegOccupancy, occupancy);
   if (occupancy[25:16] < 1) tb_error($sformatf("OCCUPANCY shows %0d used pages with one lost", occupancy[25:16]));
-  ecc_uncorrectable_low = 0;
-  ecc_uncorrectable_high = 0;
-  ecc_fatal_expected = 0;
+  ecc_cleared();
   board.monitor_words = 0;
   board.monitor_packets = 0;
   serializer.hold = 0;
@@ -771,3 +892,4 @@ task automatic test_ecc_quarantine();
   ecc_end(0);
   if (ecc_doubles_read[EccBuffer] != 3) tb_error($sformatf("%0d of 3 double errors were read", ecc_doubles_read[EccBuffer]));
 endtask
+
