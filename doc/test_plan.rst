@@ -135,6 +135,11 @@ Invariants
   quarantined, and the other chip counters fall in the ranges the model works out.
 * ``TRIGGERS_ACCEPTED``, ``TRIGGERS_REJECTED``, ``EVENTS_SENT``, ``UPLINK_WORDS`` and
   ``MONITOR_PACKETS`` match what the scoreboard saw.
+* ``ECC_CORRECTED``, ``ECC_UNCORRECTABLE``, ``STATUS.ECC_FATAL`` and ``ECC_ERROR_INFO`` match
+  the upsets that the test injected, which is none outside the error correction tests. At
+  idle ``PAGES_LOST`` and the used pages are zero and ``STATUS.GUARANTEE_AT_RISK`` is clear.
+  The first trailer word of every packet holds the length in bits 15:0 and zeros above, except
+  the corrupted-fragment bits of an event.
 * After each test the block drains to no open entry and no used page (``OCCUPANCY`` is zero),
   which also shows that all pages came back to the free list.
 * A word offered on the uplink holds until taken. During reset ``busy`` is high and ``pready``
@@ -378,6 +383,140 @@ The reset synchronizer also has a unit test, ``gld_reset_sync_unit``. It asserts
 ``rst_n`` at random and flips one stage of one chain at a time, in about 4,000 of 20,000
 cycles. The internal reset must follow a single chain without upsets, and the mismatch flag
 must be high for exactly one cycle per flip that the reset does not clear first.
+
+Error correction
+~~~~~~~~~~~~~~~~
+
+The error correction tests flip bits in the SRAMs while the block runs. The macro models
+(``gld_sram_model``) are the testbench's own, so the injector lives there and the RTL has no
+hook for it. Each model keeps a flag per word that is set by a write and cleared by a read, and
+the testbench calls its functions by hierarchical path to pick a word that was written and not
+yet read, to flip bits of it, and to watch it. A watched word reports its next read (or a write
+that overwrote the flip) in the sample phase after the edge, and the scoreboard then knows what
+the block must show. Flips land between the sample phase and the next edge. With
+``+sram_random_fill`` every model starts from random bits instead of unknown values.
+
+All knowledge of the storage layout sits in one table at the top of ``dv/tb/gld_tb_ecc.svh``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 34 44
+
+   * - Array
+     - Macros
+     - Codeword columns
+   * - buffer word ``a``
+     - both 2048x64 data macros (bits 63:0 and 127:64), and half a row of the 1024x32 check
+       macro (row ``a >> 1``, bits 15:0 for even ``a``)
+     - codeword ``k`` is data bits ``2i + k`` and check bits ``8k`` to ``8k + 7`` of the half row.
+       Uplink word ``l`` of the buffer word is bits ``32l + 31`` to ``32l``, and page ``p`` holds
+       buffer words ``4p`` to ``4p + 3``
+   * - link entry of page ``p``
+     - the 512x16 link macro, address ``p``
+     - all 16 columns
+   * - returned-page FIFO slot
+     - the 512x16 FIFO macro
+     - columns 13:0
+   * - descriptor (entry, chip)
+     - the 256x32 and 256x16 pair, address ``4 x entry + chip``
+     - columns 42:0 of the 48 (the 256x32 macro holds 31:0)
+
+The specification does not give the columns, so the table was read off the design's behavior.
+``gld_top_ecc_random`` checks at its start that every buffer word is written together with its
+half row of check bits. The rest was found once with single and paired flips: each of
+descriptor columns 0 to 42 counts one correction and columns 43 to 47 none, and a data bit of
+codeword 0 flipped with check column ``c`` is a double error for ``c`` from 0 to 7 and two
+corrections for ``c`` from 8 to 15.
+
+Single flips must leave every uplink word as the model predicts, and ``ECC_CORRECTED`` must equal
+the flipped codewords read, one per codeword, so a buffer word with one flip in each codeword
+counts two. A link entry is decoded only where its chain goes on, and the testbench cannot tell
+that from the link table, so it hands the first buffer word of the entry's page to the model.
+The model finds that word at a page boundary of the fragment that goes out and decides whether
+the entry counted. Flips that are never read (a free page's FIFO slot at the end of a test)
+count nothing.
+
+A double error is handed to the model when its read is seen:
+
+* Buffer word: the model looks for the word's stored uplink words in the fragments it predicts,
+  applies the flipped data bits to the words it finds, and sets the chip's trailer bit. A flip
+  of check bits only, as from ``ECC_INJECT``, changes no word.
+* Link entry: the model finds the page as above, and where the chain goes on it expects zero
+  words from the next page on and the trailer bit, else nothing.
+* Descriptor: the event of table entry ``n mod 64``, for the ``n``-th event since reset, must
+  show the chip present with no payload word and a record count of zero, and its trailer bit.
+* Returned-page FIFO slot: nothing at the uplink. The page is lost until the next rebuild.
+
+Each corrupted fragment counts once in the chip's ``FRAGMENTS_CORRUPTED``, every double error
+acted on once in ``ECC_UNCORRECTABLE``, and the first fatal one (link entry, FIFO slot,
+descriptor) sets ``STATUS.ECC_FATAL`` and ``ECC_ERROR_INFO``. The region identity still holds,
+since a fragment with an intact descriptor shows its record count, and a fragment whose
+descriptor failed may have kept anything from its prefix to all of its surviving records. A
+double error that no event showed by the end fails the test.
+
+The tests that reach the macros by name build from ``dv/tb/gld_tb_ecc.f``, which defines
+``GLD_TB_ECC``, so the gate-level test, whose netlist has no such hierarchy, still builds from
+``dv/tb/gld_tb.f``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - Stimulus
+     - Covers
+   * - ``ecc_random``
+     - 400 triggers with random ``up_ready`` and chip 3 at a mean of 10 regions, so that some
+       chains go on past a page, a single flip about every 100 cycles in a random array (buffer
+       data or check bits, link entry, FIFO slot, descriptor), 10% of the buffer flips with one
+       bit in each codeword
+     - correction everywhere, E6 (two counts)
+   * - ``ecc_random_start``
+     - ``random_traffic`` with 800 triggers from random SRAM contents and random registers, no
+       upset. ``STATUS``, ``PAGES_LOST`` and both ECC counters are read every 200 to 600 cycles
+       and must stay zero, and no trailer bit may be set
+     - E3, E7 (nothing lost without an upset)
+   * - ``ecc_inject``
+     - ``ECC_INJECT`` in each of single and double on codeword 0 and 1, twice each with random
+       check bits, on a fragment of one chip with the others empty, then a cancel. The register
+       must read back armed until a word is stored and with ``ARMED`` clear after
+     - the injection path, E6
+   * - ``ecc_double_buffer``
+     - 400 triggers, 12 buffer words with two flips, eight within a codeword and four across
+     - trailer bit, E4, E6
+   * - ``ecc_double_link``
+     - four chains of four pages per case with the uplink held, a double flip in a link entry
+       that the walk will act on, then ``PAGES_LOST`` read once the entry is read and once its
+       event is out, while a later chain holds pages
+     - zero words, lost pages, E4
+   * - ``ecc_double_fifo``
+     - six double flips in the FIFO slot that the allocator takes next, in traffic
+     - dropped entry, lost page, rebuild at idle
+   * - ``ecc_double_descriptor``
+     - ``GUARANTEE`` 128, a 16-page fragment of chip 1 whose descriptor takes a double flip with
+       the uplink held, then eight 15-page fragments of chip 1 stored at once
+     - E1, no region of the chip truncated
+   * - ``ecc_reclaim``
+     - ``GUARANTEE`` 128, three FIFO slots lost while a held event keeps the buffer busy,
+       ``STATUS.GUARANTEE_AT_RISK``, ``CTRL.RECLAIM`` in traffic (``busy`` high until the
+       rebuild clears it), then ten 12-page fragments on every chip stored at once
+     - E2
+   * - ``ecc_clear_lost``
+     - a FIFO slot lost with a held event, ``COUNTER_CLEAR``, then ``PAGES_LOST`` still one,
+       ``ECC_FATAL``, ``ECC_ERROR_INFO`` and ``ECC_UNCORRECTABLE`` zero, and no page used at idle
+     - E5
+   * - ``ecc_release_race``
+     - four identical fragments a trigger with four FIFO slots lost in traffic, then 300 more
+       triggers with ``PAGES_LOST`` read every 37 cycles
+     - E7
+   * - ``ecc_head_stall``
+     - three events of one chip held on the uplink, a double flip in the oldest one's first
+       unread word, then long stalls
+     - double error on the head event
+   * - ``ecc_quarantine``
+     - ``FORCE_QUARANTINE`` on chip 2 while it writes a long fragment with a double flip in one
+       of its stored words, three times
+     - double error in a cut fragment
 
 Review findings
 ~~~~~~~~~~~~~~~

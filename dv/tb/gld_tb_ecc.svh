@@ -74,8 +74,6 @@ int     ecc_flips_made[EccTargets];
 int     ecc_doubles_read[EccTargets];
 int     ecc_overwritten;
 bit     ecc_overwrite_allowed;
-int     ecc_lost_expected;
-longint ecc_read_cycle[$];
 
 // Words as the uplink takes them, lane l is bits 32l+31:32l
 function automatic logic [127:0] buffer_peek(int address);
@@ -203,13 +201,17 @@ endfunction
 // The expectations of check_ecc from what was read and what the model saw
 function automatic void ecc_settle();
   longint corrected = ecc_corrected_base, uncorrectable = ecc_uncorrectable_base;
+  int decoded = 0;
   foreach (ecc_link_ids[i]) begin
     int outcome = gm_ecc_link_outcome(ecc_link_ids[i]);
     if (outcome < 0) tb_error($sformatf("a flipped link entry was read, but no event showed its page (model id %0d)",
                                         ecc_link_ids[i]));
+    decoded += outcome == 1;
     if (outcome == 1 && ecc_link_double[i]) uncorrectable++;
     if (outcome == 1 && !ecc_link_double[i]) corrected++;
   end
+  $display("ecc: %0d of %0d flipped link entries read were on a page that the chain goes on from", decoded,
+           ecc_link_ids.size());
   ecc_corrected_low = corrected;
   ecc_corrected_high = corrected;
   ecc_uncorrectable_low = uncorrectable;
@@ -243,7 +245,6 @@ function automatic void ecc_read(ecc_flip_t f);
     ecc_link_ids.push_back(gm_ecc_link_read(lanes, f.count[0] == 2, cycle));
     ecc_link_double.push_back(f.count[0] == 2);
     ecc_flips_read[f.target]++;
-    ecc_read_cycle.push_back(cycle);
     if (f.count[0] == 2) begin
       ecc_doubles_read[f.target]++;
       ecc_fatal(f.target, f.address, ecc_link_ids[$]);
@@ -260,7 +261,6 @@ function automatic void ecc_read(ecc_flip_t f);
     end
   end
   ecc_flips_read[f.target]++;
-  ecc_read_cycle.push_back(cycle);
   if (doubles == 0) return;
   ecc_doubles_read[f.target]++;
   ecc_uncorrectable_base += doubles;
@@ -269,7 +269,7 @@ function automatic void ecc_read(ecc_flip_t f);
       buffer_lanes(double_mask, lanes);
       gm_ecc_buffer_double(f.stored, lanes, cycle);
     end
-    EccFifo: ecc_lost_expected++;
+    EccFifo: ;
     default: gm_ecc_descriptor_double(f.address / NumChips, f.address % NumChips, cycle);
   endcase
   if (EccInfoArray[f.target] >= 0) ecc_fatal(f.target, f.address);
@@ -316,7 +316,8 @@ function automatic void ecc_report();
   for (int t = 0; t < EccTargets; t++)
     $display("ecc: %s: %0d flips, %0d read, %0d of them double", ecc_target_name(t), ecc_flips_made[t],
              ecc_flips_read[t], ecc_doubles_read[t]);
-  $display("ecc: %0d flips still unread, %0d overwritten before their read", ecc_pending.size(), ecc_overwritten);
+  $display("ecc: %0d flips still unread, which count nothing, and %0d overwritten before their read", ecc_pending.size(),
+           ecc_overwritten);
 endfunction
 
 // Random flips about every `every` cycles over the targets in `targets`
@@ -389,12 +390,11 @@ task automatic ecc_double_first_unread(int target, int words[$], bit across = 0)
   tb_error($sformatf("none of %0d logged %s addresses is unread", words.size(), ecc_target_name(target)));
 endtask
 
-task automatic ecc_end(bit every_target);
+task automatic ecc_end();
   drain();
   ecc_report();
   ecc_settle();
   check_counters();
-  if (ecc_pending.size() != 0 && every_target) $display("ecc: flips left unread are not counted");
 endtask
 
 // Hold the uplink once `count` more events have gone out
@@ -472,6 +472,8 @@ task automatic test_ecc_random();
   bring_up();
   serializer.mode = ReadyRandom;
   serializer.ready_percent = 60;
+  // Longer fragments on one chip, so that some chains go on past a page
+  chips[3].mean_regions = 10.0;
   trig.start(triggers);
   ecc_layout_check();
   ecc_random_on = 1;
@@ -480,7 +482,7 @@ task automatic test_ecc_random();
   join_none
   while (trig.remaining > 0) wait_cycles(10);
   ecc_random_on = 0;
-  ecc_end(1);
+  ecc_end();
   for (int t = 0; t < EccTargets; t++)
     if (ecc_flips_read[t] == 0) tb_error($sformatf("no flip of a %s was read", ecc_target_name(t)));
 endtask
@@ -537,7 +539,7 @@ task automatic test_ecc_inject();
   expect_register(RegEccInject, 32'hFFFF_FFFF, 32'h0000_0003, "ECC_INJECT after a cancel");
   all_chips_nominal();
   run_triggers(20);
-  ecc_end(1);
+  ecc_end();
   if (ecc_flips_read[EccBuffer] != 8) tb_error($sformatf("%0d of 8 injected words were read", ecc_flips_read[EccBuffer]));
 endtask
 
@@ -553,15 +555,15 @@ task automatic test_ecc_double_buffer();
     ecc_flip_when(EccBuffer, 2, k % 3 == 2);
   end
   while (trig.remaining > 0) wait_cycles(10);
-  ecc_end(0);
+  ecc_end();
   if (ecc_doubles_read[EccBuffer] != 8) tb_error($sformatf("%0d of 8 double errors were read", ecc_doubles_read[EccBuffer]));
   if (ecc_flips_read[EccBuffer] != 12) tb_error($sformatf("%0d of 12 flipped words were read", ecc_flips_read[EccBuffer]));
 endtask
 
 // Double flips in link entries. The uplink is held while four chains of
 // four pages wait in the buffer (49 words each). The reader walks ahead of
-// the held uplink, so the flip takes the first entry still unread that is
-// not a chain's last, whose entry is never decoded. The events go out one by
+// the held uplink, so the flip takes an entry of the first three chains that
+// is still unread and not a chain's last, whose entry is never decoded. The events go out one by
 // one until it is read, and PAGES_LOST is read while a later chain still
 // holds pages, before the rebuild: the pages after the flipped one are lost.
 task automatic test_ecc_double_link();
@@ -584,7 +586,7 @@ task automatic test_ecc_double_link();
     if (logged.size() != 16) tb_error($sformatf("case %0d: %0d link entries written for four chains of four pages", k,
                                                 logged.size()));
     foreach (logged[i]) begin
-      if (i < 12 && i % 4 != 3 && index < 0 && ecc_unread(EccLink, logged[i])) index = i;
+      if (i < 12 && i % 4 != 3 && ecc_unread(EccLink, logged[i]) && (index < 0 || $urandom_range(1))) index = i;
     end
     if (index < 0) begin
       tb_error($sformatf("case %0d: every link entry of the first three chains was read with the uplink held", k));
@@ -626,7 +628,7 @@ task automatic test_ecc_double_link();
   end
   all_chips_nominal();
   run_triggers(100);
-  ecc_end(0);
+  ecc_end();
 endtask
 
 // Double flips in returned-page FIFO entries in traffic: each loses its page
@@ -636,17 +638,16 @@ task automatic test_ecc_double_fifo();
   ecc_overwrite_allowed = 1;
   serializer.mode = ReadyRandom;
   serializer.ready_percent = 60;
-  trig.start(600);
+  trig.start(400);
   for (int k = 0; k < 6; k++) begin
     wait_cycles(uniform(2000, 4000));
     ecc_fifo_double_ahead();
   end
   while (trig.remaining > 0) wait_cycles(10);
   drain();
-  // Entries flipped behind free pages are read once the allocator comes round to them
-  run_triggers(600);
-  ecc_end(0);
-  if (ecc_doubles_read[EccFifo] == 0) tb_error("no flipped FIFO entry was read");
+  run_triggers(100);
+  ecc_end();
+  if (ecc_doubles_read[EccFifo] != 6) tb_error($sformatf("%0d of 6 flipped FIFO entries were read", ecc_doubles_read[EccFifo]));
 endtask
 
 // E1: a descriptor double error strands its chain. Once the chip's stored
@@ -671,7 +672,7 @@ task automatic test_ecc_double_descriptor();
     int address[$] = '{NumChips * int'((accepts_since_reset - 1) % 64) + 1};
     ecc_double_first_unread(EccDescriptor, address);
   end
-  ecc_send_events(1);
+  for (int sent = 0; sent < 5 && ecc_doubles_read[EccDescriptor] == 0; sent++) ecc_send_events(1);
   wait_cycles(50);
   reg_read(RegStatus, status);
   reg_read(RegPagesLost, lost);
@@ -692,7 +693,7 @@ task automatic test_ecc_double_descriptor();
   trig.mean_gap = 80.0;
   all_chips_nominal();
   run_triggers(50);
-  ecc_end(0);
+  ecc_end();
   expect_counter_value(1, CntRegionsTruncated, 0, "REGIONS_TRUNCATED");
 endtask
 
@@ -758,7 +759,7 @@ task automatic test_ecc_reclaim();
   serializer.hold = 0;
   trig.mean_gap = 80.0;
   trig.honour_busy = 1;
-  ecc_end(0);
+  ecc_end();
   for (int c = 0; c < NumChips; c++) expect_counter_value(c, CntRegionsTruncated, 0, "REGIONS_TRUNCATED");
 endtask
 
@@ -797,7 +798,7 @@ task automatic test_ecc_clear_lost();
   board.monitor_words = 0;
   board.monitor_packets = 0;
   serializer.hold = 0;
-  ecc_end(0);
+  ecc_end();
 endtask
 
 // E7: chains end on one edge (four identical fragments read back to back
@@ -830,7 +831,7 @@ task automatic test_ecc_release_race();
     if (lost != 0) nonzero++;
   end
   if (nonzero != 0) tb_error($sformatf("PAGES_LOST read non-zero %0d times with nothing injected", nonzero));
-  ecc_end(0);
+  ecc_end();
 endtask
 
 // A double error in the head event's data while the uplink stalls
@@ -857,7 +858,7 @@ task automatic test_ecc_head_stall();
   end
   all_chips_nominal();
   run_triggers(50);
-  ecc_end(0);
+  ecc_end();
   if (ecc_doubles_read[EccBuffer] != 4) tb_error($sformatf("%0d of 4 double errors were read", ecc_doubles_read[EccBuffer]));
 endtask
 
@@ -889,7 +890,7 @@ task automatic test_ecc_quarantine();
     run_triggers(20);
     drain();
   end
-  ecc_end(0);
+  ecc_end();
   if (ecc_doubles_read[EccBuffer] != 3) tb_error($sformatf("%0d of 3 double errors were read", ecc_doubles_read[EccBuffer]));
 endtask
 
