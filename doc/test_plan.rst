@@ -413,7 +413,7 @@ All knowledge of the storage layout sits in one table at the top of ``dv/tb/gld_
        buffer words ``4p`` to ``4p + 3``
    * - link entry of page ``p``
      - the 512x16 link macro, address ``p``
-     - all 16 columns
+     - all 16 columns, the next page in columns 8:0 (zero on a chain's last page)
    * - returned-page FIFO slot
      - the 512x16 FIFO macro
      - columns 13:0
@@ -433,7 +433,8 @@ the flipped codewords read, one per codeword, so a buffer word with one flip in 
 counts two. A link entry is decoded only where its chain goes on, and the testbench cannot tell
 that from the link table, so it hands the first buffer word of the entry's page to the model.
 The model finds that word at a page boundary of the fragment that goes out and decides whether
-the entry counted. Flips that are never read (a free page's FIFO slot at the end of a test)
+the entry counted. Most unread link entries are those of a chain's last page, so the random
+test prefers entries whose next page is not zero. Flips that are never read (a free page's FIFO slot at the end of a test)
 count nothing.
 
 A double error is handed to the model when its read is seen:
@@ -473,8 +474,9 @@ The tests that reach the macros by name build from ``dv/tb/gld_tb_ecc.f``, which
      - correction everywhere, E6 (two counts)
    * - ``ecc_random_start``
      - ``random_traffic`` with 800 triggers from random SRAM contents and random registers, no
-       upset. ``STATUS``, ``PAGES_LOST`` and both ECC counters are read every 200 to 600 cycles
-       and must stay zero, and no trailer bit may be set
+       upset, chip 2 silent for 100 cycles eight times so that entries time out with its
+       descriptor slot unwritten. ``STATUS``, ``PAGES_LOST`` and both ECC counters are read
+       every 200 to 600 cycles and must stay zero, and no trailer bit may be set
      - E3, E7 (nothing lost without an upset)
    * - ``ecc_inject``
      - ``ECC_INJECT`` in each of single and double on codeword 0 and 1, twice each with random

@@ -34,11 +34,16 @@ module gld_sram_model #(
   bit written [WORDS];
   bit watched [WORDS];
   bit log_writes;
-  int last_read = -1;
+  int last_read;
   int watched_reads[$];
   int watched_writes[$];
   int write_log[$];
   logic [BITS-1:0] write_mask_log[$];
+
+  // The address of the latest read, or -1
+  function automatic int last_read_address();
+    return last_read;
+  endfunction
 
   function automatic bit is_unread(logic [AddressWidth-1:0] address);
     return unread[address];
@@ -116,10 +121,12 @@ module gld_sram_model #(
 
   // Power-up contents for the tests that start from random SRAM bits
   initial begin
+    last_read = -1;
     if ($test$plusargs("sram_random_fill")) begin
       foreach (storage[a]) begin
         for (int unsigned b = 0; b < BITS; b++) storage[a][b] = 1'($urandom_range(1));
       end
+      $display("%m: %0d words of random bits", WORDS);
     end
   end
 `endif
@@ -169,7 +176,7 @@ module gld_sram_model #(
           unread[address] <= !port_read[port];
         end else if (port_read[port]) begin
           if (watched[address]) watched_reads.push_back(int'(address));
-          last_read = int'(address);
+          last_read <= int'(address);
           watched[address] <= 1'b0;
           unread[address] <= 1'b0;
         end

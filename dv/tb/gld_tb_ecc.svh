@@ -5,9 +5,9 @@
 // the 1024x32 check macro, two words to a row with the even word in bits
 // 15:0. Codeword k holds the data bits whose index is k modulo 2 and check
 // bits 8k to 8k+7 of the word's half row. A link entry and a returned-page
-// FIFO entry are codewords in the low bits of their 512x16 macros, and a
-// descriptor is one codeword in the low 43 bits of its 256x32 and 256x16
-// pair, at address 4 x entry + chip.
+// FIFO entry are codewords in the low bits of their 512x16 macros, with the
+// page in bits 8:0, and a descriptor is one codeword in the low 43 bits of
+// its 256x32 and 256x16 pair, at address 4 x entry + chip.
 `define GLD_ECC_DATA0 tb.dut.u_frag_buffer.u_storage.gen_2048x128.gen_slice[0].u_macro.u_core
 `define GLD_ECC_DATA1 tb.dut.u_frag_buffer.u_storage.gen_2048x128.gen_slice[1].u_macro.u_core
 `define GLD_ECC_CHECK tb.dut.u_frag_buffer.u_check.gen_2048x16.u_macro.u_core
@@ -98,9 +98,12 @@ function automatic bit ecc_is_pending(int target, int address);
   return 0;
 endfunction
 
-// A random unread word of the target that holds no flip yet, or -1
+// A random unread word of the target that holds no flip yet, or -1. Most
+// unread link entries belong to a chain's last page, whose entry holds next
+// page 0 and is never decoded, so link entries with another next page are
+// preferred. The model still decides from the uplink whether one counted.
 function automatic int ecc_pick(int target);
-  int address;
+  int address, fallback = -1;
   for (int attempt = 0; attempt < 8; attempt++) begin
     case (target)
       EccBuffer: address = `GLD_ECC_DATA0.pick_unread();
@@ -109,9 +112,11 @@ function automatic int ecc_pick(int target);
       default: address = `GLD_ECC_DESC_LOW.pick_unread();
     endcase
     if (address < 0) return -1;
-    if (!ecc_is_pending(target, address)) return address;
+    if (ecc_is_pending(target, address)) continue;
+    if (target != EccLink || `GLD_ECC_LINK.peek(9'(address)) % EccWords[EccLink] != 0) return address;
+    if (fallback < 0) fallback = address;
   end
-  return -1;
+  return fallback;
 endfunction
 
 // Flips the stored bits and watches the word for its read
@@ -362,9 +367,9 @@ task automatic ecc_fifo_double_ahead(int limit = 40000);
   longint start = cycle;
   forever begin
     ecc_wait_flip_point();
-    if (`GLD_ECC_FIFO.last_read >= 0) begin
+    if (`GLD_ECC_FIFO.last_read_address() >= 0) begin
       for (int i = 1; i < EccWords[EccFifo]; i++) begin
-        int address = (`GLD_ECC_FIFO.last_read + i) % EccWords[EccFifo];
+        int address = (`GLD_ECC_FIFO.last_read_address() + i) % EccWords[EccFifo];
         if (!ecc_unread(EccFifo, address) || ecc_is_pending(EccFifo, address)) continue;
         void'(ecc_flip_random(EccFifo, 2, 0, address));
         return;

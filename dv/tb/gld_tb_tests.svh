@@ -1997,7 +1997,8 @@ task automatic test_rejoin_meets_quarantine();
 endtask
 
 // From random SRAM contents (+sram_random_fill) with nothing injected, every
-// error correction counter and status bit stays zero. The lost pages and the
+// error correction counter and status bit stays zero, also where a chip
+// times out and its descriptor slot holds power-up bits. The lost pages and the
 // guarantee bit are not sticky, so they are read all through the run.
 task automatic test_ecc_random_start();
   int unsigned value;
@@ -2007,6 +2008,17 @@ task automatic test_ecc_random_start();
   bring_up();
   serializer.mode = ReadyRandom;
   serializer.ready_percent = 60;
+  // Chip 2 now and then silent, so that some entries time out with its
+  // descriptor slot never written
+  expect_health_normal = 4'b1011;
+  fork
+    repeat (8) begin
+      wait_cycles(uniform(4000, 8000));
+      chips[2].silent = 1;
+      wait_cycles(100);
+      chips[2].silent = 0;
+    end
+  join_none
   trig.start(triggers);
   while (trig.remaining > 0 || !chips_idle()) begin
     wait_cycles(uniform(200, 600));
