@@ -479,9 +479,11 @@ The tests that reach the macros by name build from ``dv/tb/gld_tb_ecc.f``, which
        every 200 to 600 cycles and must stay zero, and no trailer bit may be set
      - E3, E7 (nothing lost without an upset)
    * - ``ecc_inject``
-     - ``ECC_INJECT`` in each of single and double on codeword 0 and 1, twice each with random
-       check bits, on a fragment of one chip with the others empty, then a cancel. The register
-       must read back armed until a word is stored and with ``ARMED`` clear after
+     - ``ECC_INJECT`` in each of single and double on codeword 0 and 1, three times each with
+       random check bits, on a fragment of one chip with the others empty, then a cancel. The
+       register must read back armed until a word is stored and with ``ARMED`` clear after. In
+       the third round the testbench flips the named check bits back as soon as the word is
+       stored, and the word must then read clean
      - the injection path, E6
    * - ``ecc_double_buffer``
      - 400 triggers, 12 buffer words with two flips, eight within a codeword and four across
@@ -508,8 +510,10 @@ The tests that reach the macros by name build from ``dv/tb/gld_tb_ecc.f``, which
        ``ECC_FATAL``, ``ECC_ERROR_INFO`` and ``ECC_UNCORRECTABLE`` zero, and no page used at idle
      - E5
    * - ``ecc_release_race``
-     - four identical fragments a trigger with four FIFO slots lost in traffic, then 300 more
-       triggers with ``PAGES_LOST`` read every 37 cycles
+     - four identical fragments per trigger, so that four writers close on one edge and their
+       chains end back to back, with four FIFO slots lost in traffic and the rebuilds between
+       events, then 300 more triggers with nothing injected and ``PAGES_LOST`` read every 37
+       cycles. With one reader, two chains cannot end on one edge, so this is the nearest case
      - E7
    * - ``ecc_head_stall``
      - three events of one chip held on the uplink, a double flip in the oldest one's first

@@ -492,20 +492,25 @@ task automatic test_ecc_random();
     if (ecc_flips_read[t] == 0) tb_error($sformatf("no flip of a %s was read", ecc_target_name(t)));
 endtask
 
-// ECC_INJECT in each mode, on a fragment of one chip with the others empty
+// ECC_INJECT in each mode, on a fragment of one chip with the others empty.
+// Cases 8 to 11 flip the named check bits back in the stored word as soon
+// as it is written, which leaves a clean word only where the block flipped
+// exactly those bits.
 task automatic test_ecc_inject();
-  int unsigned value;
+  int injected = 0;
   bring_up();
   trig.mean_gap = 400.0;
   foreach (chips[c]) chips[c].latency_min = 20;
   foreach (chips[c]) chips[c].latency_max = 40;
-  for (int mode = 0; mode < 8; mode++) begin
+  for (int mode = 0; mode < 12; mode++) begin
     int chip = mode % NumChips;
     int unsigned inject = (1 << 16) | ((mode >> 1) & 1) << 9 | (mode & 1) << 8 | $urandom_range(7);
     int address;
-    bit found = 0;
-    ecc_flip_t f;
+    int codeword = inject[8];
     bit is_double = inject[9];
+    bit undo = mode >= 8;
+    logic [15:0] check_mask = '0;
+    ecc_flip_t f;
     only_chip(chip, 6, 4);
     wait_cycles(200);
     `GLD_ECC_DATA0.set_write_log(1);
@@ -513,29 +518,32 @@ task automatic test_ecc_inject();
     expect_register(RegEccInject, 32'hFFFF_FFFF, inject, "ECC_INJECT before a word is stored");
     if (`GLD_ECC_DATA0.write_log.size() != 0) tb_error("a buffer word was stored before the injection test's trigger");
     run_triggers(1);
-    while (!found) begin
-      @(posedge clk);
-      if (`GLD_ECC_DATA0.write_log.size() > 0) begin
-        address = `GLD_ECC_DATA0.write_log[0];
-        found = 1;
-      end
-    end
+    while (`GLD_ECC_DATA0.write_log.size() == 0) @(posedge clk);
+    ecc_wait_flip_point();
+    address = `GLD_ECC_DATA0.write_log[0];
     `GLD_ECC_DATA0.set_write_log(0);
-    wait_cycles(4);
+    check_mask[8*codeword+inject[2:0]] = 1'b1;
+    if (is_double) check_mask[8*codeword+(inject[2:0]+1)%8] = 1'b1;
+    if (undo) begin
+      `GLD_ECC_CHECK.flip(10'(address >> 1), address[0] ? {check_mask, 16'h0} : {16'h0, check_mask});
+    end else begin
+      // The flip is in the check bits only: follow the word as a flip of no data bit
+      f.target = EccBuffer;
+      f.address = address;
+      f.count = '{0, 0};
+      f.count[codeword] = is_double ? 2 : 1;
+      f.position[codeword][0] = BufferDataBits + inject[2:0];
+      f.position[codeword][1] = BufferDataBits + ((inject[2:0] + 1) % 8);
+      f.cycle = cycle;
+      buffer_lanes(buffer_peek(address), f.stored);
+      `GLD_ECC_DATA0.watch(11'(address));
+      ecc_pending.push_back(f);
+      injected++;
+    end
     expect_register(RegEccInject, 32'hFFFF_FFFF, inject & ~(1 << 16), "ECC_INJECT after the flip");
     gm_ecc_self_cleared(0, 1);
-    // The flip is in the check bits only: follow the word as a flip of no data bit
-    f.target = EccBuffer;
-    f.address = address;
-    f.count = '{0, 0};
-    f.count[inject[8]] = is_double ? 2 : 1;
-    f.position[inject[8]][0] = BufferDataBits + inject[2:0];
-    f.position[inject[8]][1] = BufferDataBits + ((inject[2:0] + 1) % 8);
-    f.cycle = cycle;
-    buffer_lanes(buffer_peek(address), f.stored);
-    `GLD_ECC_DATA0.watch(11'(address));
-    ecc_pending.push_back(f);
-    $display("ecc_inject: 0x%08h applied to buffer word %0d of chip %0d", inject, address, chip);
+    $display("ecc_inject: 0x%08h applied to buffer word %0d of chip %0d%s", inject, address, chip,
+             undo ? ", flipped back" : "");
     wait_cycles(600);
   end
   // A write with ARMED clear cancels the request
@@ -545,7 +553,8 @@ task automatic test_ecc_inject();
   all_chips_nominal();
   run_triggers(20);
   ecc_end();
-  if (ecc_flips_read[EccBuffer] != 8) tb_error($sformatf("%0d of 8 injected words were read", ecc_flips_read[EccBuffer]));
+  if (ecc_flips_read[EccBuffer] != injected)
+    tb_error($sformatf("%0d of %0d injected words were read", ecc_flips_read[EccBuffer], injected));
 endtask
 
 // Double flips in buffer words: within a codeword (data, check, or one of
