@@ -1342,7 +1342,8 @@ int gm_check_chip_counters(int chip, const svOpenArrayHandle values_handle) {
   for (unsigned k = 0; k < sizeof checked / sizeof checked[0]; k++) {
     int which = checked[k];
     range_t expected = counters[chip][which];
-    if (loose_counters[chip] && which != C_REGIONS_MASKED) continue;
+    /* Corrupted fragments are known from the events alone, so they are checked on every chip */
+    if (loose_counters[chip] && which != C_REGIONS_MASKED && which != C_FRAGMENTS_CORRUPTED) continue;
     errors += range_check(chip_counter_names[which], chip, seen[which], expected);
   }
   (void)before;

@@ -695,16 +695,21 @@ task automatic test_ecc_double_descriptor();
   serializer.hold = 0;
   drain();
   expect_register(RegPagesLost, 32'h3FF, 0, "PAGES_LOST at idle");
-  // The full guarantee again: 8 fragments of 15 pages each, stored at once
+  // The full guarantee again: 8 fragments of 15 pages each, stored at once.
+  // Each takes about 470 cycles on the link, so the triggers are spaced and
+  // the deadline is far, or a fragment queued in the chip would be cut by it.
+  set_timeout(30000);
   serializer.hold = 1;
   only_chip(1, 131, 8);
   trig.mean_gap = 700.0;
+  trig.min_gap = 600;
   run_triggers(8);
   while (!chips_idle()) wait_cycles(10);
   wait_cycles(200);
   expect_register(RegStatus, 1 << StatusGuaranteeAtRisk, 0, "STATUS.GUARANTEE_AT_RISK");
   serializer.hold = 0;
   trig.mean_gap = 80.0;
+  trig.min_gap = 2;
   all_chips_nominal();
   run_triggers(50);
   ecc_end();
@@ -757,7 +762,9 @@ task automatic test_ecc_reclaim();
   expect_register(RegStatus, 1 << StatusGuaranteeAtRisk, 0, "STATUS.GUARANTEE_AT_RISK after the rebuild");
   while (trig.remaining > 0) wait_cycles(10);
   drain();
-  // Every chip fills 120 pages while the uplink is held
+  // Every chip fills 120 pages while the uplink is held, with the deadline
+  // far so that no fragment queued in a chip is cut by it
+  set_timeout(30000);
   serializer.hold = 1;
   trig.honour_busy = 0;
   for (int c = 0; c < NumChips; c++) begin
@@ -767,11 +774,13 @@ task automatic test_ecc_reclaim();
     chips[c].padding_percent = 0;
   end
   trig.mean_gap = 800.0;
+  trig.min_gap = 500;
   run_triggers(10);
   while (!chips_idle()) wait_cycles(10);
   wait_cycles(200);
   serializer.hold = 0;
   trig.mean_gap = 80.0;
+  trig.min_gap = 2;
   trig.honour_busy = 1;
   ecc_end();
   for (int c = 0; c < NumChips; c++) expect_counter_value(c, CntRegionsTruncated, 0, "REGIONS_TRUNCATED");
