@@ -669,6 +669,8 @@ endtask
 // so the chip fills 120 of its 128 guaranteed pages with no region cut.
 task automatic test_ecc_double_descriptor();
   int unsigned lost, status;
+  int fill = 8;
+  void'($value$plusargs("guarantee_fill=%d", fill));
   bring_up();
   set_quota(128);
   serializer.hold = 1;
@@ -703,7 +705,7 @@ task automatic test_ecc_double_descriptor();
   only_chip(1, 131, 8);
   trig.mean_gap = 700.0;
   trig.min_gap = 600;
-  run_triggers(8);
+  run_triggers(fill);
   while (!chips_idle()) wait_cycles(10);
   wait_cycles(200);
   expect_register(RegStatus, 1 << StatusGuaranteeAtRisk, 0, "STATUS.GUARANTEE_AT_RISK");
