@@ -489,7 +489,7 @@ The tests that reach the macros by name build from ``dv/tb/gld_tb_ecc.f``, which
      - 400 triggers, 12 buffer words with two flips, eight within a codeword and four across
      - trailer bit, E4, E6
    * - ``ecc_double_link``
-     - four chains of four pages per case with the uplink held, a double flip in a link entry
+     - five chains of four pages per case with the uplink held, a double flip in a link entry
        that the walk will act on, then ``PAGES_LOST`` read once the entry is read and once its
        event is out, while a later chain holds pages
      - zero words, lost pages, E4

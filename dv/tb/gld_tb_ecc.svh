@@ -574,9 +574,9 @@ task automatic test_ecc_double_buffer();
   if (ecc_flips_read[EccBuffer] != 12) tb_error($sformatf("%0d of 12 flipped words were read", ecc_flips_read[EccBuffer]));
 endtask
 
-// Double flips in link entries. The uplink is held while four chains of
+// Double flips in link entries. The uplink is held while five chains of
 // four pages wait in the buffer (49 words each). The reader walks ahead of
-// the held uplink, so the flip takes an entry of the first three chains that
+// the held uplink, so the flip takes an entry of the first four chains that
 // is still unread and not a chain's last, whose entry is never decoded. The events go out one by
 // one until it is read, and PAGES_LOST is read while a later chain still
 // holds pages, before the rebuild: the pages after the flipped one are lost.
@@ -592,22 +592,25 @@ task automatic test_ecc_double_link();
     serializer.hold = 1;
     only_chip(chip, 40, 4);
     `GLD_ECC_LINK.set_write_log(1);
-    run_triggers(4);
+    run_triggers(5);
     while (!chips_idle()) wait_cycles(10);
     wait_cycles(100);
     logged = `GLD_ECC_LINK.write_log;
     `GLD_ECC_LINK.set_write_log(0);
-    if (logged.size() != 16) tb_error($sformatf("case %0d: %0d link entries written for four chains of four pages", k,
+    if (logged.size() != 20) tb_error($sformatf("case %0d: %0d link entries written for five chains of four pages", k,
                                                 logged.size()));
     foreach (logged[i]) begin
-      if (i < 12 && i % 4 != 3 && ecc_unread(EccLink, logged[i]) && (index < 0 || $urandom_range(1))) index = i;
+      if (i < 16 && i % 4 != 3 && ecc_unread(EccLink, logged[i])) candidates.push_back(i);
     end
+    $display("ecc_double_link: case %0d, unread entries that a walk decodes at log places %p", k, candidates);
+    if (candidates.size() > 0) index = candidates[$urandom_range(candidates.size() - 1)];
+    candidates.delete();
     if (index < 0) begin
-      tb_error($sformatf("case %0d: every link entry of the first three chains was read with the uplink held", k));
+      tb_error($sformatf("case %0d: every link entry of the first four chains was read with the uplink held", k));
     end else begin
       candidates.push_back(logged[index]);
       ecc_double_first_unread(EccLink, candidates);
-      while (ecc_doubles_read[EccLink] != k + 1 && sent < 3) begin
+      while (ecc_doubles_read[EccLink] != k + 1 && sent < 4) begin
         ecc_send_events(1);
         sent++;
       end
