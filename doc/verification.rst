@@ -236,9 +236,10 @@ top-level test checks the same registers against zero.
      - 8 double errors, each with its trailer bit and corrupted fragment, and 4 words with a
        flip in each codeword, ``ECC_CORRECTED`` 8. 34 s and 32 s
    * - ``gld_top_ecc_double_link``, 1 and 2
-     - known failure: 4 double errors each, all on the third page of a four-page chain. Zero
-       words and trailer bits as the model predicts, ``PAGES_LOST`` 0 after the read and 1 once
-       the event is out
+     - known failure, measured on commit ``92e46c0``: 4 double errors each, on pages 0 to 2 of a
+       four-page chain. Zero words and trailer bits as the model predicts. ``PAGES_LOST`` is 0
+       50 cycles after each read, and 3, 2 or 1 (the pages after the flipped one) once the
+       event is out
    * - ``gld_top_ecc_double_fifo``, 1
      - 6 of 6 double errors read, ``ECC_ERROR_INFO`` of the first. 26 s
    * - ``gld_top_ecc_double_descriptor``, 1 and 2
