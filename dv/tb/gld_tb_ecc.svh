@@ -69,6 +69,7 @@ typedef struct {
   int link_id;
 } ecc_fatal_t;
 ecc_fatal_t ecc_fatals[$];
+
 int     ecc_flips_read[EccTargets];
 int     ecc_flips_made[EccTargets];
 int     ecc_doubles_read[EccTargets];
@@ -138,10 +139,8 @@ function automatic void ecc_apply(inout ecc_flip_t f);
       buffer_lanes(buffer_peek(f.address), f.stored);
       `GLD_ECC_DATA0.flip(11'(f.address), data_mask[63:0]);
       `GLD_ECC_DATA1.flip(11'(f.address), data_mask[127:64]);
-`ifndef GLD_TB_ECC_NO_CHECK_MACRO
       if (check_mask != 0)
         `GLD_ECC_CHECK.flip(10'(f.address >> 1), f.address[0] ? {check_mask, 16'h0} : {16'h0, check_mask});
-`endif
       `GLD_ECC_DATA0.watch(11'(f.address));
     end
     EccLink: begin
