@@ -434,8 +434,8 @@ counts two. A link entry is decoded only where its chain goes on, and the testbe
 that from the link table, so it hands the first buffer word of the entry's page to the model.
 The model finds that word at a page boundary of the fragment that goes out and decides whether
 the entry counted. Most unread link entries are those of a chain's last page, so the random
-test prefers entries whose next page is not zero. Flips that are never read (a free page's FIFO slot at the end of a test)
-count nothing.
+test prefers entries whose next page is not zero. Flips that are never read (a free page's FIFO
+slot at the end of a test) count nothing.
 
 A double error is handed to the model when its read is seen:
 
