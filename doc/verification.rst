@@ -214,7 +214,7 @@ trailer, ``FRAGMENTS_CORRUPTED`` of each chip, and at the end ``ECC_CORRECTED``,
 ``ECC_UNCORRECTABLE``, ``STATUS`` and ``ECC_ERROR_INFO`` against what was injected. Every other
 top-level test checks the same registers against zero.
 
-.. list-table:: Figures measured by ``make test T=...`` with ``JOBS=2`` on commit ``0441679``, wall and processor time of each run on a machine loaded by other jobs
+.. list-table:: Figures measured by ``make test T=...`` with ``JOBS=2`` on commit ``fe7bf31``, with the wall time of each run
    :header-rows: 1
    :widths: 30 70
 
@@ -224,34 +224,32 @@ top-level test checks the same registers against zero.
      - every event exact, ``ECC_CORRECTED`` 217 and 250 as expected. Flips read: 66 and 70 buffer
        words, 65 and 34 link entries (8 and 4 of them on a page that the chain goes on from, the
        rest never decoded), 89 and 115 FIFO slots, 48 and 46 descriptors. 253 and 237 buffer
-       words were seen written with their check half rows. 53 s and 63 s (31 s and 37 s of
-       processor time)
+       words were seen written with their check half rows. 18 s and 17 s
    * - ``gld_top_ecc_random_start``, 1 and 2
      - all seven SRAMs filled with random bits, every ECC register and status bit zero on 163
-       and 159 reads in traffic and at the end, no trailer bit set. 51 s and 48 s
+       and 159 reads in traffic and at the end, no trailer bit set. 26 s and 24 s
    * - ``gld_top_ecc_inject``, 1 and 2
      - 8 injected words read (4 single, 4 double), 4 more flipped back and clean,
-       ``ECC_CORRECTED`` 4 and ``ECC_UNCORRECTABLE`` 4. 20 s and 19 s
+       ``ECC_CORRECTED`` 4 and ``ECC_UNCORRECTABLE`` 4. 11 s and 10 s
    * - ``gld_top_ecc_double_buffer``, 1 and 2
      - 8 double errors, each with its trailer bit and corrupted fragment, and 4 words with a
-       flip in each codeword, ``ECC_CORRECTED`` 8. 34 s and 32 s
+       flip in each codeword, ``ECC_CORRECTED`` 8. 14 s and 16 s
    * - ``gld_top_ecc_double_link``, 1 and 2
-     - known failure, measured on commit ``92e46c0``: 4 double errors each, on pages 0 to 2 of a
-       four-page chain. Zero words and trailer bits as the model predicts. ``PAGES_LOST`` is 0
+     - known failure: 4 double errors each, on pages 0 to 2 of a four-page chain. Zero words and trailer bits as the model predicts. ``PAGES_LOST`` is 0
        50 cycles after each read, and 3, 2 or 1 (the pages after the flipped one) once the
        event is out
    * - ``gld_top_ecc_double_fifo``, 1
-     - 6 of 6 double errors read, ``ECC_ERROR_INFO`` of the first. 26 s
+     - 6 of 6 double errors read, ``ECC_ERROR_INFO`` of the first. 13 s
    * - ``gld_top_ecc_double_descriptor``, 1 and 2
      - the fragment of entry 4 went out empty with its trailer bit, ``ECC_ERROR_INFO``
-       ``0x00000011``, then 120 pages of chip 1 stored with no region cut. 16 s and 14 s
+       ``0x00000011``, then 120 pages of chip 1 stored with no region cut. 10 s and 11 s
    * - ``gld_top_ecc_reclaim``, 1
      - ``PAGES_LOST`` 3 with ``STATUS.GUARANTEE_AT_RISK`` set, ``busy`` high with
        ``CTRL.RECLAIM``, the bit cleared by the rebuild, then 120 pages stored by each chip with
-       no region cut. 18 s
+       no region cut. 14 s
    * - ``gld_top_ecc_clear_lost``, ``gld_top_ecc_release_race``, ``gld_top_ecc_head_stall``,
        ``gld_top_ecc_quarantine``, 1
-     - pass in 13 s, 29 s, 22 s and 11 s
+     - pass in 9 s, 16 s, 17 s and 8 s. The whole list took 127 s of wall time
 
 We checked that ``gld_top_ecc_random`` can fail, on copies outside the test list. These are
 deliberate test bugs. A copy of ``dv/tb/gld_tb_ecc.svh`` that counts a single flip only in
