@@ -28,6 +28,26 @@ package gld_buf_pkg;
   localparam int unsigned HalfCheckW = secded_check_w(HalfWordW);
   localparam int unsigned WordCheckW = 2 * HalfCheckW;
 
+  // Record length from its hit count
+  localparam int unsigned HitCountW = $clog2(HitMapW + 1);
+  localparam int unsigned RecordBaseLen = RegionAddrW + HitMapW;
+  localparam int unsigned TotShift = $clog2(TotW);
+
+  // Most hits that a record may carry to fit in a length of so many units, negative if none
+  // fits. The writer's decisions compare hit counts against these, which are ready from registers
+  // well before the count, so no adder stands between the token and the decision.
+  function automatic logic signed [HitCountW:0] hits_within(input logic [RecordLenW-1:0] length);
+    if (length < RecordLenW'(RecordBaseLen)) begin
+      return '1;
+    end
+    return (HitCountW + 1)'((length - RecordLenW'(RecordBaseLen)) >> TotShift);
+  endfunction
+
+  // Record-length units, saturated
+  function automatic logic [RecordLenW-1:0] length_units(input logic [CreditW-1:0] value);
+    return (value >= CreditW'({RecordLenW{1'b1}})) ? '1 : value[RecordLenW-1:0];
+  endfunction
+
   // Page link entry with owner
   typedef struct packed {
     logic [ChipW-1:0] owner;
@@ -48,12 +68,11 @@ package gld_buf_pkg;
   } gld_buf_write_t;
 
   // Page returned to the free store, with the chip it was charged to. The reader marks the last
-  // page it frees of a chain, and after a broken link also the pages of the chain it gave up.
+  // page it frees of each chain.
   typedef struct packed {
-    logic [PageW-1:0]      page;
-    logic [ChipW-1:0]      owner;
-    logic                  last;
-    logic [PageCountW-1:0] abandoned;
+    logic [PageW-1:0] page;
+    logic [ChipW-1:0] owner;
+    logic             last;
   } gld_page_free_t;
 
   // Chain page to read. A fill page stands for words lost behind a broken link and is sent as
@@ -65,7 +84,6 @@ package gld_buf_pkg;
     logic                  fill;
     logic                  fragment_start;
     logic                  chain_end;
-    logic [PageCountW-1:0] abandoned;
   } gld_read_page_t;
 
   // Buffer word on its way from the SRAM to the prefetch FIFO
