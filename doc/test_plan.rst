@@ -490,8 +490,9 @@ The tests that reach the macros by name build from ``dv/tb/gld_tb_ecc.f``, which
      - trailer bit, E4, E6
    * - ``ecc_double_link``
      - five chains of four pages per case with the uplink held, a double flip in a link entry
-       that the walk will act on, then ``PAGES_LOST`` read once the entry is read and once its
-       event is out, while a later chain holds pages
+       that the walk will act on, then the uplink trickling until ``ECC_UNCORRECTABLE`` counts
+       it. ``PAGES_LOST`` must show the pages after it then, with the uplink held, and again
+       once the event is out, while a later chain holds pages
      - zero words, lost pages, E4
    * - ``ecc_double_fifo``
      - six double flips in the FIFO slot that the allocator takes next, in traffic

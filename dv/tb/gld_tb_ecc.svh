@@ -576,11 +576,11 @@ endtask
 // Double flips in link entries. The uplink is held while five chains of
 // four pages wait in the buffer (49 words each). The reader walks ahead of
 // the held uplink, so the flip takes an entry of the first four chains that
-// is still unread and not a chain's last, whose entry is never decoded. The events go out one by
-// one until it is read, and PAGES_LOST is read while a later chain still
-// holds pages, before the rebuild: the pages after the flipped one are lost.
+// is still unread and not a chain's last, whose entry is never decoded.
+// PAGES_LOST is read while a later chain still holds pages, before the
+// rebuild: the pages after the flipped one are lost.
 task automatic test_ecc_double_link();
-  int unsigned lost;
+  int unsigned lost, uncorrectable;
   bring_up();
   ecc_overwrite_allowed = 1;
   set_quota(48);
@@ -588,6 +588,7 @@ task automatic test_ecc_double_link();
     int logged[$], candidates[$];
     int chip = k % NumChips;
     int sent = 0, index = -1;
+    longint corrupted = board.corrupted_trailers;
     serializer.hold = 1;
     only_chip(chip, 40, 4);
     `GLD_ECC_LINK.set_write_log(1);
@@ -609,26 +610,33 @@ task automatic test_ecc_double_link();
     end else begin
       candidates.push_back(logged[index]);
       ecc_double_first_unread(EccLink, candidates);
-      while (ecc_doubles_read[EccLink] != k + 1 && sent < 4) begin
+      // The walker reads link entries ahead and acts on one when it gets
+      // there, so the uplink trickles until ECC_UNCORRECTABLE counts the
+      // entry. The pages behind it must be lost by then, with the uplink held
+      // and the broken chain's event not yet out.
+      begin
+        longint start = cycle;
+        serializer.mode = ReadyRandom;
+        serializer.ready_percent = 10;
+        serializer.hold = 0;
+        do reg_read(RegEccUncorrectable, uncorrectable);
+        while (uncorrectable != k + 1 && cycle - start < 20000);
+        serializer.hold = 1;
+        serializer.mode = ReadyAlways;
+        wait_cycles(20);
+        reg_read(RegPagesLost, lost);
+        $display("ecc_double_link: case %0d chip %0d, page %0d of its chain, PAGES_LOST %0d once counted, %s", k, chip,
+                 index % 4, lost, board.corrupted_trailers == corrupted ? "its event not yet out" : "its event out");
+        if (ecc_doubles_read[EccLink] != k + 1) tb_error($sformatf("case %0d: the flipped link entry was not read", k));
+        else if (uncorrectable != k + 1) tb_error($sformatf("case %0d: the double error was never counted", k));
+        else if (lost != 3 - index % 4)
+          tb_error($sformatf("case %0d: PAGES_LOST %0d once a double error on page %0d of a 4-page chain was counted, expected %0d",
+                             k, lost, index % 4, 3 - index % 4));
+      end
+      // Once the event with the broken chain has gone out
+      while (board.corrupted_trailers == corrupted && sent < 4) begin
         ecc_send_events(1);
         sent++;
-      end
-      // At once, with the chain's event and a later one still in the buffer
-      wait_cycles(50);
-      reg_read(RegPagesLost, lost);
-      $display("ecc_double_link: case %0d chip %0d, page %0d of its chain, PAGES_LOST %0d once the entry is read", k,
-               chip, index % 4, lost);
-      if (ecc_doubles_read[EccLink] != k + 1) tb_error($sformatf("case %0d: the flipped link entry was not read", k));
-      else if (lost != 3 - index % 4)
-        tb_error($sformatf("case %0d: PAGES_LOST %0d once a double error on page %0d of a 4-page chain was read, expected %0d",
-                           k, lost, index % 4, 3 - index % 4));
-      // Once the event with the broken chain has gone out
-      begin
-        longint corrupted = board.corrupted_trailers;
-        while (board.corrupted_trailers == corrupted && sent < 4) begin
-          ecc_send_events(1);
-          sent++;
-        end
       end
       wait_cycles(50);
       reg_read(RegPagesLost, lost);
