@@ -74,8 +74,31 @@ if {$gap_rows > 0} {
     }
   }
 
+  # Macros are placed after the bands and take band rows in proportion to
+  # their area with halo, so the segments are widened by that share. Without
+  # this, the seven macros of the fragment buffer left a band region fuller
+  # than its rows.
+  set core [$block getCoreArea]
+  set core_area [expr {double([$core dx]) * [$core dy]}]
+  set halo {0 0}
+  if {[info exists ::env(MACRO_PLACE_HALO)]} {
+    set halo [lmap value $::env(MACRO_PLACE_HALO) {expr {round($value * $micron)}}]
+  }
+  set macro_area 0.0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if {[$master isBlock]} {
+      set macro_area [expr {$macro_area + double([$master getWidth] + 2 * [lindex $halo 0]) \
+        * ([$master getHeight] + 2 * [lindex $halo 1])}]
+    }
+  }
+  set open_share [expr {1.0 - $macro_area / $core_area}]
+  if {$open_share <= 0.0} {
+    error "TMR bands: the macros with their halos cover the core"
+  }
+
   # Segment width from the most crowded copy index
-  set density $::env(TMR_BAND_DENSITY)
+  set density [expr {$::env(TMR_BAND_DENSITY) * $open_share}]
   set pitch [expr {round($::env(TMR_BAND_PITCH_UM) * $micron / $site_width) * $site_width}]
   set share 0.0
   for {set copy 0} {$copy < 3} {incr copy} {
@@ -85,7 +108,7 @@ if {$gap_rows > 0} {
     set share [expr {max($share, double([lindex $needed $copy]) / [lindex $offered $copy] / $density)}]
   }
   if {$share > 1.0} {
-    error [format "TMR bands: the copies need %.2f of their band rows at density %s" \
+    error [format "TMR bands: the copies need %.2f of their band rows at density %s beside macros" \
       [expr {$share * $density}] $density]
   }
   set segment [expr {int(ceil($share * $pitch / $site_width)) * $site_width}]
@@ -127,7 +150,7 @@ if {$gap_rows > 0} {
     }
   }
 
-  puts [format "tmr bands every %d rows, %s um of %s um pitch, boxes %s, copy flops %s" \
+  puts [format "tmr bands every %d rows, %s um of %s um pitch, boxes %s, copy flops %s, rows open beside macros %.2f" \
     $period [expr {double($segment) / $micron}] [expr {double($pitch) / $micron}] \
-    [join $boxes /] [join [lmap m $members {llength $m}] /]]
+    [join $boxes /] [join [lmap m $members {llength $m}] /] $open_share]
 }
