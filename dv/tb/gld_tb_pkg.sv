@@ -45,9 +45,9 @@ package gld_tb_pkg;
   import "DPI-C" function int gm_fragment_crc_error(input int handle);
   import "DPI-C" function int gm_fragment_records(input int handle);
   import "DPI-C" function void gm_fragment_lockloss(input int handle, input longint cycle);
-  import "DPI-C" function void gm_ecc_buffer_double(input int unsigned value[4], input int unsigned mask[4],
+  import "DPI-C" function void gm_ecc_buffer_double(input int unsigned value[], input int unsigned mask[],
                                                     input longint cycle);
-  import "DPI-C" function void gm_ecc_link_double(input int unsigned first[4], input longint cycle);
+  import "DPI-C" function void gm_ecc_link_double(input int unsigned first[], input longint cycle);
   import "DPI-C" function void gm_ecc_descriptor_double(input int entry, input int chip, input longint cycle);
   import "DPI-C" function int gm_ecc_doubles_unseen();
   import "DPI-C" function void gm_ecc_self_cleared(input int ctrl, input int inject);
