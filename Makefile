@@ -64,6 +64,15 @@ GLS_UPSETS := \
   'u_event_core\.u_table\.u_tmr_head\.copies@115' \
   'u_uplink_sched\.u_command_queue\.u_tmr_control\.copies@125'
 
+# Errors in the fragment buffer's SRAM models of the gate-level test. Each
+# entry is an error and the buffer word, counted in writes from the first L1
+# accept, that takes it right after its write. A single error flips one check
+# bit in the check-bit macro, a double error two data bits of one codeword,
+# one in each data macro. The testbench then expects ECC_CORRECTED and
+# ECC_UNCORRECTABLE to count them and the double error's fragment to be
+# marked corrupted in its trailer.
+GLS_SRAM_FLIPS := single@1 double@3
+
 include tools/tools.mk
 
 .PHONY: help lint test elab model verilate-test coverage formal mutants mutants-ci synth pnr \
@@ -238,7 +247,8 @@ gls: check-tools $(SYNTH_NETLIST)
 	  grep -v -x -F -e "-f $(SIM_FILES)" $(GLS_TB_FILES); \
 	  echo "dv/gls/gld_gls_known_check.sv"; echo "$(BUILD)/gls/gld_gls_upsets.sv"; } > $(BUILD)/gls/$(TOP)_gls.f
 	python3 dv/gls/gls_upsets.py --netlist $(SYNTH_NETLIST) --out $(BUILD)/gls/gld_gls_upsets.sv \
-	  --anchor $(GLS_UPSET_ANCHOR) --force-net $(GLS_UPSET_NET) $(foreach u,$(GLS_UPSETS),--target $(u))
+	  --anchor $(GLS_UPSET_ANCHOR) --force-net $(GLS_UPSET_NET) $(foreach u,$(GLS_UPSETS),--target $(u)) \
+	  $(foreach f,$(GLS_SRAM_FLIPS),--sram-flip $(f))
 	@line=$$(awk -v name="$(GLS_TEST)" '$$1 == name' $(TEST_LIST)); \
 	test -n "$$line" || { echo "ERROR: $(GLS_TEST) is not in $(TEST_LIST)"; exit 1; }; \
 	set -- $$line; name=$$1; top=$$3; seed=$${4%%,*}; shift 4; \
@@ -250,6 +260,8 @@ gls: check-tools $(SYNTH_NETLIST)
 	  && grep -q "GLS: control outputs checked on [1-9][0-9]* edges after reset, 0 unknown" \
 	    $(BUILD)/gls/$$name.seed$$seed.log \
 	  && grep -q "GLS: upsets planned $(words $(GLS_UPSETS)), stored $(words $(GLS_UPSETS)), repaired $(words $(GLS_UPSETS))$$" \
+	    $(BUILD)/gls/$$name.seed$$seed.log \
+	  && grep -q "GLS: SRAM flips planned $(words $(GLS_SRAM_FLIPS)), made $(words $(GLS_SRAM_FLIPS)), read $(words $(GLS_SRAM_FLIPS)), overwritten 0$$" \
 	    $(BUILD)/gls/$$name.seed$$seed.log \
 	  && echo "PASS $$name seed=$$seed on the synthesized netlist" \
 	  || { echo "FAIL $$name seed=$$seed on the synthesized netlist"; exit 1; }
