@@ -371,16 +371,18 @@ package gld_pkg;
   localparam int unsigned CounterSources = 6;
 
   // Helpers
-  // Check bits of a SECDED code over data_w bits: Hamming bits plus one overall parity bit
-  function automatic int unsigned secded_check_w(input int unsigned data_w);
-    int unsigned hamming_w;
-    hamming_w = 1;
-    while ((1 << hamming_w) < data_w + hamming_w + 1) hamming_w++;
-    return hamming_w + 1;
-  endfunction
-
   function automatic logic [RecordLenW-1:0] record_length(input logic [HitMapW-1:0] hit_map);
     record_length = RecordLenW'(RegionAddrW + HitMapW) + RecordLenW'(TotW * $countones(hit_map));
+  endfunction
+
+  // Check bits of a SECDED codeword over data_w bits: the Hamming bound plus one
+  function automatic int unsigned secded_check_w(int unsigned data_w);
+    int unsigned parity_w;
+    parity_w = 1;
+    while ((32'd1 << parity_w) < data_w + parity_w + 1) begin
+      parity_w++;
+    end
+    return parity_w + 1;
   endfunction
 
 endpackage
