@@ -10,7 +10,7 @@
 // pair, at address 4 x entry + chip.
 `define GLD_ECC_DATA0 tb.dut.u_frag_buffer.u_storage.gen_2048x128.gen_slice[0].u_macro.u_core
 `define GLD_ECC_DATA1 tb.dut.u_frag_buffer.u_storage.gen_2048x128.gen_slice[1].u_macro.u_core
-`define GLD_ECC_CHECK tb.dut.u_frag_buffer.u_check.u_macro.u_core
+`define GLD_ECC_CHECK tb.dut.u_frag_buffer.u_check.gen_2048x16.u_macro.u_core
 `define GLD_ECC_LINK tb.dut.u_frag_buffer.u_link_table.gen_512x16.u_macro.u_core
 `define GLD_ECC_FIFO tb.dut.u_frag_buffer.u_page_alloc.u_returned_pages.gen_512x16.u_macro.u_core
 `define GLD_ECC_DESC_LOW tb.dut.u_frag_buffer.u_desc_store.u_descriptors.gen_256xwide.u_low.u_core
@@ -53,13 +53,27 @@ typedef struct {
 } ecc_flip_t;
 
 ecc_flip_t ecc_pending[$];
+
+// Counts known when the word is read, and the link entries, whose decode
+// counts only where the chain goes on, which the model tells once their
+// event is out
+longint ecc_corrected_base;
+longint ecc_uncorrectable_base;
+int     ecc_link_ids[$];
+bit     ecc_link_double[$];
+
+// Fatal errors in read order, with the link entry's model id or -1
+typedef struct {
+  int target;
+  int address;
+  int link_id;
+} ecc_fatal_t;
+ecc_fatal_t ecc_fatals[$];
 int     ecc_flips_read[EccTargets];
 int     ecc_flips_made[EccTargets];
 int     ecc_doubles_read[EccTargets];
 int     ecc_overwritten;
 bit     ecc_overwrite_allowed;
-int     ecc_lost_expected;
-longint ecc_read_cycle[$];
 
 // Words as the uplink takes them, lane l is bits 32l+31:32l
 function automatic logic [127:0] buffer_peek(int address);
@@ -126,7 +140,6 @@ function automatic void ecc_apply(inout ecc_flip_t f);
       `GLD_ECC_DATA0.watch(11'(f.address));
     end
     EccLink: begin
-      buffer_lanes(buffer_peek(WordsPerPage * f.address), f.stored);
       `GLD_ECC_LINK.flip(9'(f.address), mask[15:0]);
       `GLD_ECC_LINK.watch(9'(f.address));
     end
@@ -177,10 +190,49 @@ function automatic bit ecc_flip_random(int target, int count, bit across, int ad
   return 1;
 endfunction
 
-function automatic void ecc_fatal(int target, int address);
-  if (ecc_fatal_expected) return;
-  ecc_fatal_expected = 1;
-  ecc_info_expected = (EccInfoArray[target] << 16) | address;
+function automatic void ecc_fatal(int target, int address, int link_id = -1);
+  ecc_fatal_t f;
+  f.target = target;
+  f.address = address;
+  f.link_id = link_id;
+  ecc_fatals.push_back(f);
+endfunction
+
+// The expectations of check_ecc from what was read and what the model saw
+function automatic void ecc_settle();
+  longint corrected = ecc_corrected_base, uncorrectable = ecc_uncorrectable_base;
+  int decoded = 0;
+  foreach (ecc_link_ids[i]) begin
+    int outcome = gm_ecc_link_outcome(ecc_link_ids[i]);
+    if (outcome < 0) tb_error($sformatf("a flipped link entry was read, but no event showed its page (model id %0d)",
+                                        ecc_link_ids[i]));
+    decoded += outcome == 1;
+    if (outcome == 1 && ecc_link_double[i]) uncorrectable++;
+    if (outcome == 1 && !ecc_link_double[i]) corrected++;
+  end
+  $display("ecc: %0d of %0d flipped link entries read were on a page that the chain goes on from", decoded,
+           ecc_link_ids.size());
+  ecc_corrected_low = corrected;
+  ecc_corrected_high = corrected;
+  ecc_uncorrectable_low = uncorrectable;
+  ecc_uncorrectable_high = uncorrectable;
+  ecc_fatal_expected = 0;
+  ecc_info_expected = 0;
+  foreach (ecc_fatals[i]) begin
+    if (ecc_fatals[i].link_id >= 0 && gm_ecc_link_outcome(ecc_fatals[i].link_id) != 1) continue;
+    ecc_fatal_expected = 1;
+    ecc_info_expected = (EccInfoArray[ecc_fatals[i].target] << 16) | ecc_fatals[i].address;
+    break;
+  end
+endfunction
+
+// A counter clear with the block quiet: nothing read so far counts
+function automatic void ecc_cleared();
+  ecc_corrected_base = 0;
+  ecc_uncorrectable_base = 0;
+  ecc_link_ids.delete();
+  ecc_link_double.delete();
+  ecc_fatals.delete();
 endfunction
 
 // A watched word was read: what the block must now show
@@ -188,11 +240,20 @@ function automatic void ecc_read(ecc_flip_t f);
   int doubles = 0;
   logic [127:0] double_mask = '0;
   int unsigned lanes[4];
-  for (int k = 0; k < 2; k++) begin
-    if (f.count[k] == 1) begin
-      ecc_corrected_low++;
-      ecc_corrected_high++;
+  if (f.target == EccLink) begin
+    buffer_lanes(buffer_peek(WordsPerPage * f.address), lanes);
+    ecc_link_ids.push_back(gm_ecc_link_read(lanes, f.count[0] == 2, cycle));
+    ecc_link_double.push_back(f.count[0] == 2);
+    ecc_flips_read[f.target]++;
+    if (f.count[0] == 2) begin
+      ecc_doubles_read[f.target]++;
+      ecc_fatal(f.target, f.address, ecc_link_ids[$]);
+      $display("ecc: cycle %0d double error read in link entry %0d, flipped on edge %0d", cycle, f.address, f.cycle);
     end
+    return;
+  end
+  for (int k = 0; k < 2; k++) begin
+    if (f.count[k] == 1) ecc_corrected_base++;
     if (f.count[k] == 2) begin
       doubles++;
       for (int i = 0; i < 2; i++)
@@ -200,18 +261,15 @@ function automatic void ecc_read(ecc_flip_t f);
     end
   end
   ecc_flips_read[f.target]++;
-  ecc_read_cycle.push_back(cycle);
   if (doubles == 0) return;
   ecc_doubles_read[f.target]++;
-  ecc_uncorrectable_low += doubles;
-  ecc_uncorrectable_high += doubles;
+  ecc_uncorrectable_base += doubles;
   case (f.target)
     EccBuffer: begin
       buffer_lanes(double_mask, lanes);
       gm_ecc_buffer_double(f.stored, lanes, cycle);
     end
-    EccLink: gm_ecc_link_double(f.stored, cycle);
-    EccFifo: ecc_lost_expected++;
+    EccFifo: ;
     default: gm_ecc_descriptor_double(f.address / NumChips, f.address % NumChips, cycle);
   endcase
   if (EccInfoArray[f.target] >= 0) ecc_fatal(f.target, f.address);
@@ -258,7 +316,8 @@ function automatic void ecc_report();
   for (int t = 0; t < EccTargets; t++)
     $display("ecc: %s: %0d flips, %0d read, %0d of them double", ecc_target_name(t), ecc_flips_made[t],
              ecc_flips_read[t], ecc_doubles_read[t]);
-  $display("ecc: %0d flips still unread, %0d overwritten before their read", ecc_pending.size(), ecc_overwritten);
+  $display("ecc: %0d flips still unread, which count nothing, and %0d overwritten before their read", ecc_pending.size(),
+           ecc_overwritten);
 endfunction
 
 // Random flips about every `every` cycles over the targets in `targets`
@@ -295,17 +354,21 @@ task automatic ecc_flip_when(int target, int count, bit across, int limit = 2000
   end
 endtask
 
-// A double flip in a FIFO entry a few places ahead of the last one read,
-// which the allocator takes soon, since the FIFO is a ring
+// A double flip in the first unread FIFO entry after the last one read,
+// which the allocator takes next, since the FIFO is a ring. Pages that were
+// never used come from a count and not from the FIFO, so the FIFO has
+// entries only once pages have come back.
 task automatic ecc_fifo_double_ahead(int limit = 40000);
   longint start = cycle;
   forever begin
     ecc_wait_flip_point();
     if (`GLD_ECC_FIFO.last_read >= 0) begin
-      int address = (`GLD_ECC_FIFO.last_read + 3) % EccWords[EccFifo];
-      if (ecc_unread(EccFifo, address) && !ecc_is_pending(EccFifo, address) &&
-          ecc_flip_random(EccFifo, 2, 0, address))
+      for (int i = 1; i < EccWords[EccFifo]; i++) begin
+        int address = (`GLD_ECC_FIFO.last_read + i) % EccWords[EccFifo];
+        if (!ecc_unread(EccFifo, address) || ecc_is_pending(EccFifo, address)) continue;
+        void'(ecc_flip_random(EccFifo, 2, 0, address));
         return;
+      end
     end
     if (cycle - start > limit) begin
       tb_error($sformatf("no unread FIFO entry ahead of the allocator within %0d cycles", limit));
@@ -327,11 +390,11 @@ task automatic ecc_double_first_unread(int target, int words[$], bit across = 0)
   tb_error($sformatf("none of %0d logged %s addresses is unread", words.size(), ecc_target_name(target)));
 endtask
 
-task automatic ecc_end(bit every_target);
+task automatic ecc_end();
   drain();
   ecc_report();
+  ecc_settle();
   check_counters();
-  if (ecc_pending.size() != 0 && every_target) $display("ecc: flips left unread are not counted");
 endtask
 
 // Hold the uplink once `count` more events have gone out
@@ -376,6 +439,30 @@ task automatic all_chips_nominal();
   end
 endtask
 
+// The table against the RTL's own writes: each buffer word written comes
+// with a write of its half row of check bits, on the same edge
+task automatic ecc_layout_check();
+  int checked = 0;
+  `GLD_ECC_DATA0.set_write_log(1);
+  `GLD_ECC_CHECK.set_write_log(1);
+  wait_cycles(3000);
+  foreach (`GLD_ECC_DATA0.write_log[i]) begin
+    int address = `GLD_ECC_DATA0.write_log[i];
+    if (i >= `GLD_ECC_CHECK.write_log.size()) break;
+    checked++;
+    if (`GLD_ECC_CHECK.write_log[i] != address >> 1 ||
+        `GLD_ECC_CHECK.write_mask_log[i] != (address[0] ? 32'hFFFF_0000 : 32'h0000_FFFF))
+      tb_error($sformatf("layout: buffer word %0d written with check row %0d mask 0x%08h", address,
+                         `GLD_ECC_CHECK.write_log[i], `GLD_ECC_CHECK.write_mask_log[i]));
+  end
+  if (checked == 0 || `GLD_ECC_DATA0.write_log.size() != `GLD_ECC_CHECK.write_log.size())
+    tb_error($sformatf("layout: %0d buffer words and %0d check rows written", `GLD_ECC_DATA0.write_log.size(),
+                       `GLD_ECC_CHECK.write_log.size()));
+  `GLD_ECC_DATA0.set_write_log(0);
+  `GLD_ECC_CHECK.set_write_log(0);
+  $display("layout: %0d buffer words written with their check half rows", checked);
+endtask
+
 // Random traffic with single flips in every array
 task automatic test_ecc_random();
   int every = 200, across = 10, triggers = 1000;
@@ -385,13 +472,17 @@ task automatic test_ecc_random();
   bring_up();
   serializer.mode = ReadyRandom;
   serializer.ready_percent = 60;
+  // Longer fragments on one chip, so that some chains go on past a page
+  chips[3].mean_regions = 10.0;
+  trig.start(triggers);
+  ecc_layout_check();
   ecc_random_on = 1;
   fork
     ecc_random_loop(every, 4'b1111, across);
   join_none
-  run_triggers(triggers);
+  while (trig.remaining > 0) wait_cycles(10);
   ecc_random_on = 0;
-  ecc_end(1);
+  ecc_end();
   for (int t = 0; t < EccTargets; t++)
     if (ecc_flips_read[t] == 0) tb_error($sformatf("no flip of a %s was read", ecc_target_name(t)));
 endtask
@@ -448,7 +539,7 @@ task automatic test_ecc_inject();
   expect_register(RegEccInject, 32'hFFFF_FFFF, 32'h0000_0003, "ECC_INJECT after a cancel");
   all_chips_nominal();
   run_triggers(20);
-  ecc_end(1);
+  ecc_end();
   if (ecc_flips_read[EccBuffer] != 8) tb_error($sformatf("%0d of 8 injected words were read", ecc_flips_read[EccBuffer]));
 endtask
 
@@ -464,43 +555,72 @@ task automatic test_ecc_double_buffer();
     ecc_flip_when(EccBuffer, 2, k % 3 == 2);
   end
   while (trig.remaining > 0) wait_cycles(10);
-  ecc_end(0);
+  ecc_end();
   if (ecc_doubles_read[EccBuffer] != 8) tb_error($sformatf("%0d of 8 double errors were read", ecc_doubles_read[EccBuffer]));
   if (ecc_flips_read[EccBuffer] != 12) tb_error($sformatf("%0d of 12 flipped words were read", ecc_flips_read[EccBuffer]));
 endtask
 
-// Double flips in link entries. The uplink is held so that chains of four
-// pages wait in the buffer, and PAGES_LOST is read while a later event still
-// holds pages, before the rebuild.
+// Double flips in link entries. The uplink is held while four chains of
+// four pages wait in the buffer (49 words each). The reader walks ahead of
+// the held uplink, so the flip takes an entry of the first three chains that
+// is still unread and not a chain's last, whose entry is never decoded. The events go out one by
+// one until it is read, and PAGES_LOST is read while a later chain still
+// holds pages, before the rebuild: the pages after the flipped one are lost.
 task automatic test_ecc_double_link();
   int unsigned lost;
   bring_up();
   ecc_overwrite_allowed = 1;
   set_quota(48);
   for (int k = 0; k < 4; k++) begin
+    int logged[$], candidates[$];
     int chip = k % NumChips;
-    int logged[$];
-    int sent = 0;
+    int sent = 0, index = -1;
     serializer.hold = 1;
     only_chip(chip, 40, 4);
     `GLD_ECC_LINK.set_write_log(1);
-    run_triggers(3);
+    run_triggers(4);
     while (!chips_idle()) wait_cycles(10);
     wait_cycles(100);
-    // Entries of the first two chains, so that the third still holds pages
     logged = `GLD_ECC_LINK.write_log;
     `GLD_ECC_LINK.set_write_log(0);
-    while (logged.size() > 4) void'(logged.pop_back());
-    ecc_double_first_unread(EccLink, logged);
-    while (ecc_doubles_read[EccLink] != k + 1 && sent < 2) begin
-      ecc_send_events(1);
-      sent++;
+    if (logged.size() != 16) tb_error($sformatf("case %0d: %0d link entries written for four chains of four pages", k,
+                                                logged.size()));
+    foreach (logged[i]) begin
+      if (i < 12 && i % 4 != 3 && ecc_unread(EccLink, logged[i]) && (index < 0 || $urandom_range(1))) index = i;
     end
-    wait_cycles(50);
-    reg_read(RegPagesLost, lost);
-    $display("ecc_double_link: case %0d chip %0d, PAGES_LOST %0d", k, chip, lost);
-    if (ecc_doubles_read[EccLink] != k + 1) tb_error($sformatf("case %0d: the flipped link entry was not read", k));
-    else if (lost == 0) tb_error($sformatf("case %0d: no page lost after a double error in a link entry", k));
+    if (index < 0) begin
+      tb_error($sformatf("case %0d: every link entry of the first three chains was read with the uplink held", k));
+    end else begin
+      candidates.push_back(logged[index]);
+      ecc_double_first_unread(EccLink, candidates);
+      while (ecc_doubles_read[EccLink] != k + 1 && sent < 3) begin
+        ecc_send_events(1);
+        sent++;
+      end
+      // At once, with the chain's event and a later one still in the buffer
+      wait_cycles(50);
+      reg_read(RegPagesLost, lost);
+      $display("ecc_double_link: case %0d chip %0d, page %0d of its chain, PAGES_LOST %0d once the entry is read", k,
+               chip, index % 4, lost);
+      if (ecc_doubles_read[EccLink] != k + 1) tb_error($sformatf("case %0d: the flipped link entry was not read", k));
+      else if (lost != 3 - index % 4)
+        tb_error($sformatf("case %0d: PAGES_LOST %0d once a double error on page %0d of a 4-page chain was read, expected %0d",
+                           k, lost, index % 4, 3 - index % 4));
+      // Once the event with the broken chain has gone out
+      begin
+        longint corrupted = board.corrupted_trailers;
+        while (board.corrupted_trailers == corrupted && sent < 4) begin
+          ecc_send_events(1);
+          sent++;
+        end
+      end
+      wait_cycles(50);
+      reg_read(RegPagesLost, lost);
+      $display("ecc_double_link: case %0d, PAGES_LOST %0d once its event has gone out", k, lost);
+      if (lost != 3 - index % 4)
+        tb_error($sformatf("case %0d: PAGES_LOST %0d once the broken chain's event was out, expected %0d", k, lost,
+                           3 - index % 4));
+    end
     serializer.hold = 0;
     drain();
     expect_register(RegPagesLost, 32'h3FF, 0, "PAGES_LOST at idle");
@@ -508,7 +628,7 @@ task automatic test_ecc_double_link();
   end
   all_chips_nominal();
   run_triggers(100);
-  ecc_end(0);
+  ecc_end();
 endtask
 
 // Double flips in returned-page FIFO entries in traffic: each loses its page
@@ -518,17 +638,16 @@ task automatic test_ecc_double_fifo();
   ecc_overwrite_allowed = 1;
   serializer.mode = ReadyRandom;
   serializer.ready_percent = 60;
-  trig.start(600);
+  trig.start(400);
   for (int k = 0; k < 6; k++) begin
     wait_cycles(uniform(2000, 4000));
     ecc_fifo_double_ahead();
   end
   while (trig.remaining > 0) wait_cycles(10);
   drain();
-  // Entries flipped behind free pages are read once the allocator comes round to them
-  run_triggers(600);
-  ecc_end(0);
-  if (ecc_doubles_read[EccFifo] == 0) tb_error("no flipped FIFO entry was read");
+  run_triggers(100);
+  ecc_end();
+  if (ecc_doubles_read[EccFifo] != 6) tb_error($sformatf("%0d of 6 flipped FIFO entries were read", ecc_doubles_read[EccFifo]));
 endtask
 
 // E1: a descriptor double error strands its chain. Once the chip's stored
@@ -539,11 +658,12 @@ task automatic test_ecc_double_descriptor();
   bring_up();
   set_quota(128);
   serializer.hold = 1;
-  // Chip 1 stores a small fragment, which the formatter takes at once, and a
-  // 16-page one behind it. The second event is entry 1 after reset.
+  // Chip 1 stores small fragments, whose descriptors the scheduler fetches
+  // ahead of the held uplink, and a 16-page one behind them, entry 4 after
+  // reset
   ecc_overwrite_allowed = 1;
   only_chip(1, 4, 2);
-  run_triggers(1);
+  run_triggers(4);
   only_chip(1, 140, 8);
   run_triggers(1);
   while (!chips_idle()) wait_cycles(10);
@@ -552,7 +672,7 @@ task automatic test_ecc_double_descriptor();
     int address[$] = '{NumChips * int'((accepts_since_reset - 1) % 64) + 1};
     ecc_double_first_unread(EccDescriptor, address);
   end
-  ecc_send_events(1);
+  for (int sent = 0; sent < 5 && ecc_doubles_read[EccDescriptor] == 0; sent++) ecc_send_events(1);
   wait_cycles(50);
   reg_read(RegStatus, status);
   reg_read(RegPagesLost, lost);
@@ -573,7 +693,7 @@ task automatic test_ecc_double_descriptor();
   trig.mean_gap = 80.0;
   all_chips_nominal();
   run_triggers(50);
-  ecc_end(0);
+  ecc_end();
   expect_counter_value(1, CntRegionsTruncated, 0, "REGIONS_TRUNCATED");
 endtask
 
@@ -585,6 +705,8 @@ task automatic test_ecc_reclaim();
   longint start;
   bring_up();
   set_quota(128);
+  run_triggers(60);
+  wait_cycles(400);
   // A held event keeps the buffer from being idle
   serializer.hold = 1;
   only_chip(0, 40, 4);
@@ -637,7 +759,7 @@ task automatic test_ecc_reclaim();
   serializer.hold = 0;
   trig.mean_gap = 80.0;
   trig.honour_busy = 1;
-  ecc_end(0);
+  ecc_end();
   for (int c = 0; c < NumChips; c++) expect_counter_value(c, CntRegionsTruncated, 0, "REGIONS_TRUNCATED");
 endtask
 
@@ -646,6 +768,8 @@ endtask
 task automatic test_ecc_clear_lost();
   int unsigned lost, occupancy;
   bring_up();
+  run_triggers(60);
+  wait_cycles(400);
   serializer.hold = 1;
   only_chip(2, 40, 4);
   run_triggers(1);
@@ -670,13 +794,11 @@ task automatic test_ecc_clear_lost();
   expect_register(RegEccUncorrectable, 32'hFFFF_FFFF, 0, "ECC_UNCORRECTABLE after the clear");
   reg_read(RegOccupancy, occupancy);
   if (occupancy[25:16] < 1) tb_error($sformatf("OCCUPANCY shows %0d used pages with one lost", occupancy[25:16]));
-  ecc_uncorrectable_low = 0;
-  ecc_uncorrectable_high = 0;
-  ecc_fatal_expected = 0;
+  ecc_cleared();
   board.monitor_words = 0;
   board.monitor_packets = 0;
   serializer.hold = 0;
-  ecc_end(0);
+  ecc_end();
 endtask
 
 // E7: chains end on one edge (four identical fragments read back to back
@@ -709,7 +831,7 @@ task automatic test_ecc_release_race();
     if (lost != 0) nonzero++;
   end
   if (nonzero != 0) tb_error($sformatf("PAGES_LOST read non-zero %0d times with nothing injected", nonzero));
-  ecc_end(0);
+  ecc_end();
 endtask
 
 // A double error in the head event's data while the uplink stalls
@@ -736,7 +858,7 @@ task automatic test_ecc_head_stall();
   end
   all_chips_nominal();
   run_triggers(50);
-  ecc_end(0);
+  ecc_end();
   if (ecc_doubles_read[EccBuffer] != 4) tb_error($sformatf("%0d of 4 double errors were read", ecc_doubles_read[EccBuffer]));
 endtask
 
@@ -768,6 +890,7 @@ task automatic test_ecc_quarantine();
     run_triggers(20);
     drain();
   end
-  ecc_end(0);
+  ecc_end();
   if (ecc_doubles_read[EccBuffer] != 3) tb_error($sformatf("%0d of 3 double errors were read", ecc_doubles_read[EccBuffer]));
 endtask
+

@@ -47,7 +47,9 @@ package gld_tb_pkg;
   import "DPI-C" function void gm_fragment_lockloss(input int handle, input longint cycle);
   import "DPI-C" function void gm_ecc_buffer_double(input int unsigned value[], input int unsigned mask[],
                                                     input longint cycle);
-  import "DPI-C" function void gm_ecc_link_double(input int unsigned first[], input longint cycle);
+  import "DPI-C" function int gm_ecc_link_read(input int unsigned first[], input int is_double,
+                                               input longint cycle);
+  import "DPI-C" function int gm_ecc_link_outcome(input int id);
   import "DPI-C" function void gm_ecc_descriptor_double(input int entry, input int chip, input longint cycle);
   import "DPI-C" function int gm_ecc_doubles_unseen();
   import "DPI-C" function void gm_ecc_self_cleared(input int ctrl, input int inject);
