@@ -40,7 +40,7 @@ Synthesis
 ---------
 
 ``make synth`` synthesizes ``gld_top`` from ``rtl/gld_top.f`` against the standard cell Liberty
-at the slow corner, followed by the slow Liberty of the four macro types. The technology LEF
+at the slow corner, followed by the slow Liberty of the five macro types. The technology LEF
 and cell LEF give the synthesis its wire estimate in place of a wire-load model. Registers keep
 the polarity of the RTL, because the equivalence check pairs stored values. The cells that the
 kit's layout flow bars (``sg13g2_lgcp_1``, ``sg13g2_sighold``, ``sg13g2_slgcp_1`` and
@@ -95,7 +95,7 @@ Three earlier misses were fixed in the RTL:
 Layout
 ------
 
-The top level is far above 40,000 cells and holds six macros. ``make pnr`` therefore lays it
+The top level is far above 40,000 cells and holds seven macros. ``make pnr`` therefore lays it
 out unit by unit. Each unit is synthesized alone with the same script, libraries and
 constraints, and then runs through the stock OpenROAD-flow-scripts flow for ``ihp-sg13g2`` from
 ``syn/config.mk``. The routed design is then timed at both corners from its extracted
@@ -110,7 +110,7 @@ Unit                       Contents
 ``gld_event_core``         event table, matcher and chip health
 ``gld_uplink_sched``       scheduler, monitoring queue and formatter
 ``gld_regs``               registers, counters, CAM staging
-``gld_frag_buffer``        four writers, page allocator, reader, descriptors and all six
+``gld_frag_buffer``        four writers, page allocator, reader, descriptors and all seven
                            SRAM macros
 =========================  ==============================================================
 
@@ -249,6 +249,18 @@ Figure (``make gls``)                       Result
 Control outputs after reset                 known on all 554 edges checked
 ==========================================  ==========================================
 
+The same run also puts errors into the fragment buffer's SRAM models, through hierarchical
+paths into the netlist's macro instances and the flip and watch functions of
+``dv/macros/gld_sram_model.sv``. Each entry of ``GLS_SRAM_FLIPS`` in the Makefile names a
+single or a double error and a buffer word, counted in writes from the first L1 accept, and the
+error lands on that word between the edge that wrote it and the next. A single error flips one
+check bit in the check-bit macro. A double error flips two data bits of one codeword, one in
+each data macro, and the reference model is told the word as it was stored. When the design
+reads the word, the testbench raises its expected ``ECC_CORRECTED`` or ``ECC_UNCORRECTABLE``
+by one. At the end it reads both registers back, and the reference model checks the event
+data and the corrupted-fragment bit of the trailer. The target also requires every planned
+flip to have been made and read, and none overwritten.
+
 
 Protected registers
 -------------------
@@ -295,6 +307,12 @@ each side, so no two copy flops abut in a row. The padding is set again before e
 places cells, because the placer does not keep it in the database. The fragment parser is
 mostly copy flops, and at the usual 45% utilization its band segments were too full for
 detailed placement, so ``syn/config.mk`` gives it 35%.
+
+The bands are drawn right after the floorplan, before the macros are placed, and a macro then
+covers the band rows under it. ``syn/tmr_bands.tcl`` therefore divides the density by the share
+of the core that the macros and their halos leave open. In the fragment buffer that share is
+0.46, and a segment is 34.56 um of the 39.84 um pitch. Units without macros keep the segments
+they had.
 
 After routing, ``syn/tmr_distance.tcl`` reports the smallest centre-to-centre distance between
 two copies of one bit, with the names of that pair, as ``tmr_copy_distance_min_um`` and
@@ -548,9 +566,178 @@ core's synthesis alone missed the clock with ideal clocks (-0.63 ns) and met it 
 and repair with +2.62 ns. The fragment buffer's figures equal those of ``3bc4e6c`` above, as
 its RTL did not change.
 
+Error correction
+----------------
+
+The fragment buffer now protects each of its SRAMs with a SECDED code (specification, section
+Error correction). A 128-bit buffer word is stored as two codewords of 64 data bits and 8 check
+bits each, and the 16 check bits of a word go into a seventh macro, ``RM_IHPSG13_1P_1024x32``,
+two words to a row. The link table, the returned-page FIFO and the descriptors keep their check
+bits in the spare columns of their own macros. The registers and the uplink scheduler gained
+the error correction registers and the trailer's corrupted-fragment bits, and the trigger
+throttle holds ``busy`` while ``CTRL.RECLAIM`` is set.
+
+For the flow, the Makefile (``SRAM_MACROS``) and ``syn/config.mk``
+(``UNIT_MACROS_gld_frag_buffer``) list the 1024x32 macro, so synthesis reads its slow Liberty
+and the layout its LEF, its Liberty at the three corners and its GDS. The power grid script
+picks the macros by the pattern ``RM_IHPSG13_.*`` and needed no change. The seven macros fit
+the 2000 x 1700 um die, and the die and core were kept. The first layout of the buffer stopped
+in global placement because copy 1's band region was 101.6% full once the macros covered part
+of its rows. The bands now allow for the macros (section Protected registers), and the regions
+are 45% to 48% full.
+
+The figures were measured on two commits. ``8261274`` holds the error correction of the buffer
+with a SECDED encoder and decoder of its own (extended Hamming). ``cf6c40c`` is the present
+design, in which the buffer uses the shared codec (a Hsiao code) and the fragment writer is
+split into a record packer, a page chain and a share credit. Between the two only the buffer's
+RTL changed. The layout and the gate-level test of the first ran on ``73ead3e`` and
+``b53fb2c``, whose RTL is that of ``8261274``.
+
+Synthesis
+~~~~~~~~~
+
+The column without error correction repeats the ``make synth`` figures of ``9ad6fb2`` above.
+
+==========================================  ================  ================  ================  =======
+Figure (``make synth``, full size, slow)    ``9ad6fb2``       ``8261274``       ``cf6c40c``       Target
+                                            without ECC       own codec         shared codec
+==========================================  ================  ================  ================  =======
+Cells                                       566,823           583,436           583,576
+Registers (flip-flops)                      64,883            66,325            66,325
+SRAM macros                                 6                 7                 7
+Macro area                                  1,314,018 um2     1,454,200 um2     1,454,200 um2
+Area, cells and macros                      9,108,333 um2     9,459,902 um2     9,460,425 um2
+Worst setup slack, layout estimate          +1.70 ns          +0.16 ns          +0.27 ns          >= 0
+Worst setup slack, ideal clocks             +0.31 ns          -2.24 ns          -2.23 ns          >= 0
+Total negative slack, ideal clocks          0                 -59.4 ns          -44.4 ns
+Negative endpoints                          0                 108               51
+Protected bits (``tmr_bits``)               15,153 of 15,153  15,450 of 15,450  15,450 of 15,450
+Copy flops (``tmr_flops``)                  45,459            46,350            46,350
+Short groups (``tmr_groups_short``)         0                 0                 0                 0
+==========================================  ================  ================  ================  =======
+
+Every protected bit reaches the netlist as exactly three flops, and every copy flop fits a
+register of the elaboration (``tmr_names_unmatched`` 0). The layout estimate meets the clock
+but the ideal-clock figure misses it, so ``make synth`` fails on both commits. On ``cf6c40c``
+every negative endpoint is in the page allocator of the fragment buffer, and on ``8261274`` two
+writer registers were negative too. The worst two paths are new with error correction.
+
+=================================================  =========================================  ========  ========  ======
+Endpoint (ideal clocks)                            Start                                      8261274   cf6c40c   Levels
+=================================================  =========================================  ========  ========  ======
+Lost-page count (``u_tmr_loss``)                   a writer's state (``u_tmr_state``)         -2.24 ns  -2.23 ns  48
+Used-page count (``u_tmr_used_pages``)             returned-page FIFO macro, read port        -1.41 ns  -1.17 ns  27
+Quota of chips 0 and 2 (``u_tmr_quota``)           a writer's state                           -0.92 ns  -0.74 ns
+Writer 0 link register (``u_tmr_link``)            chip 0 hit filter output (``out_region``)  -0.31 ns  met
+Writer 3 chain register (``u_tmr_chain``)          writer 3 share credit (``u_tmr_credit``)   -0.22 ns  met
+=================================================  =========================================  ========  ========  ======
+
+The lost-page count adds, in one cycle, the dropped FIFO entry, the drained page, the stranded
+charge of a chip (its charged count less the pages that its chain holds) and an abandoned
+amount. The stranded chip is chosen from the grants and uncharges of the same cycle, so the
+path runs from a writer's state through that choice, a subtractor and the four-input sum. The
+used-page count adds the double-error flag of the FIFO's decoder in the cycle that the macro's
+read data arrive, 6.43 ns after the edge at the slow corner. Both paths lie inside
+``gld_page_alloc``, but a register on either one would move a count by a cycle, which changes
+behaviour, so the RTL was left as it is. Levels are the cells after the start point (after the
+macro on the FIFO path) on ``cf6c40c``, counted only for the paths that the report shows in
+full. The writer's link and chain registers met the clock once the writer was split.
+
+``gld_frag_buffer`` synthesized alone (in ``make pnr``) misses the clock by less. On
+``cf6c40c`` it gives -1.11 ns with ideal clocks into the lost-page count, here from the FIFO
+macro, and +0.06 ns by the layout estimate. On ``8261274`` it gave -0.69 ns and +0.11 ns. Its
+layout meets both corners with more than 2.7 ns to spare (below).
+
+Layout
+~~~~~~
+
+``make pnr`` laid out the units whose RTL changed. The rows without error correction repeat
+those of ``9ad6fb2``. The registers and the uplink scheduler ran on ``8261274``, before the band
+change of ``73ead3e``, which leaves units without macros as they were. Slack is in ns after
+routing, and cells and flops are those of the unit's synthesis.
+
+=====================  ===========  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
+Unit                   Commit       Cells    Flops   Die (um)     Setup   Hold    Setup   Hold    Unrouted  DRC  Copies
+                                                                  slow    slow    fast    fast                   apart (um)
+=====================  ===========  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
+``gld_frag_buffer``    ``9ad6fb2``  45,222   7,212   2000 x 1700  +3.232  +0.278  +6.634  +0.136  0         0    14.59
+``gld_frag_buffer``    ``73ead3e``  51,436   8,029   2000 x 1700  +3.060  +0.305  +6.727  +0.155  0         0    7.56
+``gld_frag_buffer``    ``cf6c40c``  75,814   8,029   2000 x 1700  +2.787  +0.224  +6.144  +0.141  0         0    7.56
+``gld_regs``           ``9ad6fb2``  42,630   5,400   1194 x 1194  +4.372  +0.363  +6.216  +0.201  0         0    14.59
+``gld_regs``           ``8261274``  45,677   5,715   1231 x 1231  +3.999  +0.346  +6.036  +0.202  0         0    14.59
+``gld_uplink_sched``   ``9ad6fb2``  31,206   3,516   998 x 998    +5.286  +0.237  +6.593  +0.200  0         0    9.22
+``gld_uplink_sched``   ``8261274``  30,737   3,642   998 x 998    +5.473  +0.251  +6.651  +0.197  0         0    8.48
+=====================  ===========  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
+
+Every unit meets both corners with all nets routed and no router DRC violation. Every copy
+flop lies in a band row of its index, no copies abut, and the routed netlist of each unit was
+proved equivalent to its RTL (exit 0, the buffer's seven macros compared at their pins). In the
+buffer the smallest distance between two copies of one bit fell from 14.59 um to 7.56 um, the
+two rows that the bands guarantee, because the wider segments fill more of each band row. The
+fast-corner hold slack of the buffer (+0.141 ns) is again below the 0.2 ns that the hold
+repair aims at, but not negative. On ``cf6c40c`` the buffer alone synthesizes to 75,814 cells,
+against 51,436 on ``8261274``, while the full-size netlist grew by only 140 cells. Where the
+unit's synthesis spent them was not examined. The link front end, the fragment parser, the hit
+filter and the event core did not change and were not laid out again.
+
+Equivalence
+~~~~~~~~~~~
+
+``make equiv`` (``JOBS=3``) proved all twelve parts on ``73ead3e``, whose RTL is that of
+``8261274``, in about 16 minutes of wall clock on 8 cores shared with other runs. On
+``cf6c40c`` the parts whose sources changed were run again with ``make equiv-part``, and the
+other nine stand, because their RTL is the same.
+
+==========================================  ==========================================  ========  ========
+Part                                        Result                                      73ead3e   cf6c40c
+==========================================  ==========================================  ========  ========
+``gld_link_frontend``                       equivalent, exit 0                          9 s
+``gld_frag_parser``                         equivalent, exit 0, any value at x          52 s
+``gld_hit_filter``, ``Chip`` 0              equivalent, exit 0                          206 s
+``gld_hit_filter``, ``Chip`` 1              equivalent, exit 0                          204 s
+``gld_hit_filter``, ``Chip`` 2              equivalent, exit 0                          133 s
+``gld_hit_filter``, ``Chip`` 3              equivalent, exit 0                          131 s
+``gld_event_core``                          equivalent, exit 0                          893 s
+``gld_uplink_sched``                        equivalent, exit 0                          79 s
+``gld_regs``                                equivalent, exit 0                          141 s
+``gld_frag_buffer``                         equivalent, exit 0, seven macros as boxes   114 s     88 s
+``gld_trigger_throttle``                    equivalent, exit 0                          3 s       3 s
+``gld_top`` with 17 instances as boxes      equivalent, exit 0                          5 s       8 s
+==========================================  ==========================================  ========  ========
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+``make gls`` passed on ``b53fb2c`` with the netlist of ``make synth`` on ``8261274``, and on
+``cf6c40c`` with its own netlist. Both runs gave the same figures.
+
+==========================================  ==========================================
+Figure (``make gls``)                       Result
+==========================================  ==========================================
+``gld_top_single_event``, seed 1            passed (581 cycles, one event, 24 words)
+Control outputs after reset                 known on all 574 edges checked
+Copy upsets                                 8 planned, 8 stored, 8 repaired
+SRAM errors                                 2 planned, 2 made, 2 read, none overwritten
+Single error (check bit, buffer word 0)     ``ECC_CORRECTED`` 1, event data as sent
+Double error (two data bits, word 13)       ``ECC_UNCORRECTABLE`` 1, chip 1's fragment
+                                            marked corrupted in the trailer
+                                            (``FRAGMENTS_CORRUPTED`` 1)
+==========================================  ==========================================
+
+To see that the check can fail, a copy of the generated module that did not tell the reference
+model of the double error was run once on the netlist of ``8261274``. That run failed on three
+uplink words of the event, among them the trailer word with the corrupted-fragment bit, and on
+chip 1's ``FRAGMENTS_CORRUPTED``.
+
+
 Not run
 -------
 
+* Layout of the link front end, the fragment parser, the hit filter and the event core on the
+  error correction commits, because their RTL did not change.
+* The error correction tests of the test list at gate level. Only ``gld_top_single_event``
+  runs on the netlist, with one single and one double error in buffer words. No error was put
+  into the link table, the returned-page FIFO or the descriptors at gate level.
 * The top level as one layout, and the paths between units after layout.
 * Layout of ``gld_trigger_throttle`` alone.
 * Gate-level runs of the other top-level tests, and of the routed netlists.
