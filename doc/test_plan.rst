@@ -425,7 +425,7 @@ All knowledge of the storage layout sits in one table at the top of ``dv/tb/gld_
        buffer words ``4p`` to ``4p + 3``
    * - link entry of page ``p``
      - the 512x16 link macro, address ``p``
-     - all 16 columns
+     - all 16 columns, the next page in columns 8:0 (zero on a chain's last page)
    * - returned-page FIFO slot
      - the 512x16 FIFO macro
      - columns 13:0
@@ -445,7 +445,8 @@ the flipped codewords read, one per codeword, so a buffer word with one flip in 
 counts two. A link entry is decoded only where its chain goes on, and the testbench cannot tell
 that from the link table, so it hands the first buffer word of the entry's page to the model.
 The model finds that word at a page boundary of the fragment that goes out and decides whether
-the entry counted. Flips that are never read (a free page's FIFO slot at the end of a test)
+the entry counted. Most unread link entries are those of a chain's last page, so the random
+test prefers entries whose next page is not zero. Flips that are never read (a free page's FIFO slot at the end of a test)
 count nothing.
 
 A double error is handed to the model when its read is seen:
@@ -485,13 +486,16 @@ The tests that reach the macros by name build from ``dv/tb/gld_tb_ecc.f``, which
      - correction everywhere, E6 (two counts)
    * - ``ecc_random_start``
      - ``random_traffic`` with 800 triggers from random SRAM contents and random registers, no
-       upset. ``STATUS``, ``PAGES_LOST`` and both ECC counters are read every 200 to 600 cycles
-       and must stay zero, and no trailer bit may be set
+       upset, chip 2 silent for 100 cycles eight times so that entries time out with its
+       descriptor slot unwritten. ``STATUS``, ``PAGES_LOST`` and both ECC counters are read
+       every 200 to 600 cycles and must stay zero, and no trailer bit may be set
      - E3, E7 (nothing lost without an upset)
    * - ``ecc_inject``
-     - ``ECC_INJECT`` in each of single and double on codeword 0 and 1, twice each with random
-       check bits, on a fragment of one chip with the others empty, then a cancel. The register
-       must read back armed until a word is stored and with ``ARMED`` clear after
+     - ``ECC_INJECT`` in each of single and double on codeword 0 and 1, three times each with
+       random check bits, on a fragment of one chip with the others empty, then a cancel. The
+       register must read back armed until a word is stored and with ``ARMED`` clear after. In
+       the third round the testbench flips the named check bits back as soon as the word is
+       stored, and the word must then read clean
      - the injection path, E6
    * - ``ecc_double_buffer``
      - 400 triggers, 12 buffer words with two flips, eight within a codeword and four across
@@ -518,8 +522,10 @@ The tests that reach the macros by name build from ``dv/tb/gld_tb_ecc.f``, which
        ``ECC_FATAL``, ``ECC_ERROR_INFO`` and ``ECC_UNCORRECTABLE`` zero, and no page used at idle
      - E5
    * - ``ecc_release_race``
-     - four identical fragments a trigger with four FIFO slots lost in traffic, then 300 more
-       triggers with ``PAGES_LOST`` read every 37 cycles
+     - four identical fragments per trigger, so that four writers close on one edge and their
+       chains end back to back, with four FIFO slots lost in traffic and the rebuilds between
+       events, then 300 more triggers with nothing injected and ``PAGES_LOST`` read every 37
+       cycles. With one reader, two chains cannot end on one edge, so this is the nearest case
      - E7
    * - ``ecc_head_stall``
      - three events of one chip held on the uplink, a double flip in the oldest one's first

@@ -5,9 +5,9 @@
 // the 1024x32 check macro, two words to a row with the even word in bits
 // 15:0. Codeword k holds the data bits whose index is k modulo 2 and check
 // bits 8k to 8k+7 of the word's half row. A link entry and a returned-page
-// FIFO entry are codewords in the low bits of their 512x16 macros, and a
-// descriptor is one codeword in the low 43 bits of its 256x32 and 256x16
-// pair, at address 4 x entry + chip.
+// FIFO entry are codewords in the low bits of their 512x16 macros, with the
+// page in bits 8:0, and a descriptor is one codeword in the low 43 bits of
+// its 256x32 and 256x16 pair, at address 4 x entry + chip.
 `define GLD_ECC_DATA0 tb.dut.u_frag_buffer.u_storage.gen_2048x128.gen_slice[0].u_macro.u_core
 `define GLD_ECC_DATA1 tb.dut.u_frag_buffer.u_storage.gen_2048x128.gen_slice[1].u_macro.u_core
 `define GLD_ECC_CHECK tb.dut.u_frag_buffer.u_check.gen_2048x16.u_macro.u_core
@@ -98,9 +98,12 @@ function automatic bit ecc_is_pending(int target, int address);
   return 0;
 endfunction
 
-// A random unread word of the target that holds no flip yet, or -1
+// A random unread word of the target that holds no flip yet, or -1. Most
+// unread link entries belong to a chain's last page, whose entry holds next
+// page 0 and is never decoded, so link entries with another next page are
+// preferred. The model still decides from the uplink whether one counted.
 function automatic int ecc_pick(int target);
-  int address;
+  int address, fallback = -1;
   for (int attempt = 0; attempt < 8; attempt++) begin
     case (target)
       EccBuffer: address = `GLD_ECC_DATA0.pick_unread();
@@ -109,9 +112,11 @@ function automatic int ecc_pick(int target);
       default: address = `GLD_ECC_DESC_LOW.pick_unread();
     endcase
     if (address < 0) return -1;
-    if (!ecc_is_pending(target, address)) return address;
+    if (ecc_is_pending(target, address)) continue;
+    if (target != EccLink || `GLD_ECC_LINK.peek(9'(address)) % EccWords[EccLink] != 0) return address;
+    if (fallback < 0) fallback = address;
   end
-  return -1;
+  return fallback;
 endfunction
 
 // Flips the stored bits and watches the word for its read
@@ -362,9 +367,9 @@ task automatic ecc_fifo_double_ahead(int limit = 40000);
   longint start = cycle;
   forever begin
     ecc_wait_flip_point();
-    if (`GLD_ECC_FIFO.last_read >= 0) begin
+    if (`GLD_ECC_FIFO.last_read_address() >= 0) begin
       for (int i = 1; i < EccWords[EccFifo]; i++) begin
-        int address = (`GLD_ECC_FIFO.last_read + i) % EccWords[EccFifo];
+        int address = (`GLD_ECC_FIFO.last_read_address() + i) % EccWords[EccFifo];
         if (!ecc_unread(EccFifo, address) || ecc_is_pending(EccFifo, address)) continue;
         void'(ecc_flip_random(EccFifo, 2, 0, address));
         return;
@@ -487,20 +492,25 @@ task automatic test_ecc_random();
     if (ecc_flips_read[t] == 0) tb_error($sformatf("no flip of a %s was read", ecc_target_name(t)));
 endtask
 
-// ECC_INJECT in each mode, on a fragment of one chip with the others empty
+// ECC_INJECT in each mode, on a fragment of one chip with the others empty.
+// Cases 8 to 11 flip the named check bits back in the stored word as soon
+// as it is written, which leaves a clean word only where the block flipped
+// exactly those bits.
 task automatic test_ecc_inject();
-  int unsigned value;
+  int injected = 0;
   bring_up();
   trig.mean_gap = 400.0;
   foreach (chips[c]) chips[c].latency_min = 20;
   foreach (chips[c]) chips[c].latency_max = 40;
-  for (int mode = 0; mode < 8; mode++) begin
+  for (int mode = 0; mode < 12; mode++) begin
     int chip = mode % NumChips;
     int unsigned inject = (1 << 16) | ((mode >> 1) & 1) << 9 | (mode & 1) << 8 | $urandom_range(7);
     int address;
-    bit found = 0;
-    ecc_flip_t f;
+    int codeword = inject[8];
     bit is_double = inject[9];
+    bit undo = mode >= 8;
+    logic [15:0] check_mask = '0;
+    ecc_flip_t f;
     only_chip(chip, 6, 4);
     wait_cycles(200);
     `GLD_ECC_DATA0.set_write_log(1);
@@ -508,29 +518,32 @@ task automatic test_ecc_inject();
     expect_register(RegEccInject, 32'hFFFF_FFFF, inject, "ECC_INJECT before a word is stored");
     if (`GLD_ECC_DATA0.write_log.size() != 0) tb_error("a buffer word was stored before the injection test's trigger");
     run_triggers(1);
-    while (!found) begin
-      @(posedge clk);
-      if (`GLD_ECC_DATA0.write_log.size() > 0) begin
-        address = `GLD_ECC_DATA0.write_log[0];
-        found = 1;
-      end
-    end
+    while (`GLD_ECC_DATA0.write_log.size() == 0) @(posedge clk);
+    ecc_wait_flip_point();
+    address = `GLD_ECC_DATA0.write_log[0];
     `GLD_ECC_DATA0.set_write_log(0);
-    wait_cycles(4);
+    check_mask[8*codeword+inject[2:0]] = 1'b1;
+    if (is_double) check_mask[8*codeword+(inject[2:0]+1)%8] = 1'b1;
+    if (undo) begin
+      `GLD_ECC_CHECK.flip(10'(address >> 1), address[0] ? {check_mask, 16'h0} : {16'h0, check_mask});
+    end else begin
+      // The flip is in the check bits only: follow the word as a flip of no data bit
+      f.target = EccBuffer;
+      f.address = address;
+      f.count = '{0, 0};
+      f.count[codeword] = is_double ? 2 : 1;
+      f.position[codeword][0] = BufferDataBits + inject[2:0];
+      f.position[codeword][1] = BufferDataBits + ((inject[2:0] + 1) % 8);
+      f.cycle = cycle;
+      buffer_lanes(buffer_peek(address), f.stored);
+      `GLD_ECC_DATA0.watch(11'(address));
+      ecc_pending.push_back(f);
+      injected++;
+    end
     expect_register(RegEccInject, 32'hFFFF_FFFF, inject & ~(1 << 16), "ECC_INJECT after the flip");
     gm_ecc_self_cleared(0, 1);
-    // The flip is in the check bits only: follow the word as a flip of no data bit
-    f.target = EccBuffer;
-    f.address = address;
-    f.count = '{0, 0};
-    f.count[inject[8]] = is_double ? 2 : 1;
-    f.position[inject[8]][0] = BufferDataBits + inject[2:0];
-    f.position[inject[8]][1] = BufferDataBits + ((inject[2:0] + 1) % 8);
-    f.cycle = cycle;
-    buffer_lanes(buffer_peek(address), f.stored);
-    `GLD_ECC_DATA0.watch(11'(address));
-    ecc_pending.push_back(f);
-    $display("ecc_inject: 0x%08h applied to buffer word %0d of chip %0d", inject, address, chip);
+    $display("ecc_inject: 0x%08h applied to buffer word %0d of chip %0d%s", inject, address, chip,
+             undo ? ", flipped back" : "");
     wait_cycles(600);
   end
   // A write with ARMED clear cancels the request
@@ -540,7 +553,8 @@ task automatic test_ecc_inject();
   all_chips_nominal();
   run_triggers(20);
   ecc_end();
-  if (ecc_flips_read[EccBuffer] != 8) tb_error($sformatf("%0d of 8 injected words were read", ecc_flips_read[EccBuffer]));
+  if (ecc_flips_read[EccBuffer] != injected)
+    tb_error($sformatf("%0d of %0d injected words were read", ecc_flips_read[EccBuffer], injected));
 endtask
 
 // Double flips in buffer words: within a codeword (data, check, or one of
