@@ -587,11 +587,12 @@ of its rows. The bands now allow for the macros (section Protected registers), a
 are 45% to 48% full.
 
 The figures were measured on two commits. ``8261274`` holds the error correction of the buffer
-with a SECDED encoder and decoder of its own (extended Hamming). ``cf6c40c`` is the present
-design, in which the buffer uses the shared codec (a Hsiao code) and the fragment writer is
-split into a record packer, a page chain and a share credit. Between the two only the buffer's
-RTL changed. The layout and the gate-level test of the first ran on ``73ead3e`` and
-``b53fb2c``, whose RTL is that of ``8261274``.
+with a SECDED encoder and decoder of its own (extended Hamming). ``42dc28a`` is the present
+design, in which the buffer uses the shared codec (a Hsiao code), the fragment writer is split
+into a record packer, a page chain and a share credit, and the pages behind a broken link are
+lost as the walk stops. Between the two only the buffer's RTL changed. The layout and the
+gate-level test of the first ran on ``73ead3e`` and ``b53fb2c``, whose RTL is that of
+``8261274``.
 
 Synthesis
 ~~~~~~~~~
@@ -599,37 +600,40 @@ Synthesis
 The column without error correction repeats the ``make synth`` figures of ``9ad6fb2`` above.
 
 ==========================================  ================  ================  ================  =======
-Figure (``make synth``, full size, slow)    ``9ad6fb2``       ``8261274``       ``cf6c40c``       Target
-                                            without ECC       own codec         shared codec
+Figure (``make synth``, full size, slow)    ``9ad6fb2``       ``8261274``       ``42dc28a``       Target
+                                            without ECC       own codec         present design
 ==========================================  ================  ================  ================  =======
-Cells                                       566,823           583,436           583,576
-Registers (flip-flops)                      64,883            66,325            66,325
+Cells                                       566,823           583,436           580,268
+Registers (flip-flops)                      64,883            66,325            66,175
 SRAM macros                                 6                 7                 7
 Macro area                                  1,314,018 um2     1,454,200 um2     1,454,200 um2
-Area, cells and macros                      9,108,333 um2     9,459,902 um2     9,460,425 um2
-Worst setup slack, layout estimate          +1.70 ns          +0.16 ns          +0.27 ns          >= 0
-Worst setup slack, ideal clocks             +0.31 ns          -2.24 ns          -2.23 ns          >= 0
-Total negative slack, ideal clocks          0                 -59.4 ns          -44.4 ns
-Negative endpoints                          0                 108               51
-Protected bits (``tmr_bits``)               15,153 of 15,153  15,450 of 15,450  15,450 of 15,450
-Copy flops (``tmr_flops``)                  45,459            46,350            46,350
+Area, cells and macros                      9,108,333 um2     9,459,902 um2     9,437,223 um2
+Worst setup slack, layout estimate          +1.70 ns          +0.16 ns          +0.05 ns          >= 0
+Worst setup slack, ideal clocks             +0.31 ns          -2.24 ns          -2.14 ns          >= 0
+Total negative slack, ideal clocks          0                 -59.4 ns          -80.7 ns
+Negative endpoints                          0                 108               141
+Protected bits (``tmr_bits``)               15,153 of 15,153  15,450 of 15,450  15,400 of 15,400
+Copy flops (``tmr_flops``)                  45,459            46,350            46,200
 Short groups (``tmr_groups_short``)         0                 0                 0                 0
 ==========================================  ================  ================  ================  =======
 
 Every protected bit reaches the netlist as exactly three flops, and every copy flop fits a
 register of the elaboration (``tmr_names_unmatched`` 0). The layout estimate meets the clock
-but the ideal-clock figure misses it, so ``make synth`` fails on both commits. On ``cf6c40c``
-every negative endpoint is in the page allocator of the fragment buffer, and on ``8261274`` two
-writer registers were negative too. The worst two paths are new with error correction.
+but the ideal-clock figure misses it, so ``make synth`` fails on both commits. All negative
+endpoints but the formatter's CRC state are in the fragment buffer, and the worst four paths
+are new with error correction.
 
 =================================================  =========================================  ========  ========  ======
-Endpoint (ideal clocks)                            Start                                      8261274   cf6c40c   Levels
+Endpoint (ideal clocks)                            Start                                      8261274   42dc28a   Levels
 =================================================  =========================================  ========  ========  ======
-Lost-page count (``u_tmr_loss``)                   a writer's state (``u_tmr_state``)         -2.24 ns  -2.23 ns  48
-Used-page count (``u_tmr_used_pages``)             returned-page FIFO macro, read port        -1.41 ns  -1.17 ns  27
-Quota of chips 0 and 2 (``u_tmr_quota``)           a writer's state                           -0.92 ns  -0.74 ns
+Lost-page count (``u_tmr_loss``)                   a writer's state (``u_tmr_state``)         -2.24 ns  -2.14 ns  48
+Used-page count (``u_tmr_used_pages``)             returned-page FIFO macro, read port        -1.41 ns  -1.36 ns  28
+Reader's page queue, slot 0 (``u_page_queue``)     link table macro, read port                met       -0.91 ns  17
+Buffer's error report (``u_tmr_report``)           link table macro, read port                met       -0.74 ns
+Quota of chips 0 and 2 (``u_tmr_quota``)           a writer's state                           -0.92 ns  -0.46 ns
 Writer 0 link register (``u_tmr_link``)            chip 0 hit filter output (``out_region``)  -0.31 ns  met
 Writer 3 chain register (``u_tmr_chain``)          writer 3 share credit (``u_tmr_credit``)   -0.22 ns  met
+Formatter's CRC state (``u_crc``)                  monitoring queue 3 (``u_tmr_control``)     met       -0.14 ns
 =================================================  =========================================  ========  ========  ======
 
 The lost-page count adds, in one cycle, the dropped FIFO entry, the drained page, the stranded
@@ -639,14 +643,20 @@ path runs from a writer's state through that choice, a subtractor and the four-i
 used-page count adds the double-error flag of the FIFO's decoder in the cycle that the macro's
 read data arrive, 6.43 ns after the edge at the slow corner. Both paths lie inside
 ``gld_page_alloc``, but a register on either one would move a count by a cycle, which changes
-behaviour, so the RTL was left as it is. Levels are the cells after the start point (after the
-macro on the FIFO path) on ``cf6c40c``, counted only for the paths that the report shows in
-full. The writer's link and chain registers met the clock once the writer was split.
+behaviour, so the RTL was left as it is. The reader's page queue takes a page in the cycle that
+the link entry arrives from its macro, and since the pages behind a broken link are given up
+as the walk stops, the push also waits for the decoder's double-error flag and the
+allocator's ready. Levels are the cells after the start point (after the macro on the macro
+paths) on ``42dc28a``, counted only for the paths that the report shows in full. The writer's
+link and chain registers met the clock once the writer was split. The formatter's RTL did not
+change, and its CRC state had +0.41 ns on the run before (``cf6c40c``), so that miss is the
+run-to-run spread of several tenths of a nanosecond seen before.
 
 ``gld_frag_buffer`` synthesized alone (in ``make pnr``) misses the clock by less. On
-``cf6c40c`` it gives -1.11 ns with ideal clocks into the lost-page count, here from the FIFO
-macro, and +0.06 ns by the layout estimate. On ``8261274`` it gave -0.69 ns and +0.11 ns. Its
-layout meets both corners with more than 2.7 ns to spare (below).
+``42dc28a`` it gives -1.24 ns with ideal clocks into the lost-page count and +0.05 ns by the
+layout estimate, and a writer's record packer (``pack_record``, from its input port) misses by
+-1.10 ns. On ``8261274`` it gave -0.69 ns and +0.11 ns. Its layout meets both corners with
+more than 3 ns to spare (below).
 
 Layout
 ~~~~~~
@@ -662,7 +672,7 @@ Unit                   Commit       Cells    Flops   Die (um)     Setup   Hold  
 =====================  ===========  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
 ``gld_frag_buffer``    ``9ad6fb2``  45,222   7,212   2000 x 1700  +3.232  +0.278  +6.634  +0.136  0         0    14.59
 ``gld_frag_buffer``    ``73ead3e``  51,436   8,029   2000 x 1700  +3.060  +0.305  +6.727  +0.155  0         0    7.56
-``gld_frag_buffer``    ``cf6c40c``  75,814   8,029   2000 x 1700  +2.787  +0.224  +6.144  +0.141  0         0    7.56
+``gld_frag_buffer``    ``42dc28a``  62,500   7,879   2000 x 1700  +3.040  +0.320  +6.488  +0.169  0         0    7.56
 ``gld_regs``           ``9ad6fb2``  42,630   5,400   1194 x 1194  +4.372  +0.363  +6.216  +0.201  0         0    14.59
 ``gld_regs``           ``8261274``  45,677   5,715   1231 x 1231  +3.999  +0.346  +6.036  +0.202  0         0    14.59
 ``gld_uplink_sched``   ``9ad6fb2``  31,206   3,516   998 x 998    +5.286  +0.237  +6.593  +0.200  0         0    9.22
@@ -674,22 +684,20 @@ flop lies in a band row of its index, no copies abut, and the routed netlist of 
 proved equivalent to its RTL (exit 0, the buffer's seven macros compared at their pins). In the
 buffer the smallest distance between two copies of one bit fell from 14.59 um to 7.56 um, the
 two rows that the bands guarantee, because the wider segments fill more of each band row. The
-fast-corner hold slack of the buffer (+0.141 ns) is again below the 0.2 ns that the hold
-repair aims at, but not negative. On ``cf6c40c`` the buffer alone synthesizes to 75,814 cells,
-against 51,436 on ``8261274``, while the full-size netlist grew by only 140 cells. Where the
-unit's synthesis spent them was not examined. The link front end, the fragment parser, the hit
-filter and the event core did not change and were not laid out again.
+fast-corner hold slack of the buffer (+0.169 ns) is again below the 0.2 ns that the hold
+repair aims at, but not negative. The link front end, the fragment parser, the hit filter and
+the event core did not change and were not laid out again.
 
 Equivalence
 ~~~~~~~~~~~
 
 ``make equiv`` (``JOBS=3``) proved all twelve parts on ``73ead3e``, whose RTL is that of
 ``8261274``, in about 16 minutes of wall clock on 8 cores shared with other runs. On
-``cf6c40c`` the parts whose sources changed were run again with ``make equiv-part``, and the
-other nine stand, because their RTL is the same.
+``42dc28a`` the buffer and the top level, whose sources changed, were run again with
+``make equiv-part``, and the other ten stand, because their RTL is the same.
 
 ==========================================  ==========================================  ========  ========
-Part                                        Result                                      73ead3e   cf6c40c
+Part                                        Result                                      73ead3e   42dc28a
 ==========================================  ==========================================  ========  ========
 ``gld_link_frontend``                       equivalent, exit 0                          9 s
 ``gld_frag_parser``                         equivalent, exit 0, any value at x          52 s
@@ -700,16 +708,16 @@ Part                                        Result                              
 ``gld_event_core``                          equivalent, exit 0                          893 s
 ``gld_uplink_sched``                        equivalent, exit 0                          79 s
 ``gld_regs``                                equivalent, exit 0                          141 s
-``gld_frag_buffer``                         equivalent, exit 0, seven macros as boxes   114 s     88 s
-``gld_trigger_throttle``                    equivalent, exit 0                          3 s       3 s
-``gld_top`` with 17 instances as boxes      equivalent, exit 0                          5 s       8 s
+``gld_frag_buffer``                         equivalent, exit 0, seven macros as boxes   114 s     63 s
+``gld_trigger_throttle``                    equivalent, exit 0                          3 s
+``gld_top`` with 17 instances as boxes      equivalent, exit 0                          5 s       7 s
 ==========================================  ==========================================  ========  ========
 
 Gate-level test
 ~~~~~~~~~~~~~~~
 
 ``make gls`` passed on ``b53fb2c`` with the netlist of ``make synth`` on ``8261274``, and on
-``cf6c40c`` with its own netlist. Both runs gave the same figures.
+``42dc28a`` with its own netlist. Both runs gave the same figures.
 
 ==========================================  ==========================================
 Figure (``make gls``)                       Result
