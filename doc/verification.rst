@@ -215,7 +215,7 @@ trailer, ``FRAGMENTS_CORRUPTED`` of each chip, and at the end ``ECC_CORRECTED``,
 ``ECC_UNCORRECTABLE``, ``STATUS`` and ``ECC_ERROR_INFO`` against what was injected. Every other
 top-level test checks the same registers against zero.
 
-.. list-table:: Figures measured by ``make test T=...`` with ``JOBS=2`` on commit ``fe7bf31``, with the wall time of each run
+.. list-table:: Figures measured by ``make test T=...`` with ``JOBS=2`` on commit ``3b26fde``, with the wall time of each run
    :header-rows: 1
    :widths: 30 70
 
@@ -225,52 +225,52 @@ top-level test checks the same registers against zero.
      - every event exact, ``ECC_CORRECTED`` 217 and 250 as expected. Flips read: 66 and 70 buffer
        words, 65 and 34 link entries (8 and 4 of them on a page that the chain goes on from, the
        rest never decoded), 89 and 115 FIFO slots, 48 and 46 descriptors. 253 and 237 buffer
-       words were seen written with their check half rows. 18 s and 17 s
+       words were seen written with their check half rows. 9 s each
    * - ``gld_top_ecc_random_start``, 1 and 2
      - all seven SRAMs filled with random bits, every ECC register and status bit zero on 163
-       and 159 reads in traffic and at the end, no trailer bit set. 26 s and 24 s
+       and 159 reads in traffic and at the end, no trailer bit set. 14 s each
    * - ``gld_top_ecc_inject``, 1 and 2
      - 8 injected words read (4 single, 4 double), 4 more flipped back and clean,
-       ``ECC_CORRECTED`` 4 and ``ECC_UNCORRECTABLE`` 4. 11 s and 10 s
+       ``ECC_CORRECTED`` 4 and ``ECC_UNCORRECTABLE`` 4. 8 s each
    * - ``gld_top_ecc_double_buffer``, 1 and 2
      - 8 double errors, each with its trailer bit and corrupted fragment, and 4 words with a
-       flip in each codeword, ``ECC_CORRECTED`` 8. 14 s and 16 s
+       flip in each codeword, ``ECC_CORRECTED`` 8. 11 s and 12 s
    * - ``gld_top_ecc_double_link``, 1 and 2
-     - known failure: 4 double errors each, on pages 0 to 2 of a four-page chain. Zero words and trailer bits as the model predicts. ``PAGES_LOST`` is 0
-       50 cycles after each read, and 3, 2 or 1 (the pages after the flipped one) once the
-       event is out
+     - 4 double errors each, on pages 0 to 2 of a four-page chain. Zero words and trailer bits
+       as the model predicts, and ``PAGES_LOST`` 3, 2 or 1 (the pages after the flipped one)
+       once the entry is counted and again once its event is out. 9 s and 8 s
    * - ``gld_top_ecc_double_fifo``, 1
-     - 6 of 6 double errors read, ``ECC_ERROR_INFO`` of the first. 13 s
+     - 6 of 6 double errors read, ``ECC_ERROR_INFO`` of the first. 12 s
    * - ``gld_top_ecc_double_descriptor``, 1 and 2
      - the fragment of entry 4 went out empty with its trailer bit, ``ECC_ERROR_INFO``
-       ``0x00000011``, then 120 pages of chip 1 stored with no region cut. 10 s and 11 s
+       ``0x00000011``, then 120 pages of chip 1 stored with no region cut. 9 s and 8 s
    * - ``gld_top_ecc_reclaim``, 1
      - ``PAGES_LOST`` 3 with ``STATUS.GUARANTEE_AT_RISK`` set, ``busy`` high with
        ``CTRL.RECLAIM``, the bit cleared by the rebuild, then 120 pages stored by each chip with
-       no region cut. 14 s
+       no region cut. 11 s
    * - ``gld_top_ecc_clear_lost``, ``gld_top_ecc_release_race``, ``gld_top_ecc_head_stall``,
        ``gld_top_ecc_quarantine``, 1
-     - pass in 9 s, 16 s, 17 s and 8 s. The whole list took 127 s of wall time
+     - pass in 10 s, 29 s, 20 s and 16 s
 
 We checked that ``gld_top_ecc_random`` can fail, on copies outside the test list. These are
-deliberate test bugs. A copy of ``dv/tb/gld_tb_ecc.svh`` that counts a single flip only in
-codeword 0 of a buffer word, a wrong expectation, failed seed 1 with ``ECC_CORRECTED`` 253
-against 222 expected. An earlier form of the test, flipping data bits only, was run on the
+deliberate test bugs. A copy of ``dv/tb/gld_tb_ecc.svh`` of commit ``86ea74c`` that counts a
+single flip only in codeword 0 of a buffer word, a wrong expectation, failed seed 1 with
+``ECC_CORRECTED`` 253 against 222 expected. An earlier form of the test, flipping data bits only, was run on the
 tree of commit ``d212d72``, where the fragment buffer had no decoder yet. The first flipped word
 that was read showed at the uplink (event word 26 was ``0x6d72c438`` for ``0x6572c438``, the
 flipped bit in lane 3), and the run failed. For ``gld_top_ecc_double_descriptor`` we ran seed 1
-with nine fragments of 15 pages (``+guarantee_fill=9``) instead of eight. The ninth then needs
+on commit ``0441679`` with nine fragments of 15 pages (``+guarantee_fill=9``) instead of eight. The ninth then needs
 pages beyond the guarantee of 128, and the run failed on its cut fragment. The eight fragments
 of the test hold 120 pages, which fit only once the 16 pages that the lost descriptor stranded
 are free again.
 
-``gld_top_ecc_double_link`` fails and stands in ``dv/known_failures.txt``. Once a link entry
-with a double error is read, ``ECC_UNCORRECTABLE`` counts it at once and the fragment goes out
-with zero words after the page and its trailer bit set, as the model predicts. ``PAGES_LOST``
-stays zero until the event with the broken chain has gone out and only then shows the lost
-page, while the specification (Error correction, Lost pages) loses the pages that follow the
-entry at once. The test reads ``PAGES_LOST`` 50 cycles after the read with a later chain still
-in the buffer, and again after the event, where it passes.
+``gld_top_ecc_double_link`` failed on the fragment buffer of commit ``0bcf680``, which counted a
+link entry with a double error in ``ECC_UNCORRECTABLE`` but showed the pages behind it in
+``PAGES_LOST`` only once the event with the broken chain had gone out. The specification (Error
+correction, Lost pages) loses them at once. On the buffer of ``000b346`` the pages are lost as
+the walk stops, and the test passes. The walker reads link entries ahead of the uplink, so the
+test takes the moment that ``ECC_UNCORRECTABLE`` counts the entry, not the SRAM read, and then
+holds the uplink and reads ``PAGES_LOST``.
 
 Formal proofs
 -------------
