@@ -253,9 +253,9 @@ top-level test checks the same registers against zero.
      - pass in 10 s, 29 s, 20 s and 16 s
 
 We checked that ``gld_top_ecc_random`` can fail, on copies outside the test list. These are
-deliberate test bugs. A copy of ``dv/tb/gld_tb_ecc.svh`` of commit ``86ea74c`` that counts a
-single flip only in codeword 0 of a buffer word, a wrong expectation, failed seed 1 with
-``ECC_CORRECTED`` 253 against 222 expected. An earlier form of the test, flipping data bits only, was run on the
+deliberate test bugs. A copy of ``dv/tb/gld_tb_ecc.svh`` of commit ``de83d4c`` that counts a
+single flip only in codeword 0 of a buffer word, a wrong expectation, failed seeds 1 and 2 with
+``ECC_CORRECTED`` 217 and 250 against 176 and 211 expected. An earlier form of the test, flipping data bits only, was run on the
 tree of commit ``d212d72``, where the fragment buffer had no decoder yet. The first flipped word
 that was read showed at the uplink (event word 26 was ``0x6d72c438`` for ``0x6572c438``, the
 flipped bit in lane 3), and the run failed. For ``gld_top_ecc_double_descriptor`` we ran seed 1
