@@ -175,7 +175,7 @@ def main():
     parser.add_argument("--root", default=".", help="tree the file lists are relative to")
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--only", nargs="*", default=[], help="test names to run")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per run")
     parser.add_argument("--times", default="dv/run_times.txt",
                         help="expected seconds per run (simulator column), used when the output "
