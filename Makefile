@@ -260,7 +260,7 @@ coverage: | $(BUILD)
 	done
 	python3 dv/coverage.py --build "$(COVER_BUILD)" --merge "$(COVER_MERGE)" --list $(TEST_LIST) \
 	  --known $(KNOWN_FAILURES) --skip dv/coverage_skip.txt --waivers dv/coverage_waivers.txt \
-	  --cover-points dv/cover_points.txt --out $(BUILD)/coverage --jobs $(JOBS)
+	  --cover-points dv/cover_points.txt --out $(BUILD)/coverage --jobs $(JOBS) --first-seed
 
 # SymbiYosys proofs, each with its harness in dv/formal
 formal: | $(BUILD)

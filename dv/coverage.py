@@ -263,12 +263,14 @@ def main():
     parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
     parser.add_argument("--cover-points", default="dv/cover_points.txt")
     parser.add_argument("--out", default="build/coverage")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--initial", type=int, default=0, choices=(0, 1, 2),
                         help="initial state: zeros, ones or random")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds per run")
     parser.add_argument("--skip", help="tests left out of coverage, a name and a reason a line")
+    parser.add_argument("--first-seed", action="store_true",
+                        help="run each test on the first of its listed seeds only")
     parser.add_argument("--times", default="dv/run_times.txt",
                         help="expected seconds per build and run (coverage column), used when the "
                              "output folder has no times of its own")
@@ -299,6 +301,10 @@ def main():
                 sys.exit(f"ERROR: {args.skip}: {name} is not in {args.list}")
             print(f"SKIP {name}: left out of coverage ({skipped[name]})")
         tests = [t for t in tests if t["name"] not in skipped]
+    if args.first_seed:
+        dropped = sum(len(t["seeds"]) - 1 for t in tests)
+        tests = [dict(t, seeds=t["seeds"][:1]) for t in tests]
+        print(f"NOTE each test runs on its first seed only, {dropped} runs of later seeds left out")
     waivers, waiver_entries = read_waivers(args.waivers)
 
     # One build per testbench
