@@ -24,8 +24,8 @@ Make targets
      - synthesis reads the design and refuses latches, loops, undriven and multiply driven nets,
        and array reads whose index can pass the end of the array
    * - ``make coverage``
-     - the same test list under Verilator with line, branch and covergroup coverage, merged
-       with ``verilator_coverage``
+     - the same test list under Verilator, each test on its first seed, with line, branch and
+       covergroup coverage, merged with ``verilator_coverage``
    * - ``make formal``
      - all proofs in ``dv/formal``, in parallel
 
@@ -58,11 +58,31 @@ The upset access modules are bound only into the testbenches of the upset tests
 (``dv/tb/gld_tb_upset.f`` and ``dv/unit/top/top_upset_unit.f``). Every other top-level test builds
 from ``dv/tb/gld_tb.f`` and runs without the slowdown of the bound access.
 
+Every step takes its job count from the cores it may use, which is what ``nproc`` prints under
+the affinity mask of the process (``JOBS`` in the Makefile), and never from the machine's core
+count. The test runner and coverage fall back to the same count through
+``os.sched_getaffinity``, a coverage build passes the slots it holds to Verilator as ``-j``, and
+the mutant step and the proofs take ``JOBS`` as well. CI held to two cores (``taskset -c 0,1
+bash .ci/run``) thus runs two jobs at a time in each step. Note that the proofs run beside the
+mutant step, and that the mutant step runs its equivalence proofs beside its mutant runs, so in
+that last phase each of the three has ``JOBS`` jobs and the cores are shared between them.
+
+CI aims at half an hour on 8 cores, and it must also pass within 100 minutes on a machine that
+has only two. Most of its processor time went into coverage, so ``make coverage`` now runs each
+test on its first seed only, leaves out the upset tests and compiles its builds at ``-O1`` (see
+Coverage below). Nothing was taken out of ``make test``.
+
+On commit ``e4626be`` under ``taskset -c 0,1``, with other jobs on the other six cores, ``make
+coverage`` took 1,348 s of wall clock and 2,399 processor seconds, of which the top-level build
+took 733 s. In the CI run of ``0473e47`` on 8 idle cores the same step took 1,516 s.
+
 Coverage
 --------
 
-``make coverage`` builds each distinct testbench once and runs all its tests and seeds from
-that build, ``JOBS`` at a time (one per core by default). A test listed in ``dv/known_failures.txt`` is skipped and
+``make coverage`` builds each distinct testbench once and runs all its tests from that build,
+``JOBS`` at a time (one per core by default). Each test runs on the first seed that
+``dv/tests.txt`` lists for it (``--first-seed`` of ``dv/coverage.py``), because the later seeds
+cost about half the runs of the step. A test listed in ``dv/known_failures.txt`` is skipped and
 named. The target fails if a build or a run fails, if RTL line or branch coverage is under
 90%, or if a required cover point is unhit and not listed as a known gap.
 
@@ -77,7 +97,7 @@ The runs start from zeroed state (``+verilator+rand+reset+0``), except a test th
 random start (``random_init``), which gets random values everywhere. The simulator's runs in
 ``make test`` start from unknown values.
 
-Two tests of the list are left out of ``make coverage``, each with its reason in
+Nine tests of the list are left out of ``make coverage``, each with its reason in
 ``dv/coverage_skip.txt``, and still run in ``make test``. A line that only these reach shows as
 missed.
 
@@ -89,6 +109,10 @@ missed.
   the proofs' checkers bound in. The checkers lie outside ``rtl/``, so the run adds no RTL line
   or branch, and their assertions are checked in ``make test``. Its own top-level build is the
   most expensive of the step (see the table below).
+* The seven upset tests (``gld_top_upset_units`` and the six tests of ``dv/tb/gld_tb_upset.f``)
+  need two top-level builds of their own, which took 2,400 processor seconds together, and
+  their runs under Verilator took 100 s to 290 s each. Without them ``make coverage`` needs
+  neither build. A line or arm that only they reach shows as missed (see the list below).
 
 .. list-table:: Processor time of the top-level coverage builds, measured with both tests put back and ``JOBS=3`` on commit ``1e44a5d``, on a machine loaded by other jobs
    :header-rows: 1
@@ -103,34 +127,66 @@ missed.
    * - ``dv/unit/top/top_upset_unit.f`` (``gld_top_upset_units``)
      - 953 s
 
-.. list-table:: Figures measured by ``make coverage`` in ``bash .ci/run`` on commit ``e3b5ed8``, beside those of ``9cdaa3c`` (upset protection before this redesign) and release 1.0 (``59a0281``)
+The coverage builds compile the C++ that Verilator generates at ``-O1`` instead of Verilator's
+default ``-Os`` (``COVER_BUILD`` in ``tools/tools.mk``). Almost all of a build's time goes into
+that compile, since Verilator itself took under a minute for the top-level testbench, and at
+``-O1`` the build took a third less processor time while the run was no slower. We measured this
+with the build command of ``make coverage`` run by hand, with ``-j 2`` under ``taskset -c 0,1``
+on commit ``bbd3271``, while other jobs ran on the other six cores.
+
+.. list-table:: Processor time of the coverage build of ``dv/tb/gld_tb.f`` and of one run of ``gld_top_random_traffic`` (seed 1) from it
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 40 30 30
+
+   * - Generated C++ compiled at
+     - Build
+     - Run
+   * - ``-Os`` (Verilator's default)
+     - 1,153 s
+     - 25.3 s
+   * - ``-O1``
+     - 760 s
+     - 24.6 s
+
+.. list-table:: Figures measured by ``make coverage``: on commit ``e4626be`` under ``taskset -c 0,1`` (``JOBS=2``, other jobs on the other six cores), and in ``bash .ci/run`` on ``e3b5ed8``, ``9cdaa3c`` (upset protection before this redesign) and release 1.0 (``59a0281``)
+   :header-rows: 1
+   :widths: 24 19 19 19 19
 
    * - Figure
+     - ``e4626be``
      - ``e3b5ed8``
      - ``9cdaa3c``
      - Release 1.0
    * - RTL lines
+     - 1,855 of 1,867 (99.4%)
      - 1,858 of 1,867 (99.5%)
      - 1,761 of 1,766 (99.7%)
      - 1,889 of 1,904 (99.2%)
    * - RTL branch arms
+     - 462 of 472 (97.9%)
      - 463 of 472 (98.1%)
      - 451 of 456 (98.9%)
      - 518 of 530 (97.7%)
    * - Required cover points hit
      - 43 of 43
      - 43 of 43
+     - 43 of 43
      - 34 of 34
    * - Runs merged
+     - 79 (the first seed of each test, less the nine tests of ``dv/coverage_skip.txt``)
      - 187 (the list less the two tests of ``dv/coverage_skip.txt``)
      - 175 (the list less the known failure and the same two tests)
      - 158 (all tests and seeds of the list, no known failure)
-   * - Wall time on 8 cores
-     - 1,742 s, beside two layouts and an equivalence run on the same machine
-     - 1,407 s, with no other job on the machine
-     - 1,791 s, with other jobs loading the machine
+   * - Wall time
+     - 1,348 s on two cores (2,399 processor seconds)
+     - 1,742 s on 8 cores, beside two layouts and an equivalence run on the same machine
+     - 1,407 s on 8 cores, with no other job on the machine
+     - 1,791 s on 8 cores, with other jobs loading the machine
+
+The RTL has not changed between ``e3b5ed8`` and ``e4626be``, so the three lines and the branch
+arm that the full run reached and this one misses were reached only by the later seeds or by
+the upset tests. Which of them, and which lines they are, has not been measured yet. It needs
+one run of ``make coverage`` with the upset tests put back, and one with all seeds.
 
 The line count is lower than in release 1.0 mostly because the conversion moved the reset and
 load lines of the registers into ``gld_tmr_reg``, whose lines count once for all its instances.
@@ -142,7 +198,9 @@ and stage, in traffic, in reset and at its release.
 Exclusions stand in ``dv/coverage_waivers.txt``, each with its reason: the constant functions of
 ``gld_crc32`` that build its parity masks run only at elaboration, ``clear`` of ``gld_crc32``
 never comes without ``enable``, and the ``default`` arm of the chip health ``case`` decodes no
-value. The lines and arms that no run reaches are these (line numbers as measured):
+value. The lines and branch arms that no run of ``make coverage`` on ``e4626be`` reaches are
+these, with their line numbers as measured. Where only a branch arm is missed and its line is
+hit, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -152,16 +210,32 @@ value. The lines and arms that no run reaches are these (line numbers as measure
      - Lines
      - What they are
    * - ``buffer/gld_desc_store.sv``
-     - 163
+     - 163 (arm only)
      - a descriptor read that collides with the write of the same descriptor (bypass)
+   * - ``buffer/gld_frag_reader.sv``
+     - 150 to 151
+     - the ``default`` arm of the page walk's state ``case``
    * - ``buffer/gld_frag_writer.sv``
-     - 399, 498 to 499
-     - a fragment past its largest size, and the final link written on the close cycle itself
+     - 160 to 161, 176 to 177, 180 to 181
+     - ``hits_within`` for a length under the base length, and ``units_after_spend``
+       saturated high and at zero
+   * - ``buffer/gld_frag_writer.sv``
+     - 486 (arm only)
+     - the headroom of a fragment near its largest size
+   * - ``buffer/gld_frag_writer.sv``
+     - 584 to 585
+     - the final link written on the close cycle itself
+   * - ``buffer/gld_page_alloc.sv``
+     - 437 to 438
+     - a change of ``guarantee_pages`` in the applied configuration
+   * - ``event/gld_chip_health.sv``
+     - 244 to 245
+     - a chip's error total over the window saturated
    * - ``rx/gld_record_unpacker.sv``
-     - 280
+     - 280 (arm only)
      - the ``else`` of the truncated region count after a lost fragment
    * - ``uplink/gld_monitor_queue.sv``
-     - 256
+     - 256 (arm only)
      - the ``else`` of a readback check in the simulation-only model of the kept readbacks
    * - ``uplink/gld_uplink_formatter.sv``
      - 249 to 250, 327 to 328
@@ -325,6 +399,9 @@ proofs README.
 Known issues
 ------------
 
+* ``make coverage`` runs each test on its first seed and leaves out the upset tests. Against
+  the full run on ``e3b5ed8`` it misses three more lines and one more branch arm (see Coverage),
+  and which of the left-out runs reached them has not been measured.
 * The coverage runs start from zeroed state, apart from the ``random_init`` tests. Starting all
   runs from Verilator's random values has not been tried on the whole list.
 * A coverage build needs the forced include ``dv/coverage_forward.h``, because the classes that
