@@ -185,9 +185,9 @@ module gld_page_alloc
   logic [NumChips-1:0][CountW-1:0] kept;
   logic [NumChips-1:0][CountW-1:0] kept_up;
   logic [NumChips-1:0][CountW-1:0] kept_down;
-  logic [NumChips-1:0][CountW-1:0] charged_stay;
-  logic [NumChips-1:0][CountW-1:0] charged_rise;
-  logic [NumChips-1:0][CountW-1:0] charged_fall;
+  (* keep *) logic [NumChips-1:0][CountW-1:0] charged_stay;
+  (* keep *) logic [NumChips-1:0][CountW-1:0] charged_rise;
+  (* keep *) logic [NumChips-1:0][CountW-1:0] charged_fall;
   (* keep *) logic [NumChips-1:0][CountW-1:0] charged_down;
   logic [QuotaW-1:0] guarantee;
   logic [PoolTotalW-1:0] guaranteed_total;
