@@ -469,8 +469,8 @@ module gld_page_alloc
   end
 
   // Charged pages, pool use and decision per chip
-  // The count moves by one at most, so both neighbours are ready from the register and the grant
-  // only selects. The pool total adds the registered pool use.
+  // The count moves by one at most. Its three next values are kept nets, because synthesis
+  // otherwise folds the late grant and uncharge into the adders, and these two only select.
   always_comb begin
     pool_total_next = '0;
     for (int unsigned chip = 0; chip < NumChips; chip++) begin
