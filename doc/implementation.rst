@@ -658,6 +658,40 @@ layout estimate, and a writer's record packer (``pack_record``, from its input p
 -1.10 ns. On ``8261274`` it gave -0.69 ns and +0.11 ns. Its layout meets both corners with
 more than 3 ns to spare (below).
 
+Since then the reader registers the link entry before its decoder, the allocator moves stranded
+and abandoned charges from register values, and a dropped FIFO entry counts as lost a cycle
+later. ``make synth`` on ``c2e621e``, which holds those changes, still missed the clock, now in
+the charged counts of the quota alone. In ``5225107`` the stay, rise and fall values of each
+charged count are kept nets, so the grant and the uncharge only select among them, and
+behaviour is unchanged.
+
+==========================================  ================  ================  =======
+Figure (``make synth``, full size, slow)    ``c2e621e``       ``5225107``       Target
+==========================================  ================  ================  =======
+Cells                                       579,806           584,980
+Registers (flip-flops)                      66,194            66,194
+Area, cells and macros                      9,442,669 um2     9,462,594 um2
+Worst setup slack, layout estimate          +0.97 ns          +1.04 ns          >= 0
+Worst setup slack, ideal clocks             -2.29 ns          -0.15 ns          >= 0
+Total negative slack, ideal clocks          -70.3 ns          -19.0 ns
+Negative endpoints                          80                183
+Protected bits (``tmr_bits``)               15,401 of 15,401  15,401 of 15,401
+==========================================  ================  ================  =======
+
+On ``c2e621e`` 66 endpoints were the charged counts of the four chips (``u_tmr_quota``, from a
+writer's state through the grant, -2.29 ns), and 14 were chip 3's CAM entries in the hit filter,
+from writer 1's pending link entry through the writers' ``token_ready`` (-0.05 ns). The lost-page
+count, the used-page count, the reader's page queue and the buffer's error report met the clock.
+On ``5225107`` no endpoint of the fragment buffer or the hit filter misses it. Every negative
+endpoint is a field register of the event table, from its epoch register, whose RTL did not
+change, so ``make synth`` still fails, on a path outside the buffer.
+
+The writer paths from the ``token`` port that the buffer alone showed are an artefact of the
+2.5 ns input budget. In the full design the token comes straight from the hit filter's output
+registers, and no writer endpoint was among the 200 worst of ``c2e621e`` (all above +0.17 ns).
+The buffer alone gave -1.38 ns on ``c2e621e`` and +0.62 ns on ``5225107``, a spread of the same
+size as the change.
+
 Layout
 ~~~~~~
 
@@ -712,6 +746,9 @@ Part                                        Result                              
 ``gld_trigger_throttle``                    equivalent, exit 0                          3 s
 ``gld_top`` with 17 instances as boxes      equivalent, exit 0                          5 s       7 s
 ==========================================  ==========================================  ========  ========
+
+On ``0f3194d`` ``make equiv-part PART=gld_frag_buffer`` proved the buffer equivalent again
+(exit 0, seven macros as boxes, 157 s). The layout of the buffer was not run on ``5225107``.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
