@@ -242,3 +242,92 @@ the resync counts held. These cases were found.
      - ``gld_top_rejoin_meets_quarantine`` (the write swept over the header's 4 to 16 cycle
        flight, one edge more on each side). The same tie with a quarantine by the chip's own
        health (lock loss) has no test.
+
+Error correction
+----------------
+
+The error correction of the fragment buffer was worked through the same way, with single and
+double errors in each array, errors that meet a quarantine, a deadline or a stall, and the page
+accounting. The code sizes, the SRAM ports, the trailer bit, the idle latency and the
+decoder's depth held. These cases changed the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A descriptor of a 28-page fragment takes a double error, so its chain is never walked.
+       Only the reader's frees lower a charge, and the chip's guarantee of 48 pages shrinks to
+       20 until reset.
+     - serious
+     - Each chip keeps a protected count of its stored chains. Once that count is zero and the
+       writer holds no open chain, the charge beyond the writer's own pages moves to lost.
+     - ``gld_top_ecc_double_descriptor`` (a 16-page chain stranded at ``GUARANTEE`` 128, then
+       120 pages of the same chip stored with ``REGIONS_TRUNCATED`` zero),
+       ``gld_frag_buffer_ecc`` (descriptor double errors in traffic, lost pages counted exactly)
+   * - E2
+     - With a guarantee of 128 pages the pool is empty, and a single dropped returned-page
+       entry makes the last chip's 128th page be refused. At 48 pages the same happens after
+       about 320 lost pages, and only a reset gives them back.
+     - serious
+     - The free store is rebuilt when pages are lost and the buffer is idle.
+       ``CTRL.RECLAIM`` holds ``busy`` until a rebuild, and ``STATUS.GUARANTEE_AT_RISK`` is set
+       while the lost pages exceed the pool.
+     - ``gld_top_ecc_reclaim`` (three pages lost at 128, the status bit, a rebuild forced in
+       traffic, then every chip storing 120 pages), ``gld_frag_buffer_ecc_pool0``
+   * - E3
+     - After power-up the SRAMs hold random bits. When a chip times out before its descriptor
+       is written, the stale descriptor decodes as a double error about two times in three,
+       and a trailer bit and ``ECC_ERROR_INFO`` are set for a chip that sent nothing.
+     - serious
+     - Only descriptors of chips that the entry holds done are decoded and acted on. A link
+       entry counts only where the chain goes on, and only words of the fragment are checked.
+     - ``gld_top_ecc_random_start`` (all SRAMs filled with random bits, a chip silenced so that
+       entries time out, every error register and status bit zero throughout)
+   * - E4
+     - A double error in the first link entry of a 40-record fragment replaces the rest with
+       zero words. About 31 records are then neither sent nor counted as masked, truncated or
+       dropped.
+     - serious
+     - ``FRAGMENTS_CORRUPTED`` counts such fragments per chip, and the region identity is
+       stated over the other fragments only, because records packed across words cannot be
+       counted.
+     - ``gld_top_ecc_double_buffer``, ``gld_top_ecc_double_link`` and
+       ``gld_top_ecc_double_descriptor``, each with the reference model's trailer bits and
+       ``FRAGMENTS_CORRUPTED``
+   * - E5
+     - A counter clear after a link error zeroes ``PAGES_LOST`` while the pages are still
+       missing, and free plus lost pages no longer add up to 512.
+     - minor
+     - ``PAGES_LOST`` is a read-only status field that mirrors the allocator's protected count,
+       cleared only by reset or a rebuild.
+     - ``gld_top_ecc_clear_lost``
+   * - E6
+     - A double flip of data bits 6 and 7 falls in two interleaved codewords, so both are
+       corrected and no trailer bit is set. The count for one word with two single errors was
+       not defined.
+     - minor
+     - ``ECC_CORRECTED`` counts codewords. Double flips from the testbench or from
+       ``ECC_INJECT`` take both bits from one codeword, and ``ECC_INJECT`` names the codeword.
+     - ``gld_top_ecc_random`` (words with a flip in each codeword count two),
+       ``gld_top_ecc_double_buffer`` (flips within and across codewords), ``gld_top_ecc_inject``
+       (single and double on each codeword), ``gld_secded_unit``
+   * - E7
+     - With pages already lost, two chains end in one cycle. Both stored-chain counts fall
+       while one last page still waits on the release path, so the idle buffer rebuilds and
+       that page enters the free store twice. Without any error the same window moves the
+       waiting page's charge to lost.
+     - serious
+     - A release carries a last-page flag, and a stored-chain count falls only when the
+       allocator accepts the last page. Stranding and the rebuild also wait for an empty
+       release path.
+     - ``gld_top_ecc_release_race`` (chains ending back to back with pages lost, then 300
+       triggers with ``PAGES_LOST`` zero on every read), ``gld_top_ecc_random_start``, the
+       bounded ``page_alloc_8_lost`` proof (depth 15, release path and rebuild), and the
+       idle check of ``PAGES_LOST`` at the end of every top-level test. With one reader, two
+       chains cannot end on the same edge, so that exact case has no test.

@@ -715,6 +715,135 @@ they stand there.
      - gld_event_health
      - killed
 
+M047 to M058 were drawn over the lines that the error correction adds
+(``dv/mutants/draw.sh 12 bbadbd9``) and committed with their tests in ``1478550`` before any of
+them was run. Each row was run alone with ``dv/mutants/run.sh`` on that commit. Eight were
+killed by their first test. The other four survived. Two are proved equivalent, one proof is
+still open and one row has no catching test yet.
+
+* M051 widens the column match loop of the SECDED decoder by one pass, which writes only past
+  the end of ``data_hit``. eqy proves it equivalent with the decoder at each width in use (64,
+  36, 11 and 9 data bits, ``dv/mutants/secded_dec_widths.sv``). The killed row M055 run through
+  the same harness was reported not equivalent.
+* M047 widens the loop over the global counters by one pass, which writes only past the end of
+  their arrays. Its eqy proof on ``gld_regs_counters`` is listed but had not finished when this
+  was written, so the row is not yet accepted.
+* M057 ties the BIST write enable of the check macro high. The macro takes its BIST inputs
+  only while ``A_BIST_EN`` is high, and that pin is tied low, so no simulation can see the
+  fault. The proof compares the 2048 x 16 wrapper with a stand-in of the macro that keeps the
+  BIST multiplexer and folds every multiplexed input into its output
+  (``dv/mutants/ram_1p_2048x16_proof.sv``). The net ``A_BIST_WEN`` itself is left out of the
+  name match, and eqy proves the ports and registers equal. No killed row was run through this
+  harness to see it fail.
+* M048 moves the stranded charge's fall value to the next chip. This matters only when a
+  chip's spare comes back on the same edge on which its stranded charge moves to lost, and
+  then the loss is counted twice. ``gld_frag_buffer_ecc``, ``gld_frag_buffer_ecc_directed``,
+  ``gld_frag_buffer_ecc_pool0`` and ``gld_top_ecc_double_descriptor`` all missed it, and no
+  test yet times a spare return against a stranding. Until one does, ``make mutants-ci`` fails
+  on this row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 6 22 24 24 14 10
+
+   * - ID
+     - Unit
+     - Line
+     - Old text
+     - New text
+     - Catching test
+     - Result
+   * - M047
+     - regs
+     - regs/gld_regs_counters.sv:136
+     - ``counter < AllGlobal``
+     - ``counter <= AllGlobal``
+     - gld_regs_unit
+     - survived, proof open
+   * - M048
+     - buffer
+     - buffer/gld_page_alloc.sv:487
+     - ``charged_fall[chip] = held_down[chip];``
+     - ``charged_fall[chip + 1] = held_down[chip];``
+     - gld_frag_buffer_ecc
+     - survived
+   * - M049
+     - buffer
+     - buffer/gld_page_alloc.sv:630
+     - ``chip < NumChips``
+     - ``chip <= NumChips``
+     - gld_frag_buffer_ecc
+     - killed
+   * - M050
+     - buffer
+     - buffer/gld_page_alloc.sv:613
+     - ``&& !(release_valid && ...)``
+     - ``&& (release_valid && ...)``
+     - gld_frag_buffer_ecc
+     - killed
+   * - M051
+     - common
+     - common/gld_secded_dec.sv:58
+     - ``bit_index < DataW``
+     - ``bit_index <= DataW``
+     - gld_secded_unit
+     - proved equivalent
+   * - M052
+     - regs
+     - regs/gld_regs.sv:312
+     - ``ctrl_word[CtrlReclaim] = reclaim;``
+     - ``ctrl_word[CtrlReclaim + 1] = reclaim;``
+     - gld_regs_unit
+     - killed
+   * - M053
+     - buffer
+     - buffer/gld_page_alloc.sv:433
+     - ``+ CountW'(queue.fetch_inflight)``
+     - ``- CountW'(queue.fetch_inflight)``
+     - gld_frag_buffer_exact
+     - killed
+   * - M054
+     - buffer
+     - buffer/gld_desc_store.sv:264
+     - ``desc_rsp_valid && status.corrected``
+     - ``desc_rsp_valid || status.corrected``
+     - gld_frag_buffer_ecc
+     - killed
+   * - M055
+     - common
+     - common/gld_secded_dec.sv:68
+     - ``|syndrome && !single_error``
+     - ``|syndrome || !single_error``
+     - gld_secded_unit
+     - killed
+   * - M056
+     - buffer
+     - buffer/gld_frag_buffer.sv:206
+     - ``assign chain_stored[chip] = ...``
+     - ``assign chain_stored[chip + 1] = ...``
+     - gld_frag_buffer_ecc
+     - killed
+   * - M057
+     - common
+     - mem/gld_ram_1p.sv:95
+     - ``.A_BIST_WEN (1'b0),``
+     - ``.A_BIST_WEN (1'b1),``
+     - gld_frag_buffer_exact
+     - proved equivalent
+   * - M058
+     - buffer
+     - buffer/gld_page_alloc.sv:668
+     - ``PoolTotalW'(loss.lost) > pool_size``
+     - ``PoolTotalW'(loss.lost) >= pool_size``
+     - gld_frag_buffer_ecc_pool0
+     - killed
+
+Before the draw, the rows of the registers, the throttle and the uplink were re-pointed at
+their lines as they stand after the error correction. M036 had moved 162 lines, beyond the
+reach of ``run.sh``, and now points at line 914 of ``gld_regs.sv`` with the same text. The
+rows of the earlier draws were not run again for this draw, and ``make mutants-ci`` has not yet
+been run with the new rows.
+
 These rows have left the table because their lines are gone:
 
 * M001 to M005, M010, M011 and M013 faulted asynchronous reset assignments. Their registers
