@@ -636,10 +636,10 @@ they stand there.
      - ``packet_next.active = 1'b0;``
      - ``packet_next.active = 1'b1;``
      - gld_uplink_random
-     - proved equivalent
+     - proved equivalent, killed since the error correction
    * - M036
      - regs
-     - regs/gld_regs.sv:687
+     - regs/gld_regs.sv:914
      - ``tmr_mismatch <= 1'b0;``
      - ``tmr_mismatch <= 1'b1;``
      - gld_regs_unit
@@ -726,8 +726,8 @@ still open and one row has no catching test yet.
   36, 11 and 9 data bits, ``dv/mutants/secded_dec_widths.sv``). The killed row M055 run through
   the same harness was reported not equivalent.
 * M047 widens the loop over the global counters by one pass, which writes only past the end of
-  their arrays. Its eqy proof on ``gld_regs_counters`` is listed but had not finished when this
-  was written, so the row is not yet accepted.
+  their arrays. Its eqy proof on ``gld_regs_counters`` is listed, but it ran past the limit of
+  900 s in ``make mutants-ci``, so the row is not accepted.
 * M057 ties the BIST write enable of the check macro high. The macro takes its BIST inputs
   only while ``A_BIST_EN`` is high, and that pin is tied low, so no simulation can see the
   fault. The proof compares the 2048 x 16 wrapper with a stand-in of the macro that keeps the
@@ -840,9 +840,16 @@ still open and one row has no catching test yet.
 
 Before the draw, the rows of the registers, the throttle and the uplink were re-pointed at
 their lines as they stand after the error correction. M036 had moved 162 lines, beyond the
-reach of ``run.sh``, and now points at line 914 of ``gld_regs.sv`` with the same text. The
-rows of the earlier draws were not run again for this draw, and ``make mutants-ci`` has not yet
-been run with the new rows.
+reach of ``run.sh``, and now points at line 914 of ``gld_regs.sv`` with the same text, where
+``gld_regs_unit`` kills it.
+
+``MUTANT_JOBS=3 make mutants-ci`` on commit ``7ce8972`` reports 37 rows killed, four proved
+equivalent (M039, M043, M051, M057) and two waived. It fails on M047, whose proof ran past
+900 s, and on M048. The run took 909 s of wall clock, set by the M047 proof, while other jobs
+were loading the machine. M035, which survived on the earlier design and was proved
+equivalent, is now killed by ``gld_uplink_random``. The formatter's packet walk changed with
+the corrupted-fragment bits, and we have not yet looked into which step now reaches the
+default arm.
 
 These rows have left the table because their lines are gone:
 
