@@ -431,11 +431,12 @@ corrections for ``c`` from 8 to 15.
 Single flips must leave every uplink word as the model predicts, and ``ECC_CORRECTED`` must equal
 the flipped codewords read, one per codeword, so a buffer word with one flip in each codeword
 counts two. A link entry is decoded only where its chain goes on, and the testbench cannot tell
-that from the link table, so it hands the first buffer word of the entry's page to the model.
-The model finds that word at a page boundary of the fragment that goes out and decides whether
-the entry counted. Most unread link entries are those of a chain's last page, so the random
-test prefers entries whose next page is not zero. Flips that are never read (a free page's FIFO
-slot at the end of a test) count nothing.
+that from the link table, so it hands the first buffer word of the entry's page to the model as it
+was written. The walk reads a page's link entry before any of its words are fetched, so a flip of
+that word may still be in the macro and is left out of the copy. The model finds that word at a
+page boundary of the fragment that goes out and decides whether the entry counted. Most unread link
+entries are those of a chain's last page, so the random test prefers entries whose next page is not
+zero. Flips that are never read (a free page's FIFO slot at the end of a test) count nothing.
 
 A double error is handed to the model when its read is seen:
 

@@ -85,6 +85,18 @@ function automatic void buffer_lanes(logic [127:0] word, output int unsigned lan
   for (int l = 0; l < 4; l++) lanes[l] = word[32*l+:32];
 endfunction
 
+// The lanes a buffer word was written with. A flip not yet read is still in
+// the macro, so its stored lanes are taken instead.
+function automatic void buffer_written(int address, output int unsigned lanes[4]);
+  foreach (ecc_pending[i]) begin
+    if (ecc_pending[i].target == EccBuffer && ecc_pending[i].address == address) begin
+      lanes = ecc_pending[i].stored;
+      return;
+    end
+  end
+  buffer_lanes(buffer_peek(address), lanes);
+endfunction
+
 function automatic bit ecc_unread(int target, int address);
   case (target)
     EccBuffer: return `GLD_ECC_DATA0.is_unread(11'(address));
@@ -245,7 +257,7 @@ function automatic void ecc_read(ecc_flip_t f);
   logic [127:0] double_mask = '0;
   int unsigned lanes[4];
   if (f.target == EccLink) begin
-    buffer_lanes(buffer_peek(WordsPerPage * f.address), lanes);
+    buffer_written(WordsPerPage * f.address, lanes);
     ecc_link_ids.push_back(gm_ecc_link_read(lanes, f.count[0] == 2, cycle));
     ecc_link_double.push_back(f.count[0] == 2);
     ecc_flips_read[f.target]++;
