@@ -345,6 +345,16 @@ the walk stops, and the test passes. The walker reads link entries ahead of the 
 test takes the moment that ``ECC_UNCORRECTABLE`` counts the entry, not the SRAM read, and then
 holds the uplink and reads ``PAGES_LOST``.
 
+``gld_top_ecc_random`` seed 1 failed on the buffer of ``f19f579`` and later, at cycle 14912, with a
+flipped link entry that no event could be tied to. The testbench was at fault, not the reader. The
+entry belonged to the head page of a one-page fragment. The reader reads it when it takes the
+command and does not decode it, since the chain ends there, as the specification allows (Error
+correction, Decodes that count). The first buffer word of that page also held a single flip that
+was not read yet, and the testbench handed the flipped word to the model, which found it in no
+fragment. The testbench now hands over the word as written, and the seed passes. The reader of
+``000b346`` reads link entries in the same order, so we take it that only the timing of the seed
+changed. We did not rerun the older buffer to confirm this.
+
 Formal proofs
 -------------
 
