@@ -290,6 +290,16 @@ module tb_gld_frag_buffer;
   gld_desc_req_t sched_desc;
   logic fast_desc;
 
+  // Descriptor reads held for a directed case, which picks its own
+  bit desc_hold;
+  Frag desc_pick;
+
+  // Strand race
+  bit race_watch;
+  int race_chip;
+  int race_max_lost;
+  int race_hits[Chips];
+
   for (genvar c = 0; c < Chips; c++) begin : gen_truncate
     assign writer_truncate[c] = trunc_request[c] && writer_active[c]
         && (writer_entry[c] == trunc_entry[c]);
@@ -731,7 +741,13 @@ module tb_gld_frag_buffer;
     sched_desc_valid <= 1'b0;
     fast_desc <= 1'b0;
     if (rst_n) begin
-      if (done_valid && $urandom_range(99) < fast_desc_percent) begin
+      if (desc_hold) begin
+        if (desc_pick != null) begin
+          sched_desc_valid <= 1'b1;
+          sched_desc <= '{entry: EntryW'(desc_pick.entry), chip: ChipW'(desc_pick.chip)};
+          desc_pick = null;
+        end
+      end else if (done_valid && $urandom_range(99) < fast_desc_percent) begin
         fast_desc <= 1'b1;
         fast_desc_reads++;
       end else if (done_pool.size() != 0 && $urandom_range(99) < 40) begin
@@ -856,6 +872,25 @@ module tb_gld_frag_buffer;
       if (int'(used_pages) < held || int'(used_pages) > upper) begin
         $error("used pages %0d outside %0d to %0d", used_pages, held, upper);
         errors++;
+      end
+    end
+  end
+
+  // Page accounting while a strand race runs
+  always @(posedge clk) begin
+    if (rst_n && race_watch) begin
+      automatic int charged = 0;
+      automatic int lost = int'(u_dut.u_page_alloc.lost_pages);
+      for (int c = 0; c < Chips; c++) charged += int'(u_dut.u_page_alloc.quota[c].charged);
+      if (int'(u_dut.u_page_alloc.free_pages) + charged + lost != Pages) begin
+        $error("strand race on chip %0d: %0d free, %0d charged and %0d lost pages", race_chip,
+               u_dut.u_page_alloc.free_pages, charged, lost);
+        errors++;
+      end
+      // A rebuild drains the prefetched pages through the lost count, so we stop there
+      if (!u_dut.u_page_alloc.loss.draining && lost > race_max_lost) race_max_lost = lost;
+      if (u_dut.u_page_alloc.strand[race_chip] && u_dut.u_page_alloc.spare_taken[race_chip]) begin
+        race_hits[race_chip]++;
       end
     end
   end
@@ -1349,6 +1384,87 @@ module tb_gld_frag_buffer;
     end
   endtask
 
+  // A chain of the chip stranded by a double error in its descriptor, and the chip's spare handed
+  // back after an empty fragment. The descriptor read starts delay cycles after that fragment's
+  // header, and a sweep of the delay brings the strand onto the edge of the spare's return.
+  task automatic directed_strand_race(int chip, int delay);
+    Frag chain;
+    Frag empty;
+    int address;
+    int first;
+    int second;
+    int pages;
+    int waited = 0;
+    logic [47:0] stored;
+    longint rebuilds_before = seen_rebuilds;
+    desc_hold = 1'b1;
+
+    // Stored chain, then two flips in its descriptor
+    directed_records[chip] = 40;
+    wait (directed_frag[chip] != null);
+    chain = directed_frag[chip];
+    directed_frag[chip] = null;
+    wait (chain.done_seen);
+    repeat (2) @(negedge clk);
+    address = chain.entry * Chips + chain.chip;
+    stored = {`GLD_DESC_HIGH[address], `GLD_DESC_LOW[address]};
+    first = $urandom_range($bits(gld_desc_t) + 6);
+    second = (first + 1 + $urandom_range($bits(gld_desc_t) + 5)) % ($bits(gld_desc_t) + 7);
+    chain.ecc_touched = 1'b1;
+    chain.desc_double = 1'b1;
+    chain.true_desc = gld_desc_t'(stored[$bits(gld_desc_t)-1:0]);
+    flip_desc_bit(address, first);
+    flip_desc_bit(address, second);
+    pages = ceil_div(int'(chain.true_desc.words), PageLanes);
+    if (pages < 2) begin
+      $error("strand race on chip %0d: the chain kept %0d pages, expected two or more", chip,
+             pages);
+      errors++;
+    end
+    expected_uncorrectable++;
+    expected_corrupted[chip]++;
+    expected_fatal.push_back('{array: 0, address: address});
+    expected_lost += pages;
+
+    // Empty fragment, whose spare goes back at its trailer
+    directed_trailer_gap[chip] = 8;
+    directed_records[chip] = 0;
+    wait (directed_frag[chip] != null);
+    empty = directed_frag[chip];
+    directed_frag[chip] = null;
+    directed_trailer_gap[chip] = 0;
+    race_chip = chip;
+    race_max_lost = 0;
+    race_watch = 1'b1;
+    while (empty.header_cycle == 0) @(posedge clk);
+    while (cycle < empty.header_cycle + delay) @(posedge clk);
+    desc_pick = chain;
+
+    // The stranded charge is lost until the rebuild at idle, and no more than it
+    while (seen_rebuilds == rebuilds_before && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (4) @(negedge clk);
+    race_watch = 1'b0;
+    desc_hold = 1'b0;
+    if (seen_rebuilds == rebuilds_before) begin
+      $error("strand race on chip %0d, delay %0d: no rebuild", chip, delay);
+      errors++;
+    end
+    if (race_max_lost != pages) begin
+      $error("strand race on chip %0d, delay %0d: %0d pages lost at most, expected %0d", chip,
+             delay, race_max_lost, pages);
+      errors++;
+    end
+    if (used_pages != '0 || u_dut.u_page_alloc.free_pages != PageCountW'(Pages)) begin
+      $error("after strand race on chip %0d: %0d pages used, %0d free", chip, used_pages,
+             u_dut.u_page_alloc.free_pages);
+      errors++;
+    end
+    while (live_frags[chip] != 0) @(negedge clk);
+  endtask
+
   task automatic check_ecc(string when);
     if (seen_corrected != expected_corrected || seen_uncorrectable != expected_uncorrectable) begin
       $error("%s: %0d codewords corrected and %0d uncorrectable, expected %0d and %0d", when,
@@ -1537,6 +1653,11 @@ module tb_gld_frag_buffer;
       // Flips through the inject port and a rebuild asked for at idle, then traffic
       "ecc_directed": begin
         frags_per_chip = 100;
+        live_limit = 16;
+      end
+      // Stranded charges against spare returns, then traffic
+      "ecc_strand_race": begin
+        frags_per_chip = 40;
         live_limit = 16;
       end
       default: $fatal(1, "unknown mode %s", mode);
@@ -1742,6 +1863,9 @@ module tb_gld_frag_buffer;
       seen_corrupted[c] = 0;
     end
     inject_enabled = 1'b0;
+    desc_hold = 1'b0;
+    desc_pick = null;
+    race_watch = 1'b0;
     stop_traffic = 1'b0;
     driver_flush = 1'b0;
     midreset_cycle = 0;
@@ -1806,6 +1930,23 @@ module tb_gld_frag_buffer;
       directed_inject(1'b1, 1'b1, 3'd7);
       repeat (20) @(negedge clk);
       directed_reclaim();
+      stop_traffic = 1'b0;
+    end
+
+    // The last chip and one below it, since a chip's index can reach past the array
+    if (mode == "ecc_strand_race") begin
+      stop_traffic = 1'b1;
+      repeat (20) @(negedge clk);
+      foreach (race_hits[c]) race_hits[c] = 0;
+      for (int chip = 1; chip < Chips; chip += 2) begin
+        for (int delay = 0; delay <= 20; delay++) directed_strand_race(chip, delay);
+        $display("strand race on chip %0d: %0d sweep steps with the spare back on the strand edge",
+                 chip, race_hits[chip]);
+        if (race_hits[chip] == 0) begin
+          $error("strand race on chip %0d: no sweep step met the spare's return", chip);
+          errors++;
+        end
+      end
       stop_traffic = 1'b0;
     end
 
