@@ -794,16 +794,23 @@ they stand there.
 M047 to M058 were drawn over the lines that the error correction adds
 (``dv/mutants/draw.sh 12 bbadbd9``) and committed with their tests in ``1478550`` before any of
 them was run. Each row was run alone with ``dv/mutants/run.sh`` on that commit. Eight were
-killed by their first test. The other four survived. Two are proved equivalent, one proof is
-still open and one row has no catching test yet.
+killed by their first test. The other four survived. Three of them are proved equivalent, and
+M048 is killed by a directed test written for it.
 
 * M051 widens the column match loop of the SECDED decoder by one pass, which writes only past
   the end of ``data_hit``. eqy proves it equivalent with the decoder at each width in use (64,
   36, 11 and 9 data bits, ``dv/mutants/secded_dec_widths.sv``). The killed row M055 run through
   the same harness was reported not equivalent.
 * M047 widens the loop over the global counters by one pass, which writes only past the end of
-  their arrays. Its eqy proof on ``gld_regs_counters`` is listed, but it ran past the limit of
-  900 s in ``make mutants-ci``, so the row is not accepted.
+  their arrays. The first proof, on the whole of ``gld_regs_counters``, ran past the limit of
+  900 s, because the induction also carried the registers of the 76 chip counters. The proof
+  now runs on a harness that leaves the chip counters unread
+  (``dv/mutants/regs_counters_global.sv``), so synthesis removes them, and their constant
+  inputs are left out of the name match. The chip counters are therefore not compared, which
+  holds here because the row changes only the loop over the global counters and no chip counter
+  reads a global register. The proof passes in about 30 s. To see that it can fail, we ran a
+  copy of the tree whose loop stops one counter short through the same harness, and eqy
+  reported it not equivalent. That copy is a deliberate test bug.
 * M057 ties the BIST write enable of the check macro high. The macro takes its BIST inputs
   only while ``A_BIST_EN`` is high, and that pin is tied low, so no simulation can see the
   fault. The proof compares the 2048 x 16 wrapper with a stand-in of the macro that keeps the
@@ -811,12 +818,21 @@ still open and one row has no catching test yet.
   (``dv/mutants/ram_1p_2048x16_proof.sv``). The net ``A_BIST_WEN`` itself is left out of the
   name match, and eqy proves the ports and registers equal. No killed row was run through this
   harness to see it fail.
-* M048 moves the stranded charge's fall value to the next chip. This matters only when a
-  chip's spare comes back on the same edge on which its stranded charge moves to lost, and
-  then the loss is counted twice. ``gld_frag_buffer_ecc``, ``gld_frag_buffer_ecc_directed``,
-  ``gld_frag_buffer_ecc_pool0`` and ``gld_top_ecc_double_descriptor`` all missed it, and no
-  test yet times a spare return against a stranding. Until one does, ``make mutants-ci`` fails
-  on this row.
+* M048 moves the stranded charge's fall value to the next chip, so the stranded chip's own
+  fall value keeps whatever it held before. That value is used only when the chip's spare comes
+  back with no grant on the same edge on which its stranded charge moves to lost. The chip is
+  then left charged with its old count less one, the next cycle strands that charge again, and
+  ``PAGES_LOST`` counts the chain twice. ``gld_frag_buffer_ecc``,
+  ``gld_frag_buffer_ecc_directed``, ``gld_frag_buffer_ecc_pool0`` and
+  ``gld_top_ecc_double_descriptor`` all missed it, since none of them times a spare return
+  against a stranding. ``gld_frag_buffer_ecc_strand_race`` was written for it and kills it. On
+  chip 1 and on chip 3, where the mutant writes past the end of the array, the test strands a
+  chain of 40 records by a double error in its descriptor and sends an empty fragment whose
+  spare comes back at its trailer. The descriptor read is swept over 21 delays after the empty
+  fragment's header, so that one step brings the strand onto the edge of the spare's return,
+  and the test fails if no step does. Every cycle it checks that free, charged and lost pages
+  sum to 512 and that ``PAGES_LOST`` stays within the chain's pages, and after the rebuild that
+  no page is used. On M048 it failed all three seeds, with 8 pages lost for a chain of 4.
 
 .. list-table::
    :header-rows: 1
@@ -835,14 +851,14 @@ still open and one row has no catching test yet.
      - ``counter < AllGlobal``
      - ``counter <= AllGlobal``
      - gld_regs_unit
-     - survived, proof open
+     - proved equivalent
    * - M048
      - buffer
      - buffer/gld_page_alloc.sv:487
      - ``charged_fall[chip] = held_down[chip];``
      - ``charged_fall[chip + 1] = held_down[chip];``
-     - gld_frag_buffer_ecc
-     - survived
+     - gld_frag_buffer_ecc_strand_race
+     - killed
    * - M049
      - buffer
      - buffer/gld_page_alloc.sv:630
@@ -919,10 +935,12 @@ their lines as they stand after the error correction. M036 had moved 162 lines, 
 reach of ``run.sh``, and now points at line 914 of ``gld_regs.sv`` with the same text, where
 ``gld_regs_unit`` kills it.
 
-``MUTANT_JOBS=3 make mutants-ci`` on commit ``7ce8972`` reports 37 rows killed, four proved
-equivalent (M039, M043, M051, M057) and two waived. It fails on M047, whose proof ran past
-900 s, and on M048. The run took 909 s of wall clock, set by the M047 proof, while other jobs
-were loading the machine. M035, which survived on the earlier design and was proved
+``taskset -c 2-7 make mutants-ci MUTANT_JOBS=3`` on commit ``f5026bc`` reports 38 rows killed,
+five proved equivalent (M039, M043, M047, M051, M057) and two waived, with no row left that is
+neither killed nor accepted. The run took 871 s of wall clock, of which the proofs took 680 s
+beside the mutant runs, while other jobs were loading the machine. The M047 proof took 81 s of
+that. On commit ``7ce8972`` the same step had failed on M047, whose proof ran past 900 s and
+set the wall clock at 909 s, and on M048, which no test caught yet. M035, which survived on the earlier design and was proved
 equivalent, is now killed by ``gld_uplink_random``. The formatter's packet walk changed with
 the corrupted-fragment bits, and we have not yet looked into which step now reaches the
 default arm.
