@@ -718,11 +718,11 @@ they stand there.
      - killed
    * - M035
      - uplink
-     - uplink/gld_uplink_formatter.sv:328
+     - uplink/gld_uplink_formatter.sv:347
      - ``packet_next.active = 1'b0;``
      - ``packet_next.active = 1'b1;``
      - gld_uplink_random
-     - proved equivalent, killed since the error correction
+     - proved equivalent
    * - M036
      - regs
      - regs/gld_regs.sv:914
@@ -950,10 +950,14 @@ five proved equivalent (M039, M043, M047, M051, M057) and two waived, with no ro
 neither killed nor accepted. The run took 871 s of wall clock, of which the proofs took 680 s
 beside the mutant runs, while other jobs were loading the machine. The M047 proof took 81 s of
 that. On commit ``7ce8972`` the same step had failed on M047, whose proof ran past 900 s and
-set the wall clock at 909 s, and on M048, which no test caught yet. M035, which survived on the earlier design and was proved
-equivalent, is now killed by ``gld_uplink_random``. The formatter's packet walk changed with
-the corrupted-fragment bits, and we have not yet looked into which step now reaches the
-default arm.
+set the wall clock at 909 s, and on M048, which no test caught yet. In that run M035 pointed at
+the first of the two ``packet_next.active = 1'b0;`` lines of the packet walk, where
+``gld_uplink_random`` kills it, because the lines had moved by 19 and the search for the old
+text found the nearer copy. The row now points at line 347 again, the default arm that it was
+drawn on, where it survives ``gld_uplink_random`` and eqy proves it equivalent as before. With
+M035 back on its line the table holds 37 killed rows, six proved equivalent (M035, M039, M043,
+M047, M051, M057) and two waived. M035's run and proof were repeated alone (``dv/mutants/run.sh``
+and ``dv/mutants/prove.sh``) after the change.
 
 These rows have left the table because their lines are gone:
 

@@ -47,6 +47,12 @@ waiting for it.
   repairs an upset copy on the next edge. The reset synchronizer has three voted chains.
   Corrections are counted in `TMR_CORRECTIONS` and flagged in `STATUS.TMR_UPSET`. In the
   layout, the three copies of a bit sit in row bands of their own.
+- Error correction on every SRAM: the buffer words as two interleaved (72,64) SECDED
+  codewords with their check bits in a seventh macro, and the page link table, the
+  returned-page FIFO and the descriptors in the spare bits of their macros. Single errors are
+  corrected and counted, a double error marks the chip's fragment in the event trailer, and
+  pages cut off by a lost descriptor or link are counted as lost and given back by a rebuild of
+  the free store when the buffer is idle (`CTRL.RECLAIM` forces one).
 
 The block is specified by the Gilding-EVB interface specification. The microarchitecture, the
 design review, the protocol models, the test plan, and the verification and implementation
@@ -54,9 +60,11 @@ results are the other documents in `doc/`.
 
 ## Release
 
-Release 1.0 was cut from commit `59a0281`. Since then the upset protection has been added, the
-fragment buffer decides its quota when a writer is granted its spare page, and the rejoin after
-a resync takes only headers from after the request. The figures below were measured on the
+Release 1.0 was cut from commit `59a0281`. Since then the upset protection and the error
+correction of the SRAMs have been added, the fragment buffer decides its quota when a writer is
+granted its spare page, and the rejoin after a resync takes only headers from after the
+request. The error correction raised the ID register's version to 2 and added the
+corrupted-fragment bits 19:16 to the first trailer word of every packet. The figures below were measured on the
 present design (the commit is named with each figure in the verification and implementation
 documents), beside those of release 1.0 where they differ, and the known issues below stand
 for it.
@@ -81,8 +89,8 @@ the mutants. The make targets can also be run one by one:
 | `make lint` | Verilator `-Wall` and slang on the whole design |
 | `make test` | unit and top-level tests on fixed seeds in the simulator, assertions on |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets, and reads that can pass the end of an array |
-| `make coverage` | the test list under Verilator with line, branch and cover point coverage, less the tests of `dv/coverage_skip.txt` |
-| `make formal` | SymbiYosys proofs of the FIFO, the event table, the page allocator, the protected register and the SECDED codec |
+| `make coverage` | the test list under Verilator, each test on its first seed, with line, branch and cover point coverage, less the tests of `dv/coverage_skip.txt` |
+| `make formal` | SymbiYosys proofs of the FIFO, the event table, the page allocator with lost pages and the rebuild, the protected register and the SECDED codec |
 | `make mutants-ci` | the deliberate one-line faults of the mutation table, each against its test, and the equivalence proofs of those that no test can catch |
 | `make model` | the two Murphi protocol models (rumur, not run in CI) |
 | `make targets` | the tests that measure the requirement targets, with the 100,000-trigger run |
