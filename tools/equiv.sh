@@ -111,6 +111,9 @@ report_json: 'report.json'
 log_file: 'eqcheck.log'
 budget_wall_s: 1800
 JOB
+if [[ -n ${TOOL_THREADS:-} ]]; then
+  echo "threads: $TOOL_THREADS" >> "$out_dir/job.yaml"
+fi
 
 (cd "$out_dir" && eqcheck --config job.yaml) > "$out_dir/eqcheck.out" 2>&1
 status=$?

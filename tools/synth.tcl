@@ -55,7 +55,12 @@ proc read_file_list {path} {
 }
 
 file mkdir $opt(out)
-set_thread_count 8
+# A shared machine may ask for fewer threads (TOOL_THREADS)
+if {[info exists ::env(TOOL_THREADS)] && $::env(TOOL_THREADS) ne ""} {
+  set_thread_count $::env(TOOL_THREADS)
+} else {
+  set_thread_count 8
+}
 
 # Libraries, the first sets the units
 read_liberty $libs
