@@ -77,13 +77,20 @@ fi
 # a stage that it cannot read. The reference's box declarations are added to
 # each copy, so that the stages guide the search on a design with macros.
 # Boxes of the synthesis itself are declared there already and are not added
-# twice.
+# twice. The (* blackbox *) line above each declaration goes with it, because
+# eqcheck refuses a stub without that mark.
 if grep -q '^module' "$inputs/ref.v.boxes"; then
   for stage in "$inputs"/stages/*.v; do
     grep -o -E '^module [^ (]+' "$stage" | awk '{print $2}' > "$stage.modules"
     awk 'NR == FNR { declared[$1] = 1; next }
-      $1 == "module" { name = $2; sub(/\(.*/, "", name); add = !(name in declared) }
-      add' "$stage.modules" "$inputs/ref.v.boxes" >> "$stage"
+      !inside && /^[[:space:]]*\(\*/ { pending = pending $0 "\n"; next }
+      $1 == "module" {
+        name = $2; sub(/\(.*/, "", name); add = !(name in declared); inside = 1
+        if (add) printf "%s", pending
+        pending = ""
+      }
+      add
+      $1 == "endmodule" { inside = 0 }' "$stage.modules" "$inputs/ref.v.boxes" >> "$stage"
     rm -f "$stage.modules"
   done
 fi
