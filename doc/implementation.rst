@@ -592,7 +592,8 @@ design, in which the buffer uses the shared codec (a Hsiao code), the fragment w
 into a record packer, a page chain and a share credit, and the pages behind a broken link are
 lost as the walk stops. Between the two only the buffer's RTL changed. The layout and the
 gate-level test of the first ran on ``73ead3e`` and ``b53fb2c``, whose RTL is that of
-``8261274``.
+``8261274``. The latest runs of each part below were made on ``a55dd0e``, whose RTL is that of
+``0f3194d``, the quota count change of ``5225107`` with a comment added.
 
 Synthesis
 ~~~~~~~~~
@@ -686,6 +687,10 @@ On ``5225107`` no endpoint of the fragment buffer or the hit filter misses it. E
 endpoint is a field register of the event table, from its epoch register, whose RTL did not
 change, so ``make synth`` still fails, on a path outside the buffer.
 
+The netlist that ``make gls`` synthesized on ``a55dd0e`` gave the figures of ``5225107`` above
+to the last digit (584,980 cells, 66,194 flops, +1.04 ns by the layout estimate, -0.15 ns and
+-18.96 ns total with ideal clocks, 15,401 protected bits as 46,203 copy flops, no short group).
+
 The writer paths from the ``token`` port that the buffer alone showed are an artefact of the
 2.5 ns input budget. In the full design the token comes straight from the hit filter's output
 registers, and no writer endpoint was among the 200 worst of ``c2e621e`` (all above +0.17 ns).
@@ -707,6 +712,7 @@ Unit                   Commit       Cells    Flops   Die (um)     Setup   Hold  
 ``gld_frag_buffer``    ``9ad6fb2``  45,222   7,212   2000 x 1700  +3.232  +0.278  +6.634  +0.136  0         0    14.59
 ``gld_frag_buffer``    ``73ead3e``  51,436   8,029   2000 x 1700  +3.060  +0.305  +6.727  +0.155  0         0    7.56
 ``gld_frag_buffer``    ``42dc28a``  62,500   7,879   2000 x 1700  +3.040  +0.320  +6.488  +0.169  0         0    7.56
+``gld_frag_buffer``    ``a55dd0e``  75,597   7,898   2000 x 1700  +3.081  +0.266  +6.574  +0.163  0         0    7.56
 ``gld_regs``           ``9ad6fb2``  42,630   5,400   1194 x 1194  +4.372  +0.363  +6.216  +0.201  0         0    14.59
 ``gld_regs``           ``8261274``  45,677   5,715   1231 x 1231  +3.999  +0.346  +6.036  +0.202  0         0    14.59
 ``gld_uplink_sched``   ``9ad6fb2``  31,206   3,516   998 x 998    +5.286  +0.237  +6.593  +0.200  0         0    9.22
@@ -721,6 +727,19 @@ two rows that the bands guarantee, because the wider segments fill more of each 
 fast-corner hold slack of the buffer (+0.169 ns) is again below the 0.2 ns that the hold
 repair aims at, but not negative. The link front end, the fragment parser, the hit filter and
 the event core did not change and were not laid out again.
+
+``make pnr PNR_UNITS=gld_frag_buffer`` on ``a55dd0e`` met every target of the unit (exit 0).
+All 77,482 signal nets were routed, the router reported no DRC violation, and the routed
+netlist was proved equivalent to the RTL with the seven macros as boxes (exit 0). The 1,820
+protected bits were placed as 5,460 copy flops, none outside its band and no two copies
+abutting, and the closest pair (7.56 um) is again two rows apart, in writer 0's share credit.
+The unit's own synthesis gave +0.62 ns with ideal clocks and +0.16 ns by the layout estimate.
+The buffer has about 13,100 cells more than on ``42dc28a`` for about the same flops, and we have
+not looked into where they come from. The setup slack at the slow corner is within 0.05 ns of
+that run. Hold at the fast corner (+0.163 ns)
+is still below the repair's 0.2 ns aim and still positive. The registers and the uplink
+scheduler were not laid out again, because ``rtl/regs`` and ``rtl/uplink`` are the same on
+``8261274`` and ``a55dd0e``.
 
 Equivalence
 ~~~~~~~~~~~
@@ -748,13 +767,33 @@ Part                                        Result                              
 ==========================================  ==========================================  ========  ========
 
 On ``0f3194d`` ``make equiv-part PART=gld_frag_buffer`` proved the buffer equivalent again
-(exit 0, seven macros as boxes, 157 s). The layout of the buffer was not run on ``5225107``.
+(exit 0, seven macros as boxes, 157 s).
+
+Since ``73ead3e`` the RTL changed only in the buffer, in the shared codec and in the package's
+function for the check width, which only the buffer and the codec call. ``gld_top.sv`` did not
+change. On ``a55dd0e`` we therefore ran ``make equiv-part`` for the buffer and for the top level
+with its boxes, and the other ten parts stand from ``73ead3e``.
+
+============================================  ==========================================  ========
+Part (``make equiv-part``, ``a55dd0e``)       Result                                      Time
+============================================  ==========================================  ========
+``gld_frag_buffer``                           equivalent, exit 0, seven macros as boxes   100 s
+``gld_top`` with 17 instances as boxes        equivalent, exit 0                          6 s
+============================================  ==========================================  ========
+
+In these runs the checker proved the buffer without the synthesis stages as hints, because the
+equivalence hook dropped the black box mark of one macro from the declarations that it adds to
+the stages. With that mended in ``24ccdc6`` (RTL unchanged), ``make equiv-part
+PART=gld_frag_buffer`` took the hints and proved the buffer again in 97 s. The routed netlist of
+``make pnr`` above was also proved without them.
 
 Gate-level test
 ~~~~~~~~~~~~~~~
 
-``make gls`` passed on ``b53fb2c`` with the netlist of ``make synth`` on ``8261274``, and on
-``42dc28a`` with its own netlist. Both runs gave the same figures.
+``make gls`` passed on ``b53fb2c`` with the netlist of ``make synth`` on ``8261274``, on
+``42dc28a`` and on ``a55dd0e``, each with its own netlist. All three runs gave the figures
+below. The log prints the two error counts, and the test checks every counter and every uplink
+word against the reference model, which is told of both errors.
 
 ==========================================  ==========================================
 Figure (``make gls``)                       Result
@@ -775,9 +814,71 @@ uplink words of the event, among them the trailer word with the corrupted-fragme
 chip 1's ``FRAGMENTS_CORRUPTED``.
 
 
+Formal proofs
+~~~~~~~~~~~~~
+
+``make formal`` (``JOBS=4``) ran all 19 proofs on ``a55dd0e``, and all passed. The wall time
+was 1518 s with four proofs at a time, on 8 cores shared with other runs (load average between
+12 and 35), so the times are longer than on an idle machine. The proofs are described in the
+Formal proofs README.
+
+==============================  ========================  ========
+Proof (``make formal``)         Kind                      Time
+==============================  ========================  ========
+``fifo_depth3``                 unbounded                 5 s
+``fifo_depth4``                 unbounded                 11 s
+``fifo_depth12``                unbounded                 318 s
+``event_order_entries4``        unbounded                 222 s
+``event_deadline_entries4``     unbounded, k-induction    79 s
+``event_wrap_entries4``         cover, depth 20           43 s
+``event_order``                 bounded, depth 16         496 s
+``event_deadline``              bounded, depth 16         976 s
+``page_alloc_8``                unbounded, k-induction    1189 s
+``page_alloc_8_cover``          cover, depth 20           38 s
+``page_alloc``                  bounded, depth 12         90 s
+``page_alloc_8_lost``           bounded, depth 15         589 s
+``page_alloc_8_lost_cover``     cover, depth 24           16 s
+``tmr_reg``                     unbounded                 5 s
+``tmr_reg_cover``               cover, depth 6            4 s
+``secded_64``                   unbounded                 169 s
+``secded_36``                   unbounded                 366 s
+``secded_11``                   unbounded                 49 s
+``secded_9``                    unbounded                 4 s
+==============================  ========================  ========
+
+The page allocator's proofs had not run since the quota count change, and both took far
+longer than in earlier runs. ``page_alloc_8`` spent all but a second of its 1189 s in the
+induction step, against 31 s in the run of the verification document (section Formal
+proofs), and ``page_alloc_8_lost`` took 589 s against the one and a half minutes of the Formal
+proofs README. To find the change that slowed the 8-page proof, we ran it alone with ``sby`` on
+copies of the RTL and harness of earlier commits, up to three at a time beside other work (load
+average about 12).
+
+===========  ======================================================  ====================
+Commit       Allocator change                                        ``page_alloc_8``
+===========  ======================================================  ====================
+``9225c6a``  before the changes below                                35 s
+``000b346``  stranded and abandoned charges leave from registers,    52 s
+             and the proof's no-dropped-entry assertion
+``f19f579``  idle condition from registers only                      594 s
+``c2e621e``  the grant selects the charged count last                552 s
+``a55dd0e``  keep attributes on the charged count (``5225107``)      541 s
+===========  ======================================================  ====================
+
+The keep attributes are not the cause, since the proof was as slow on ``c2e621e``, and alone
+it took 541 s on ``a55dd0e`` against 1189 s beside three other proofs. The time
+came with ``f19f579``, where the allocator's idle condition no longer looks at the spare
+returns, the chains being stored and the chains being stranded. Our reading, not checked, is
+that the induction must now find for itself that these are clear whenever the registers say
+idle. The proof still passes, but at 9 to 20 minutes it is far above the other proofs.
+
 Not run
 -------
 
+* Layout of the registers and the uplink scheduler after ``8261274``, because their RTL did not
+  change.
+* ``make equiv`` as a whole after ``73ead3e``. The ten parts whose RTL did not change were not
+  proved again.
 * Layout of the link front end, the fragment parser, the hit filter and the event core on the
   error correction commits, because their RTL did not change.
 * The error correction tests of the test list at gate level. Only ``gld_top_single_event``
