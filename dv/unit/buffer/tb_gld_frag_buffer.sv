@@ -16,6 +16,7 @@ module tb_gld_frag_buffer;
 `define GLD_LINK_ARRAY u_dut.u_link_table.gen_512x16.u_macro.u_core.storage
 `define GLD_FREE_ARRAY u_dut.u_page_alloc.u_returned_pages.gen_512x16.u_macro.u_core.storage
 `define GLD_DESC_LOW u_dut.u_desc_store.u_descriptors.gen_256xwide.u_low.u_core.storage
+`define GLD_DESC_MODEL u_dut.u_desc_store.u_descriptors.gen_256xwide.u_low.u_core
 `define GLD_DESC_HIGH u_dut.u_desc_store.u_descriptors.gen_256xwide.gen_high.u_high.u_core.storage
 
   typedef enum int {
@@ -1249,6 +1250,10 @@ module tb_gld_frag_buffer;
       4, 5: begin
         int address;
         logic [47:0] stored;
+        // Clear the handle first, because Verilator keeps the previous call's fragment in
+        // this automatic variable and the search below would then be skipped
+        f = null;
+
         // Descriptors wait only a few cycles to be asked for, so we watch for one
         for (int tries = 0; tries < 400 && f == null; tries++) begin
           f = pick_untouched(done_pool, 0);
@@ -1256,6 +1261,11 @@ module tb_gld_frag_buffer;
         end
         if (f == null || stop_traffic) return;
         address = f.entry * Chips + f.chip;
+        if (!`GLD_DESC_MODEL.is_unread(address)) begin
+          $error("frag %0d: descriptor %0d picked for a flip was already read", f.id, address);
+          errors++;
+          return;
+        end
         stored = {`GLD_DESC_HIGH[address], `GLD_DESC_LOW[address]};
         if (kind == 4) begin
           flip_desc_bit(address, $urandom_range($bits(gld_desc_t) + 6));
