@@ -322,7 +322,8 @@ package gld_pkg;
     logic timeout;
     logic quarantine;
     logic readback_overflow;
-    logic fragment_corrupted;
+    // Up to two a cycle, since a descriptor and a chain of one chip can fail on one edge
+    logic [1:0] fragment_corrupted;
   } gld_chip_counts_t;
 
   typedef struct packed {

@@ -198,8 +198,8 @@ module gld_frag_buffer
       counts[chip] = '0;
       counts[chip].regions_truncated = TrailerCountW'(region_truncated[chip]);
       counts[chip].fragment_truncated = fragment_truncated[chip];
-      counts[chip].fragment_corrupted = reader_corrupted[chip]
-          || (desc_rsp_corrupt && (desc_rsp_chip == ChipW'(chip)));
+      counts[chip].fragment_corrupted = 2'(reader_corrupted[chip])
+          + 2'(desc_rsp_corrupt && (desc_rsp_chip == ChipW'(chip)));
     end
 
     // Chains handed to the descriptor store, with their pages

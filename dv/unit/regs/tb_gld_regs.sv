@@ -795,7 +795,7 @@ module tb_gld_regs;
     counts.timeout = bits[16];
     counts.quarantine = bits[17];
     counts.readback_overflow = bits[18];
-    counts.fragment_corrupted = bits[19];
+    counts.fragment_corrupted = {bits[19] & bits[18], bits[19] & ~bits[18]};
     counts.regions_truncated = big ? 16'($urandom_range(65535, 49152)) : 16'($urandom_range(3));
     counts.regions_dropped = big ? 16'($urandom_range(65535, 49152)) : 16'($urandom_range(3));
     return counts;
