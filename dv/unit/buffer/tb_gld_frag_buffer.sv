@@ -295,6 +295,12 @@ module tb_gld_frag_buffer;
   bit desc_hold;
   Frag desc_pick;
 
+  // Reader marks and corrupt descriptors of one chip on one edge
+  longint double_mark_edges[Chips];
+  longint last_double_mark[Chips];
+  longint last_reader_mark[Chips];
+  longint last_corrupt_desc[Chips];
+
   // Strand race
   bit race_watch;
   int race_chip;
@@ -1394,18 +1400,33 @@ module tb_gld_frag_buffer;
     end
   endtask
 
+  // Two flips in the descriptor of a done fragment that is not read yet, and the pages of the
+  // chain that the lost descriptor strands
+  task automatic flip_desc_double(Frag f, output int pages);
+    int address = f.entry * Chips + f.chip;
+    logic [47:0] stored = {`GLD_DESC_HIGH[address], `GLD_DESC_LOW[address]};
+    int first = $urandom_range($bits(gld_desc_t) + 6);
+    int second = (first + 1 + $urandom_range($bits(gld_desc_t) + 5)) % ($bits(gld_desc_t) + 7);
+    f.ecc_touched = 1'b1;
+    f.desc_double = 1'b1;
+    f.true_desc = gld_desc_t'(stored[$bits(gld_desc_t)-1:0]);
+    flip_desc_bit(address, first);
+    flip_desc_bit(address, second);
+    pages = ceil_div(int'(f.true_desc.words), PageLanes);
+    expected_uncorrectable++;
+    expected_corrupted[f.chip]++;
+    expected_fatal.push_back('{array: 0, address: address});
+    expected_lost += pages;
+  endtask
+
   // A chain of the chip stranded by a double error in its descriptor, and the chip's spare handed
   // back after an empty fragment. The descriptor read starts delay cycles after that fragment's
   // header, and a sweep of the delay brings the strand onto the edge of the spare's return.
   task automatic directed_strand_race(int chip, int delay);
     Frag chain;
     Frag empty;
-    int address;
-    int first;
-    int second;
     int pages;
     int waited = 0;
-    logic [47:0] stored;
     longint rebuilds_before = seen_rebuilds;
     desc_hold = 1'b1;
 
@@ -1416,25 +1437,12 @@ module tb_gld_frag_buffer;
     directed_frag[chip] = null;
     wait (chain.done_seen);
     repeat (2) @(negedge clk);
-    address = chain.entry * Chips + chain.chip;
-    stored = {`GLD_DESC_HIGH[address], `GLD_DESC_LOW[address]};
-    first = $urandom_range($bits(gld_desc_t) + 6);
-    second = (first + 1 + $urandom_range($bits(gld_desc_t) + 5)) % ($bits(gld_desc_t) + 7);
-    chain.ecc_touched = 1'b1;
-    chain.desc_double = 1'b1;
-    chain.true_desc = gld_desc_t'(stored[$bits(gld_desc_t)-1:0]);
-    flip_desc_bit(address, first);
-    flip_desc_bit(address, second);
-    pages = ceil_div(int'(chain.true_desc.words), PageLanes);
+    flip_desc_double(chain, pages);
     if (pages < 2) begin
       $error("strand race on chip %0d: the chain kept %0d pages, expected two or more", chip,
              pages);
       errors++;
     end
-    expected_uncorrectable++;
-    expected_corrupted[chip]++;
-    expected_fatal.push_back('{array: 0, address: address});
-    expected_lost += pages;
 
     // Empty fragment, whose spare goes back at its trailer
     directed_trailer_gap[chip] = 8;
@@ -1473,6 +1481,78 @@ module tb_gld_frag_buffer;
       errors++;
     end
     while (live_frags[chip] != 0) @(negedge clk);
+  endtask
+
+  // A chain of the chip read with a double error in one of its first words, and the descriptor of
+  // another fragment of the chip answered corrupt on the edge of the reader's mark. An idle reader
+  // with the writers quiet reads word k of the chain three edges after it takes the command and
+  // marks it two edges later, and a descriptor is answered two edges after its request.
+  task automatic directed_ecc_collide(int chip);
+    localparam int CommandToWord = 3;
+    localparam int WordToMark = 2;
+    localparam int RequestToResponse = 2;
+    Frag chain;
+    Frag lost;
+    int word = -1;
+    int pages;
+    longint command_cycle;
+    longint mark_cycle;
+    longint corrupted_before = seen_corrupted[chip];
+    longint edges_before = double_mark_edges[chip];
+    desc_hold = 1'b1;
+    hold_reads = 1'b1;
+
+    // Chain with a double error, its descriptor read
+    directed_records[chip] = 30;
+    wait (directed_frag[chip] != null);
+    chain = directed_frag[chip];
+    directed_frag[chip] = null;
+    wait (chain.done_seen);
+    @(negedge clk);
+    desc_pick = chain;
+    wait (chain.desc_checked);
+    inject_one(3);
+    foreach (chain.corrupt_lane[lane]) begin
+      if (word < 0) word = lane / 4;
+    end
+    if (!chain.ecc_touched || word < 0) begin
+      $fatal(1, "ecc collide on chip %0d: no buffer word of the chain was flipped", chip);
+    end
+
+    // Second fragment, its descriptor flipped and not read yet
+    directed_records[chip] = 12;
+    wait (directed_frag[chip] != null);
+    lost = directed_frag[chip];
+    directed_frag[chip] = null;
+    wait (lost.done_seen);
+    repeat (2) @(negedge clk);
+    flip_desc_double(lost, pages);
+
+    // The scheduler drives desc_pick on the next negedge, so we set it one edge before the request
+    hold_reads = 1'b0;
+    @(posedge clk iff (read_cmd_valid && read_cmd_ready));
+    command_cycle = cycle;
+    mark_cycle = command_cycle + CommandToWord + word + WordToMark;
+    repeat (CommandToWord + word + WordToMark - RequestToResponse - 1) @(posedge clk);
+    desc_pick = lost;
+
+    // Both fragments booked and read back
+    while (!lost.desc_checked || live_frags[chip] != 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+    desc_hold = 1'b0;
+    $display("ecc collide on chip %0d: word %0d of %0d read with a double error, command at cycle %0d, both marks at cycle %0d",
+             chip, word, ceil_div(chain.total_words, 4), command_cycle, last_double_mark[chip]);
+    if (double_mark_edges[chip] != edges_before + 1) begin
+      $error("ecc collide on chip %0d: %0d edges with both marks, expected one at cycle %0d (reader mark at %0d, corrupt descriptor at %0d)",
+             chip, double_mark_edges[chip] - edges_before, mark_cycle, last_reader_mark[chip],
+             last_corrupt_desc[chip]);
+      errors++;
+    end
+    if (seen_corrupted[chip] != corrupted_before + 2) begin
+      $error("ecc collide on chip %0d: %0d corrupted fragments counted, expected two", chip,
+             seen_corrupted[chip] - corrupted_before);
+      errors++;
+    end
   endtask
 
   task automatic check_ecc(string when);
@@ -1519,6 +1599,24 @@ module tb_gld_frag_buffer;
       seen_corrected += ecc_report.corrected;
       seen_uncorrectable += ecc_report.uncorrectable;
       for (int c = 0; c < Chips; c++) seen_corrupted[c] += counts[c].fragment_corrupted;
+
+      // Reader mark and corrupt descriptor of one chip on one edge
+      for (int c = 0; c < Chips; c++) begin
+        automatic bit reader_mark = u_dut.reader_corrupted[c];
+        automatic bit desc_mark = desc_rsp_corrupt && (u_dut.desc_rsp_chip == ChipW'(c));
+        if (reader_mark) last_reader_mark[c] = cycle;
+        if (desc_mark) last_corrupt_desc[c] = cycle;
+        if (reader_mark && desc_mark) begin
+          double_mark_edges[c]++;
+          last_double_mark[c] = cycle;
+          if (counts[c].fragment_corrupted != 2'd2) begin
+            $error("chip %0d: corrupted fragments rose by %0d at cycle %0d, with a chain and a descriptor marked",
+                   c, counts[c].fragment_corrupted, cycle);
+            errors++;
+          end
+        end
+      end
+
       if (ecc_report.rebuild) begin
         seen_rebuilds++;
         stranded_pages = 0;
@@ -1668,6 +1766,11 @@ module tb_gld_frag_buffer;
       // Stranded charges against spare returns, then traffic
       "ecc_strand_race": begin
         frags_per_chip = 40;
+        live_limit = 16;
+      end
+      // A chain and a descriptor of one chip corrupted on one edge, then traffic
+      "ecc_collide": begin
+        frags_per_chip = 100;
         live_limit = 16;
       end
       default: $fatal(1, "unknown mode %s", mode);
@@ -1871,6 +1974,10 @@ module tb_gld_frag_buffer;
     for (int c = 0; c < Chips; c++) begin
       expected_corrupted[c] = 0;
       seen_corrupted[c] = 0;
+      double_mark_edges[c] = 0;
+      last_double_mark[c] = -1;
+      last_reader_mark[c] = -1;
+      last_corrupt_desc[c] = -1;
     end
     inject_enabled = 1'b0;
     desc_hold = 1'b0;
@@ -1960,6 +2067,14 @@ module tb_gld_frag_buffer;
       stop_traffic = 1'b0;
     end
 
+    if (mode == "ecc_collide") begin
+      automatic int chip = $urandom_range(Chips - 1);
+      stop_traffic = 1'b1;
+      repeat (20) @(negedge clk);
+      directed_ecc_collide(chip);
+      stop_traffic = 1'b0;
+    end
+
     // Only the modes that flip bits start the injector, so the others keep their random streams
     if (inject_enabled) begin
       fork
@@ -2008,6 +2123,8 @@ module tb_gld_frag_buffer;
       $display("chip %0d: %0d records taken, %0d kept, %0d truncated, %0d fragments truncated", c,
                records_taken[c], records_kept[c], seen_regions_truncated[c],
                seen_fragment_truncated[c]);
+      $display("chip %0d: %0d fragments corrupted, %0d edges with a chain and a descriptor marked",
+               c, seen_corrupted[c], double_mark_edges[c]);
     end
     if (mode == "exact" && (multi_trailer_cycles == 0 || four_trailer_cycles == 0)) begin
       $error("too few cycles with trailers of two (%0d) and four (%0d) chips while reading",
