@@ -538,6 +538,11 @@ encodes to zero check bits, and checks that the check bits of the XOR of two wor
 of their check bits. The checker of the codec proofs is instantiated at each width and runs as
 concurrent assertions.
 
+The fragment buffer's unit test ``gld_frag_buffer_ecc_collide`` times the read of a descriptor
+with a double error so that its corrupt response lands on the edge on which the reader marks a
+chain of the same chip with a double error, and fails unless the two meet and the chip's count
+rises by two on that edge.
+
 Review findings
 ~~~~~~~~~~~~~~~
 

@@ -355,6 +355,11 @@ fragment. The testbench now hands over the word as written, and the seed passes.
 ``000b346`` reads link entries in the same order, so we take it that only the timing of the seed
 changed. We did not rerun the older buffer to confirm this.
 
+``make test T=gld_frag_buffer_ecc_collide`` on commit ``7fe10ad`` passed seeds 1 to 3, each with
+one edge on which the reader's mark and a corrupt descriptor of chip 3, 2 and 1 met and the count
+rose by two. On a copy of the buffer that ORs the two sources into one count, a deliberate test
+bug, it failed all three seeds with a rise of one on that edge.
+
 Formal proofs
 -------------
 
