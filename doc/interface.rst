@@ -456,8 +456,11 @@ Truncation of a bound fragment
 Only the chip's writer moves a bound chip to done. When the deadline passes or the chip is
 quarantined while its fragment is bound, the writer is told to stop. It keeps the records it
 has stored, counts the rest of the fragment in ``REGIONS_TRUNCATED``, marks the fragment
-truncated and finishes within 5 cycles. The event then closes as usual with this chip present
-and truncated.
+truncated and finishes within 5 cycles when no other writer is closing a fragment at the same
+time. A closing writer is urgent at the buffer port, as is one whose write queue is full.
+Urgent writes go ahead of the reader and of other writes, by turns among the urgent writers, so
+each word the writer still holds can wait up to 3 cycles more while others are urgent too. The
+event then closes as usual with this chip present and truncated.
 
 Event flags
 ~~~~~~~~~~~

@@ -592,6 +592,11 @@ module tb_gld_frag_buffer;
         if (f.close_kind == CloseTruncate) begin
           automatic int latency = int'(cycle - trunc_cycle[c]);
           if (latency > max_truncate_latency) max_truncate_latency = latency;
+
+          // A writer that closes while this one flushes competes for the port too
+          for (int other = 0; other < Chips; other++) begin
+            if (other != c && last_close[other] > trunc_cycle[c]) lone_truncate[c] = 1'b0;
+          end
           if (lone_truncate[c] && latency > max_lone_truncate_latency) begin
             max_lone_truncate_latency = latency;
           end
