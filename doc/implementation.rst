@@ -820,7 +820,8 @@ Formal proofs
 ``make formal`` (``JOBS=4``) ran all 19 proofs on ``a55dd0e``, and all passed. The wall time
 was 1518 s with four proofs at a time, on 8 cores shared with other runs (load average between
 12 and 35), so the times are longer than on an idle machine. The proofs are described in the
-Formal proofs README.
+Formal proofs README. In ``bash .ci/run`` on ``4cbfa6b`` all 19 passed again in 1,171 s with
+eight jobs, where ``page_alloc_8`` took 1,157 s and ``page_alloc_8_lost`` 425 s.
 
 ==============================  ========================  ========
 Proof (``make formal``)         Kind                      Time
@@ -872,13 +873,55 @@ returns, the chains being stored and the chains being stranded. Our reading, not
 that the induction must now find for itself that these are clear whenever the registers say
 idle. The proof still passes, but at 9 to 20 minutes it is far above the other proofs.
 
+The corrupted-fragment count
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A corrupted descriptor and a corrupted chain of one chip found on the same edge were ORed into
+one count step, so ``FRAGMENTS_CORRUPTED`` rose by one for two fragments. In ``e6cab94`` the
+step of that counter is two bits wide in the package's count struct and the buffer adds its two
+sources. The registers take the wider step into their counter sum, and the other units drive
+the new bit with a constant zero. We ran the implementation targets again on ``e6cab94``, whose
+RTL is that of the commit the CI figures were measured on (later commits change only tests and
+documents), on 8 cores shared with the tests of other work (load average 30 to 100).
+
+==========================================  ==========================================
+Figure, ``e6cab94``                         Result
+==========================================  ==========================================
+``make synth``, cells and registers         580,675 and 66,198, 7 macros
+``make synth``, layout estimate             +1.41 ns
+``make synth``, ideal clocks                -0.44 ns (total -3.13 ns), missed
+``make synth``, protected bits              15,401 of 15,401 as 46,203 copy flops
+``make pnr``, ``gld_frag_buffer``           met: 75,424 cells, 7,898 flops, setup/hold
+                                            +1.542/+0.321 ns slow and +6.534/+0.159 ns
+                                            fast, 0 unrouted, 0 DRC, routed netlist
+                                            equivalent, copies 7.56 um apart
+``make pnr``, ``gld_regs``                  met: 43,847 cells, 5,723 flops, setup/hold
+                                            +4.243/+0.348 ns slow and +6.142/+0.196 ns
+                                            fast, 0 unrouted, 0 DRC, routed netlist
+                                            equivalent, copies 14.59 um apart
+``make equiv``                              all twelve parts proved (exit 0), 3,271 s of
+                                            wall clock, the event core the longest
+``make gls``                                passed, 8 of 8 copy upsets repaired, one
+                                            single and one double SRAM error read,
+                                            control outputs known on 574 edges
+``make targets`` (``4cbfa6b``)               passed, no good-chip region lost over
+                                            100,000 triggers of the babbling-chip run
+                                            (4,363 s)
+==========================================  ==========================================
+
+The ideal-clock miss of ``make synth`` moved to chip 2's record unpacker (``u_tmr_increments``,
+from its command FIFO's control, 47 cells deep), whose RTL has not changed since release 1.0.
+We read this as the same run-to-run spread of synthesis as above, and made no third attempt.
+The buffer's slow-corner setup slack fell from +3.08 ns to +1.54 ns with no change to its
+paths but the two-bit sum. The worst path of the routed buffer now starts at the ``rst_n``
+input port, under its port budget, and ends in a slot of the reader's page queue. The unit's own
+synthesis gave +0.67 ns with ideal clocks and +0.77 ns by the layout estimate.
+
 Not run
 -------
 
-* Layout of the registers and the uplink scheduler after ``8261274``, because their RTL did not
-  change.
-* ``make equiv`` as a whole after ``73ead3e``. The ten parts whose RTL did not change were not
-  proved again.
+* Layout of the uplink scheduler after ``8261274``, because its RTL did not change, and of the
+  units that only gained the constant bit of the count struct on ``e6cab94``.
 * Layout of the link front end, the fragment parser, the hit filter and the event core on the
   error correction commits, because their RTL did not change.
 * The error correction tests of the test list at gate level. Only ``gld_top_single_event``

@@ -76,6 +76,27 @@ On commit ``e4626be`` under ``taskset -c 0,1``, with other jobs on the other six
 coverage`` took 1,348 s of wall clock and 2,399 processor seconds, of which the top-level build
 took 733 s. In the CI run of ``0473e47`` on 8 idle cores the same step took 1,516 s.
 
+With the error correction, the two-core figure is missed. ``bash .ci/run`` on a clean clone of
+``4cbfa6b`` with an empty ``HOME`` under ``taskset -c 0,1``, while other jobs loaded the other six
+cores (load average 20 to 100), passed ``make test`` in 3,188 s (225 runs, lint and elaboration
+beside it) and ``make coverage`` in 3,674 s, so it had run 114 minutes when the coverage step
+ended. We stopped it there, in the mutant and proof step, whose two-core time was therefore not
+measured. ``make test`` used 5,626 processor seconds and ``make coverage`` 5,534 (builds
+included), 93 minutes of two fully busy cores before the mutants and proofs, so two cores
+cannot finish CI in 100 minutes without less work in these two steps. The error correction
+added a third top-level testbench to coverage (``dv/tb/gld_tb_ecc.f``, 1,838 processor seconds
+to build) and the error correction runs to ``make test``.
+The 8-core figure is missed as well. ``bash .ci/run`` on a clean clone of ``4cbfa6b`` with an
+empty ``HOME``, with the long run of ``make targets`` beside it on one core, passed in 3,609 s
+(60 minutes). Its ``make test`` (1,176 s, 225 runs) ran on six cores with six jobs, because the
+shell that started it had inherited the mask of cores 2 to 7. We widened the mask of the
+running steps to all eight cores as ``make coverage`` began, which kept the six jobs it had
+taken (1,262 s). ``make mutants-ci`` took 497 s with eight jobs, and ``make formal`` beside it
+1,171 s, of which the 8-page allocator proof took 1,157 s and ran alone for the last 11 minutes.
+Both figures were the second attempt at these times. The proof's slowdown since the allocator
+took its idle condition from registers alone (implementation document, section Formal proofs)
+now sets the end of CI on a machine with many cores.
+
 Coverage
 --------
 
@@ -112,7 +133,8 @@ missed.
 * The seven upset tests (``gld_top_upset_units`` and the six tests of ``dv/tb/gld_tb_upset.f``)
   need two top-level builds of their own, which took 2,400 processor seconds together, and
   their runs under Verilator took 100 s to 290 s each. Without them ``make coverage`` needs
-  neither build. A line or arm that only they reach shows as missed (see the list below).
+  neither build. A line or arm that only they reach would show as missed, and a measurement found
+  none (see below).
 
 .. list-table:: Processor time of the top-level coverage builds, measured with both tests put back and ``JOBS=3`` on commit ``1e44a5d``, on a machine loaded by other jobs
    :header-rows: 1
@@ -148,22 +170,22 @@ on commit ``bbd3271``, while other jobs ran on the other six cores.
      - 760 s
      - 24.6 s
 
-.. list-table:: Figures measured by ``make coverage``: on commit ``e4626be`` under ``taskset -c 0,1`` (``JOBS=2``, other jobs on the other six cores), and in ``bash .ci/run`` on ``e3b5ed8``, ``9cdaa3c`` (upset protection before this redesign) and release 1.0 (``59a0281``)
+.. list-table:: Figures measured by ``make coverage``: in ``bash .ci/run`` on commit ``4cbfa6b`` under ``taskset -c 0,1`` (``JOBS=2``, other jobs on the other six cores), and in ``bash .ci/run`` on ``e3b5ed8``, ``9cdaa3c`` (upset protection before this redesign) and release 1.0 (``59a0281``)
    :header-rows: 1
    :widths: 24 19 19 19 19
 
    * - Figure
-     - ``e4626be``
+     - ``4cbfa6b``
      - ``e3b5ed8``
      - ``9cdaa3c``
      - Release 1.0
    * - RTL lines
-     - 1,855 of 1,867 (99.4%)
+     - 2,107 of 2,115 (99.6%)
      - 1,858 of 1,867 (99.5%)
      - 1,761 of 1,766 (99.7%)
      - 1,889 of 1,904 (99.2%)
    * - RTL branch arms
-     - 462 of 472 (97.9%)
+     - 507 of 514 (98.6%)
      - 463 of 472 (98.1%)
      - 451 of 456 (98.9%)
      - 518 of 530 (97.7%)
@@ -173,20 +195,19 @@ on commit ``bbd3271``, while other jobs ran on the other six cores.
      - 43 of 43
      - 34 of 34
    * - Runs merged
-     - 79 (the first seed of each test, less the nine tests of ``dv/coverage_skip.txt``)
+     - 97 (the first seed of each test, less the nine tests of ``dv/coverage_skip.txt``)
      - 187 (the list less the two tests of ``dv/coverage_skip.txt``)
      - 175 (the list less the known failure and the same two tests)
      - 158 (all tests and seeds of the list, no known failure)
    * - Wall time
-     - 1,348 s on two cores (2,399 processor seconds)
+     - 3,674 s on two cores
      - 1,742 s on 8 cores, beside two layouts and an equivalence run on the same machine
      - 1,407 s on 8 cores, with no other job on the machine
      - 1,791 s on 8 cores, with other jobs loading the machine
 
-The RTL has not changed between ``e3b5ed8`` and ``e4626be``, so the three lines and the branch
-arm that the full run reached and this one misses were reached only by the later seeds or by
-the upset tests. Which of them, and which lines they are, has not been measured yet. It needs
-one run of ``make coverage`` with the upset tests put back, and one with all seeds.
+On ``e4626be``, whose RTL is that of ``e3b5ed8``, the first seeds alone missed three lines and
+one branch arm that all seeds had reached. No run with all seeds was made on the present RTL,
+so the lines that only later seeds reach are not known today.
 
 The line count is lower than in release 1.0 mostly because the conversion moved the reset and
 load lines of the registers into ``gld_tmr_reg``, whose lines count once for all its instances.
@@ -199,7 +220,7 @@ Exclusions stand in ``dv/coverage_waivers.txt``, each with its reason: the const
 ``gld_crc32`` and of the SECDED encoder and decoder that build their parity masks run only at
 elaboration, ``clear`` of ``gld_crc32`` never comes without ``enable``, and the ``default`` arm
 of the chip health ``case`` decodes no value. The lines and branch arms that no run of ``make
-coverage`` on ``e4626be`` reaches are these, with their line numbers as measured. Where only a
+coverage`` on ``4cbfa6b`` reaches are these, with their line numbers as measured. Where only a
 branch arm is missed and its line is hit, the row says so.
 
 .. list-table::
@@ -209,25 +230,15 @@ branch arm is missed and its line is hit, the row says so.
    * - File
      - Lines
      - What they are
-   * - ``buffer/gld_desc_store.sv``
-     - 163 (arm only)
-     - a descriptor read that collides with the write of the same descriptor (bypass)
-   * - ``buffer/gld_frag_reader.sv``
-     - 150 to 151
-     - the ``default`` arm of the page walk's state ``case``
    * - ``buffer/gld_frag_writer.sv``
-     - 160 to 161, 176 to 177, 180 to 181
-     - ``hits_within`` for a length under the base length, and ``units_after_spend``
-       saturated high and at zero
-   * - ``buffer/gld_frag_writer.sv``
-     - 486 (arm only)
+     - 232 (arm only)
      - the headroom of a fragment near its largest size
    * - ``buffer/gld_frag_writer.sv``
-     - 584 to 585
+     - 319 to 320
      - the final link written on the close cycle itself
-   * - ``buffer/gld_page_alloc.sv``
-     - 437 to 438
-     - a change of ``guarantee_pages`` in the applied configuration
+   * - ``buffer/gld_share_credit.sv``
+     - 57 to 58, 61 to 62
+     - ``units_after_spend`` saturated high and at zero
    * - ``event/gld_chip_health.sv``
      - 244 to 245
      - a chip's error total over the window saturated
@@ -238,8 +249,16 @@ branch arm is missed and its line is hit, the row says so.
      - 256 (arm only)
      - the ``else`` of a readback check in the simulation-only model of the kept readbacks
    * - ``uplink/gld_uplink_formatter.sv``
-     - 249 to 250, 327 to 328
+     - 268 to 269, 346 to 347
      - ``default`` arms of fully decoded state ``case`` statements, unreachable by design
+
+To see which lines only the upset tests reach, we ran ``make coverage`` once on ``1bc4c82`` with
+the seven upset lines taken out of ``dv/coverage_skip.txt``, under ``taskset -c 2-7`` beside
+other jobs (10,088 s of wall clock). It missed exactly the lines and arms above, so no RTL line
+or branch arm is reached only by the upset tests. In that run ``gld_top_upset_random`` (seed 1)
+passed the 1,800 s wall-clock limit of a run and was not merged, so its own share was not
+measured. The other six upset tests were merged. The RTL of ``1bc4c82`` differs from that of
+``4cbfa6b`` only in the two-bit step of ``FRAGMENTS_CORRUPTED``, which adds no line.
 
 Upset tests
 -----------

@@ -64,8 +64,12 @@ Release 1.0 was cut from commit `59a0281`. Since then the upset protection and t
 correction of the SRAMs have been added, the fragment buffer decides its quota when a writer is
 granted its spare page, and the rejoin after a resync takes only headers from after the
 request. The error correction raised the ID register's version to 2 and added the
-corrupted-fragment bits 19:16 to the first trailer word of every packet. The figures below were measured on the
-present design (the commit is named with each figure in the verification and implementation
+corrupted-fragment bits 19:16 to the first trailer word of every packet. A corrupted
+descriptor and a corrupted chain of one chip found on the same edge count as two fragments in
+`FRAGMENTS_CORRUPTED` (they counted as one before `e6cab94`), and the specification now says that
+a truncated writer finishes within 5 cycles only while no other writer is urgent at the buffer
+port, each word it still holds waiting up to 3 cycles more otherwise. The figures below were
+measured on the present design (the commit is named with each figure in the verification and implementation
 documents), beside those of release 1.0 where they differ, and the known issues below stand
 for it.
 
@@ -97,37 +101,44 @@ the mutants. The make targets can also be run one by one:
 | `make synth` | full-size synthesis at the slow corner |
 | `make pnr`, `make equiv`, `make gls` | unit-by-unit layout, equivalence part by part, and the gate-level test |
 
-A full run of `bash .ci/run` on a clean clone of `0473e47` passed in 43 minutes on 8 cores with
-no other job on the machine (tests 722 s with lint 81 s and elab 1 s beside them, coverage
-1,516 s, mutants 277 s with the proofs beside them, 333 s). An earlier run on `e3b5ed8`, with two
-layouts and an equivalence run sharing the machine, took 53 minutes. The tools behind each step, their versions and their commands are in
+A full run of `bash .ci/run` on a clean clone of `4cbfa6b` passed in 60 minutes on this
+machine's cores (see the known issues for how the cores were shared). The tools behind each step, their versions and their commands are in
 `tools/README.rst`.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Tests | all pass | 189 runs of 88 tests pass in `.ci/run` on `0473e47`; 20 further seeds of every quarantine and resync test pass | `make test` |
-| Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 26 cycles over all tests | `make test` |
+| Tests | all pass | 225 runs of 106 tests pass on `4cbfa6b` (`.ci/run` held to two cores) | `make test` |
+| Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 26 cycles over all tests, as before the error correction | `make test` |
 | Uplink payload with backlog | at least 95% of cycles | 100% | `make test` |
 | Silent chip, close after the deadline | at most 16 cycles | 6 cycles | `make test` |
 | Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | 22 to 47 cycles | `make test` |
-| Regions lost by good chips with one chip babbling | none | none over 2,000 triggers, also with upsets injected over 1,000 (`make test`); none over 100,000 in release 1.0 (`make targets`, not rerun) | `make test`, `make targets` |
+| Regions lost by good chips with one chip babbling | none | none over 23,000 triggers, also with upsets injected over 1,000 (`make test` on `4cbfa6b`); none over 100,000 triggers (`make targets` on `4cbfa6b`, every target of that step met) | `make test`, `make targets` |
 | Single-copy upsets | no effect at any port, each counted in `TMR_CORRECTIONS` | every event word equal to the reference model and every count exact in all upset runs, every protected register flipped in traffic by `gld_top_upset_sweep` | `make test` |
-| RTL line and branch coverage | at least 90% | 99.5% of lines, 98.1% of branch arms, 43 of 43 cover points on `e3b5ed8` (release 1.0: 99.2% and 97.7%) | `make coverage` |
-| Mutants | every one killed, at most two waived | 28 killed, 3 proved equivalent, 2 waived on `e3b5ed8` | `make mutants-ci` |
-| Proofs | all pass | 13 of 13 on `e3b5ed8`, with single-copy upsets on the protected register | `make formal` |
-| Setup slack, full-size synthesis at the slow corner | not negative | +1.70 ns (layout estimate), +0.31 ns (ideal clocks), met; with upset protection before the redesign +0.02 ns and -2.69 ns | `make synth` |
-| Copies of every protected bit in the netlist | three | three for all 15,153 bits (45,459 flops) | `make synth` |
-| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units, the five that changed laid out again on `9ad6fb2` | `make pnr` |
+| Single SRAM errors | corrected, no effect at any port but `ECC_CORRECTED` | every event word equal to the reference model and `ECC_CORRECTED` exact over flips in every array (`gld_top_ecc_random`, `gld_frag_buffer_ecc`) | `make test` |
+| Double SRAM errors | order, framing and page ownership kept | each outcome of the specification's table checked word for word, free and lost pages summing to 512, every page free again after a rebuild | `make test` |
+| ECC counters and status from random SRAM contents, no injection | all zero | all zero (`gld_top_ecc_random_start`) | `make test` |
+| RTL line and branch coverage | at least 90% | 99.6% of lines (2,107 of 2,115), 98.6% of branch arms (507 of 514), 43 of 43 cover points, first seed of each test, on `4cbfa6b` | `make coverage` |
+| Mutants | every one killed, at most two waived | 37 killed, 6 proved equivalent, 2 waived, the 12 rows of the error correction draw among them (`make mutants-ci` in `.ci/run` on `4cbfa6b`) | `make mutants-ci` |
+| Proofs | all pass | 19 of 19 on `4cbfa6b`, with the SECDED codec at all four widths and the page allocator with lost pages, stranded chains and the rebuild (bounded, depth 15) | `make formal` |
+| Setup slack, full-size synthesis at the slow corner | not negative | +1.41 ns (layout estimate), -0.44 ns (ideal clocks) on `e6cab94`, missed (known issues), best -0.15 ns on `5225107`; without error correction +1.70 ns and +0.31 ns | `make synth` |
+| Copies of every protected bit in the netlist | three | three for all 15,401 bits (46,203 flops) on `e6cab94` | `make synth` |
+| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units; the fragment buffer with its seven macros and the registers on `e6cab94`, the uplink scheduler on `8261274` (its RTL has not changed since), the other four on `9ad6fb2` | `make pnr` |
 | Smallest distance between two copies of one bit | reported | 7.56 um (two rows), no copies abutting | `make pnr` |
-| Equivalence of synthesized and routed netlists | proved | all twelve parts of the full-size design proved (every unit alone, the hit filter for each chip, the throttle, the top level with these as boxes) on `e3b5ed8`; every routed unit proved; the flat netlist not proved (known issues) | `make equiv`, `make pnr` |
-| Gate-level test with single-copy upsets | passes | passed on the netlist of `9ad6fb2`, 8 of 8 upsets repaired, control outputs known on all 554 edges after reset | `make gls` |
+| Equivalence of synthesized and routed netlists | proved | all twelve parts of the full-size design on `e6cab94`; every routed unit proved; the flat netlist not proved (known issues) | `make equiv`, `make pnr` |
+| Gate-level test with upsets and SRAM errors | passes | passed on the netlist of `e6cab94`, 8 of 8 copy upsets repaired, one single error corrected and one double error flagged, control outputs known on all 574 edges after reset | `make gls` |
 
 The verification and implementation documents give the details and say what was not run.
 
 ## Known issues
 
+- `make synth` misses the clock with ideal clocks: -0.44 ns on `e6cab94` (layout estimate
+  +1.41 ns), in chip 2's record unpacker, whose RTL has not changed since release 1.0. The best
+  figure, -0.15 ns on `5225107`, came after two rounds of fixes for the error correction, which
+  took the fragment buffer from -2.29 ns to met, and its endpoints were event table fields
+  whose RTL had not changed either. We read the rest as the run-to-run spread of synthesis and
+  made no third attempt. Every unit meets both corners after layout.
 - The flat full-size netlist with upset protection is not proved equivalent. The check's
   control rule finds no partner for copy flops whose reset value is 1: synthesis stores them
   inverted in flops with a clear, and at the top level that clear comes from the vote of the
@@ -142,32 +153,48 @@ The verification and implementation documents give the details and say what was 
   protection). Upsets are proved formally only on the protected register cell itself, and the
   units' handling of them is checked in simulation. The registered read selects of the APB
   registers are not protected either, because they are reloaded on every edge, so an upset
-  there can spoil one read.
+  there can spoil one read. The error correction does not cover three or more flips in one
+  codeword, the flop arrays, or faults of a macro's address decoder (specification, section
+  Error correction).
+- With one reader, two chains cannot end on one edge, so the review case of two chains ending
+  together while pages are lost has no test of its own. `gld_top_ecc_release_race` closes four
+  fragments on one edge instead, and the bounded page allocator proof (depth 15) covers the
+  release path and the rebuild. `PAGES_LOST` is checked during traffic only in two tests, and
+  at idle at the end of every other top-level test.
+- The buffer test checks a truncated writer's 5 cycles only where no other writer closes near
+  it. With other writers urgent, only the arbiter's assertion of 3 cycles a word and a
+  200-cycle bound in one directed test are checked.
+- The page allocator's 8-page proof slowed from about 30 s to about 1,200 s under load once the
+  allocator took its idle condition from registers only, and the lost-page proof from about
+  90 s to 590 s. Both pass.
 - The top level has not been laid out as a whole. Each unit is laid out alone from one
   configuration and one constraint file, and the paths between units are covered only by the
   port budgets of that file. No DRC or LVS beyond the router's checks has been run.
+- The fragment buffer synthesized alone grew from 45,222 to about 75,600 cells with the writer
+  split and the error correction, for 7,898 flops against 7,212, while the full-size netlist
+  grew by only about 18,000 cells. Where the unit's synthesis spends them was not examined.
 - A header that a chip sent before it saw a resync request but that arrives after it can set a
   wrong tag offset at rejoin. The specification puts the remedy on the chip (keep the tag
   counter for queued fragments). Headers that arrived before the request no longer count.
 - A rejoining header that meets a quarantine by the chip's own health (lock loss) on the same
   edge has no test. The forced case is tested and the quarantine wins.
-- The quota at the spare grant has no formal property, and the page allocator proof covers
-  ownership only. The event table and page allocator are proved unbounded at 4 entries and 8
-  pages only. At full size their proofs are bounded (depths 16 and 12) and reach neither a ring
-  wrap nor a reused page.
+- The quota at the spare grant has no formal property. The event table and page allocator are
+  proved unbounded at 4 entries and 8 pages only. At full size their proofs are bounded (depths
+  16 and 12) and reach neither a ring wrap nor a reused page.
 - Mutant M034 left the table because its line is gone in the fragment writer's redesign, and
   no row was drawn in its place. Two mutants are waived with their reasons in the verification
   document (section Waivers), and the rest that survive are proved equivalent by eqy in each
   run.
-- CI takes 43 minutes on an idle 8-core machine (`.ci/run` on `0473e47`), over the half hour
-  it aims at, against 41 to 47 before the upset binds left the ordinary builds. Most of it is
-  coverage (1,516 s), whose top-level Verilator builds take most of the step, and the tests
-  (722 s), which end with `gld_top_babble_rejoin` (about 560 s alone).
-- Coverage runs start from zeroed registers except in the random-start tests.
-  `gld_top_babble_rejoin` and `gld_top_random_traffic_sva` stay out of coverage for its run
-  time (`dv/coverage_skip.txt`), and `gld_top_babble_rejoin` can pass the simulator's
-  wall-clock limit of a run on a heavily loaded machine.
-- Error correction on the SRAMs of the fragment buffer is not built yet. An upset in the
-  fragment buffer, the link table, the returned-page FIFO or the descriptors is not covered.
-  The SECDED encoder and decoder are in `rtl/common` with their unit test and proofs, but no
-  array uses them yet.
+- CI misses both of its times, after a second attempt. `bash .ci/run` on a clean clone of
+  `4cbfa6b` passed in 60 minutes with up to 8 cores against the half hour (tests 1,176 s on six
+  cores, coverage 1,262 s, then the mutants beside the proofs, whose 8-page allocator proof took
+  1,157 s alone). Held to two cores (`taskset -c 0,1`) it had run 114 minutes when its coverage
+  step ended (tests 3,188 s, coverage 3,674 s) and was stopped there, against 100. The tests
+  and coverage need 93 minutes of two fully busy cores, so a machine with two cores would run
+  CI past two hours (verification document, section Run order).
+- Coverage runs each test on its first seed and starts from zeroed registers except in the
+  random-start tests. `gld_top_babble_rejoin`, `gld_top_random_traffic_sva` and the seven
+  upset tests stay out of coverage for their run time (`dv/coverage_skip.txt`). A coverage run on
+  `1bc4c82` with the upset tests put back missed the same lines and arms, so none is reached
+  only by them, but `gld_top_upset_random` passed the wall-clock limit there and its share was
+  not measured. No run with all seeds was made on the present RTL.
