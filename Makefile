@@ -20,7 +20,8 @@ SEED ?=
 # SG13G2 views for synthesis and layout, slow corner first
 PDK_ROOT ?= $(error PDK_ROOT must name the folder that holds ihp-sg13g2)
 SG13G2 = $(PDK_ROOT)/ihp-sg13g2/libs.ref
-SRAM_MACROS := RM_IHPSG13_1P_2048x64_c2_bm_bist RM_IHPSG13_2P_512x16_c2_bm_bist \
+SRAM_MACROS := RM_IHPSG13_1P_2048x64_c2_bm_bist RM_IHPSG13_1P_1024x32_c2_bm_bist \
+  RM_IHPSG13_2P_512x16_c2_bm_bist \
   RM_IHPSG13_2P_256x32_c2_bm_bist RM_IHPSG13_2P_256x16_c2_bm_bist
 SLOW_LIBS = $(SG13G2)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
   $(foreach m,$(SRAM_MACROS),$(SG13G2)/sg13g2_sram/lib/$(m)_slow_1p08V_125C.lib)
@@ -35,7 +36,7 @@ SYNTH_NETLIST = $(BUILD)/syn/$(TOP)/$(TOP).v
 CELL_MODELS = $(SG13G2)/sg13g2_stdcell/verilog/sg13g2_udp.v \
   $(SG13G2)/sg13g2_stdcell/verilog/sg13g2_stdcell.v
 
-# Layout runs unit by unit, the fragment buffer with its six SRAM macros
+# Layout runs unit by unit, the fragment buffer with its seven SRAM macros
 PNR_UNITS := gld_link_frontend gld_frag_parser gld_hit_filter gld_event_core gld_uplink_sched \
   gld_regs gld_frag_buffer
 PNR_CONFIG := syn/config.mk
@@ -62,6 +63,15 @@ GLS_UPSETS := \
   'u_uplink_sched\.u_payload_queue\.u_tmr_control\.copies@100' \
   'u_event_core\.u_table\.u_tmr_head\.copies@115' \
   'u_uplink_sched\.u_command_queue\.u_tmr_control\.copies@125'
+
+# Errors in the fragment buffer's SRAM models of the gate-level test. Each
+# entry is an error and the buffer word, counted in writes from the first L1
+# accept, that takes it right after its write. A single error flips one check
+# bit in the check-bit macro, a double error two data bits of one codeword,
+# one in each data macro. The testbench then expects ECC_CORRECTED and
+# ECC_UNCORRECTABLE to count them and the double error's fragment to be
+# marked corrupted in its trailer.
+GLS_SRAM_FLIPS := single@1 double@3
 
 include tools/tools.mk
 
@@ -237,7 +247,8 @@ gls: check-tools $(SYNTH_NETLIST)
 	  grep -v -x -F -e "-f $(SIM_FILES)" $(GLS_TB_FILES); \
 	  echo "dv/gls/gld_gls_known_check.sv"; echo "$(BUILD)/gls/gld_gls_upsets.sv"; } > $(BUILD)/gls/$(TOP)_gls.f
 	python3 dv/gls/gls_upsets.py --netlist $(SYNTH_NETLIST) --out $(BUILD)/gls/gld_gls_upsets.sv \
-	  --anchor $(GLS_UPSET_ANCHOR) --force-net $(GLS_UPSET_NET) $(foreach u,$(GLS_UPSETS),--target $(u))
+	  --anchor $(GLS_UPSET_ANCHOR) --force-net $(GLS_UPSET_NET) $(foreach u,$(GLS_UPSETS),--target $(u)) \
+	  $(foreach f,$(GLS_SRAM_FLIPS),--sram-flip $(f))
 	@line=$$(awk -v name="$(GLS_TEST)" '$$1 == name' $(TEST_LIST)); \
 	test -n "$$line" || { echo "ERROR: $(GLS_TEST) is not in $(TEST_LIST)"; exit 1; }; \
 	set -- $$line; name=$$1; top=$$3; seed=$${4%%,*}; shift 4; \
@@ -250,6 +261,8 @@ gls: check-tools $(SYNTH_NETLIST)
 	    $(BUILD)/gls/$$name.seed$$seed.log \
 	  && grep -q "GLS: upsets planned $(words $(GLS_UPSETS)), stored $(words $(GLS_UPSETS)), repaired $(words $(GLS_UPSETS))$$" \
 	    $(BUILD)/gls/$$name.seed$$seed.log \
+	  && grep -q "GLS: SRAM flips planned $(words $(GLS_SRAM_FLIPS)), made $(words $(GLS_SRAM_FLIPS)), read $(words $(GLS_SRAM_FLIPS)), overwritten 0$$" \
+	    $(BUILD)/gls/$$name.seed$$seed.log \
 	  && echo "PASS $$name seed=$$seed on the synthesized netlist" \
 	  || { echo "FAIL $$name seed=$$seed on the synthesized netlist"; exit 1; }
 
@@ -260,7 +273,7 @@ coverage: | $(BUILD)
 	done
 	python3 dv/coverage.py --build "$(COVER_BUILD)" --merge "$(COVER_MERGE)" --list $(TEST_LIST) \
 	  --known $(KNOWN_FAILURES) --skip dv/coverage_skip.txt --waivers dv/coverage_waivers.txt \
-	  --cover-points dv/cover_points.txt --out $(BUILD)/coverage --jobs $(JOBS)
+	  --cover-points dv/cover_points.txt --out $(BUILD)/coverage --jobs $(JOBS) --first-seed
 
 # SymbiYosys proofs, each with its harness in dv/formal
 formal: | $(BUILD)

@@ -40,7 +40,7 @@ Synthesis
 ---------
 
 ``make synth`` synthesizes ``gld_top`` from ``rtl/gld_top.f`` against the standard cell Liberty
-at the slow corner, followed by the slow Liberty of the four macro types. The technology LEF
+at the slow corner, followed by the slow Liberty of the five macro types. The technology LEF
 and cell LEF give the synthesis its wire estimate in place of a wire-load model. Registers keep
 the polarity of the RTL, because the equivalence check pairs stored values. The cells that the
 kit's layout flow bars (``sg13g2_lgcp_1``, ``sg13g2_sighold``, ``sg13g2_slgcp_1`` and
@@ -95,7 +95,7 @@ Three earlier misses were fixed in the RTL:
 Layout
 ------
 
-The top level is far above 40,000 cells and holds six macros. ``make pnr`` therefore lays it
+The top level is far above 40,000 cells and holds seven macros. ``make pnr`` therefore lays it
 out unit by unit. Each unit is synthesized alone with the same script, libraries and
 constraints, and then runs through the stock OpenROAD-flow-scripts flow for ``ihp-sg13g2`` from
 ``syn/config.mk``. The routed design is then timed at both corners from its extracted
@@ -110,7 +110,7 @@ Unit                       Contents
 ``gld_event_core``         event table, matcher and chip health
 ``gld_uplink_sched``       scheduler, monitoring queue and formatter
 ``gld_regs``               registers, counters, CAM staging
-``gld_frag_buffer``        four writers, page allocator, reader, descriptors and all six
+``gld_frag_buffer``        four writers, page allocator, reader, descriptors and all seven
                            SRAM macros
 =========================  ==============================================================
 
@@ -249,6 +249,18 @@ Figure (``make gls``)                       Result
 Control outputs after reset                 known on all 554 edges checked
 ==========================================  ==========================================
 
+The same run also puts errors into the fragment buffer's SRAM models, through hierarchical
+paths into the netlist's macro instances and the flip and watch functions of
+``dv/macros/gld_sram_model.sv``. Each entry of ``GLS_SRAM_FLIPS`` in the Makefile names a
+single or a double error and a buffer word, counted in writes from the first L1 accept, and the
+error lands on that word between the edge that wrote it and the next. A single error flips one
+check bit in the check-bit macro. A double error flips two data bits of one codeword, one in
+each data macro, and the reference model is told the word as it was stored. When the design
+reads the word, the testbench raises its expected ``ECC_CORRECTED`` or ``ECC_UNCORRECTABLE``
+by one. At the end it reads both registers back, and the reference model checks the event
+data and the corrupted-fragment bit of the trailer. The target also requires every planned
+flip to have been made and read, and none overwritten.
+
 
 Protected registers
 -------------------
@@ -295,6 +307,12 @@ each side, so no two copy flops abut in a row. The padding is set again before e
 places cells, because the placer does not keep it in the database. The fragment parser is
 mostly copy flops, and at the usual 45% utilization its band segments were too full for
 detailed placement, so ``syn/config.mk`` gives it 35%.
+
+The bands are drawn right after the floorplan, before the macros are placed, and a macro then
+covers the band rows under it. ``syn/tmr_bands.tcl`` therefore divides the density by the share
+of the core that the macros and their halos leave open. In the fragment buffer that share is
+0.46, and a segment is 34.56 um of the 39.84 um pitch. Units without macros keep the segments
+they had.
 
 After routing, ``syn/tmr_distance.tcl`` reports the smallest centre-to-centre distance between
 two copies of one bit, with the names of that pair, as ``tmr_copy_distance_min_um`` and
@@ -548,9 +566,367 @@ core's synthesis alone missed the clock with ideal clocks (-0.63 ns) and met it 
 and repair with +2.62 ns. The fragment buffer's figures equal those of ``3bc4e6c`` above, as
 its RTL did not change.
 
+Error correction
+----------------
+
+The fragment buffer now protects each of its SRAMs with a SECDED code (specification, section
+Error correction). A 128-bit buffer word is stored as two codewords of 64 data bits and 8 check
+bits each, and the 16 check bits of a word go into a seventh macro, ``RM_IHPSG13_1P_1024x32``,
+two words to a row. The link table, the returned-page FIFO and the descriptors keep their check
+bits in the spare columns of their own macros. The registers and the uplink scheduler gained
+the error correction registers and the trailer's corrupted-fragment bits, and the trigger
+throttle holds ``busy`` while ``CTRL.RECLAIM`` is set.
+
+For the flow, the Makefile (``SRAM_MACROS``) and ``syn/config.mk``
+(``UNIT_MACROS_gld_frag_buffer``) list the 1024x32 macro, so synthesis reads its slow Liberty
+and the layout its LEF, its Liberty at the three corners and its GDS. The power grid script
+picks the macros by the pattern ``RM_IHPSG13_.*`` and needed no change. The seven macros fit
+the 2000 x 1700 um die, and the die and core were kept. The first layout of the buffer stopped
+in global placement because copy 1's band region was 101.6% full once the macros covered part
+of its rows. The bands now allow for the macros (section Protected registers), and the regions
+are 45% to 48% full.
+
+The figures were measured on two commits. ``8261274`` holds the error correction of the buffer
+with a SECDED encoder and decoder of its own (extended Hamming). ``42dc28a`` is the present
+design, in which the buffer uses the shared codec (a Hsiao code), the fragment writer is split
+into a record packer, a page chain and a share credit, and the pages behind a broken link are
+lost as the walk stops. Between the two only the buffer's RTL changed. The layout and the
+gate-level test of the first ran on ``73ead3e`` and ``b53fb2c``, whose RTL is that of
+``8261274``. The latest runs of each part below were made on ``a55dd0e``, whose RTL is that of
+``0f3194d``, the quota count change of ``5225107`` with a comment added.
+
+Synthesis
+~~~~~~~~~
+
+The column without error correction repeats the ``make synth`` figures of ``9ad6fb2`` above.
+
+==========================================  ================  ================  ================  =======
+Figure (``make synth``, full size, slow)    ``9ad6fb2``       ``8261274``       ``42dc28a``       Target
+                                            without ECC       own codec         present design
+==========================================  ================  ================  ================  =======
+Cells                                       566,823           583,436           580,268
+Registers (flip-flops)                      64,883            66,325            66,175
+SRAM macros                                 6                 7                 7
+Macro area                                  1,314,018 um2     1,454,200 um2     1,454,200 um2
+Area, cells and macros                      9,108,333 um2     9,459,902 um2     9,437,223 um2
+Worst setup slack, layout estimate          +1.70 ns          +0.16 ns          +0.05 ns          >= 0
+Worst setup slack, ideal clocks             +0.31 ns          -2.24 ns          -2.14 ns          >= 0
+Total negative slack, ideal clocks          0                 -59.4 ns          -80.7 ns
+Negative endpoints                          0                 108               141
+Protected bits (``tmr_bits``)               15,153 of 15,153  15,450 of 15,450  15,400 of 15,400
+Copy flops (``tmr_flops``)                  45,459            46,350            46,200
+Short groups (``tmr_groups_short``)         0                 0                 0                 0
+==========================================  ================  ================  ================  =======
+
+Every protected bit reaches the netlist as exactly three flops, and every copy flop fits a
+register of the elaboration (``tmr_names_unmatched`` 0). The layout estimate meets the clock
+but the ideal-clock figure misses it, so ``make synth`` fails on both commits. All negative
+endpoints but the formatter's CRC state are in the fragment buffer, and the worst four paths
+are new with error correction.
+
+=================================================  =========================================  ========  ========  ======
+Endpoint (ideal clocks)                            Start                                      8261274   42dc28a   Levels
+=================================================  =========================================  ========  ========  ======
+Lost-page count (``u_tmr_loss``)                   a writer's state (``u_tmr_state``)         -2.24 ns  -2.14 ns  48
+Used-page count (``u_tmr_used_pages``)             returned-page FIFO macro, read port        -1.41 ns  -1.36 ns  28
+Reader's page queue, slot 0 (``u_page_queue``)     link table macro, read port                met       -0.91 ns  17
+Buffer's error report (``u_tmr_report``)           link table macro, read port                met       -0.74 ns
+Quota of chips 0 and 2 (``u_tmr_quota``)           a writer's state                           -0.92 ns  -0.46 ns
+Writer 0 link register (``u_tmr_link``)            chip 0 hit filter output (``out_region``)  -0.31 ns  met
+Writer 3 chain register (``u_tmr_chain``)          writer 3 share credit (``u_tmr_credit``)   -0.22 ns  met
+Formatter's CRC state (``u_crc``)                  monitoring queue 3 (``u_tmr_control``)     met       -0.14 ns
+=================================================  =========================================  ========  ========  ======
+
+The lost-page count adds, in one cycle, the dropped FIFO entry, the drained page, the stranded
+charge of a chip (its charged count less the pages that its chain holds) and an abandoned
+amount. The stranded chip is chosen from the grants and uncharges of the same cycle, so the
+path runs from a writer's state through that choice, a subtractor and the four-input sum. The
+used-page count adds the double-error flag of the FIFO's decoder in the cycle that the macro's
+read data arrive, 6.43 ns after the edge at the slow corner. Both paths lie inside
+``gld_page_alloc``, but a register on either one would move a count by a cycle, which changes
+behaviour, so the RTL was left as it is. The reader's page queue takes a page in the cycle that
+the link entry arrives from its macro, and since the pages behind a broken link are given up
+as the walk stops, the push also waits for the decoder's double-error flag and the
+allocator's ready. Levels are the cells after the start point (after the macro on the macro
+paths) on ``42dc28a``, counted only for the paths that the report shows in full. The writer's
+link and chain registers met the clock once the writer was split. The formatter's RTL did not
+change, and its CRC state had +0.41 ns on the run before (``cf6c40c``), so that miss is the
+run-to-run spread of several tenths of a nanosecond seen before.
+
+``gld_frag_buffer`` synthesized alone (in ``make pnr``) misses the clock by less. On
+``42dc28a`` it gives -1.24 ns with ideal clocks into the lost-page count and +0.05 ns by the
+layout estimate, and a writer's record packer (``pack_record``, from its input port) misses by
+-1.10 ns. On ``8261274`` it gave -0.69 ns and +0.11 ns. Its layout meets both corners with
+more than 3 ns to spare (below).
+
+Since then the reader registers the link entry before its decoder, the allocator moves stranded
+and abandoned charges from register values, and a dropped FIFO entry counts as lost a cycle
+later. ``make synth`` on ``c2e621e``, which holds those changes, still missed the clock, now in
+the charged counts of the quota alone. In ``5225107`` the stay, rise and fall values of each
+charged count are kept nets, so the grant and the uncharge only select among them, and
+behaviour is unchanged.
+
+==========================================  ================  ================  =======
+Figure (``make synth``, full size, slow)    ``c2e621e``       ``5225107``       Target
+==========================================  ================  ================  =======
+Cells                                       579,806           584,980
+Registers (flip-flops)                      66,194            66,194
+Area, cells and macros                      9,442,669 um2     9,462,594 um2
+Worst setup slack, layout estimate          +0.97 ns          +1.04 ns          >= 0
+Worst setup slack, ideal clocks             -2.29 ns          -0.15 ns          >= 0
+Total negative slack, ideal clocks          -70.3 ns          -19.0 ns
+Negative endpoints                          80                183
+Protected bits (``tmr_bits``)               15,401 of 15,401  15,401 of 15,401
+==========================================  ================  ================  =======
+
+On ``c2e621e`` 66 endpoints were the charged counts of the four chips (``u_tmr_quota``, from a
+writer's state through the grant, -2.29 ns), and 14 were chip 3's CAM entries in the hit filter,
+from writer 1's pending link entry through the writers' ``token_ready`` (-0.05 ns). The lost-page
+count, the used-page count, the reader's page queue and the buffer's error report met the clock.
+On ``5225107`` no endpoint of the fragment buffer or the hit filter misses it. Every negative
+endpoint is a field register of the event table, from its epoch register, whose RTL did not
+change, so ``make synth`` still fails, on a path outside the buffer.
+
+The netlist that ``make gls`` synthesized on ``a55dd0e`` gave the figures of ``5225107`` above
+to the last digit (584,980 cells, 66,194 flops, +1.04 ns by the layout estimate, -0.15 ns and
+-18.96 ns total with ideal clocks, 15,401 protected bits as 46,203 copy flops, no short group).
+
+The writer paths from the ``token`` port that the buffer alone showed are an artefact of the
+2.5 ns input budget. In the full design the token comes straight from the hit filter's output
+registers, and no writer endpoint was among the 200 worst of ``c2e621e`` (all above +0.17 ns).
+The buffer alone gave -1.38 ns on ``c2e621e`` and +0.62 ns on ``5225107``, a spread of the same
+size as the change.
+
+Layout
+~~~~~~
+
+``make pnr`` laid out the units whose RTL changed. The rows without error correction repeat
+those of ``9ad6fb2``. The registers and the uplink scheduler ran on ``8261274``, before the band
+change of ``73ead3e``, which leaves units without macros as they were. Slack is in ns after
+routing, and cells and flops are those of the unit's synthesis.
+
+=====================  ===========  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
+Unit                   Commit       Cells    Flops   Die (um)     Setup   Hold    Setup   Hold    Unrouted  DRC  Copies
+                                                                  slow    slow    fast    fast                   apart (um)
+=====================  ===========  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
+``gld_frag_buffer``    ``9ad6fb2``  45,222   7,212   2000 x 1700  +3.232  +0.278  +6.634  +0.136  0         0    14.59
+``gld_frag_buffer``    ``73ead3e``  51,436   8,029   2000 x 1700  +3.060  +0.305  +6.727  +0.155  0         0    7.56
+``gld_frag_buffer``    ``42dc28a``  62,500   7,879   2000 x 1700  +3.040  +0.320  +6.488  +0.169  0         0    7.56
+``gld_frag_buffer``    ``a55dd0e``  75,597   7,898   2000 x 1700  +3.081  +0.266  +6.574  +0.163  0         0    7.56
+``gld_regs``           ``9ad6fb2``  42,630   5,400   1194 x 1194  +4.372  +0.363  +6.216  +0.201  0         0    14.59
+``gld_regs``           ``8261274``  45,677   5,715   1231 x 1231  +3.999  +0.346  +6.036  +0.202  0         0    14.59
+``gld_uplink_sched``   ``9ad6fb2``  31,206   3,516   998 x 998    +5.286  +0.237  +6.593  +0.200  0         0    9.22
+``gld_uplink_sched``   ``8261274``  30,737   3,642   998 x 998    +5.473  +0.251  +6.651  +0.197  0         0    8.48
+=====================  ===========  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
+
+Every unit meets both corners with all nets routed and no router DRC violation. Every copy
+flop lies in a band row of its index, no copies abut, and the routed netlist of each unit was
+proved equivalent to its RTL (exit 0, the buffer's seven macros compared at their pins). In the
+buffer the smallest distance between two copies of one bit fell from 14.59 um to 7.56 um, the
+two rows that the bands guarantee, because the wider segments fill more of each band row. The
+fast-corner hold slack of the buffer (+0.169 ns) is again below the 0.2 ns that the hold
+repair aims at, but not negative. The link front end, the fragment parser, the hit filter and
+the event core did not change and were not laid out again.
+
+``make pnr PNR_UNITS=gld_frag_buffer`` on ``a55dd0e`` met every target of the unit (exit 0).
+All 77,482 signal nets were routed, the router reported no DRC violation, and the routed
+netlist was proved equivalent to the RTL with the seven macros as boxes (exit 0). The 1,820
+protected bits were placed as 5,460 copy flops, none outside its band and no two copies
+abutting, and the closest pair (7.56 um) is again two rows apart, in writer 0's share credit.
+The unit's own synthesis gave +0.62 ns with ideal clocks and +0.16 ns by the layout estimate.
+The buffer has about 13,100 cells more than on ``42dc28a`` for about the same flops, and we have
+not looked into where they come from. The setup slack at the slow corner is within 0.05 ns of
+that run. Hold at the fast corner (+0.163 ns)
+is still below the repair's 0.2 ns aim and still positive. The registers and the uplink
+scheduler were not laid out again, because ``rtl/regs`` and ``rtl/uplink`` are the same on
+``8261274`` and ``a55dd0e``.
+
+Equivalence
+~~~~~~~~~~~
+
+``make equiv`` (``JOBS=3``) proved all twelve parts on ``73ead3e``, whose RTL is that of
+``8261274``, in about 16 minutes of wall clock on 8 cores shared with other runs. On
+``42dc28a`` the buffer and the top level, whose sources changed, were run again with
+``make equiv-part``, and the other ten stand, because their RTL is the same.
+
+==========================================  ==========================================  ========  ========
+Part                                        Result                                      73ead3e   42dc28a
+==========================================  ==========================================  ========  ========
+``gld_link_frontend``                       equivalent, exit 0                          9 s
+``gld_frag_parser``                         equivalent, exit 0, any value at x          52 s
+``gld_hit_filter``, ``Chip`` 0              equivalent, exit 0                          206 s
+``gld_hit_filter``, ``Chip`` 1              equivalent, exit 0                          204 s
+``gld_hit_filter``, ``Chip`` 2              equivalent, exit 0                          133 s
+``gld_hit_filter``, ``Chip`` 3              equivalent, exit 0                          131 s
+``gld_event_core``                          equivalent, exit 0                          893 s
+``gld_uplink_sched``                        equivalent, exit 0                          79 s
+``gld_regs``                                equivalent, exit 0                          141 s
+``gld_frag_buffer``                         equivalent, exit 0, seven macros as boxes   114 s     63 s
+``gld_trigger_throttle``                    equivalent, exit 0                          3 s
+``gld_top`` with 17 instances as boxes      equivalent, exit 0                          5 s       7 s
+==========================================  ==========================================  ========  ========
+
+On ``0f3194d`` ``make equiv-part PART=gld_frag_buffer`` proved the buffer equivalent again
+(exit 0, seven macros as boxes, 157 s).
+
+Since ``73ead3e`` the RTL changed only in the buffer, in the shared codec and in the package's
+function for the check width, which only the buffer and the codec call. ``gld_top.sv`` did not
+change. On ``a55dd0e`` we therefore ran ``make equiv-part`` for the buffer and for the top level
+with its boxes, and the other ten parts stand from ``73ead3e``.
+
+============================================  ==========================================  ========
+Part (``make equiv-part``, ``a55dd0e``)       Result                                      Time
+============================================  ==========================================  ========
+``gld_frag_buffer``                           equivalent, exit 0, seven macros as boxes   100 s
+``gld_top`` with 17 instances as boxes        equivalent, exit 0                          6 s
+============================================  ==========================================  ========
+
+In these runs the checker proved the buffer without the synthesis stages as hints, because the
+equivalence hook dropped the black box mark of one macro from the declarations that it adds to
+the stages. With that mended in ``24ccdc6`` (RTL unchanged), ``make equiv-part
+PART=gld_frag_buffer`` took the hints and proved the buffer again in 97 s. The routed netlist of
+``make pnr`` above was also proved without them.
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+``make gls`` passed on ``b53fb2c`` with the netlist of ``make synth`` on ``8261274``, on
+``42dc28a`` and on ``a55dd0e``, each with its own netlist. All three runs gave the figures
+below. The log prints the two error counts, and the test checks every counter and every uplink
+word against the reference model, which is told of both errors.
+
+==========================================  ==========================================
+Figure (``make gls``)                       Result
+==========================================  ==========================================
+``gld_top_single_event``, seed 1            passed (581 cycles, one event, 24 words)
+Control outputs after reset                 known on all 574 edges checked
+Copy upsets                                 8 planned, 8 stored, 8 repaired
+SRAM errors                                 2 planned, 2 made, 2 read, none overwritten
+Single error (check bit, buffer word 0)     ``ECC_CORRECTED`` 1, event data as sent
+Double error (two data bits, word 13)       ``ECC_UNCORRECTABLE`` 1, chip 1's fragment
+                                            marked corrupted in the trailer
+                                            (``FRAGMENTS_CORRUPTED`` 1)
+==========================================  ==========================================
+
+To see that the check can fail, a copy of the generated module that did not tell the reference
+model of the double error was run once on the netlist of ``8261274``. That run failed on three
+uplink words of the event, among them the trailer word with the corrupted-fragment bit, and on
+chip 1's ``FRAGMENTS_CORRUPTED``.
+
+
+Formal proofs
+~~~~~~~~~~~~~
+
+``make formal`` (``JOBS=4``) ran all 19 proofs on ``a55dd0e``, and all passed. The wall time
+was 1518 s with four proofs at a time, on 8 cores shared with other runs (load average between
+12 and 35), so the times are longer than on an idle machine. The proofs are described in the
+Formal proofs README. In ``bash .ci/run`` on ``4cbfa6b`` all 19 passed again in 1,171 s with
+eight jobs, where ``page_alloc_8`` took 1,157 s and ``page_alloc_8_lost`` 425 s.
+
+==============================  ========================  ========
+Proof (``make formal``)         Kind                      Time
+==============================  ========================  ========
+``fifo_depth3``                 unbounded                 5 s
+``fifo_depth4``                 unbounded                 11 s
+``fifo_depth12``                unbounded                 318 s
+``event_order_entries4``        unbounded                 222 s
+``event_deadline_entries4``     unbounded, k-induction    79 s
+``event_wrap_entries4``         cover, depth 20           43 s
+``event_order``                 bounded, depth 16         496 s
+``event_deadline``              bounded, depth 16         976 s
+``page_alloc_8``                unbounded, k-induction    1189 s
+``page_alloc_8_cover``          cover, depth 20           38 s
+``page_alloc``                  bounded, depth 12         90 s
+``page_alloc_8_lost``           bounded, depth 15         589 s
+``page_alloc_8_lost_cover``     cover, depth 24           16 s
+``tmr_reg``                     unbounded                 5 s
+``tmr_reg_cover``               cover, depth 6            4 s
+``secded_64``                   unbounded                 169 s
+``secded_36``                   unbounded                 366 s
+``secded_11``                   unbounded                 49 s
+``secded_9``                    unbounded                 4 s
+==============================  ========================  ========
+
+The page allocator's proofs had not run since the quota count change, and both took far
+longer than in earlier runs. ``page_alloc_8`` spent all but a second of its 1189 s in the
+induction step, against 31 s in the run of the verification document (section Formal
+proofs), and ``page_alloc_8_lost`` took 589 s against the one and a half minutes of the Formal
+proofs README. To find the change that slowed the 8-page proof, we ran it alone with ``sby`` on
+copies of the RTL and harness of earlier commits, up to three at a time beside other work (load
+average about 12).
+
+===========  ======================================================  ====================
+Commit       Allocator change                                        ``page_alloc_8``
+===========  ======================================================  ====================
+``9225c6a``  before the changes below                                35 s
+``000b346``  stranded and abandoned charges leave from registers,    52 s
+             and the proof's no-dropped-entry assertion
+``f19f579``  idle condition from registers only                      594 s
+``c2e621e``  the grant selects the charged count last                552 s
+``a55dd0e``  keep attributes on the charged count (``5225107``)      541 s
+===========  ======================================================  ====================
+
+The keep attributes are not the cause, since the proof was as slow on ``c2e621e``, and alone
+it took 541 s on ``a55dd0e`` against 1189 s beside three other proofs. The time
+came with ``f19f579``, where the allocator's idle condition no longer looks at the spare
+returns, the chains being stored and the chains being stranded. Our reading, not checked, is
+that the induction must now find for itself that these are clear whenever the registers say
+idle. The proof still passes, but at 9 to 20 minutes it is far above the other proofs.
+
+The corrupted-fragment count
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A corrupted descriptor and a corrupted chain of one chip found on the same edge were ORed into
+one count step, so ``FRAGMENTS_CORRUPTED`` rose by one for two fragments. In ``e6cab94`` the
+step of that counter is two bits wide in the package's count struct and the buffer adds its two
+sources. The registers take the wider step into their counter sum, and the other units drive
+the new bit with a constant zero. We ran the implementation targets again on ``e6cab94``, whose
+RTL is that of the commit the CI figures were measured on (later commits change only tests and
+documents), on 8 cores shared with the tests of other work (load average 30 to 100).
+
+==========================================  ==========================================
+Figure, ``e6cab94``                         Result
+==========================================  ==========================================
+``make synth``, cells and registers         580,675 and 66,198, 7 macros
+``make synth``, layout estimate             +1.41 ns
+``make synth``, ideal clocks                -0.44 ns (total -3.13 ns), missed
+``make synth``, protected bits              15,401 of 15,401 as 46,203 copy flops
+``make pnr``, ``gld_frag_buffer``           met: 75,424 cells, 7,898 flops, setup/hold
+                                            +1.542/+0.321 ns slow and +6.534/+0.159 ns
+                                            fast, 0 unrouted, 0 DRC, routed netlist
+                                            equivalent, copies 7.56 um apart
+``make pnr``, ``gld_regs``                  met: 43,847 cells, 5,723 flops, setup/hold
+                                            +4.243/+0.348 ns slow and +6.142/+0.196 ns
+                                            fast, 0 unrouted, 0 DRC, routed netlist
+                                            equivalent, copies 14.59 um apart
+``make equiv``                              all twelve parts proved (exit 0), 3,271 s of
+                                            wall clock, the event core the longest
+``make gls``                                passed, 8 of 8 copy upsets repaired, one
+                                            single and one double SRAM error read,
+                                            control outputs known on 574 edges
+``make targets`` (``4cbfa6b``)               passed, no good-chip region lost over
+                                            100,000 triggers of the babbling-chip run
+                                            (4,363 s)
+==========================================  ==========================================
+
+The ideal-clock miss of ``make synth`` moved to chip 2's record unpacker (``u_tmr_increments``,
+from its command FIFO's control, 47 cells deep), whose RTL has not changed since release 1.0.
+We read this as the same run-to-run spread of synthesis as above, and made no third attempt.
+The buffer's slow-corner setup slack fell from +3.08 ns to +1.54 ns with no change to its
+paths but the two-bit sum. The worst path of the routed buffer now starts at the ``rst_n``
+input port, under its port budget, and ends in a slot of the reader's page queue. The unit's own
+synthesis gave +0.67 ns with ideal clocks and +0.77 ns by the layout estimate.
+
 Not run
 -------
 
+* Layout of the uplink scheduler after ``8261274``, because its RTL did not change, and of the
+  units that only gained the constant bit of the count struct on ``e6cab94``.
+* Layout of the link front end, the fragment parser, the hit filter and the event core on the
+  error correction commits, because their RTL did not change.
+* The error correction tests of the test list at gate level. Only ``gld_top_single_event``
+  runs on the netlist, with one single and one double error in buffer words. No error was put
+  into the link table, the returned-page FIFO or the descriptors at gate level.
 * The top level as one layout, and the paths between units after layout.
 * Layout of ``gld_trigger_throttle`` alone.
 * Gate-level runs of the other top-level tests, and of the routed netlists.

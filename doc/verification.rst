@@ -24,8 +24,8 @@ Make targets
      - synthesis reads the design and refuses latches, loops, undriven and multiply driven nets,
        and array reads whose index can pass the end of the array
    * - ``make coverage``
-     - the same test list under Verilator with line, branch and covergroup coverage, merged
-       with ``verilator_coverage``
+     - the same test list under Verilator, each test on its first seed, with line, branch and
+       covergroup coverage, merged with ``verilator_coverage``
    * - ``make formal``
      - all proofs in ``dv/formal``, in parallel
 
@@ -58,11 +58,52 @@ The upset access modules are bound only into the testbenches of the upset tests
 (``dv/tb/gld_tb_upset.f`` and ``dv/unit/top/top_upset_unit.f``). Every other top-level test builds
 from ``dv/tb/gld_tb.f`` and runs without the slowdown of the bound access.
 
+Every step takes its job count from the cores it may use, which is what ``nproc`` prints under
+the affinity mask of the process (``JOBS`` in the Makefile), and never from the machine's core
+count. The test runner and coverage fall back to the same count through
+``os.sched_getaffinity``, a coverage build passes the slots it holds to Verilator as ``-j``, and
+the mutant step and the proofs take ``JOBS`` as well. CI held to two cores (``taskset -c 0,1
+bash .ci/run``) thus runs two jobs at a time in each step. Note that the proofs run beside the
+mutant step, and that the mutant step runs its equivalence proofs beside its mutant runs, so in
+that last phase each of the three has ``JOBS`` jobs and the cores are shared between them.
+
+CI aims at half an hour on 8 cores, and it must also pass within 100 minutes on a machine that
+has only two. Most of its processor time went into coverage, so ``make coverage`` now runs each
+test on its first seed only, leaves out the upset tests and compiles its builds at ``-O1`` (see
+Coverage below). Nothing was taken out of ``make test``.
+
+On commit ``e4626be`` under ``taskset -c 0,1``, with other jobs on the other six cores, ``make
+coverage`` took 1,348 s of wall clock and 2,399 processor seconds, of which the top-level build
+took 733 s. In the CI run of ``0473e47`` on 8 idle cores the same step took 1,516 s.
+
+With the error correction, the two-core figure is missed. ``bash .ci/run`` on a clean clone of
+``4cbfa6b`` with an empty ``HOME`` under ``taskset -c 0,1``, while other jobs loaded the other six
+cores (load average 20 to 100), passed ``make test`` in 3,188 s (225 runs, lint and elaboration
+beside it) and ``make coverage`` in 3,674 s, so it had run 114 minutes when the coverage step
+ended. We stopped it there, in the mutant and proof step, whose two-core time was therefore not
+measured. ``make test`` used 5,626 processor seconds and ``make coverage`` 5,534 (builds
+included), 93 minutes of two fully busy cores before the mutants and proofs, so two cores
+cannot finish CI in 100 minutes without less work in these two steps. The error correction
+added a third top-level testbench to coverage (``dv/tb/gld_tb_ecc.f``, 1,838 processor seconds
+to build) and the error correction runs to ``make test``.
+The 8-core figure is missed as well. ``bash .ci/run`` on a clean clone of ``4cbfa6b`` with an
+empty ``HOME``, with the long run of ``make targets`` beside it on one core, passed in 3,609 s
+(60 minutes). Its ``make test`` (1,176 s, 225 runs) ran on six cores with six jobs, because the
+shell that started it had inherited the mask of cores 2 to 7. We widened the mask of the
+running steps to all eight cores as ``make coverage`` began, which kept the six jobs it had
+taken (1,262 s). ``make mutants-ci`` took 497 s with eight jobs, and ``make formal`` beside it
+1,171 s, of which the 8-page allocator proof took 1,157 s and ran alone for the last 11 minutes.
+Both figures were the second attempt at these times. The proof's slowdown since the allocator
+took its idle condition from registers alone (implementation document, section Formal proofs)
+now sets the end of CI on a machine with many cores.
+
 Coverage
 --------
 
-``make coverage`` builds each distinct testbench once and runs all its tests and seeds from
-that build, ``JOBS`` at a time (one per core by default). A test listed in ``dv/known_failures.txt`` is skipped and
+``make coverage`` builds each distinct testbench once and runs all its tests from that build,
+``JOBS`` at a time (one per core by default). Each test runs on the first seed that
+``dv/tests.txt`` lists for it (``--first-seed`` of ``dv/coverage.py``), because the later seeds
+cost about half the runs of the step. A test listed in ``dv/known_failures.txt`` is skipped and
 named. The target fails if a build or a run fails, if RTL line or branch coverage is under
 90%, or if a required cover point is unhit and not listed as a known gap.
 
@@ -77,7 +118,7 @@ The runs start from zeroed state (``+verilator+rand+reset+0``), except a test th
 random start (``random_init``), which gets random values everywhere. The simulator's runs in
 ``make test`` start from unknown values.
 
-Two tests of the list are left out of ``make coverage``, each with its reason in
+Nine tests of the list are left out of ``make coverage``, each with its reason in
 ``dv/coverage_skip.txt``, and still run in ``make test``. A line that only these reach shows as
 missed.
 
@@ -89,6 +130,11 @@ missed.
   the proofs' checkers bound in. The checkers lie outside ``rtl/``, so the run adds no RTL line
   or branch, and their assertions are checked in ``make test``. Its own top-level build is the
   most expensive of the step (see the table below).
+* The seven upset tests (``gld_top_upset_units`` and the six tests of ``dv/tb/gld_tb_upset.f``)
+  need two top-level builds of their own, which took 2,400 processor seconds together, and
+  their runs under Verilator took 100 s to 290 s each. Without them ``make coverage`` needs
+  neither build. A line or arm that only they reach would show as missed, and a measurement found
+  none (see below).
 
 .. list-table:: Processor time of the top-level coverage builds, measured with both tests put back and ``JOBS=3`` on commit ``1e44a5d``, on a machine loaded by other jobs
    :header-rows: 1
@@ -103,34 +149,65 @@ missed.
    * - ``dv/unit/top/top_upset_unit.f`` (``gld_top_upset_units``)
      - 953 s
 
-.. list-table:: Figures measured by ``make coverage`` in ``bash .ci/run`` on commit ``e3b5ed8``, beside those of ``9cdaa3c`` (upset protection before this redesign) and release 1.0 (``59a0281``)
+The coverage builds compile the C++ that Verilator generates at ``-O1`` instead of Verilator's
+default ``-Os`` (``COVER_BUILD`` in ``tools/tools.mk``). Almost all of a build's time goes into
+that compile, since Verilator itself took under a minute for the top-level testbench, and at
+``-O1`` the build took a third less processor time while the run was no slower. We measured this
+with the build command of ``make coverage`` run by hand, with ``-j 2`` under ``taskset -c 0,1``
+on commit ``bbd3271``, while other jobs ran on the other six cores.
+
+.. list-table:: Processor time of the coverage build of ``dv/tb/gld_tb.f`` and of one run of ``gld_top_random_traffic`` (seed 1) from it
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 40 30 30
+
+   * - Generated C++ compiled at
+     - Build
+     - Run
+   * - ``-Os`` (Verilator's default)
+     - 1,153 s
+     - 25.3 s
+   * - ``-O1``
+     - 760 s
+     - 24.6 s
+
+.. list-table:: Figures measured by ``make coverage``: in ``bash .ci/run`` on commit ``4cbfa6b`` under ``taskset -c 0,1`` (``JOBS=2``, other jobs on the other six cores), and in ``bash .ci/run`` on ``e3b5ed8``, ``9cdaa3c`` (upset protection before this redesign) and release 1.0 (``59a0281``)
+   :header-rows: 1
+   :widths: 24 19 19 19 19
 
    * - Figure
+     - ``4cbfa6b``
      - ``e3b5ed8``
      - ``9cdaa3c``
      - Release 1.0
    * - RTL lines
+     - 2,107 of 2,115 (99.6%)
      - 1,858 of 1,867 (99.5%)
      - 1,761 of 1,766 (99.7%)
      - 1,889 of 1,904 (99.2%)
    * - RTL branch arms
+     - 507 of 514 (98.6%)
      - 463 of 472 (98.1%)
      - 451 of 456 (98.9%)
      - 518 of 530 (97.7%)
    * - Required cover points hit
      - 43 of 43
      - 43 of 43
+     - 43 of 43
      - 34 of 34
    * - Runs merged
+     - 97 (the first seed of each test, less the nine tests of ``dv/coverage_skip.txt``)
      - 187 (the list less the two tests of ``dv/coverage_skip.txt``)
      - 175 (the list less the known failure and the same two tests)
      - 158 (all tests and seeds of the list, no known failure)
-   * - Wall time on 8 cores
-     - 1,742 s, beside two layouts and an equivalence run on the same machine
-     - 1,407 s, with no other job on the machine
-     - 1,791 s, with other jobs loading the machine
+   * - Wall time
+     - 3,674 s on two cores
+     - 1,742 s on 8 cores, beside two layouts and an equivalence run on the same machine
+     - 1,407 s on 8 cores, with no other job on the machine
+     - 1,791 s on 8 cores, with other jobs loading the machine
+
+On ``e4626be``, whose RTL is that of ``e3b5ed8``, the first seeds alone missed three lines and
+one branch arm that all seeds had reached. No run with all seeds was made on the present RTL,
+so the lines that only later seeds reach are not known today.
 
 The line count is lower than in release 1.0 mostly because the conversion moved the reset and
 load lines of the registers into ``gld_tmr_reg``, whose lines count once for all its instances.
@@ -140,9 +217,11 @@ instead. The nine cover points of ``reset_sync_upset_cg`` record upsets of each 
 and stage, in traffic, in reset and at its release.
 
 Exclusions stand in ``dv/coverage_waivers.txt``, each with its reason: the constant functions of
-``gld_crc32`` that build its parity masks run only at elaboration, ``clear`` of ``gld_crc32``
-never comes without ``enable``, and the ``default`` arm of the chip health ``case`` decodes no
-value. The lines and arms that no run reaches are these (line numbers as measured):
+``gld_crc32`` and of the SECDED encoder and decoder that build their parity masks run only at
+elaboration, ``clear`` of ``gld_crc32`` never comes without ``enable``, and the ``default`` arm
+of the chip health ``case`` decodes no value. The lines and branch arms that no run of ``make
+coverage`` on ``4cbfa6b`` reaches are these, with their line numbers as measured. Where only a
+branch arm is missed and its line is hit, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -151,21 +230,35 @@ value. The lines and arms that no run reaches are these (line numbers as measure
    * - File
      - Lines
      - What they are
-   * - ``buffer/gld_desc_store.sv``
-     - 163
-     - a descriptor read that collides with the write of the same descriptor (bypass)
    * - ``buffer/gld_frag_writer.sv``
-     - 399, 498 to 499
-     - a fragment past its largest size, and the final link written on the close cycle itself
+     - 232 (arm only)
+     - the headroom of a fragment near its largest size
+   * - ``buffer/gld_frag_writer.sv``
+     - 319 to 320
+     - the final link written on the close cycle itself
+   * - ``buffer/gld_share_credit.sv``
+     - 57 to 58, 61 to 62
+     - ``units_after_spend`` saturated high and at zero
+   * - ``event/gld_chip_health.sv``
+     - 244 to 245
+     - a chip's error total over the window saturated
    * - ``rx/gld_record_unpacker.sv``
-     - 280
+     - 280 (arm only)
      - the ``else`` of the truncated region count after a lost fragment
    * - ``uplink/gld_monitor_queue.sv``
-     - 256
+     - 256 (arm only)
      - the ``else`` of a readback check in the simulation-only model of the kept readbacks
    * - ``uplink/gld_uplink_formatter.sv``
-     - 249 to 250, 327 to 328
+     - 268 to 269, 346 to 347
      - ``default`` arms of fully decoded state ``case`` statements, unreachable by design
+
+To see which lines only the upset tests reach, we ran ``make coverage`` once on ``1bc4c82`` with
+the seven upset lines taken out of ``dv/coverage_skip.txt``, under ``taskset -c 2-7`` beside
+other jobs (10,088 s of wall clock). It missed exactly the lines and arms above, so no RTL line
+or branch arm is reached only by the upset tests. In that run ``gld_top_upset_random`` (seed 1)
+passed the 1,800 s wall-clock limit of a run and was not merged, so its own share was not
+measured. The other six upset tests were merged. The RTL of ``1bc4c82`` differs from that of
+``4cbfa6b`` only in the two-bit step of ``FRAGMENTS_CORRUPTED``, which adds no line.
 
 Upset tests
 -----------
@@ -203,6 +296,88 @@ testbench outside the test list. With the four chips given latencies 15 cycles a
 of identical fragments, all 24 flips of done requests failed, each with the writer's queue
 empty. With the token channels left free, the first flip of a bind answer failed with an empty
 answer FIFO after 200 holds, and the run then met the cycle limit that the copy was given.
+
+Error correction tests
+----------------------
+
+The error correction tests of the test plan (section Error correction) run in ``make test``
+from ``dv/tb/gld_tb_ecc.f``. They flip bits in the SRAM macro models while the block runs and
+check every event word against the reference model, the corrupted-fragment bits of each
+trailer, ``FRAGMENTS_CORRUPTED`` of each chip, and at the end ``ECC_CORRECTED``,
+``ECC_UNCORRECTABLE``, ``STATUS`` and ``ECC_ERROR_INFO`` against what was injected. Every other
+top-level test checks the same registers against zero.
+
+.. list-table:: Figures measured by ``make test T=...`` with ``JOBS=2`` on commit ``3b26fde``, with the wall time of each run
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test and seeds
+     - Result
+   * - ``gld_top_ecc_random``, 1 and 2
+     - every event exact, ``ECC_CORRECTED`` 217 and 250 as expected. Flips read: 66 and 70 buffer
+       words, 65 and 34 link entries (8 and 4 of them on a page that the chain goes on from, the
+       rest never decoded), 89 and 115 FIFO slots, 48 and 46 descriptors. 253 and 237 buffer
+       words were seen written with their check half rows. 9 s each
+   * - ``gld_top_ecc_random_start``, 1 and 2
+     - all seven SRAMs filled with random bits, every ECC register and status bit zero on 163
+       and 159 reads in traffic and at the end, no trailer bit set. 14 s each
+   * - ``gld_top_ecc_inject``, 1 and 2
+     - 8 injected words read (4 single, 4 double), 4 more flipped back and clean,
+       ``ECC_CORRECTED`` 4 and ``ECC_UNCORRECTABLE`` 4. 8 s each
+   * - ``gld_top_ecc_double_buffer``, 1 and 2
+     - 8 double errors, each with its trailer bit and corrupted fragment, and 4 words with a
+       flip in each codeword, ``ECC_CORRECTED`` 8. 11 s and 12 s
+   * - ``gld_top_ecc_double_link``, 1 and 2
+     - 4 double errors each, on pages 0 to 2 of a four-page chain. Zero words and trailer bits
+       as the model predicts, and ``PAGES_LOST`` 3, 2 or 1 (the pages after the flipped one)
+       once the entry is counted and again once its event is out. 9 s and 8 s
+   * - ``gld_top_ecc_double_fifo``, 1
+     - 6 of 6 double errors read, ``ECC_ERROR_INFO`` of the first. 12 s
+   * - ``gld_top_ecc_double_descriptor``, 1 and 2
+     - the fragment of entry 4 went out empty with its trailer bit, ``ECC_ERROR_INFO``
+       ``0x00000011``, then 120 pages of chip 1 stored with no region cut. 9 s and 8 s
+   * - ``gld_top_ecc_reclaim``, 1
+     - ``PAGES_LOST`` 3 with ``STATUS.GUARANTEE_AT_RISK`` set, ``busy`` high with
+       ``CTRL.RECLAIM``, the bit cleared by the rebuild, then 120 pages stored by each chip with
+       no region cut. 11 s
+   * - ``gld_top_ecc_clear_lost``, ``gld_top_ecc_release_race``, ``gld_top_ecc_head_stall``,
+       ``gld_top_ecc_quarantine``, 1
+     - pass in 10 s, 29 s, 20 s and 16 s
+
+We checked that ``gld_top_ecc_random`` can fail, on copies outside the test list. These are
+deliberate test bugs. A copy of ``dv/tb/gld_tb_ecc.svh`` of commit ``de83d4c`` that counts a
+single flip only in codeword 0 of a buffer word, a wrong expectation, failed seeds 1 and 2 with
+``ECC_CORRECTED`` 217 and 250 against 176 and 211 expected. An earlier form of the test, flipping data bits only, was run on the
+tree of commit ``d212d72``, where the fragment buffer had no decoder yet. The first flipped word
+that was read showed at the uplink (event word 26 was ``0x6d72c438`` for ``0x6572c438``, the
+flipped bit in lane 3), and the run failed. For ``gld_top_ecc_double_descriptor`` we ran seed 1
+on commit ``0441679`` with nine fragments of 15 pages (``+guarantee_fill=9``) instead of eight. The ninth then needs
+pages beyond the guarantee of 128, and the run failed on its cut fragment. The eight fragments
+of the test hold 120 pages, which fit only once the 16 pages that the lost descriptor stranded
+are free again.
+
+``gld_top_ecc_double_link`` failed on the fragment buffer of commit ``0bcf680``, which counted a
+link entry with a double error in ``ECC_UNCORRECTABLE`` but showed the pages behind it in
+``PAGES_LOST`` only once the event with the broken chain had gone out. The specification (Error
+correction, Lost pages) loses them at once. On the buffer of ``000b346`` the pages are lost as
+the walk stops, and the test passes. The walker reads link entries ahead of the uplink, so the
+test takes the moment that ``ECC_UNCORRECTABLE`` counts the entry, not the SRAM read, and then
+holds the uplink and reads ``PAGES_LOST``.
+
+``gld_top_ecc_random`` seed 1 failed on the buffer of ``f19f579`` and later, at cycle 14912, with a
+flipped link entry that no event could be tied to. The testbench was at fault, not the reader. The
+entry belonged to the head page of a one-page fragment. The reader reads it when it takes the
+command and does not decode it, since the chain ends there, as the specification allows (Error
+correction, Decodes that count). The first buffer word of that page also held a single flip that
+was not read yet, and the testbench handed the flipped word to the model, which found it in no
+fragment. The testbench now hands over the word as written, and the seed passes. The reader of
+``000b346`` reads link entries in the same order, so we take it that only the timing of the seed
+changed. We did not rerun the older buffer to confirm this.
+
+``make test T=gld_frag_buffer_ecc_collide`` on commit ``7fe10ad`` passed seeds 1 to 3, each with
+one edge on which the reader's mark and a corrupt descriptor of chip 3, 2 and 1 met and the count
+rose by two. On a copy of the buffer that ORs the two sources into one count, a deliberate test
+bug, it failed all three seeds with a rise of one on that edge.
 
 Formal proofs
 -------------
@@ -322,9 +497,19 @@ assumption on the copies. On commit ``59a0281``, before the protection, the same
 took 402 s on 8 cores. The upset model of ``tmr_reg`` is described in the Formal
 proofs README.
 
+The SECDED codec proofs (``secded_64``, ``secded_36``, ``secded_11`` and ``secded_9``, one for
+each data width in use) were added after that run and have not been part of a whole ``make
+formal`` run yet. We ran them with ``dv/formal/run.sh`` on a copy of the folder that held only
+these four, two at a time on a machine with a load average of about 25. All four passed, the
+64-bit and 36-bit proofs in 164 s and 170 s and the 11-bit and 9-bit ones in 10 s and 4 s. Run
+alone with SymbiYosys before that, the 64-bit proof took 35 s.
+
 Known issues
 ------------
 
+* ``make coverage`` runs each test on its first seed and leaves out the upset tests. Against
+  the full run on ``e3b5ed8`` it misses three more lines and one more branch arm (see Coverage),
+  and which of the left-out runs reached them has not been measured.
 * The coverage runs start from zeroed state, apart from the ``random_init`` tests. Starting all
   runs from Verilator's random values has not been tried on the whole list.
 * A coverage build needs the forced include ``dv/coverage_forward.h``, because the classes that
@@ -557,14 +742,14 @@ they stand there.
      - killed
    * - M035
      - uplink
-     - uplink/gld_uplink_formatter.sv:328
+     - uplink/gld_uplink_formatter.sv:347
      - ``packet_next.active = 1'b0;``
      - ``packet_next.active = 1'b1;``
      - gld_uplink_random
      - proved equivalent
    * - M036
      - regs
-     - regs/gld_regs.sv:687
+     - regs/gld_regs.sv:914
      - ``tmr_mismatch <= 1'b0;``
      - ``tmr_mismatch <= 1'b1;``
      - gld_regs_unit
@@ -639,6 +824,164 @@ they stand there.
      - ``.load    (1'b0),``
      - gld_event_health
      - killed
+
+M047 to M058 were drawn over the lines that the error correction adds
+(``dv/mutants/draw.sh 12 bbadbd9``) and committed with their tests in ``1478550`` before any of
+them was run. Each row was run alone with ``dv/mutants/run.sh`` on that commit. Eight were
+killed by their first test. The other four survived. Three of them are proved equivalent, and
+M048 is killed by a directed test written for it.
+
+* M051 widens the column match loop of the SECDED decoder by one pass, which writes only past
+  the end of ``data_hit``. eqy proves it equivalent with the decoder at each width in use (64,
+  36, 11 and 9 data bits, ``dv/mutants/secded_dec_widths.sv``). The killed row M055 run through
+  the same harness was reported not equivalent.
+* M047 widens the loop over the global counters by one pass, which writes only past the end of
+  their arrays. The first proof, on the whole of ``gld_regs_counters``, ran past the limit of
+  900 s, because the induction also carried the registers of the 76 chip counters. The proof
+  now runs on a harness that leaves the chip counters unread
+  (``dv/mutants/regs_counters_global.sv``), so synthesis removes them, and their constant
+  inputs are left out of the name match. The chip counters are therefore not compared, which
+  holds here because the row changes only the loop over the global counters and no chip counter
+  reads a global register. The proof passes in about 30 s. To see that it can fail, we ran a
+  copy of the tree whose loop stops one counter short through the same harness, and eqy
+  reported it not equivalent. That copy is a deliberate test bug.
+* M057 ties the BIST write enable of the check macro high. The macro takes its BIST inputs
+  only while ``A_BIST_EN`` is high, and that pin is tied low, so no simulation can see the
+  fault. The proof compares the 2048 x 16 wrapper with a stand-in of the macro that keeps the
+  BIST multiplexer and folds every multiplexed input into its output
+  (``dv/mutants/ram_1p_2048x16_proof.sv``). The net ``A_BIST_WEN`` itself is left out of the
+  name match, and eqy proves the ports and registers equal. No killed row was run through this
+  harness to see it fail.
+* M048 moves the stranded charge's fall value to the next chip, so the stranded chip's own
+  fall value keeps whatever it held before. That value is used only when the chip's spare comes
+  back with no grant on the same edge on which its stranded charge moves to lost. The chip is
+  then left charged with its old count less one, the next cycle strands that charge again, and
+  ``PAGES_LOST`` counts the chain twice. ``gld_frag_buffer_ecc``,
+  ``gld_frag_buffer_ecc_directed``, ``gld_frag_buffer_ecc_pool0`` and
+  ``gld_top_ecc_double_descriptor`` all missed it, since none of them times a spare return
+  against a stranding. ``gld_frag_buffer_ecc_strand_race`` was written for it and kills it. On
+  chip 1 and on chip 3, where the mutant writes past the end of the array, the test strands a
+  chain of 40 records by a double error in its descriptor and sends an empty fragment whose
+  spare comes back at its trailer. The descriptor read is swept over 21 delays after the empty
+  fragment's header, so that one step brings the strand onto the edge of the spare's return,
+  and the test fails if no step does. Every cycle it checks that free, charged and lost pages
+  sum to 512 and that ``PAGES_LOST`` stays within the chain's pages, and after the rebuild that
+  no page is used. On M048 it failed all three seeds, with 8 pages lost for a chain of 4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 6 22 24 24 14 10
+
+   * - ID
+     - Unit
+     - Line
+     - Old text
+     - New text
+     - Catching test
+     - Result
+   * - M047
+     - regs
+     - regs/gld_regs_counters.sv:136
+     - ``counter < AllGlobal``
+     - ``counter <= AllGlobal``
+     - gld_regs_unit
+     - proved equivalent
+   * - M048
+     - buffer
+     - buffer/gld_page_alloc.sv:487
+     - ``charged_fall[chip] = held_down[chip];``
+     - ``charged_fall[chip + 1] = held_down[chip];``
+     - gld_frag_buffer_ecc_strand_race
+     - killed
+   * - M049
+     - buffer
+     - buffer/gld_page_alloc.sv:630
+     - ``chip < NumChips``
+     - ``chip <= NumChips``
+     - gld_frag_buffer_ecc
+     - killed
+   * - M050
+     - buffer
+     - buffer/gld_page_alloc.sv:613
+     - ``&& !(release_valid && ...)``
+     - ``&& (release_valid && ...)``
+     - gld_frag_buffer_ecc
+     - killed
+   * - M051
+     - common
+     - common/gld_secded_dec.sv:58
+     - ``bit_index < DataW``
+     - ``bit_index <= DataW``
+     - gld_secded_unit
+     - proved equivalent
+   * - M052
+     - regs
+     - regs/gld_regs.sv:312
+     - ``ctrl_word[CtrlReclaim] = reclaim;``
+     - ``ctrl_word[CtrlReclaim + 1] = reclaim;``
+     - gld_regs_unit
+     - killed
+   * - M053
+     - buffer
+     - buffer/gld_page_alloc.sv:433
+     - ``+ CountW'(queue.fetch_inflight)``
+     - ``- CountW'(queue.fetch_inflight)``
+     - gld_frag_buffer_exact
+     - killed
+   * - M054
+     - buffer
+     - buffer/gld_desc_store.sv:264
+     - ``desc_rsp_valid && status.corrected``
+     - ``desc_rsp_valid || status.corrected``
+     - gld_frag_buffer_ecc
+     - killed
+   * - M055
+     - common
+     - common/gld_secded_dec.sv:68
+     - ``|syndrome && !single_error``
+     - ``|syndrome || !single_error``
+     - gld_secded_unit
+     - killed
+   * - M056
+     - buffer
+     - buffer/gld_frag_buffer.sv:206
+     - ``assign chain_stored[chip] = ...``
+     - ``assign chain_stored[chip + 1] = ...``
+     - gld_frag_buffer_ecc
+     - killed
+   * - M057
+     - common
+     - mem/gld_ram_1p.sv:95
+     - ``.A_BIST_WEN (1'b0),``
+     - ``.A_BIST_WEN (1'b1),``
+     - gld_frag_buffer_exact
+     - proved equivalent
+   * - M058
+     - buffer
+     - buffer/gld_page_alloc.sv:668
+     - ``PoolTotalW'(loss.lost) > pool_size``
+     - ``PoolTotalW'(loss.lost) >= pool_size``
+     - gld_frag_buffer_ecc_pool0
+     - killed
+
+Before the draw, the rows of the registers, the throttle and the uplink were re-pointed at
+their lines as they stand after the error correction. M036 had moved 162 lines, beyond the
+reach of ``run.sh``, and now points at line 914 of ``gld_regs.sv`` with the same text, where
+``gld_regs_unit`` kills it.
+
+``taskset -c 2-7 make mutants-ci MUTANT_JOBS=3`` on commit ``f5026bc`` reports 38 rows killed,
+five proved equivalent (M039, M043, M047, M051, M057) and two waived, with no row left that is
+neither killed nor accepted. The run took 871 s of wall clock, of which the proofs took 680 s
+beside the mutant runs, while other jobs were loading the machine. The M047 proof took 81 s of
+that. On commit ``7ce8972`` the same step had failed on M047, whose proof ran past 900 s and
+set the wall clock at 909 s, and on M048, which no test caught yet. In that run M035 pointed at
+the first of the two ``packet_next.active = 1'b0;`` lines of the packet walk, where
+``gld_uplink_random`` kills it, because the lines had moved by 19 and the search for the old
+text found the nearer copy. The row now points at line 347 again, the default arm that it was
+drawn on, where it survives ``gld_uplink_random`` and eqy proves it equivalent as before. With
+M035 back on its line the table holds 37 killed rows, six proved equivalent (M035, M039, M043,
+M047, M051, M057) and two waived. M035's run and proof were repeated alone (``dv/mutants/run.sh``
+and ``dv/mutants/prove.sh``) after the change.
 
 These rows have left the table because their lines are gone:
 

@@ -279,7 +279,28 @@ package gld_pkg;
   typedef struct packed {
     logic [PageW-1:0] head_page;
     logic [FragWordsW-1:0] words;
+    logic [ChipW-1:0] chip;
   } gld_read_cmd_t;
+
+  // Check-bit flip request, registers to buffer
+  typedef struct packed {
+    logic armed;
+    logic codeword;
+    logic double_flip;
+    logic [2:0] check_bit;
+  } gld_ecc_inject_t;
+
+  // Buffer error report, every cycle
+  typedef struct packed {
+    logic [2:0] corrected;
+    logic [2:0] uncorrectable;
+    logic fatal;
+    logic [1:0] fatal_array;
+    logic [8:0] fatal_address;
+    logic rebuild;
+    logic [PageCountW-1:0] pages_lost;
+    logic guarantee_at_risk;
+  } gld_ecc_report_t;
 
   // Counter increments, one struct per chip per cycle
   typedef struct packed {
@@ -301,6 +322,8 @@ package gld_pkg;
     logic timeout;
     logic quarantine;
     logic readback_overflow;
+    // Up to two a cycle, since a descriptor and a chain of one chip can fail on one edge
+    logic [1:0] fragment_corrupted;
   } gld_chip_counts_t;
 
   typedef struct packed {
@@ -332,10 +355,11 @@ package gld_pkg;
     CntDataOutside          = 5'd14,
     CntTimeouts             = 5'd15,
     CntQuarantines          = 5'd16,
-    CntReadbackOverflows    = 5'd17
+    CntReadbackOverflows    = 5'd17,
+    CntFragmentsCorrupted   = 5'd18
   } gld_chip_counter_e;
 
-  localparam int unsigned ChipCounters = int'(CntReadbackOverflows) + 1;
+  localparam int unsigned ChipCounters = int'(CntFragmentsCorrupted) + 1;
   localparam int unsigned GlobalCounters = $bits(gld_global_counts_t);
 
   // Counter sources, one gld_chip_counts_t per unit
@@ -350,6 +374,16 @@ package gld_pkg;
   // Helpers
   function automatic logic [RecordLenW-1:0] record_length(input logic [HitMapW-1:0] hit_map);
     record_length = RecordLenW'(RegionAddrW + HitMapW) + RecordLenW'(TotW * $countones(hit_map));
+  endfunction
+
+  // Check bits of a SECDED codeword over data_w bits: the Hamming bound plus one
+  function automatic int unsigned secded_check_w(int unsigned data_w);
+    int unsigned parity_w;
+    parity_w = 1;
+    while ((32'd1 << parity_w) < data_w + parity_w + 1) begin
+      parity_w++;
+    end
+    return parity_w + 1;
   endfunction
 
 endpackage

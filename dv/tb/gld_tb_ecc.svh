@@ -1,0 +1,943 @@
+// Error correction tests: upsets flipped in the SRAM macro models
+
+// Storage layout of the codes, the one place that knows it. A buffer word
+// is the two 2048x64 data macros (bits 63:0 and 127:64) and 16 check bits in
+// the 1024x32 check macro, two words to a row with the even word in bits
+// 15:0. Codeword k holds the data bits whose index is k modulo 2 and check
+// bits 8k to 8k+7 of the word's half row. A link entry and a returned-page
+// FIFO entry are codewords in the low bits of their 512x16 macros, with the
+// page in bits 8:0, and a descriptor is one codeword in the low 43 bits of
+// its 256x32 and 256x16 pair, at address 4 x entry + chip.
+`define GLD_ECC_DATA0 tb.dut.u_frag_buffer.u_storage.gen_2048x128.gen_slice[0].u_macro.u_core
+`define GLD_ECC_DATA1 tb.dut.u_frag_buffer.u_storage.gen_2048x128.gen_slice[1].u_macro.u_core
+`define GLD_ECC_CHECK tb.dut.u_frag_buffer.u_check.gen_2048x16.u_macro.u_core
+`define GLD_ECC_LINK tb.dut.u_frag_buffer.u_link_table.gen_512x16.u_macro.u_core
+`define GLD_ECC_FIFO tb.dut.u_frag_buffer.u_page_alloc.u_returned_pages.gen_512x16.u_macro.u_core
+`define GLD_ECC_DESC_LOW tb.dut.u_frag_buffer.u_desc_store.u_descriptors.gen_256xwide.u_low.u_core
+`define GLD_ECC_DESC_HIGH tb.dut.u_frag_buffer.u_desc_store.u_descriptors.gen_256xwide.gen_high.u_high.u_core
+
+localparam int EccBuffer = 0;
+localparam int EccLink = 1;
+localparam int EccFifo = 2;
+localparam int EccDescriptor = 3;
+localparam int EccTargets = 4;
+
+localparam int EccCodeBits[EccTargets] = '{72, 16, 14, 43};
+localparam int EccCodewords[EccTargets] = '{2, 1, 1, 1};
+localparam int EccWords[EccTargets] = '{2048, 512, 512, 256};
+// ECC_ERROR_INFO array numbers, -1 where a double error is not fatal
+localparam int EccInfoArray[EccTargets] = '{-1, 1, 2, 0};
+localparam int BufferDataBits = 64;
+localparam int WordsPerPage = 4;
+
+function automatic string ecc_target_name(int target);
+  case (target)
+    EccBuffer: return "buffer word";
+    EccLink: return "link entry";
+    EccFifo: return "returned-page FIFO entry";
+    default: return "descriptor";
+  endcase
+endfunction
+
+// A flip: up to two positions in each codeword. In a buffer codeword,
+// positions 0 to 63 are its data bits and 64 to 71 its check bits. Elsewhere
+// a position is the column of the macro word (the 256x16 half of a
+// descriptor starts at 32).
+typedef struct {
+  int          target;
+  int          address;
+  int          count[2];
+  int          position[2][2];
+  longint      cycle;
+  int unsigned stored[4];
+} ecc_flip_t;
+
+ecc_flip_t ecc_pending[$];
+
+// Counts known when the word is read, and the link entries, whose decode
+// counts only where the chain goes on, which the model tells once their
+// event is out
+longint ecc_corrected_base;
+longint ecc_uncorrectable_base;
+int     ecc_link_ids[$];
+bit     ecc_link_double[$];
+
+// Fatal errors in read order, with the link entry's model id or -1
+typedef struct {
+  int target;
+  int address;
+  int link_id;
+} ecc_fatal_t;
+ecc_fatal_t ecc_fatals[$];
+
+int     ecc_flips_read[EccTargets];
+int     ecc_flips_made[EccTargets];
+int     ecc_doubles_read[EccTargets];
+int     ecc_overwritten;
+bit     ecc_overwrite_allowed;
+
+// Words as the uplink takes them, lane l is bits 32l+31:32l
+function automatic logic [127:0] buffer_peek(int address);
+  return {`GLD_ECC_DATA1.peek(11'(address)), `GLD_ECC_DATA0.peek(11'(address))};
+endfunction
+
+function automatic void buffer_lanes(logic [127:0] word, output int unsigned lanes[4]);
+  for (int l = 0; l < 4; l++) lanes[l] = word[32*l+:32];
+endfunction
+
+// The lanes a buffer word was written with. A flip not yet read is still in
+// the macro, so its stored lanes are taken instead.
+function automatic void buffer_written(int address, output int unsigned lanes[4]);
+  foreach (ecc_pending[i]) begin
+    if (ecc_pending[i].target == EccBuffer && ecc_pending[i].address == address) begin
+      lanes = ecc_pending[i].stored;
+      return;
+    end
+  end
+  buffer_lanes(buffer_peek(address), lanes);
+endfunction
+
+function automatic bit ecc_unread(int target, int address);
+  case (target)
+    EccBuffer: return `GLD_ECC_DATA0.is_unread(11'(address));
+    EccLink: return `GLD_ECC_LINK.is_unread(9'(address));
+    EccFifo: return `GLD_ECC_FIFO.is_unread(9'(address));
+    default: return `GLD_ECC_DESC_LOW.is_unread(8'(address));
+  endcase
+endfunction
+
+function automatic bit ecc_is_pending(int target, int address);
+  foreach (ecc_pending[i]) if (ecc_pending[i].target == target && ecc_pending[i].address == address) return 1;
+  return 0;
+endfunction
+
+// A random unread word of the target that holds no flip yet, or -1. Most
+// unread link entries belong to a chain's last page, whose entry holds next
+// page 0 and is never decoded, so link entries with another next page are
+// preferred. The model still decides from the uplink whether one counted.
+function automatic int ecc_pick(int target);
+  int address, fallback = -1;
+  for (int attempt = 0; attempt < 8; attempt++) begin
+    case (target)
+      EccBuffer: address = `GLD_ECC_DATA0.pick_unread();
+      EccLink: address = `GLD_ECC_LINK.pick_unread();
+      EccFifo: address = `GLD_ECC_FIFO.pick_unread();
+      default: address = `GLD_ECC_DESC_LOW.pick_unread();
+    endcase
+    if (address < 0) return -1;
+    if (ecc_is_pending(target, address)) continue;
+    if (target != EccLink || `GLD_ECC_LINK.peek(9'(address)) % EccWords[EccLink] != 0) return address;
+    if (fallback < 0) fallback = address;
+  end
+  return fallback;
+endfunction
+
+// Flips the stored bits and watches the word for its read
+function automatic void ecc_apply(inout ecc_flip_t f);
+  logic [127:0] data_mask = '0;
+  logic [15:0] check_mask = '0;
+  logic [47:0] mask = '0;
+  f.cycle = cycle;
+  for (int k = 0; k < 2; k++) begin
+    for (int i = 0; i < f.count[k]; i++) begin
+      int position = f.position[k][i];
+      if (f.target == EccBuffer && position < BufferDataBits) data_mask[2*position+k] ^= 1'b1;
+      else if (f.target == EccBuffer) check_mask[8*k+position-BufferDataBits] ^= 1'b1;
+      else mask[position] ^= 1'b1;
+    end
+  end
+  case (f.target)
+    EccBuffer: begin
+      buffer_lanes(buffer_peek(f.address), f.stored);
+      `GLD_ECC_DATA0.flip(11'(f.address), data_mask[63:0]);
+      `GLD_ECC_DATA1.flip(11'(f.address), data_mask[127:64]);
+      if (check_mask != 0)
+        `GLD_ECC_CHECK.flip(10'(f.address >> 1), f.address[0] ? {check_mask, 16'h0} : {16'h0, check_mask});
+      `GLD_ECC_DATA0.watch(11'(f.address));
+    end
+    EccLink: begin
+      `GLD_ECC_LINK.flip(9'(f.address), mask[15:0]);
+      `GLD_ECC_LINK.watch(9'(f.address));
+    end
+    EccFifo: begin
+      `GLD_ECC_FIFO.flip(9'(f.address), mask[15:0]);
+      `GLD_ECC_FIFO.watch(9'(f.address));
+    end
+    default: begin
+      `GLD_ECC_DESC_LOW.flip(8'(f.address), mask[31:0]);
+      `GLD_ECC_DESC_HIGH.flip(8'(f.address), mask[47:32]);
+      `GLD_ECC_DESC_LOW.watch(8'(f.address));
+    end
+  endcase
+  ecc_pending.push_back(f);
+  ecc_flips_made[f.target]++;
+  if ($test$plusargs("ecc_trace"))
+    $display("ecc: cycle %0d flip %s %0d codeword flips %0d and %0d (%p)", cycle, ecc_target_name(f.target), f.address,
+             f.count[0], f.count[1], f.position);
+endfunction
+
+// Distinct positions for a flip of `count` bits in codeword k
+function automatic void ecc_positions(inout ecc_flip_t f, input int k, input int count);
+  int bits = f.target == EccBuffer ? 72 : EccCodeBits[f.target];
+  f.count[k] = count;
+  f.position[k][0] = $urandom_range(bits - 1);
+  if (count == 2) begin
+    do f.position[k][1] = $urandom_range(bits - 1);
+    while (f.position[k][1] == f.position[k][0]);
+  end
+endfunction
+
+// One flip of `count` bits in codeword 0 (or a random codeword of a buffer
+// word), or with `across` one bit in each codeword of a buffer word
+function automatic bit ecc_flip_random(int target, int count, bit across, int address = -1);
+  ecc_flip_t f;
+  if (address < 0) address = ecc_pick(target);
+  if (address < 0) return 0;
+  f.target = target;
+  f.address = address;
+  f.count = '{0, 0};
+  if (across) begin
+    ecc_positions(f, 0, 1);
+    ecc_positions(f, 1, 1);
+  end else begin
+    ecc_positions(f, EccCodewords[target] == 2 ? $urandom_range(1) : 0, count);
+  end
+  ecc_apply(f);
+  return 1;
+endfunction
+
+function automatic void ecc_fatal(int target, int address, int link_id = -1);
+  ecc_fatal_t f;
+  f.target = target;
+  f.address = address;
+  f.link_id = link_id;
+  ecc_fatals.push_back(f);
+endfunction
+
+// The expectations of check_ecc from what was read and what the model saw
+function automatic void ecc_settle();
+  longint corrected = ecc_corrected_base, uncorrectable = ecc_uncorrectable_base;
+  int decoded = 0;
+  foreach (ecc_link_ids[i]) begin
+    int outcome = gm_ecc_link_outcome(ecc_link_ids[i]);
+    if (outcome < 0) tb_error($sformatf("a flipped link entry was read, but no event showed its page (model id %0d)",
+                                        ecc_link_ids[i]));
+    decoded += outcome == 1;
+    if (outcome == 1 && ecc_link_double[i]) uncorrectable++;
+    if (outcome == 1 && !ecc_link_double[i]) corrected++;
+  end
+  $display("ecc: %0d of %0d flipped link entries read were on a page that the chain goes on from", decoded,
+           ecc_link_ids.size());
+  ecc_corrected_low = corrected;
+  ecc_corrected_high = corrected;
+  ecc_uncorrectable_low = uncorrectable;
+  ecc_uncorrectable_high = uncorrectable;
+  ecc_fatal_expected = 0;
+  ecc_info_expected = 0;
+  foreach (ecc_fatals[i]) begin
+    if (ecc_fatals[i].link_id >= 0 && gm_ecc_link_outcome(ecc_fatals[i].link_id) != 1) continue;
+    ecc_fatal_expected = 1;
+    ecc_info_expected = (EccInfoArray[ecc_fatals[i].target] << 16) | ecc_fatals[i].address;
+    break;
+  end
+endfunction
+
+// A counter clear with the block quiet: nothing read so far counts
+function automatic void ecc_cleared();
+  ecc_corrected_base = 0;
+  ecc_uncorrectable_base = 0;
+  ecc_link_ids.delete();
+  ecc_link_double.delete();
+  ecc_fatals.delete();
+endfunction
+
+// A watched word was read: what the block must now show
+function automatic void ecc_read(ecc_flip_t f);
+  int doubles = 0;
+  logic [127:0] double_mask = '0;
+  int unsigned lanes[4];
+  if (f.target == EccLink) begin
+    buffer_written(WordsPerPage * f.address, lanes);
+    ecc_link_ids.push_back(gm_ecc_link_read(lanes, f.count[0] == 2, cycle));
+    ecc_link_double.push_back(f.count[0] == 2);
+    ecc_flips_read[f.target]++;
+    if (f.count[0] == 2) begin
+      ecc_doubles_read[f.target]++;
+      ecc_fatal(f.target, f.address, ecc_link_ids[$]);
+      $display("ecc: cycle %0d double error read in link entry %0d, flipped on edge %0d", cycle, f.address, f.cycle);
+    end
+    return;
+  end
+  for (int k = 0; k < 2; k++) begin
+    if (f.count[k] == 1) ecc_corrected_base++;
+    if (f.count[k] == 2) begin
+      doubles++;
+      for (int i = 0; i < 2; i++)
+        if (f.target == EccBuffer && f.position[k][i] < BufferDataBits) double_mask[2*f.position[k][i]+k] ^= 1'b1;
+    end
+  end
+  ecc_flips_read[f.target]++;
+  if (doubles == 0) return;
+  ecc_doubles_read[f.target]++;
+  ecc_uncorrectable_base += doubles;
+  case (f.target)
+    EccBuffer: begin
+      buffer_lanes(double_mask, lanes);
+      gm_ecc_buffer_double(f.stored, lanes, cycle);
+    end
+    EccFifo: ;
+    default: gm_ecc_descriptor_double(f.address / NumChips, f.address % NumChips, cycle);
+  endcase
+  if (EccInfoArray[f.target] >= 0) ecc_fatal(f.target, f.address);
+  $display("ecc: cycle %0d double error read in %s %0d, flipped on edge %0d", cycle, ecc_target_name(f.target),
+           f.address, f.cycle);
+endfunction
+
+function automatic void ecc_take(int target, int address, bit was_read);
+  foreach (ecc_pending[i]) begin
+    if (ecc_pending[i].target != target || ecc_pending[i].address != address) continue;
+    if (was_read) begin
+      ecc_read(ecc_pending[i]);
+    end else begin
+      ecc_overwritten++;
+      if (!ecc_overwrite_allowed)
+        tb_error($sformatf("cycle %0d: flipped %s %0d written again before it was read", cycle,
+                           ecc_target_name(target), address));
+    end
+    ecc_pending.delete(i);
+    return;
+  end
+endfunction
+
+// Called in every sample phase, after the edge's accesses
+function automatic void ecc_poll();
+  int address;
+  while (`GLD_ECC_DATA0.take_read(address)) ecc_take(EccBuffer, address, 1);
+  while (`GLD_ECC_DATA0.take_write(address)) ecc_take(EccBuffer, address, 0);
+  while (`GLD_ECC_LINK.take_read(address)) ecc_take(EccLink, address, 1);
+  while (`GLD_ECC_LINK.take_write(address)) ecc_take(EccLink, address, 0);
+  while (`GLD_ECC_FIFO.take_read(address)) ecc_take(EccFifo, address, 1);
+  while (`GLD_ECC_FIFO.take_write(address)) ecc_take(EccFifo, address, 0);
+  while (`GLD_ECC_DESC_LOW.take_read(address)) ecc_take(EccDescriptor, address, 1);
+  while (`GLD_ECC_DESC_LOW.take_write(address)) ecc_take(EccDescriptor, address, 0);
+endfunction
+
+// Flips land between the sample phase and the next edge
+task automatic ecc_wait_flip_point();
+  @(negedge clk);
+  #5.5;
+endtask
+
+function automatic void ecc_report();
+  for (int t = 0; t < EccTargets; t++)
+    $display("ecc: %s: %0d flips, %0d read, %0d of them double", ecc_target_name(t), ecc_flips_made[t],
+             ecc_flips_read[t], ecc_doubles_read[t]);
+  $display("ecc: %0d flips still unread, which count nothing, and %0d overwritten before their read", ecc_pending.size(),
+           ecc_overwritten);
+endfunction
+
+// Random flips about every `every` cycles over the targets in `targets`
+// (a bit mask), single bits only, `across_percent` of the buffer flips with
+// one bit in each codeword
+bit ecc_random_on;
+
+task automatic ecc_random_loop(int every, int targets, int across_percent);
+  forever begin
+    int target;
+    repeat (uniform(every / 2, every + every / 2)) @(posedge clk);
+    if (!ecc_random_on) continue;
+    ecc_wait_flip_point();
+    if (!ports_working()) continue;
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      target = $urandom_range(EccTargets - 1);
+      if (!targets[target]) continue;
+      if (ecc_flip_random(target, 1, target == EccBuffer && $urandom_range(99) < across_percent)) break;
+    end
+  end
+endtask
+
+// Waits for an unread word of the target and flips it, or fails after
+// `limit` cycles
+task automatic ecc_flip_when(int target, int count, bit across, int limit = 20000);
+  longint start = cycle;
+  forever begin
+    ecc_wait_flip_point();
+    if (ecc_flip_random(target, count, across)) return;
+    if (cycle - start > limit) begin
+      tb_error($sformatf("no unread %s to flip within %0d cycles", ecc_target_name(target), limit));
+      return;
+    end
+  end
+endtask
+
+// A double flip in the first unread FIFO entry after the last one read,
+// which the allocator takes next, since the FIFO is a ring. Pages that were
+// never used come from a count and not from the FIFO, so the FIFO has
+// entries only once pages have come back.
+task automatic ecc_fifo_double_ahead(int limit = 40000);
+  longint start = cycle;
+  forever begin
+    ecc_wait_flip_point();
+    if (`GLD_ECC_FIFO.last_read_address() >= 0) begin
+      for (int i = 1; i < EccWords[EccFifo]; i++) begin
+        int address = (`GLD_ECC_FIFO.last_read_address() + i) % EccWords[EccFifo];
+        if (!ecc_unread(EccFifo, address) || ecc_is_pending(EccFifo, address)) continue;
+        void'(ecc_flip_random(EccFifo, 2, 0, address));
+        return;
+      end
+    end
+    if (cycle - start > limit) begin
+      tb_error($sformatf("no unread FIFO entry ahead of the allocator within %0d cycles", limit));
+      return;
+    end
+  end
+endtask
+
+// A double flip in the first word of `words` (addresses in write order) that
+// is still unread
+task automatic ecc_double_first_unread(int target, int words[$], bit across = 0);
+  ecc_wait_flip_point();
+  foreach (words[i]) begin
+    if (ecc_unread(target, words[i]) && !ecc_is_pending(target, words[i])) begin
+      void'(ecc_flip_random(target, 2, across, words[i]));
+      return;
+    end
+  end
+  tb_error($sformatf("none of %0d logged %s addresses is unread", words.size(), ecc_target_name(target)));
+endtask
+
+task automatic ecc_end();
+  drain();
+  ecc_report();
+  ecc_settle();
+  check_counters();
+endtask
+
+// Hold the uplink once `count` more events have gone out
+task automatic ecc_send_events(int count, int limit = 40000);
+  longint target = board.events_seen + count;
+  longint start = cycle;
+  serializer.hold = 0;
+  while (board.events_seen < target && cycle - start < limit) @(posedge clk);
+  serializer.hold = 1;
+  if (board.events_seen < target) tb_error($sformatf("only %0d of %0d events left", board.events_seen - target + count,
+                                                     count));
+endtask
+
+task automatic expect_register(int address, int unsigned mask, int unsigned expected, string name);
+  int unsigned value;
+  reg_read(address, value);
+  if ((value & mask) != expected)
+    tb_error($sformatf("cycle %0d: %s is 0x%08h, expected 0x%08h", cycle, name, value & mask, expected));
+endtask
+
+task automatic set_quota(int unsigned guarantee);
+  reg_write(RegQuota, 32'h0003_0000 | guarantee);
+  reg_write(RegBusyPages, 32'h01F0_01FF);
+  reg_write(RegCredit, 32'hFFFF_0FFF);
+  commit();
+endtask
+
+// Records of a fixed size on one chip, nothing on the others
+task automatic only_chip(int chip, int regions, int hits);
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].fixed_regions = c == chip ? regions : 0;
+    chips[c].fixed_hits = hits;
+    chips[c].padding_percent = 0;
+  end
+endtask
+
+task automatic all_chips_nominal();
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].fixed_regions = -1;
+    chips[c].fixed_hits = 0;
+    chips[c].padding_percent = 10;
+  end
+endtask
+
+// The table against the RTL's own writes: each buffer word written comes
+// with a write of its half row of check bits, on the same edge
+task automatic ecc_layout_check();
+  int checked = 0;
+  `GLD_ECC_DATA0.set_write_log(1);
+  `GLD_ECC_CHECK.set_write_log(1);
+  wait_cycles(3000);
+  foreach (`GLD_ECC_DATA0.write_log[i]) begin
+    int address = `GLD_ECC_DATA0.write_log[i];
+    if (i >= `GLD_ECC_CHECK.write_log.size()) break;
+    checked++;
+    if (`GLD_ECC_CHECK.write_log[i] != address >> 1 ||
+        `GLD_ECC_CHECK.write_mask_log[i] != (address[0] ? 32'hFFFF_0000 : 32'h0000_FFFF))
+      tb_error($sformatf("layout: buffer word %0d written with check row %0d mask 0x%08h", address,
+                         `GLD_ECC_CHECK.write_log[i], `GLD_ECC_CHECK.write_mask_log[i]));
+  end
+  if (checked == 0 || `GLD_ECC_DATA0.write_log.size() != `GLD_ECC_CHECK.write_log.size())
+    tb_error($sformatf("layout: %0d buffer words and %0d check rows written", `GLD_ECC_DATA0.write_log.size(),
+                       `GLD_ECC_CHECK.write_log.size()));
+  `GLD_ECC_DATA0.set_write_log(0);
+  `GLD_ECC_CHECK.set_write_log(0);
+  $display("layout: %0d buffer words written with their check half rows", checked);
+endtask
+
+// Random traffic with single flips in every array
+task automatic test_ecc_random();
+  int every = 200, across = 10, triggers = 1000;
+  void'($value$plusargs("ecc_every=%d", every));
+  void'($value$plusargs("ecc_across=%d", across));
+  void'($value$plusargs("triggers=%d", triggers));
+  bring_up();
+  serializer.mode = ReadyRandom;
+  serializer.ready_percent = 60;
+  // Longer fragments on one chip, so that some chains go on past a page
+  chips[3].mean_regions = 10.0;
+  trig.start(triggers);
+  ecc_layout_check();
+  ecc_random_on = 1;
+  fork
+    ecc_random_loop(every, 4'b1111, across);
+  join_none
+  while (trig.remaining > 0) wait_cycles(10);
+  ecc_random_on = 0;
+  ecc_end();
+  for (int t = 0; t < EccTargets; t++)
+    if (ecc_flips_read[t] == 0) tb_error($sformatf("no flip of a %s was read", ecc_target_name(t)));
+endtask
+
+// ECC_INJECT in each mode, on a fragment of one chip with the others empty.
+// Cases 8 to 11 flip the named check bits back in the stored word as soon
+// as it is written, which leaves a clean word only where the block flipped
+// exactly those bits.
+task automatic test_ecc_inject();
+  int injected = 0;
+  bring_up();
+  trig.mean_gap = 400.0;
+  foreach (chips[c]) chips[c].latency_min = 20;
+  foreach (chips[c]) chips[c].latency_max = 40;
+  for (int mode = 0; mode < 12; mode++) begin
+    int chip = mode % NumChips;
+    int unsigned inject = (1 << 16) | ((mode >> 1) & 1) << 9 | (mode & 1) << 8 | $urandom_range(7);
+    int address;
+    int codeword = inject[8];
+    bit is_double = inject[9];
+    bit undo = mode >= 8;
+    logic [15:0] check_mask = '0;
+    ecc_flip_t f;
+    only_chip(chip, 6, 4);
+    wait_cycles(200);
+    `GLD_ECC_DATA0.set_write_log(1);
+    reg_write(RegEccInject, inject);
+    expect_register(RegEccInject, 32'hFFFF_FFFF, inject, "ECC_INJECT before a word is stored");
+    if (`GLD_ECC_DATA0.write_log.size() != 0) tb_error("a buffer word was stored before the injection test's trigger");
+    run_triggers(1);
+    while (`GLD_ECC_DATA0.write_log.size() == 0) @(posedge clk);
+    ecc_wait_flip_point();
+    address = `GLD_ECC_DATA0.write_log[0];
+    `GLD_ECC_DATA0.set_write_log(0);
+    check_mask[8*codeword+inject[2:0]] = 1'b1;
+    if (is_double) check_mask[8*codeword+(inject[2:0]+1)%8] = 1'b1;
+    if (undo) begin
+      `GLD_ECC_CHECK.flip(10'(address >> 1), address[0] ? {check_mask, 16'h0} : {16'h0, check_mask});
+    end else begin
+      // The flip is in the check bits only: follow the word as a flip of no data bit
+      f.target = EccBuffer;
+      f.address = address;
+      f.count = '{0, 0};
+      f.count[codeword] = is_double ? 2 : 1;
+      f.position[codeword][0] = BufferDataBits + inject[2:0];
+      f.position[codeword][1] = BufferDataBits + ((inject[2:0] + 1) % 8);
+      f.cycle = cycle;
+      buffer_lanes(buffer_peek(address), f.stored);
+      `GLD_ECC_DATA0.watch(11'(address));
+      ecc_pending.push_back(f);
+      injected++;
+    end
+    expect_register(RegEccInject, 32'hFFFF_FFFF, inject & ~(1 << 16), "ECC_INJECT after the flip");
+    gm_ecc_self_cleared(0, 1);
+    $display("ecc_inject: 0x%08h applied to buffer word %0d of chip %0d%s", inject, address, chip,
+             undo ? ", flipped back" : "");
+    wait_cycles(600);
+  end
+  // A write with ARMED clear cancels the request
+  reg_write(RegEccInject, 32'h0001_0003);
+  reg_write(RegEccInject, 32'h0000_0003);
+  expect_register(RegEccInject, 32'hFFFF_FFFF, 32'h0000_0003, "ECC_INJECT after a cancel");
+  all_chips_nominal();
+  run_triggers(20);
+  ecc_end();
+  if (ecc_flips_read[EccBuffer] != injected)
+    tb_error($sformatf("%0d of %0d injected words were read", ecc_flips_read[EccBuffer], injected));
+endtask
+
+// Double flips in buffer words: within a codeword (data, check, or one of
+// each) and across the two codewords, which counts two corrections
+task automatic test_ecc_double_buffer();
+  bring_up();
+  serializer.mode = ReadyRandom;
+  serializer.ready_percent = 60;
+  trig.start(400);
+  for (int k = 0; k < 12; k++) begin
+    wait_cycles(uniform(1000, 2000));
+    ecc_flip_when(EccBuffer, 2, k % 3 == 2);
+  end
+  while (trig.remaining > 0) wait_cycles(10);
+  ecc_end();
+  if (ecc_doubles_read[EccBuffer] != 8) tb_error($sformatf("%0d of 8 double errors were read", ecc_doubles_read[EccBuffer]));
+  if (ecc_flips_read[EccBuffer] != 12) tb_error($sformatf("%0d of 12 flipped words were read", ecc_flips_read[EccBuffer]));
+endtask
+
+// Double flips in link entries. The uplink is held while five chains of
+// four pages wait in the buffer (49 words each). The reader walks ahead of
+// the held uplink, so the flip takes an entry of the first four chains that
+// is still unread and not a chain's last, whose entry is never decoded.
+// PAGES_LOST is read while a later chain still holds pages, before the
+// rebuild: the pages after the flipped one are lost.
+task automatic test_ecc_double_link();
+  int unsigned lost, uncorrectable;
+  bring_up();
+  ecc_overwrite_allowed = 1;
+  set_quota(48);
+  for (int k = 0; k < 4; k++) begin
+    int logged[$], candidates[$];
+    int chip = k % NumChips;
+    int sent = 0, index = -1;
+    longint corrupted = board.corrupted_trailers;
+    serializer.hold = 1;
+    only_chip(chip, 40, 4);
+    `GLD_ECC_LINK.set_write_log(1);
+    run_triggers(5);
+    while (!chips_idle()) wait_cycles(10);
+    wait_cycles(100);
+    logged = `GLD_ECC_LINK.write_log;
+    `GLD_ECC_LINK.set_write_log(0);
+    if (logged.size() != 20) tb_error($sformatf("case %0d: %0d link entries written for five chains of four pages", k,
+                                                logged.size()));
+    foreach (logged[i]) begin
+      if (i < 16 && i % 4 != 3 && ecc_unread(EccLink, logged[i])) candidates.push_back(i);
+    end
+    $display("ecc_double_link: case %0d, unread entries that a walk decodes at log places %p", k, candidates);
+    if (candidates.size() > 0) index = candidates[$urandom_range(candidates.size() - 1)];
+    candidates.delete();
+    if (index < 0) begin
+      tb_error($sformatf("case %0d: every link entry of the first four chains was read with the uplink held", k));
+    end else begin
+      candidates.push_back(logged[index]);
+      ecc_double_first_unread(EccLink, candidates);
+      // The walker reads link entries ahead and acts on one when it gets
+      // there, so the uplink trickles until ECC_UNCORRECTABLE counts the
+      // entry. The pages behind it must be lost by then, with the uplink held
+      // and the broken chain's event not yet out.
+      begin
+        longint start = cycle;
+        serializer.mode = ReadyRandom;
+        serializer.ready_percent = 10;
+        serializer.hold = 0;
+        do reg_read(RegEccUncorrectable, uncorrectable);
+        while (uncorrectable != k + 1 && cycle - start < 20000);
+        serializer.hold = 1;
+        serializer.mode = ReadyAlways;
+        wait_cycles(20);
+        reg_read(RegPagesLost, lost);
+        $display("ecc_double_link: case %0d chip %0d, page %0d of its chain, PAGES_LOST %0d once counted, %s", k, chip,
+                 index % 4, lost, board.corrupted_trailers == corrupted ? "its event not yet out" : "its event out");
+        if (ecc_doubles_read[EccLink] != k + 1) tb_error($sformatf("case %0d: the flipped link entry was not read", k));
+        else if (uncorrectable != k + 1) tb_error($sformatf("case %0d: the double error was never counted", k));
+        else if (lost != 3 - index % 4)
+          tb_error($sformatf("case %0d: PAGES_LOST %0d once a double error on page %0d of a 4-page chain was counted, expected %0d",
+                             k, lost, index % 4, 3 - index % 4));
+      end
+      // Once the event with the broken chain has gone out
+      while (board.corrupted_trailers == corrupted && sent < 4) begin
+        ecc_send_events(1);
+        sent++;
+      end
+      wait_cycles(50);
+      reg_read(RegPagesLost, lost);
+      $display("ecc_double_link: case %0d, PAGES_LOST %0d once its event has gone out", k, lost);
+      if (lost != 3 - index % 4)
+        tb_error($sformatf("case %0d: PAGES_LOST %0d once the broken chain's event was out, expected %0d", k, lost,
+                           3 - index % 4));
+    end
+    serializer.hold = 0;
+    drain();
+    expect_register(RegPagesLost, 32'h3FF, 0, "PAGES_LOST at idle");
+    expect_register(RegOccupancy, 32'h03FF_0000, 0, "OCCUPANCY used pages at idle");
+  end
+  all_chips_nominal();
+  run_triggers(100);
+  ecc_end();
+endtask
+
+// Double flips in returned-page FIFO entries in traffic: each loses its page
+// until the buffer is idle again
+task automatic test_ecc_double_fifo();
+  bring_up();
+  ecc_overwrite_allowed = 1;
+  serializer.mode = ReadyRandom;
+  serializer.ready_percent = 60;
+  trig.start(400);
+  for (int k = 0; k < 6; k++) begin
+    wait_cycles(uniform(2000, 4000));
+    ecc_fifo_double_ahead();
+  end
+  while (trig.remaining > 0) wait_cycles(10);
+  drain();
+  run_triggers(100);
+  ecc_end();
+  if (ecc_doubles_read[EccFifo] != 6) tb_error($sformatf("%0d of 6 flipped FIFO entries were read", ecc_doubles_read[EccFifo]));
+endtask
+
+// E1: a descriptor double error strands its chain. Once the chip's stored
+// fragments have gone, the charge moves to lost and the idle buffer rebuilds,
+// so the chip fills 120 of its 128 guaranteed pages with no region cut.
+task automatic test_ecc_double_descriptor();
+  int unsigned lost, status;
+  int fill = 8;
+  void'($value$plusargs("guarantee_fill=%d", fill));
+  bring_up();
+  set_quota(128);
+  serializer.hold = 1;
+  // Chip 1 stores small fragments, whose descriptors the scheduler fetches
+  // ahead of the held uplink, and a 16-page one behind them, entry 4 after
+  // reset
+  ecc_overwrite_allowed = 1;
+  only_chip(1, 4, 2);
+  run_triggers(4);
+  only_chip(1, 140, 8);
+  run_triggers(1);
+  while (!chips_idle()) wait_cycles(10);
+  wait_cycles(200);
+  begin
+    int address[$] = '{NumChips * int'((accepts_since_reset - 1) % 64) + 1};
+    ecc_double_first_unread(EccDescriptor, address);
+  end
+  for (int sent = 0; sent < 5 && ecc_doubles_read[EccDescriptor] == 0; sent++) ecc_send_events(1);
+  wait_cycles(50);
+  reg_read(RegStatus, status);
+  reg_read(RegPagesLost, lost);
+  $display("ecc_double_descriptor: after the lost descriptor STATUS 0x%08h PAGES_LOST %0d", status, lost);
+  if (ecc_doubles_read[EccDescriptor] != 1) tb_error("the flipped descriptor was not read");
+  serializer.hold = 0;
+  drain();
+  expect_register(RegPagesLost, 32'h3FF, 0, "PAGES_LOST at idle");
+  // The full guarantee again: 8 fragments of 15 pages each, stored at once.
+  // Each takes about 470 cycles on the link, so the triggers are spaced and
+  // the deadline is far, or a fragment queued in the chip would be cut by it.
+  set_timeout(30000);
+  serializer.hold = 1;
+  only_chip(1, 131, 8);
+  trig.mean_gap = 700.0;
+  trig.min_gap = 600;
+  run_triggers(fill);
+  while (!chips_idle()) wait_cycles(10);
+  wait_cycles(200);
+  expect_register(RegStatus, 1 << StatusGuaranteeAtRisk, 0, "STATUS.GUARANTEE_AT_RISK");
+  serializer.hold = 0;
+  trig.mean_gap = 80.0;
+  trig.min_gap = 2;
+  all_chips_nominal();
+  run_triggers(50);
+  ecc_end();
+  expect_counter_value(1, CntRegionsTruncated, 0, "REGIONS_TRUNCATED");
+endtask
+
+// E2: pages lost at a guarantee of 128, so the pool is empty and the
+// guarantee at risk, then a rebuild forced with CTRL.RECLAIM in traffic,
+// then every chip fills 120 pages
+task automatic test_ecc_reclaim();
+  int unsigned lost, status, ctrl;
+  longint start;
+  bring_up();
+  set_quota(128);
+  run_triggers(60);
+  wait_cycles(400);
+  // A held event keeps the buffer from being idle
+  serializer.hold = 1;
+  only_chip(0, 40, 4);
+  run_triggers(1);
+  all_chips_nominal();
+  trig.start(40);
+  ecc_overwrite_allowed = 1;
+  for (int k = 0; k < 3; k++) begin
+    ecc_fifo_double_ahead();
+    wait_cycles(100);
+  end
+  start = cycle;
+  do begin
+    wait_cycles(50);
+    reg_read(RegPagesLost, lost);
+  end while (lost < 3 && cycle - start < 40000);
+  reg_read(RegStatus, status);
+  $display("ecc_reclaim: PAGES_LOST %0d STATUS 0x%08h", lost, status);
+  if (lost != 3) tb_error($sformatf("PAGES_LOST %0d, expected 3", lost));
+  if (!status[StatusGuaranteeAtRisk]) tb_error("STATUS.GUARANTEE_AT_RISK clear with pages lost and an empty pool");
+  // Reclaim in traffic: busy holds the timing system until the rebuild
+  reg_write(RegCtrl, CtrlReclaim);
+  wait_cycles(4);
+  if (vif.busy !== 1'b1) tb_error("busy low with CTRL.RECLAIM set");
+  serializer.hold = 0;
+  start = cycle;
+  do begin
+    wait_cycles(20);
+    reg_read(RegCtrl, ctrl);
+  end while ((ctrl & CtrlReclaim) != 0 && cycle - start < 40000);
+  if ((ctrl & CtrlReclaim) != 0) tb_error("CTRL.RECLAIM never cleared");
+  gm_ecc_self_cleared(1, 0);
+  expect_register(RegPagesLost, 32'h3FF, 0, "PAGES_LOST after the rebuild");
+  expect_register(RegStatus, 1 << StatusGuaranteeAtRisk, 0, "STATUS.GUARANTEE_AT_RISK after the rebuild");
+  while (trig.remaining > 0) wait_cycles(10);
+  drain();
+  // Every chip fills 120 pages while the uplink is held, with the deadline
+  // far so that no fragment queued in a chip is cut by it
+  set_timeout(30000);
+  serializer.hold = 1;
+  trig.honour_busy = 0;
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].fixed_regions = 105;
+    chips[c].clone_source = null;
+    chips[c].fixed_hits = 8;
+    chips[c].padding_percent = 0;
+  end
+  trig.mean_gap = 800.0;
+  trig.min_gap = 500;
+  run_triggers(10);
+  while (!chips_idle()) wait_cycles(10);
+  wait_cycles(200);
+  serializer.hold = 0;
+  trig.mean_gap = 80.0;
+  trig.min_gap = 2;
+  trig.honour_busy = 1;
+  ecc_end();
+  for (int c = 0; c < NumChips; c++) expect_counter_value(c, CntRegionsTruncated, 0, "REGIONS_TRUNCATED");
+endtask
+
+// E5: a counter clear while a page is lost leaves PAGES_LOST, and the sum
+// of free and lost pages holds once idle
+task automatic test_ecc_clear_lost();
+  int unsigned lost, occupancy;
+  bring_up();
+  run_triggers(60);
+  wait_cycles(400);
+  serializer.hold = 1;
+  only_chip(2, 40, 4);
+  run_triggers(1);
+  all_chips_nominal();
+  trig.start(30);
+  ecc_overwrite_allowed = 1;
+  ecc_fifo_double_ahead();
+  while (ecc_doubles_read[EccFifo] == 0 && trig.remaining > 0) wait_cycles(10);
+  wait_cycles(20);
+  while (trig.remaining > 0) wait_cycles(10);
+  while (!chips_idle()) wait_cycles(10);
+  wait_cycles(100);
+  reg_read(RegPagesLost, lost);
+  if (lost != 1) tb_error($sformatf("PAGES_LOST %0d before the clear, expected 1", lost));
+  expect_register(RegStatus, 1 << StatusEccFatal, 1 << StatusEccFatal, "STATUS.ECC_FATAL before the clear");
+  reg_write(RegCtrl, 32'h2);
+  gm_counter_clear_at(cycle);
+  wait_cycles(4);
+  expect_register(RegPagesLost, 32'h3FF, 1, "PAGES_LOST after the clear");
+  expect_register(RegStatus, 1 << StatusEccFatal, 0, "STATUS.ECC_FATAL after the clear");
+  expect_register(RegEccErrorInfo, 32'hFFFF_FFFF, 0, "ECC_ERROR_INFO after the clear");
+  expect_register(RegEccUncorrectable, 32'hFFFF_FFFF, 0, "ECC_UNCORRECTABLE after the clear");
+  reg_read(RegOccupancy, occupancy);
+  if (occupancy[25:16] < 1) tb_error($sformatf("OCCUPANCY shows %0d used pages with one lost", occupancy[25:16]));
+  ecc_cleared();
+  board.monitor_words = 0;
+  board.monitor_packets = 0;
+  serializer.hold = 0;
+  ecc_end();
+endtask
+
+// E7: chains end on one edge (four identical fragments read back to back
+// and spares handed back together) with a page lost, then the same with
+// nothing lost, where PAGES_LOST must stay zero on every read
+task automatic test_ecc_release_race();
+  int unsigned lost;
+  int nonzero = 0;
+  bring_up();
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].latency_min = 40;
+    chips[c].latency_max = 40;
+    chips[c].padding_percent = 0;
+    if (c > 0) chips[c].clone_source = chips[0];
+  end
+  chips[0].mean_regions = 14.0;
+  ecc_overwrite_allowed = 1;
+  trig.start(200);
+  for (int k = 0; k < 4; k++) begin
+    wait_cycles(uniform(1500, 3000));
+    ecc_fifo_double_ahead();
+  end
+  while (trig.remaining > 0) wait_cycles(10);
+  drain();
+  expect_register(RegPagesLost, 32'h3FF, 0, "PAGES_LOST at idle after the lost page");
+  trig.start(300);
+  while (trig.remaining > 0 || !chips_idle()) begin
+    wait_cycles(37);
+    reg_read(RegPagesLost, lost);
+    if (lost != 0) nonzero++;
+  end
+  if (nonzero != 0) tb_error($sformatf("PAGES_LOST read non-zero %0d times with nothing injected", nonzero));
+  ecc_end();
+endtask
+
+// A double error in the head event's data while the uplink stalls
+task automatic test_ecc_head_stall();
+  bring_up();
+  for (int k = 0; k < 4; k++) begin
+    int logged[$];
+    serializer.hold = 1;
+    only_chip(k, 30, 4);
+    `GLD_ECC_DATA0.set_write_log(1);
+    run_triggers(3);
+    while (!chips_idle()) wait_cycles(10);
+    wait_cycles(100);
+    // The head event's words were stored first. The reader may have fetched
+    // the first of them for the held uplink, so take the first still unread.
+    logged = `GLD_ECC_DATA0.write_log;
+    `GLD_ECC_DATA0.set_write_log(0);
+    ecc_double_first_unread(EccBuffer, logged);
+    wait_cycles(500);
+    serializer.mode = ReadyStalls;
+    serializer.hold = 0;
+    wait_cycles(3000);
+    serializer.mode = ReadyAlways;
+  end
+  all_chips_nominal();
+  run_triggers(50);
+  ecc_end();
+  if (ecc_doubles_read[EccBuffer] != 4) tb_error($sformatf("%0d of 4 double errors were read", ecc_doubles_read[EccBuffer]));
+endtask
+
+// A double error in a fragment of a chip that is quarantined while it writes
+task automatic test_ecc_quarantine();
+  gld_fragment open;
+  bring_up();
+  lenient_health();
+  for (int k = 0; k < 3; k++) begin
+    int logged[$];
+    longint start;
+    only_chip(2, 30, 8);
+    trig.start(6);
+    `GLD_ECC_DATA0.set_write_log(1);
+    wait_open_fragment(2, open);
+    start = cycle;
+    while (`GLD_ECC_DATA0.write_log.size() < 3 && cycle - start < 400) @(posedge clk);
+    logged = `GLD_ECC_DATA0.write_log;
+    `GLD_ECC_DATA0.set_write_log(0);
+    ecc_double_first_unread(EccBuffer, logged);
+    reg_write(RegCtrl, 32'h0004_0000);
+    while (trig.remaining > 0) wait_cycles(10);
+    drain();
+    reg_write(RegCtrl, 32'h0000_0000);
+    reg_write(RegCtrl, 32'h0040_0000);
+    chips[2].rejoin_armed = 1;
+    chips[2].rejoin_armed_at = cycle;
+    all_chips_nominal();
+    run_triggers(20);
+    drain();
+  end
+  ecc_end();
+  if (ecc_doubles_read[EccBuffer] != 3) tb_error($sformatf("%0d of 3 double errors were read", ecc_doubles_read[EccBuffer]));
+endtask
+
