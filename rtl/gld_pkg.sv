@@ -54,6 +54,14 @@ package gld_pkg;
   // therefore pass a header on its way, and a count modulo 8 tells them apart.
   localparam int unsigned ResyncCountW = 3;
 
+  // Uplinks, chosen per event by the four lowest L1 ID bits
+  localparam int unsigned NumUplinks = 2;
+  localparam int unsigned UplinkW = $clog2(NumUplinks);
+  localparam int unsigned UplinkMapIndexW = 4;
+  localparam int unsigned UplinkMapW = 1 << UplinkMapIndexW;
+
+  typedef logic [UplinkW-1:0] gld_uplink_t;
+
   // Sync headers, bit 0 first
   localparam logic [SyncW-1:0] SyncData = 2'b10;
   localparam logic [SyncW-1:0] SyncControl = 2'b01;
@@ -282,6 +290,21 @@ package gld_pkg;
     logic [ChipW-1:0] chip;
   } gld_read_cmd_t;
 
+  // Uplink control, registers to the uplink unit, acting at once
+  typedef struct packed {
+    gld_uplink_t monitor;
+    logic [NumUplinks-1:0] enable;
+  } gld_uplink_ctrl_t;
+
+  localparam gld_uplink_ctrl_t UplinkCtrlReset = '{monitor: '0, enable: '1};
+
+  // Counter increments of one uplink per cycle
+  typedef struct packed {
+    logic event_sent;
+    logic event_discarded;
+    logic uplink_word;
+  } gld_uplink_counts_t;
+
   // Check-bit flip request, registers to buffer
   typedef struct packed {
     logic armed;
@@ -369,8 +392,17 @@ package gld_pkg;
   localparam int unsigned SourceBuffer = 4;
   localparam int unsigned SourceUplink = 5;
   localparam int unsigned CounterSources = 6;
+  // Two more sources once the second reader is wired, so that no two fragments share one
+  // increment bit in a cycle. CounterSources then becomes 8.
+  localparam int unsigned SourceSecondReader = 6;
+  localparam int unsigned SourceDescriptors = 7;
 
   // Helpers
+  function automatic gld_uplink_t uplink_of(input logic [UplinkMapW-1:0] uplink_map,
+                                            input logic [UplinkMapIndexW-1:0] l1id_low);
+    uplink_of = gld_uplink_t'(uplink_map[l1id_low]);
+  endfunction
+
   function automatic logic [RecordLenW-1:0] record_length(input logic [HitMapW-1:0] hit_map);
     record_length = RecordLenW'(RegionAddrW + HitMapW) + RecordLenW'(TotW * $countones(hit_map));
   endfunction
