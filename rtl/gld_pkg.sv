@@ -150,6 +150,7 @@ package gld_pkg;
     logic [HealthWindowW-1:0] health_window;
     logic [HealthErrorsW-1:0] health_errors;
     logic [LockLossLimitW-1:0] lock_loss_limit;
+    logic [UplinkMapW-1:0] uplink_map;
   } gld_cfg_t;
 
   localparam gld_cfg_t CfgReset = '{
@@ -167,7 +168,8 @@ package gld_pkg;
       status_period: 16'd0,
       health_window: 16'd8192,
       health_errors: 4'd4,
-      lock_loss_limit: 16'd4096
+      lock_loss_limit: 16'd4096,
+      uplink_map: 16'h0000
   };
 
   // Hot-pixel CAM entry
