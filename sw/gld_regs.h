@@ -18,9 +18,11 @@
 #define GLD_STATUS_PERIOD_OFFSET   0x028u
 #define GLD_HEALTH_OFFSET          0x02Cu
 #define GLD_LOCK_LOSS_LIMIT_OFFSET 0x030u
+#define GLD_UPLINK_MAP_OFFSET      0x034u
 #define GLD_ECC_INJECT_OFFSET      0x040u
 #define GLD_ECC_ERROR_INFO_OFFSET  0x044u
 #define GLD_PAGES_LOST_OFFSET      0x048u
+#define GLD_UPLINK_CTRL_OFFSET     0x04Cu
 
 /* Global counters */
 #define GLD_TRIGGERS_ACCEPTED_OFFSET 0x080u
@@ -32,6 +34,19 @@
 #define GLD_TMR_CORRECTIONS_OFFSET   0x098u
 #define GLD_ECC_CORRECTED_OFFSET     0x09Cu
 #define GLD_ECC_UNCORRECTABLE_OFFSET 0x0A0u
+
+/* Uplink counters. EVENTS_SENT and UPLINK_WORDS above are those of uplink 0. */
+#define GLD_NUM_UPLINKS                 2u
+#define GLD_EVENTS_SENT_1_OFFSET        0x0A4u
+#define GLD_UPLINK_WORDS_1_OFFSET       0x0A8u
+#define GLD_EVENTS_DISCARDED_0_OFFSET   0x0ACu
+#define GLD_EVENTS_DISCARDED_1_OFFSET   0x0B0u
+#define GLD_EVENTS_SENT_UPLINK_OFFSET(uplink) \
+  ((uplink) ? GLD_EVENTS_SENT_1_OFFSET : GLD_EVENTS_SENT_OFFSET)
+#define GLD_UPLINK_WORDS_UPLINK_OFFSET(uplink) \
+  ((uplink) ? GLD_UPLINK_WORDS_1_OFFSET : GLD_UPLINK_WORDS_OFFSET)
+#define GLD_EVENTS_DISCARDED_UPLINK_OFFSET(uplink) \
+  ((uplink) ? GLD_EVENTS_DISCARDED_1_OFFSET : GLD_EVENTS_DISCARDED_0_OFFSET)
 
 /* Chip counters: GLD_CHIP_COUNTER_OFFSET(chip, GLD_CNT_...) */
 #define GLD_NUM_CHIPS               4u
@@ -78,7 +93,7 @@
 #define GLD_CAM_STAGED_WRITES    8u
 
 /* ID */
-#define GLD_ID_RESET 0x474C4402u
+#define GLD_ID_RESET 0x474C4403u
 
 /* CTRL: COMMIT, COUNTER_CLEAR and RELEASE act on a written 1 and read as zero. RECLAIM holds
    busy until the next rebuild of the free store, which clears it. */
@@ -125,7 +140,7 @@
 #define GLD_CHIP_HEALTH_QUARANTINED 2u
 #define GLD_CHIP_HEALTH_RESYNCING   3u
 
-/* OCCUPANCY */
+/* OCCUPANCY: OPEN_ENTRIES counts allocated entries, released or not */
 #define GLD_OCCUPANCY_OPEN_ENTRIES_SHIFT 0u
 #define GLD_OCCUPANCY_OPEN_ENTRIES_MASK  0x0000007Fu
 #define GLD_OCCUPANCY_USED_PAGES_SHIFT   16u
@@ -190,6 +205,27 @@
 #define GLD_LOCK_LOSS_LIMIT_CYCLES_SHIFT 0u
 #define GLD_LOCK_LOSS_LIMIT_CYCLES_MASK  0x0000FFFFu
 #define GLD_LOCK_LOSS_LIMIT_RESET        0x00001000u
+
+/* UPLINK_MAP: bit i is the uplink of the L1 IDs whose four lowest bits are i. Follows the
+   configuration epoch; commit it together with CREDIT.RATE. */
+#define GLD_UPLINK_MAP_MAP_SHIFT 0u
+#define GLD_UPLINK_MAP_MAP_MASK  0x0000FFFFu
+#define GLD_UPLINK_MAP_RESET     0x00000000u
+#define GLD_UPLINK_MAP_SINGLE    0x0000u
+#define GLD_UPLINK_MAP_EVEN      0xAAAAu
+
+/* CREDIT.RATE for a map with k bits set: 1920 / max(k, 16 - k) */
+#define GLD_CREDIT_RATE_FOR_MAP_BITS(k) \
+  (1920u / (((uint32_t)(k) > 8u) ? (uint32_t)(k) : 16u - (uint32_t)(k)))
+
+/* UPLINK_CTRL: not shadowed, acts at once. A disabled uplink drops its packets and counts its
+   events in EVENTS_DISCARDED. */
+#define GLD_UPLINK_CTRL_MONITOR_SHIFT 0u
+#define GLD_UPLINK_CTRL_MONITOR_MASK  0x00000001u
+#define GLD_UPLINK_CTRL_ENABLE_SHIFT  8u
+#define GLD_UPLINK_CTRL_ENABLE_MASK   0x00000300u
+#define GLD_UPLINK_CTRL_ENABLE_UPLINK_MASK(uplink) (0x100u << (uint32_t)(uplink))
+#define GLD_UPLINK_CTRL_RESET         0x00000300u
 
 /* ECC_INJECT: ARMED clears when the flip is applied to the next buffer word stored */
 #define GLD_ECC_INJECT_CHECK_BIT_SHIFT 0u
