@@ -2,8 +2,9 @@ Gilding-EVB interface specification
 ===================================
 
 Gilding-EVB takes the readout of four pixel chips on four 1.28 Gb/s links, matches their
-fragments to the L1 accepts of the timing system, and sends whole events on one 2.56 Gb/s
-uplink. A testbench and a reference model can be built from this specification alone.
+fragments to the L1 accepts of the timing system, and sends whole events on two 2.56 Gb/s
+uplinks, each event on the uplink that its L1 ID selects. A testbench and a reference model
+can be built from this specification alone.
 
 Everything runs on one clock, ``clk``, at 80 MHz. A cycle below is one ``clk`` period and an
 edge is a rising edge of ``clk``. An event time is 80 cycles, the mean spacing of L1 accepts
@@ -13,8 +14,9 @@ at the nominal 1 MHz rate.
 Ports
 -----
 
-The top module is ``gld_top``. Chip-indexed ports are packed arrays with chip 0 in the low
-slice (``link_data[c]`` is chip ``c``'s word).
+The top module is ``gld_top``. Chip-indexed and uplink-indexed ports are packed arrays with
+chip or uplink 0 in the low slice (``link_data[c]`` is chip ``c``'s word and ``up_data[u]``
+uplink ``u``'s word). The package constant ``NumUplinks`` is 2.
 
 .. list-table::
    :header-rows: 1
@@ -62,16 +64,16 @@ slice (``link_data[c]`` is chip ``c``'s word).
      - trigger throttle request, high during reset
    * - ``up_data``
      - out
-     - 32
-     - uplink word
+     - 2 x 32
+     - uplink words
    * - ``up_valid``
      - out
-     - 1
-     - ``up_data`` holds a word
+     - 2
+     - ``up_data[u]`` holds a word
    * - ``up_ready``
      - in
-     - 1
-     - the serializer takes the word on this edge
+     - 2
+     - serializer ``u`` takes the word on this edge
    * - ``psel``, ``penable``, ``pwrite``
      - in
      - 1 each
@@ -101,8 +103,12 @@ slice (``link_data[c]`` is chip ``c``'s word).
      - 1
      - APB4 error, valid with ``pready``
 
-A transfer on the uplink happens on an edge where ``up_valid`` and ``up_ready`` are both high.
-While ``up_valid`` is high and ``up_ready`` is low, ``up_data`` and ``up_valid`` hold. The APB
+Each uplink has its own backpressure. A transfer on uplink ``u`` happens on an edge where
+``up_valid[u]`` and ``up_ready[u]`` are both high. While ``up_valid[u]`` is high and
+``up_ready[u]`` is low, ``up_data[u]`` and ``up_valid[u]`` hold. The one exception is an uplink
+that software disables, whose ``up_valid`` falls without a transfer (see Enabling and disabling
+an uplink).
+The APB
 port follows AMBA APB4 and completes each transfer with no wait state. ``pready`` is therefore
 high in each access phase once the block is out of reset.
 
@@ -112,7 +118,7 @@ Reset
 
 ``rst_n`` resets the whole block asynchronously. Its release is synchronized inside the block,
 and the logic leaves reset on the second edge after ``rst_n`` rises. Until then, and while
-``rst_n`` is low, the block accepts no transfer: ``pready`` and ``up_valid`` are low,
+``rst_n`` is low, the block accepts no transfer: ``pready`` and both ``up_valid`` bits are low,
 ``l1a_valid`` and ``link_valid`` are ignored, and ``busy`` is high. On the first edge after
 that, all ports work normally, and an APB access, an L1 accept and a link word on that edge are
 all taken.
@@ -241,8 +247,9 @@ Fragment reception
 
 The receive path of a chip handles its fragments one after another at full link rate. It does
 not stop the link. Each region a chip sends is counted as received when its record is unpacked
-inside a fragment, and it then ends once, as kept (it appears on the uplink), masked, truncated
-or dropped, as described below. The counters named here are listed under Registers.
+inside a fragment, and it then ends once, as kept (it appears on its uplink, or would have in a
+discarded event), masked, truncated or dropped, as described below. The counters named here are
+listed under Registers.
 
 Framing errors
 ~~~~~~~~~~~~~~
@@ -329,6 +336,49 @@ length in bits times 16. A record is kept only if the balance covers it. The res
 1024 words) let a chip send bursts of 24 triggers of 15 words each without loss, while a chip
 sending at full link rate is held to about 19 words per event time.
 
+The rate is meant to hold one chip to a quarter of the event share of the busier uplink, and
+the right value therefore depends on ``UPLINK_MAP``. Software sets ``CREDIT.RATE`` together
+with the map and commits both at once. A map with ``k`` of its 16 bits set sends ``k`` of every
+16 L1 IDs to uplink 1, so the busier uplink takes ``max(k, 16 - k)`` of them, and the rate to
+use is ``1920 / max(k, 16 - k)`` rounded down:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 30 20
+
+   * - Map
+     - Bits set
+     - Events on the busier uplink
+     - ``CREDIT.RATE``
+   * - ``0x0000`` (reset), ``0xFFFF``
+     - 0 or 16
+     - all
+     - 120
+   * - ``0xAAAA`` or any even map
+     - 8
+     - one half
+     - 240
+   * - ``0x8888`` and the like
+     - 4 or 12
+     - three quarters
+     - 160
+
+With the even map and twice the reset rate, a chip at full link rate sends each uplink about
+as many words as it sends the single uplink with the reset map and rate. The rate takes effect
+within two edges of the commit and the map with the first accept of the new epoch, so the
+events in between see the new rate with the old map.
+
+Buffer port
+~~~~~~~~~~~
+
+The buffer SRAM has one port for the four writers and the two uplink readers. It grants each
+writer at least one access in every eight consecutive cycles and each reader at least one in
+every four, as long as the requester asks in each of those cycles. A slot that its owner leaves
+unused goes to another requester. No requester therefore waits more than eight cycles, which is
+what the writers' queues are sized for. These guarantees are inside the block. At the ports
+they mean that no record is cut for want of the port, and that one reader keeps its uplink
+busy with payload on every cycle.
+
 Because whether a given record fits depends on timing, the reference model can only check that
 kept records form a prefix and that each cut record is counted.
 
@@ -340,14 +390,14 @@ Event table
 ~~~~~~~~~~~
 
 Each L1 accept on an edge where the block is out of reset allocates one entry in a ring of 64,
-in accept order. An accept that finds 64 entries open is rejected. It is counted in
+in accept order. An accept that finds 64 entries allocated is rejected. It is counted in
 ``TRIGGERS_REJECTED``, and no event is built for it. An accept on the edge where the oldest
-entry of a full table is released is still rejected, because the slot is free only after that
+slot of a full table is freed is still rejected, because the slot is free only after that
 edge. Accepts at least two cycles apart are required (one bunch crossing). ``busy`` does not
 change what the table does. The timing system is expected to hold accepts while it is high.
 
-An entry holds the L1 ID, the BCID, the deadline, the configuration epoch, and for each chip
-one of these states:
+An entry holds the L1 ID, the BCID, the deadline, the configuration epoch, its uplink, and for
+each chip one of these states:
 
 .. list-table::
    :header-rows: 1
@@ -369,16 +419,37 @@ one of these states:
      - the chip was quarantined while waiting, or when the entry was allocated
 
 An entry starts with all chips waiting, except a chip that is quarantined at that moment, which
-starts quarantined. An entry is complete when no chip is waiting or bound. Entries leave the
-table from the oldest, one at a time, when the oldest is complete and the formatter takes it.
-Events therefore reach the uplink in accept order. Because the formatter takes the next event
-while it is still sending the current one, an entry stays open until its event is about to be
-sent, not until it has left. ``OCCUPANCY`` counts open entries.
+starts quarantined. An entry is complete when no chip is waiting or bound.
+
+The uplink of an entry is fixed when it is allocated. It is bit ``l1id[3:0]`` of the
+``UPLINK_MAP`` of the entry's epoch (see Uplink), and it does not change afterwards, whatever
+software writes. For example, with the map at ``0xAAAA`` the entry of L1 ID 1001 belongs to
+uplink 1 and that of 1002 to uplink 0.
+
+Release
+~~~~~~~
+
+Each uplink has a release pointer of its own. The pointer moves through the ring from the
+oldest entry towards the newest by at most one entry per cycle, passes over entries of the other
+uplink and entries it has released, and stops at the oldest unreleased entry of its uplink.
+That entry is released when it is complete and its uplink's scheduler takes it, which it does
+while it is still sending up to four earlier events. Events therefore reach each uplink in
+accept order, and an event in the table is never held back by an unsent event of the other
+uplink.
+
+A released entry keeps its slot until every older entry has been released as well. Slots are
+freed from the oldest, at most one per cycle, so they are still freed in accept order and a
+descriptor is never overwritten before its event has read it. An entry is allocated from its
+accept until its slot is freed, and open until it is released. ``OCCUPANCY``, the status packet
+and the throttle count allocated entries, released or not, because these are what limits new
+accepts. With one uplink in use each released entry is the oldest, so its slot is freed right
+after the release and ``OCCUPANCY`` reads as it did with a single uplink.
 
 The deadline of an entry is ``TIMEOUT`` cycles after the edge of its L1 accept. On that edge
 each waiting chip becomes timed out and is counted in that chip's ``TIMEOUTS``, and a chip
 still bound has its fragment truncated (see below). ``TIMEOUT`` ranges from 1 to 65,535 with
-2,000 after reset. The deadline holds however long the uplink stalls.
+2,000 after reset. The deadline holds however long either uplink stalls, and it is compared
+exactly at each release pointer as well as in every entry.
 
 Matching
 ~~~~~~~~
@@ -387,9 +458,9 @@ Each fragment header is matched to an entry. Its tag minus the chip's tag offset
 a full L1 ID against the newest L1 accept received, rejected ones included. The result is the
 newest L1 ID whose low byte equals the tag and that is not newer than that accept. This is
 right as long as the chip lags the timing system by fewer than 256 accepts. After reset the
-newest accept counts as L1 ID ``0xFFFFFFFF``. The head below is the oldest open entry, or when
-no entry is open, the L1 ID after the newest accept. Because L1 IDs are compared on all 32
-bits, entries that span more than 65,536 IDs after a long stall cannot alias.
+newest accept counts as L1 ID ``0xFFFFFFFF``. The head below is the oldest allocated entry, or
+when no entry is allocated, the L1 ID after the newest accept. Because L1 IDs are compared on
+all 32 bits, entries that span more than 65,536 IDs after a long stall cannot alias.
 
 The header is then classified by the first rule that applies:
 
@@ -406,11 +477,12 @@ The header is then classified by the first rule that applies:
      - dropped while quarantined
      - ``FRAGMENTS_QUARANTINED``
    * - 2
-     - the L1 ID is older than the head, or the entry holds the chip timed out
+     - the L1 ID is older than the head, its entry has been released, or the entry holds the
+       chip timed out
      - late
      - ``FRAGMENTS_LATE``
    * - 3
-     - the L1 ID is not older than the head but has no open entry
+     - the L1 ID is not older than the head but has no allocated entry
      - rejected trigger
      - ``FRAGMENTS_UNMATCHED``
    * - 4
@@ -432,13 +504,19 @@ that fragment will not come. All other outcomes drop the fragment, and all of it
 counted in ``REGIONS_DROPPED`` (none as masked). ``CRC_ERRORS`` counts each fragment whose
 checks failed, bound or not.
 
-A desync whose BCID equals the BCID of the next newer open entry means that the chip has missed
-an accept. When the next newer accept was rejected, there is no such entry and the header is
+A desync whose BCID equals the BCID of the next newer allocated entry, released or not, means
+that the chip has missed an accept. When the next newer accept was rejected, there is no such entry and the header is
 only a desync. It is counted as a desync, the chip is quarantined on the same edge (each entry
 still waiting for it then marks it quarantined), and a resync is requested. A chip counts as
 quarantined in rule 1 while it is quarantined or resyncing and while ``FORCE_QUARANTINE`` is
 set. The header that lets a resyncing chip rejoin is therefore itself dropped while
 quarantined. A header whose entry is released while it is being matched is late.
+
+A fragment for a released entry is late exactly as if the entry had been freed. Whether the
+slot is still held because an older entry waits for the other uplink does not change the
+outcome. For example, with the map at ``0xAAAA``, entry 1001 released on uplink 1 and entry
+1000 still waiting on a stalled uplink 0, a header for 1001 is late, and one for 1000 from a
+chip that 1000 still waits for is bound.
 
 The table is the only place that changes entry state. When requests meet on one entry and chip
 in one cycle, they are applied in this order, the first winning: deadline, quarantine, skip,
@@ -477,10 +555,17 @@ the first edge on which ``up_valid`` is high with it.
 * A header reaches the table between 4 and 16 cycles after ``h``. If ``h + 16 < D`` and the
   chip is waiting, it is bound. If ``h + 4 >= D`` it is late. In between, either outcome is
   correct.
-* With the uplink idle and this event the oldest, its first uplink word appears at most 32
-  cycles after the edge of the link word that carries the last bit of its last trailer.
+* With its uplink idle and this event the oldest unsent event of that uplink, its first uplink
+  word appears at most 32 cycles after the edge of the link word that carries the last bit of
+  its last trailer.
 * An event whose chips are all done or final except a silent chip leaves at its deadline. With
-  the uplink idle, its first uplink word appears at most 16 cycles after ``D``.
+  its uplink idle, its first uplink word appears at most 16 cycles after ``D``.
+* The release pointer can lag behind these two bounds after a run of entries of the other
+  uplink, because it passes one entry per cycle. With ``f`` the edge on which the first word of
+  the previous event of the same uplink appeared and ``n`` the number of entries allocated
+  between the two events, the first word also appears at most 16 cycles after ``f + n``, and
+  the later of the two bounds applies. For example, with the map at ``0x0001`` (only L1 IDs
+  ending in 0 on uplink 1), ``n`` is up to 15 between two events of uplink 1.
 * Because a bind makes older waiting entries skipped in the same step, an event with one silent
   chip closes as soon as that chip's next fragment is bound.
 
@@ -488,8 +573,25 @@ the first edge on which ``up_valid`` is high with it.
 Uplink
 ------
 
-The uplink carries packets of 32-bit words. The first word of each packet gives its type and
-length, which lets the stream be parsed with no other framing. Packets are not interleaved.
+The block has two uplinks of the same kind, and each event goes whole to one of them.
+``UPLINK_MAP`` names the uplink of each event from the four lowest bits of its L1 ID: bit ``i``
+of the map gives the uplink of the events whose L1 ID ends in ``i``. With the reset value
+``0x0000`` every event goes to uplink 0 and uplink 1 stays idle, so a module with one fiber
+needs no set-up. With ``0xAAAA`` even L1 IDs go to uplink 0 and odd ones to uplink 1. A receiver
+can therefore tell from an L1 ID and the map alone which fiber carries its event.
+
+The map belongs to the configuration epoch like ``TIMEOUT`` and ``FILTER``. Each event takes
+the map of its own epoch, so a new map applies from the first accept of the new epoch, and
+events accepted before the commit keep their uplink.
+
+Every accepted trigger yields exactly one event on the uplink that its map names, or one event
+counted in ``EVENTS_DISCARDED`` of that uplink, and each uplink carries its events in L1 ID
+order. There is no order between the two uplinks: an event on uplink 1 can leave before an
+older one on uplink 0.
+
+Each uplink carries packets of 32-bit words, with the same formats on both. The first word of
+each packet gives its type and length, which lets the stream be parsed with no other framing.
+Packets are not interleaved.
 
 .. list-table::
    :header-rows: 1
@@ -578,26 +680,100 @@ queue of four, and a readback stops taking a place once the first word of its pa
 offered on the uplink. A readback that finds its chip's queue full is dropped and counted in
 ``READBACK_OVERFLOWS``. The four queues and the status packet are served by round robin.
 
-A status packet is 6 words, sent every ``STATUS_PERIOD`` cycles when that register is not
-zero. Word 1 holds the four chips' health states at bits ``2c+1:2c`` (0 normal, 1 suspect, 2
-quarantined, 3 resyncing), their lock status at bits 11:8 and ``busy`` at bit 12. Word 2
-holds the used pages at bits 9:0 and the open entries at bits 22:16. Word 3 is the number of
-events sent so far. A status packet is due ``STATUS_PERIOD`` cycles after reset or after
-the register becomes non-zero, and every period after that. It holds the values of the cycle
-in which it became due. A status packet that is still waiting when the next period ends is not
-repeated, and its contents are refreshed instead.
+A status packet is 7 words, sent every ``STATUS_PERIOD`` cycles when that register is not zero.
+Word 1 holds the four chips' health states at bits ``2c+1:2c`` (0 normal, 1 suspect, 2
+quarantined, 3 resyncing), their lock status at bits 11:8 and ``busy`` at bit 12. Word 2 holds
+the used pages at bits 9:0 and the allocated entries at bits 22:16. Words 3 and 4 are the
+numbers of events sent on uplinks 0 and 1 since reset. Discarded events are not in them, and
+``CTRL.COUNTER_CLEAR`` does not clear them. A status packet is due ``STATUS_PERIOD`` cycles
+after reset or after the register becomes non-zero, and every period after that. It holds the
+values of the cycle in which it became due. A status packet that is still waiting when the next
+period ends is not repeated, and its contents are refreshed instead.
 
-Sharing the uplink
-~~~~~~~~~~~~~~~~~~
+Sharing an uplink
+~~~~~~~~~~~~~~~~~
 
-Event packets and monitoring packets form two classes. When both have packets waiting, a
+Monitoring packets go on the uplink named by ``UPLINK_CTRL.MONITOR`` (0 after reset), and the
+other uplink carries events only. On the monitoring uplink, event packets and monitoring
+packets form two classes. When both have packets waiting, a
 deficit round robin in words with quanta of 240 for events and 16 for monitoring gives the
-monitoring class at least one sixteenth of the uplink. A class with nothing waiting gives its
+monitoring class at least one sixteenth of that uplink. A class with nothing waiting gives its
 share to the other, and its deficit returns to zero. Events always leave in accept order, and
 monitoring packets do not split an event.
 
-With packets waiting, the uplink word is valid on each cycle. There is no idle cycle between
-packets or inside one.
+With packets waiting for it, an uplink's word is valid on each cycle. There is no idle cycle
+between packets or inside one. An event is waiting once it is complete and its uplink's release
+pointer has reached it (see Latencies at the ports for how far the pointer can lag).
+
+Enabling and disabling an uplink
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``UPLINK_CTRL.ENABLE`` has one bit per uplink, both set after reset. It is not part of the
+configuration epoch and acts at once, because it is the way out when a serializer no longer
+takes words. After a write that clears ``ENABLE[u]``, uplink ``u`` can still transfer a word on
+the edge that completes the write and on the edge after it. From then on ``up_valid[u]`` is low,
+also in the middle of a packet and while ``up_ready[u]`` is low, and the uplink drains its
+events inside the block as if ``up_ready[u]`` were high. Its events are released in L1 ID order,
+their pages are read and freed, and each event packet whose last word is dropped rather than
+sent is counted in ``EVENTS_DISCARDED[u]``. An event packet that was under way is dropped whole
+from that edge and counted there too, while the words it had already sent stay counted in
+``UPLINK_WORDS[u]``. A monitoring packet that was under way is dropped and not counted, and a
+disabled uplink starts no monitoring packet.
+
+When ``ENABLE[u]`` is set again, the uplink finishes dropping the packet it is draining and
+sends from the next packet on, from its first word. A receiver therefore never sees a packet
+begin in the middle, although it sees the packet that was cut by the disable end early.
+
+Which events around a change of ``ENABLE`` are sent and which are discarded depends on timing
+inside the block. Every event of the uplink is either received whole or discarded, each uplink
+keeps L1 ID order among the events it sends, and ``EVENTS_SENT[u] + EVENTS_DISCARDED[u]``
+equals the number of accepted triggers mapped to ``u`` once the block is idle (with no counter
+clear in between).
+
+Moving the monitoring class
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The monitoring class has one owner at a time, the uplink named by ``MONITOR``. A readback or
+status packet leaves its queue when its first word is offered on the owning uplink, and from
+then on belongs to that uplink alone.
+
+A write that changes ``MONITOR`` hands every monitoring packet that the old uplink has not
+started by the edge after the write to the new uplink, which can start it at once. The old uplink
+finishes only the packet it has started, however long its serializer holds it. No packet is
+split, repeated or lost by the change, and a stalled old uplink never holds monitoring back.
+The monitoring deficit of the old uplink returns to zero as for a class with nothing waiting.
+
+Readbacks of one chip keep their order on each uplink. Around a change, a readback whose
+packet started on the old uplink can arrive after a newer readback on the new uplink, because
+the two fibers are not aligned. A receiver that needs the order puts the readbacks of both
+fibers in sequence by itself, or software waits for the old uplink's packet to arrive before it
+asks for the next readback.
+
+While ``MONITOR`` names a disabled uplink, no monitoring packet starts. Readbacks wait in their
+queues, where a full queue drops and counts them in ``READBACK_OVERFLOWS`` as usual, and a due
+status packet waits and is refreshed. Software that disables the monitoring uplink should
+therefore move ``MONITOR`` first.
+
+A stalled uplink
+~~~~~~~~~~~~~~~~
+
+When serializer ``u`` holds ``up_ready[u]`` low, uplink ``u`` stops with the word it holds.
+Its events are still built and wait complete in the table, holding their slots and pages, and
+its release pointer stops once its scheduler holds four events. The other uplink goes on
+sending its own events, because its pointer passes over the waiting ones. Slots are freed in
+accept order, so the oldest unsent event of the stalled uplink keeps every newer slot
+allocated. ``busy`` rises when the allocated entries or used pages reach their high marks, and
+accepts that find 64 entries allocated are rejected as usual. The other uplink then sends the
+events it still has and goes idle. Deadlines keep running, so no event waits for a chip
+longer than its timeout.
+
+The block recovers from this without a reset in two ways. When the serializer takes words
+again, both uplinks go on where they stopped. When software clears ``ENABLE[u]`` instead, the
+stalled uplink drains its events as discards at full rate, slots and pages are freed, ``busy``
+falls at the low marks, a pending commit is taken at the next accept, and the other uplink
+carries on. Monitoring packets wait while the monitoring uplink is stalled, until software
+moves ``MONITOR``. With the reset map nothing goes to uplink 1, so a module whose second fiber is
+stalled or absent works exactly as with one uplink.
 
 
 Chip health
@@ -645,8 +821,8 @@ chip would be missing from later events until its health quarantines it again.
 Trigger throttle
 ----------------
 
-``busy`` rises on the edge after the used pages reach ``BUSY_PAGES.HIGH`` or the open entries
-reach ``BUSY_ENTRIES.HIGH``, and falls on the edge after both are at or below their LOW marks.
+``busy`` rises on the edge after the used pages reach ``BUSY_PAGES.HIGH`` or the allocated
+entries reach ``BUSY_ENTRIES.HIGH``, and falls on the edge after both are at or below their LOW marks.
 ``CTRL.RECLAIM`` acts like a reached high mark, so ``busy`` rises on the edge after the bit is
 set and stays high while it is set. ``busy`` is high during reset and counted in
 ``BUSY_CYCLES`` in each cycle it is high after reset.
@@ -669,19 +845,21 @@ What is protected
 Everything but payload is protected. Payload is record and word data, CRC state, the SRAM read
 registers and the statistics counters. The protected state is:
 
-* the whole event table, with its open, expired and epoch bits, the per-chip entry states, the
-  L1 ID, BCID and deadline fields, head, tail and count, the time counter, the trigger history,
-  the commit state, pending timeouts and the bind lookup registers
+* the whole event table, with its open, expired, epoch, uplink and released bits, the per-chip
+  entry states, the L1 ID, BCID and deadline fields, head, tail and count, both release
+  pointers, the time counter, the trigger history, the commit state, pending timeouts and the
+  bind lookup registers
 * every state machine register
 * FIFO pointers and counts, page allocator counters and pointers, charged pages, writer chain
-  pointers, page room and fragment length, the reader chain position, share credit, uplink
-  deficits, formatter length and word counters, health states, windows, lock timers and tag
-  offsets
+  pointers, page room and fragment length, both readers' chain positions, the buffer port's
+  slot counter, share credit, uplink deficits, both formatters' length and word counters, the
+  monitoring owner, health states, windows, lock timers and tag offsets
 * every field carried between units that names an entry, chip, page, epoch, token kind or
   length or carries a valid bit, in pipeline stages, flop FIFOs and the writers' registers
-* the uplink output stage (``up_valid`` and the ``up_data`` register) and the trigger input
-  register
-* the configuration shadow, both epoch banks and the live copy, the ``CTRL`` fields and pulses,
+* both uplink output stages (each ``up_valid`` bit and ``up_data`` register) and the trigger
+  input register
+* the configuration shadow, both epoch banks and the live copy (the map included), the ``CTRL``
+  and ``UPLINK_CTRL`` fields and pulses,
   the commit state, and the chip, index and valid fields of the CAM staging queue
 * ``ECC_INJECT``, ``STATUS.ECC_FATAL`` and ``ECC_ERROR_INFO``, the lost and stored-fragment
   counts of the buffer, and the corrupted-fragment marks that travel with uplink words and
@@ -806,8 +984,9 @@ and their decodes are ignored. This gives three rules:
 
 * The scheduler decodes the descriptors of the chips that the released entry holds done, and
   never those of missing, timed-out, skipped or quarantined chips.
-* The reader acts on the link entry of a page only where the chain goes on past that page. The
-  entry of a fragment's last page is not decoded.
+* A reader acts on the link entry of a page only where the chain goes on past that page. The
+  entry of a fragment's last page is not decoded. Both readers decode alike, and they share the
+  link table's read port, so at most one link entry is decoded in a cycle.
 * Only buffer words that hold words of the fragment are decoded. Each buffer word of a
   fragment is read once, so each upset is counted once.
 
@@ -927,20 +1106,21 @@ their value, and the legality check applies to the resulting value.
 Configuration and epochs
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Configuration registers (``TIMEOUT`` to ``LOCK_LOSS_LIMIT`` and the CAM) are written into a
-shadow copy, and reads return the shadow. ``CTRL`` is not shadowed, and its fields act on the
-edge after the write. Writing 1 to ``CTRL.COMMIT`` makes the shadow active:
+Configuration registers (``TIMEOUT`` to ``UPLINK_MAP`` and the CAM) are written into a
+shadow copy, and reads return the shadow. ``CTRL`` and ``UPLINK_CTRL`` are not shadowed, and
+their fields act on the edge after the write. Writing 1 to ``CTRL.COMMIT`` makes the shadow
+active:
 
-* ``TIMEOUT``, ``FILTER`` and the CAM shape events and therefore follow the configuration
-  epoch. The table takes the commit at its next L1 accept, or at once when no entry is open. An
-  accept on the edge that completes the commit write, or later, belongs to the new epoch, and
-  each earlier accept keeps the old one, on all chips. ``STATUS.EPOCH`` toggles when the commit
-  is taken.
+* ``TIMEOUT``, ``FILTER``, ``UPLINK_MAP`` and the CAM shape events and therefore follow the
+  configuration epoch. The table takes the commit at its next L1 accept, or at once when no
+  entry is open. An accept on the edge that completes the commit write, or later, belongs to the
+  new epoch, and each earlier accept keeps the old one, on all chips. ``STATUS.EPOCH`` toggles
+  when the commit is taken.
 * All other configuration registers take effect within two edges after the commit write.
 
 ``STATUS.COMMIT_PENDING`` is set by the commit and clears when the last event of the previous
-epoch has left on the uplink. A commit written while it is set completes with ``pslverr`` and
-is ignored.
+epoch has been sent or discarded on its uplink. A commit written while it is set completes with
+``pslverr`` and is ignored.
 
 CAM entries are written into a staging queue of eight writes that the commit moves into the
 CAMs at the epoch boundary. A ninth CAM write before a commit completes with ``pslverr``.
@@ -958,10 +1138,12 @@ it by then. A commit with no CAM writes leaves the CAMs as they are.
 Counters
 ~~~~~~~~
 
-Counters are 32-bit, read-only and wrap. Writing 1 to ``CTRL.COUNTER_CLEAR`` clears all of
-them. An increment in the same cycle as the clear is lost. A read returns the value before
-any increment of the same edge. ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` can grow by more
-than one in a cycle.
+Counters are 32-bit, read-only and wrap. Writing 1 to ``CTRL.COUNTER_CLEAR`` clears all of them.
+``EVENTS_SENT``, ``UPLINK_WORDS`` and ``EVENTS_DISCARDED`` are kept per uplink, and on a block
+with one fiber ``EVENTS_SENT[0]`` and ``UPLINK_WORDS[0]`` read as the single counters did
+before, at the same addresses. An increment in the same cycle as the clear is lost. A read
+returns the value before any increment of the same edge. ``ECC_CORRECTED`` and
+``ECC_UNCORRECTABLE`` can grow by more than one in a cycle.
 
 Register map
 ~~~~~~~~~~~~
@@ -980,8 +1162,8 @@ Access types: RW read and write, RO read only, W1 write 1 to act (reads zero).
    * - 0x000
      - ``ID``
      - RO
-     - ``0x474C4402``
-     - block identifier and version 2
+     - ``0x474C4403``
+     - block identifier and version 3
    * - 0x004
      - ``CTRL``
      - RW, W1
@@ -998,7 +1180,7 @@ Access types: RW read and write, RO read only, W1 write 1 to act (reads zero).
      - ``OCCUPANCY``
      - RO
      - ``0x00000000``
-     - 6:0 open entries, 25:16 used pages
+     - 6:0 allocated entries, released or not, 25:16 used pages
    * - 0x010
      - ``TIMEOUT``
      - RW
@@ -1045,6 +1227,11 @@ Access types: RW read and write, RO read only, W1 write 1 to act (reads zero).
      - RW
      - ``0x00001000``
      - 15:0 cycles
+   * - 0x034
+     - ``UPLINK_MAP``
+     - RW
+     - ``0x00000000``
+     - 15:0 ``MAP``, bit ``i`` the uplink of L1 IDs whose four lowest bits are ``i``
    * - 0x040
      - ``ECC_INJECT``
      - RW
@@ -1062,6 +1249,12 @@ Access types: RW read and write, RO read only, W1 write 1 to act (reads zero).
      - RO
      - ``0x00000000``
      - 9:0 lost pages
+   * - 0x04C
+     - ``UPLINK_CTRL``
+     - RW
+     - ``0x00000300``
+     - 0 ``MONITOR``, the uplink of the monitoring class, 9:8 ``ENABLE``, bit ``8 + u`` for
+       uplink ``u``
    * - 0x080
      - ``TRIGGERS_ACCEPTED``
      - RO
@@ -1073,15 +1266,15 @@ Access types: RW read and write, RO read only, W1 write 1 to act (reads zero).
      - 0
      - counter
    * - 0x088
-     - ``EVENTS_SENT``
+     - ``EVENTS_SENT[0]``
      - RO
      - 0
-     - counter, event packets whose last word was sent
+     - counter, event packets whose last word was sent on uplink 0
    * - 0x08C
-     - ``UPLINK_WORDS``
+     - ``UPLINK_WORDS[0]``
      - RO
      - 0
-     - counter, words sent of all packet types
+     - counter, words sent on uplink 0, of all packet types
    * - 0x090
      - ``BUSY_CYCLES``
      - RO
@@ -1091,7 +1284,7 @@ Access types: RW read and write, RO read only, W1 write 1 to act (reads zero).
      - ``MONITOR_PACKETS``
      - RO
      - 0
-     - counter, readback and status packets sent
+     - counter, readback and status packets sent, on either uplink
    * - 0x098
      - ``TMR_CORRECTIONS``
      - RO
@@ -1107,6 +1300,26 @@ Access types: RW read and write, RO read only, W1 write 1 to act (reads zero).
      - RO
      - 0
      - counter, codewords with a double error acted on
+   * - 0x0A4
+     - ``EVENTS_SENT[1]``
+     - RO
+     - 0
+     - counter, event packets whose last word was sent on uplink 1
+   * - 0x0A8
+     - ``UPLINK_WORDS[1]``
+     - RO
+     - 0
+     - counter, words sent on uplink 1, of all packet types
+   * - 0x0AC
+     - ``EVENTS_DISCARDED[0]``
+     - RO
+     - 0
+     - counter, event packets of uplink 0 dropped while it was disabled
+   * - 0x0B0
+     - ``EVENTS_DISCARDED[1]``
+     - RO
+     - 0
+     - counter, event packets of uplink 1 dropped while it was disabled
    * - 0x100 + 0x80 c
      - chip counters
      - RO
@@ -1186,7 +1399,8 @@ Chip ``c``'s counters sit at ``0x100 + 0x80 c + 4 n``:
      - fragments with a double error in their data, descriptor or chain
 
 Region accounting holds per chip once the block is idle: ``REGIONS_RECEIVED`` plus the amounts
-taken from trailers after a lock loss equals the records kept on the uplink plus
+taken from trailers after a lock loss equals the records kept on the uplinks (those of
+discarded events included) plus
 ``REGIONS_MASKED``, ``REGIONS_TRUNCATED`` and ``REGIONS_DROPPED``. The trailer amounts are
 regions the chip sent that were not received (see Framing errors). Fragments counted in
 ``FRAGMENTS_CORRUPTED`` are left out (see Error correction). Software sees the register
