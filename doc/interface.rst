@@ -505,12 +505,12 @@ counted in ``REGIONS_DROPPED`` (none as masked). ``CRC_ERRORS`` counts each frag
 checks failed, bound or not.
 
 A desync whose BCID equals the BCID of the next newer allocated entry, released or not, means
-that the chip has missed an accept. When the next newer accept was rejected, there is no such entry and the header is
-only a desync. It is counted as a desync, the chip is quarantined on the same edge (each entry
-still waiting for it then marks it quarantined), and a resync is requested. A chip counts as
-quarantined in rule 1 while it is quarantined or resyncing and while ``FORCE_QUARANTINE`` is
-set. The header that lets a resyncing chip rejoin is therefore itself dropped while
-quarantined. A header whose entry is released while it is being matched is late.
+that the chip has missed an accept. When the next newer accept was rejected, there is no such
+entry and the header is only a desync. It is counted as a desync, the chip is quarantined on the
+same edge (each entry still waiting for it then marks it quarantined), and a resync is
+requested. A chip counts as quarantined in rule 1 while it is quarantined or resyncing and while
+``FORCE_QUARANTINE`` is set. The header that lets a resyncing chip rejoin is therefore itself
+dropped while quarantined. A header whose entry is released while it is being matched is late.
 
 A fragment for a released entry is late exactly as if the entry had been freed. Whether the
 slot is still held because an older entry waits for the other uplink does not change the
@@ -822,9 +822,9 @@ Trigger throttle
 ----------------
 
 ``busy`` rises on the edge after the used pages reach ``BUSY_PAGES.HIGH`` or the allocated
-entries reach ``BUSY_ENTRIES.HIGH``, and falls on the edge after both are at or below their LOW marks.
-``CTRL.RECLAIM`` acts like a reached high mark, so ``busy`` rises on the edge after the bit is
-set and stays high while it is set. ``busy`` is high during reset and counted in
+entries reach ``BUSY_ENTRIES.HIGH``, and falls on the edge after both are at or below their LOW
+marks. ``CTRL.RECLAIM`` acts like a reached high mark, so ``busy`` rises on the edge after the
+bit is set and stays high while it is set. ``busy`` is high during reset and counted in
 ``BUSY_CYCLES`` in each cycle it is high after reset.
 
 
