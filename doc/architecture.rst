@@ -250,3 +250,288 @@ end, from the last word of a block to the decoder, and one because ``resync_req`
 port one edge after the count steps. The health unit takes a header for a rejoin only when its
 stamp equals the current count. A header already inside the block when the request goes out
 therefore can never set the tag offset, which release 1.0 allowed.
+
+
+Unit interfaces with two uplinks
+--------------------------------
+
+The second uplink doubles the path from the table to the port and leaves the receive path as
+it is. The event core, the fragment buffer, the uplink unit and the registers keep their
+boundaries, and only the signals below change or are added. Every other port keeps its name,
+width and handshake. Uplink-indexed signals are packed arrays over ``NumUplinks`` with uplink
+0 in the low slice, and every valid/ready pair transfers on an edge where both are high, with
+the payload held while valid is high and ready is low, as today. The package holds
+``NumUplinks``, ``gld_uplink_t``, ``uplink_of()``, the map field ``uplink_map`` of
+``gld_cfg_t``, ``gld_uplink_ctrl_t`` and ``gld_uplink_counts_t``.
+
+The uplink of an entry comes from ``uplink_of(cfg_epoch[e].uplink_map, l1id[3:0])`` for the
+entry's epoch ``e`` at allocation, and nothing downstream of the table computes it again. An
+event reaches a unit of uplink ``u`` only through port ``u``, so ``gld_release_t``,
+``gld_desc_req_t`` and ``gld_read_cmd_t`` carry no uplink field.
+
+Event core to the uplink unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 10 44
+
+   * - Signal
+     - Type
+     - From
+     - Meaning
+   * - ``release_valid``
+     - ``[NumUplinks-1:0]``
+     - core
+     - the entry at release pointer ``u`` is complete
+   * - ``release_event``
+     - ``gld_release_t [NumUplinks-1:0]``
+     - core
+     - that entry, unchanged fields
+   * - ``release_ready``
+     - ``[NumUplinks-1:0]``
+     - uplink
+     - scheduler ``u`` has read the descriptors and queued the job
+   * - ``open_entries``
+     - ``[EntryCountW-1:0]``
+     - core
+     - allocated entries, released or not (same name and width)
+
+Each scheduler keeps today's rule: it reads descriptors while ``release_valid[u]`` is high,
+with ``release_event[u].entry`` stable, and raises ``release_ready[u]`` in the cycle its last
+answer is in and the job queue has room. The table marks the entry released on that edge and
+moves the pointer on the next cycle. Inside the core, the matcher takes ``release_fire`` as
+``[NumUplinks-1:0]`` and a new ``entry_released [NumEntries-1:0]`` beside ``entry_open``, which
+keeps its meaning of an allocated slot. A hit on an entry with ``entry_released`` set is late.
+The core's configuration ports are unchanged, because the table already receives both epoch
+banks. ``old_epoch_open`` now means an unreleased entry of the old epoch, because a released
+entry's event is counted by the scheduler's ``epoch_busy`` and its slot may be held long after by
+the other uplink.
+
+Uplink unit to the fragment buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The descriptor port stays single. The uplink unit arbitrates its two schedulers by round robin,
+issues at most one ``desc_req`` a cycle, and routes each answer to the scheduler that asked by
+its own lookup pipeline, whose latency of two cycles is unchanged. The buffer therefore does not
+know which uplink asked, and ``desc_rsp_corrupt`` keeps its timing. The read command and word
+ports become one per uplink, each with today's handshake:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 10 44
+
+   * - Signal
+     - Type
+     - From
+     - Meaning
+   * - ``read_cmd_valid``, ``read_cmd_ready``
+     - ``[NumUplinks-1:0]`` each
+     - uplink, buffer
+     - command handshake of reader ``u``
+   * - ``read_cmd``
+     - ``gld_read_cmd_t [NumUplinks-1:0]``
+     - uplink
+     - chain to walk for scheduler ``u``
+   * - ``read_valid``, ``read_ready``
+     - ``[NumUplinks-1:0]`` each
+     - buffer, uplink
+     - word handshake of reader ``u``
+   * - ``read_data``
+     - ``[NumUplinks-1:0][UpW-1:0]``
+     - buffer
+     - payload word for uplink ``u``
+   * - ``read_corrupt``
+     - ``[NumUplinks-1:0]``
+     - buffer
+     - the word comes from a double error, as today
+
+Reader ``u`` feeds only scheduler ``u``'s payload and mark queues, and the formatter of uplink
+``u`` pops them with today's ``payload_valid``, ``payload_pop`` and ``payload_corrupt``. Each
+payload queue keeps its eight words, so a reader with one slot in four still fills it ahead of
+the formatter.
+
+Readers and writers to the buffer arbiter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gld_buf_arbiter`` takes the reader ports as arrays. The writer ports, including
+``writer_urgent``, and the SRAM side are unchanged. The grant is given in the request's cycle
+and the read data returns to both readers on the same lines, so each reader takes only the
+words of its own grants, with today's latency.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 10 44
+
+   * - Signal
+     - Type
+     - From
+     - Meaning
+   * - ``reader_request``
+     - ``[NumUplinks-1:0]``
+     - reader
+     - reader ``u`` asks for the address below
+   * - ``reader_address``
+     - ``[NumUplinks-1:0][BufAddrW-1:0]``
+     - reader
+     - buffer word address, held until granted
+   * - ``reader_grant``
+     - ``[NumUplinks-1:0]``
+     - arbiter
+     - the access takes place in this cycle
+
+We plan a frame of eight slots counted by a protected counter: slots 0 and 4 belong to reader 0,
+slots 2 and 6 to reader 1, and slots 1, 3, 5 and 7 to writers 0 to 3. A slot whose owner does
+not ask goes to the other reader if it asks, then to an urgent writer, then to the writers by
+round robin. This meets the guarantee of the specification (one access in every eight cycles
+for a writer and one in four for a reader) however the spare slots are given away, so the
+arbiter's designer may change the order of the spare slots but not the owned ones.
+
+Link table read port and page release path
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two walkers share the link table's read port, and the two readers share the allocator's
+release and abandon ports. Each sharing is a ``gld_rr_arb`` in ``gld_frag_buffer`` with no
+storage, so a request waits in its reader until granted, and the allocator's ports do not
+change. The reader's link port gains a grant:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 10 44
+
+   * - Signal
+     - Type
+     - From
+     - Meaning
+   * - ``link_read_request``
+     - 1
+     - reader
+     - replaces ``link_read_enable``, held with its page until granted
+   * - ``link_read_page``
+     - ``[PageW-1:0]``
+     - reader
+     - page whose link entry is read
+   * - ``link_read_grant``
+     - 1
+     - buffer
+     - the read takes place in this cycle, and ``link_read_data`` follows on the next one
+   * - ``release_valid``, ``release_ready``, ``release_page``
+     - 1, 1, ``gld_page_free_t``
+     - reader, buffer
+     - as today, with ``release_ready`` now also waiting for the round robin
+   * - ``abandon_valid``, ``abandon_ready``, ``abandon_owner``, ``abandon_pages``
+     - as today
+     - reader, buffer
+     - as today, shared the same way
+   * - ``idle``
+     - 1
+     - reader
+     - as today; the allocator's ``reader_idle`` is the AND of both
+
+Because the round robins hold nothing, a page that a reader has handed over has reached the
+allocator, and the idle condition of the rebuild and the stranding check stay as they are.
+Only one link entry is decoded in a cycle, so the buffer's ``link_corrected``,
+``link_uncorrectable`` and ``link_error_page`` come from the granted reader, and the error report
+sums ``word_corrected`` and ``word_uncorrectable`` of both readers. The report's three-bit
+counts still hold the sum, because one buffer word is read in a cycle.
+
+Each reader's ``fragment_corrupted`` marks must count separately, because two fragments of
+one chip can be marked in the same cycle. The buffer therefore gives three sets of chip counts:
+source ``SourceBuffer`` with the writers and reader 0, ``SourceSecondReader`` with reader 1,
+and ``SourceDescriptors`` with the descriptor store's corrupt marks. The registers' source
+count becomes 8 when the top is wired.
+
+Uplink unit to the top's ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``gld_uplink_sched`` stays the one uplink unit. It holds a scheduler, job queue of four events,
+read command queue, payload and mark queues and a ``gld_uplink_formatter`` per uplink, and a
+single ``gld_monitor_queue``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 10 44
+
+   * - Signal
+     - Type
+     - From
+     - Meaning
+   * - ``up_data``
+     - ``[NumUplinks-1:0][UpW-1:0]``
+     - uplink
+     - to the top's ports, straight from each output register
+   * - ``up_valid``
+     - ``[NumUplinks-1:0]``
+     - uplink
+     - straight from each protected valid register
+   * - ``up_ready``
+     - ``[NumUplinks-1:0]``
+     - top
+     - from the serializers
+   * - ``uplink_ctrl``
+     - ``gld_uplink_ctrl_t``
+     - registers
+     - ``MONITOR`` and ``ENABLE``
+   * - ``uplink_counts``
+     - ``gld_uplink_counts_t [NumUplinks-1:0]``
+     - uplink
+     - event sent, event discarded and word sent, one pulse each per cycle
+   * - ``monitor_packet``, ``epoch_busy``, ``counts``
+     - as today
+     - uplink
+     - over both uplinks, ``epoch_busy`` the OR of both schedulers
+
+The outputs ``event_sent`` and ``uplink_word`` go, replaced by ``uplink_counts``. Each
+formatter gains an input ``enable``. While it is low, the output stage loads no word into the
+valid register and pops words as if ``up_ready`` were high, and the last word of an event packet
+pulses ``event_discarded`` instead of ``event_sent``, and ``sent_epoch`` with it, so that
+``epoch_busy`` falls for a discarded event as for a sent one. The formatter does not start a
+monitoring packet then. Each formatter also gains ``monitor_owner``, and the unit gives ``monitor_valid``
+only to the formatter of the owning uplink and takes ``packet_ready`` only from it, so a packet
+leaves the queue when its first word enters that output register, as today. The owner is
+``uplink_ctrl.monitor`` as registered in the registers, with no copy in the unit.
+
+The monitor queue's ``events_sent`` input becomes ``[NumUplinks-1:0][CounterW-1:0]`` from the
+two formatters' own counts. The status body grows to four words, so ``MonitorBodyWords``
+becomes 4 in the uplink package and ``StatusPacketWords`` becomes 7 in ``gld_pkg``, together
+with the formatter change. They stay at 3 and 6 until then, because the present formatter sizes
+its deficit counters from them.
+
+Registers to the other units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 10 44
+
+   * - Signal
+     - Type
+     - From
+     - Meaning
+   * - ``cfg_epoch``, ``cfg_now``
+     - ``gld_cfg_t``
+     - registers
+     - with the new ``uplink_map`` field, written at ``UPLINK_MAP``
+   * - ``uplink_ctrl``
+     - ``gld_uplink_ctrl_t``
+     - registers
+     - protected, reset to ``UplinkCtrlReset`` (monitor 0, both enabled)
+   * - ``uplink_counts``
+     - ``gld_uplink_counts_t [NumUplinks-1:0]``
+     - uplink
+     - steps ``EVENTS_SENT[u]``, ``EVENTS_DISCARDED[u]`` and ``UPLINK_WORDS[u]``
+   * - ``chip_counts``
+     - ``[CounterSources-1:0][NumChips-1:0]``
+     - units
+     - eight sources, see above
+   * - ``open_entries``
+     - ``[EntryCountW-1:0]``
+     - core
+     - allocated entries for ``OCCUPANCY``, unchanged port
+
+``event_sent`` and ``uplink_word`` leave ``gld_global_counts_t`` when the registers take
+``uplink_counts``, and the remaining fields keep their counters. ``ID`` reads ``0x474C4403``.
+The throttle and the chip health unit need no change.
+
+The top wires the arrays above and nothing else. Its ``up_data``, ``up_valid`` and ``up_ready``
+become ``[NumUplinks-1:0]`` arrays, with ``up_data`` as ``[NumUplinks-1:0][UpW-1:0]``.
