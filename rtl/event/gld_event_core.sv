@@ -3,7 +3,7 @@
 // Holds the event table, the matcher that binds fragment headers to its
 // entries, and the chip health monitor. Triggers allocate entries, headers are
 // applied by the table a fixed number of cycles after they are taken, and
-// complete entries leave in order towards the uplink scheduler.
+// complete entries leave in order on each uplink towards its scheduler.
 // Control state is held in protected registers.
 module gld_event_core
   import gld_pkg::*;
@@ -48,10 +48,10 @@ module gld_event_core
     input  logic                             done_valid,
     input  done_t                            done,
 
-    // Release to the scheduler
-    output logic     release_valid,
-    input  logic     release_ready,
-    output release_t release_event,
+    // Release to the scheduler of each uplink
+    output logic     [NumUplinks-1:0] release_valid,
+    input  logic     [NumUplinks-1:0] release_ready,
+    output release_t [NumUplinks-1:0] release_event,
 
     // Chip health
     input  gld_link_status_t [NumChips-1:0]                   link_status,
@@ -75,12 +75,13 @@ module gld_event_core
 
   // Table view
   logic [Entries-1:0] entry_open;
+  logic [Entries-1:0] entry_released;
   logic [Entries-1:0][L1IdW-1:0] entry_l1id;
   logic [Entries-1:0][BcidW-1:0] entry_bcid;
-  logic [EntryW-1:0] head_entry;
   logic [EntryW-1:0] tail_entry;
   logic allocate;
-  logic release_fire;
+  logic [NumUplinks-1:0] release_fire;
+  logic [NumUplinks-1:0][EntryW-1:0] release_entry;
   logic [L1IdW-1:0] newest_l1id;
 
   // Apply
@@ -134,12 +135,13 @@ module gld_event_core
       .trigger_rejected(trigger_rejected),
       .open_entries    (open_entries),
       .entry_open      (entry_open),
+      .entry_released  (entry_released),
       .entry_l1id      (entry_l1id),
       .entry_bcid      (entry_bcid),
-      .head_entry      (head_entry),
       .tail_entry      (tail_entry),
       .allocate        (allocate),
       .release_fire    (release_fire),
+      .release_entry   (release_entry),
       .newest_l1id     (newest_l1id),
       .lookup_entry    (lookup_entry),
       .lookup_chip     (lookup_chip),
@@ -182,12 +184,13 @@ module gld_event_core
       .header_resync_count(header_resync_count),
       .trigger_bcid       (trigger.bcid),
       .entry_open         (entry_open),
+      .entry_released     (entry_released),
       .entry_l1id         (entry_l1id),
       .entry_bcid         (entry_bcid),
-      .head_entry         (head_entry),
       .tail_entry         (tail_entry),
       .allocate           (allocate),
       .release_fire       (release_fire),
+      .release_entry      (release_entry),
       .newest_l1id        (newest_l1id),
       .lookup_entry       (lookup_entry),
       .lookup_chip        (lookup_chip),
@@ -258,24 +261,40 @@ module gld_event_core
   end
 
 `ifndef SYNTHESIS
-  // Occupancy follows accepts and releases
-  logic release_taken;
-
-  assign release_taken = release_valid && release_ready;
-
+  // Allocated entries grow with the accepts, and at most one slot is freed a cycle
   occupancy_a :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
-  ) |-> open_entries == $past(
-      open_entries + EntryCountW'(trigger_accepted) - EntryCountW'(release_taken)
-  ));
+  ) |-> (open_entries == $past(
+      open_entries + EntryCountW'(trigger_accepted)
+  )) || (open_entries == $past(
+      open_entries + EntryCountW'(trigger_accepted) - 1'b1
+  )));
 
-  // Release hold
-  release_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      release_valid && !release_ready |=> release_valid && $stable(
-      release_event
-  ));
+  // Every freed slot was released first, so the accepted entries not yet released fit in the
+  // allocated ones
+  logic [EntryCountW-1:0] unreleased_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unreleased_q <= '0;
+    end else begin
+      unreleased_q <= unreleased_q + EntryCountW'(trigger_accepted) -
+          EntryCountW'($countones(release_valid & release_ready));
+    end
+  end
+
+  freed_released_a :
+  assert property (@(posedge clk) disable iff (!rst_n) unreleased_q <= open_entries);
+
+  // Release hold on each uplink
+  for (genvar u = 0; u < NumUplinks; u++) begin : g_release_check
+    release_hold_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        release_valid[u] && !release_ready[u] |=> release_valid[u] && $stable(
+        release_event[u]
+    ));
+  end
 `endif
 
 endmodule

@@ -36,15 +36,16 @@ module gld_event_matcher
     output logic [ResyncCountW-1:0]           header_resync_count,
 
     // Table view
-    input logic [  BcidW-1:0]            trigger_bcid,
-    input logic [Entries-1:0]            entry_open,
-    input logic [Entries-1:0][L1IdW-1:0] entry_l1id,
-    input logic [Entries-1:0][BcidW-1:0] entry_bcid,
-    input logic [ EntryW-1:0]            head_entry,
-    input logic [ EntryW-1:0]            tail_entry,
-    input logic                          allocate,
-    input logic                          release_fire,
-    input logic [  L1IdW-1:0]            newest_l1id,
+    input logic [     BcidW-1:0]             trigger_bcid,
+    input logic [   Entries-1:0]             entry_open,
+    input logic [   Entries-1:0]             entry_released,
+    input logic [   Entries-1:0][ L1IdW-1:0] entry_l1id,
+    input logic [   Entries-1:0][ BcidW-1:0] entry_bcid,
+    input logic [    EntryW-1:0]             tail_entry,
+    input logic                              allocate,
+    input logic [NumUplinks-1:0]             release_fire,
+    input logic [NumUplinks-1:0][EntryW-1:0] release_entry,
+    input logic [     L1IdW-1:0]             newest_l1id,
 
     // Apply
     output logic       [EntryW-1:0] lookup_entry,
@@ -109,10 +110,9 @@ module gld_event_matcher
   logic [2*Entries-1:1] node_hit;
   logic [EntryW-1:0] node_entry[1:2*Entries-1];
   logic match_hit;
-  logic [Entries-1:0] at_head;
-  logic [Entries-1:0] below_head;
-  logic head_first;
-  logic match_at_head;
+  logic [NumUplinks-1:0][Entries-1:0] at_pointer;
+  logic [NumUplinks-1:0] match_at_pointer;
+  logic match_released;
   logic [EntryW-1:0] match_entry;
   stage2_t stage2;
   stage2_t stage2_next;
@@ -123,6 +123,7 @@ module gld_event_matcher
     apply_req_t req;
   } stage3_t;
 
+  logic stage2_leaving;
   logic [EntryW-1:0] next_entry;
   logic next_allocated;
   logic next_open;
@@ -233,18 +234,20 @@ module gld_event_matcher
   assign match_entry = match_hit ? node_entry[1] : '0;
 
   // Stale flag for released entries
-  // The head is the first match when it matches and no entry below it does. Without a match
-  // the encoder gives entry 0, which is stale when the head is entry 0. This form does not
-  // wait for the encoder.
+  // A header is late once its entry is released, as if the slot were free. We look at the
+  // released bits and at each pointer's release of this edge apart from the encoder, and the
+  // late release_fire meets them in the last gates. Two allocated entries of one L1 ID, which
+  // the timing system does not send, make the header late when either is released.
   always_comb begin
-    for (int unsigned e = 0; e < Entries; e++) begin
-      at_head[e] = head_entry == EntryW'(e);
-      below_head[e] = EntryW'(e) < head_entry;
+    for (int unsigned u = 0; u < NumUplinks; u++) begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        at_pointer[u][e] = release_entry[u] == EntryW'(e);
+      end
+      match_at_pointer[u] = (match & at_pointer[u]) != '0;
     end
   end
 
-  assign head_first = ((match & at_head) != '0) && ((match & below_head) == '0);
-  assign match_at_head = head_first || (!match_hit && (head_entry == '0));
+  assign match_released = (match & entry_released) != '0;
 
   always_comb begin
     stage2_next = stage2;
@@ -256,7 +259,7 @@ module gld_event_matcher
       stage2_next.excluded = stage1.excluded;
       stage2_next.hit = match_hit;
       stage2_next.entry = match_entry;
-      stage2_next.stale = release_fire && match_at_head;
+      stage2_next.stale = match_released || ((release_fire & match_at_pointer) != '0);
     end
   end
 
@@ -270,6 +273,14 @@ module gld_event_matcher
       .value   (stage2),
       .mismatch(stage2_mismatch)
   );
+
+  // Release of the matched entry on the edge into stage 3
+  always_comb begin
+    stage2_leaving = 1'b0;
+    for (int unsigned u = 0; u < NumUplinks; u++) begin
+      stage2_leaving |= release_fire[u] && (release_entry[u] == stage2.entry);
+    end
+  end
 
   // Entry and next BCID
   // The next entry can be allocated on this edge.
@@ -286,7 +297,7 @@ module gld_event_matcher
       stage3_next.req.l1id = stage2.l1id;
       stage3_next.req.hit = stage2.hit;
       stage3_next.req.entry = stage2.entry;
-      stage3_next.req.stale = stage2.stale || (release_fire && (head_entry == stage2.entry));
+      stage3_next.req.stale = stage2.stale || stage2_leaving;
       stage3_next.req.bcid_match = (entry_bcid[stage2.entry] == stage2.bcid);
       stage3_next.req.slip_match = next_open && (next_bcid == stage2.bcid);
       stage3_next.req.excluded = stage2.excluded;

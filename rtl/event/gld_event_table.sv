@@ -1,11 +1,12 @@
 // Event table
 //
-// A ring of entries, allocated at the tail for every accepted trigger and released in order
-// from the head once no chip of the entry is waiting or bound. Each cycle the table merges the
-// deadline, quarantine, skip, bind and done requests in that order and answers the bind with
-// the merged outcome. Every open entry compares its deadline with the time counter and keeps
-// a sticky expired bit, so a long stall cannot wrap the compare. Control state is held in
-// protected registers.
+// A ring of entries, allocated at the tail for every accepted trigger, each fixed to an uplink
+// by its L1 ID and its epoch's map. A release pointer per uplink walks the ring one entry a
+// cycle, passes over the other uplink's entries and offers its own in order once no chip is
+// waiting or bound, and a slot is freed when it reaches the head released. Each cycle the table
+// merges the deadline, quarantine, skip, bind and done requests in that order and answers the
+// bind with the merged outcome, and every allocated entry compares its own deadline with the
+// time counter into a sticky expired bit.
 module gld_event_table
   import gld_pkg::*;
   import gld_event_pkg::*;
@@ -40,14 +41,15 @@ module gld_event_table
     output logic     [CountW-1:0] open_entries,
 
     // Matcher view of the entries
-    output logic [NumEntries-1:0]            entry_open,
-    output logic [NumEntries-1:0][L1IdW-1:0] entry_l1id,
-    output logic [NumEntries-1:0][BcidW-1:0] entry_bcid,
-    output logic [    IndexW-1:0]            head_entry,
-    output logic [    IndexW-1:0]            tail_entry,
-    output logic                             allocate,
-    output logic                             release_fire,
-    output logic [     L1IdW-1:0]            newest_l1id,
+    output logic [NumEntries-1:0]                   entry_open,
+    output logic [NumEntries-1:0]                   entry_released,
+    output logic [NumEntries-1:0][       L1IdW-1:0] entry_l1id,
+    output logic [NumEntries-1:0][       BcidW-1:0] entry_bcid,
+    output logic [    IndexW-1:0]                   tail_entry,
+    output logic                                    allocate,
+    output logic [NumUplinks-1:0]                   release_fire,
+    output logic [NumUplinks-1:0][      IndexW-1:0] release_entry,
+    output logic [     L1IdW-1:0]                   newest_l1id,
 
     // Bind lookup, one cycle ahead of the apply
     input logic [IndexW-1:0] lookup_entry,
@@ -70,10 +72,10 @@ module gld_event_table
     input  logic                             done_valid,
     input  done_t                            done,
 
-    // Release
-    output logic     release_valid,
-    input  logic     release_ready,
-    output release_t release_event,
+    // Release, one pointer per uplink
+    output logic     [NumUplinks-1:0] release_valid,
+    input  logic     [NumUplinks-1:0] release_ready,
+    output release_t [NumUplinks-1:0] release_event,
 
     // Upset report
     output logic tmr_mismatch
@@ -87,6 +89,8 @@ module gld_event_table
   // Entry control state
   typedef struct packed {
     logic open;
+    logic released;
+    gld_uplink_t uplink;
     logic expired;
     logic epoch;
     gld_chip_state_e [NumChips-1:0] state;
@@ -126,11 +130,16 @@ module gld_event_table
   occupancy_t occupancy_next;
   logic full;
   logic empty;
+  logic free;
 
   // Entries
   logic [NumEntries-1:0] allocate_at;
   logic [NumEntries-1:0] open_q;
   logic [NumEntries-1:0] open_next;
+  logic [NumEntries-1:0] released_q;
+  logic [NumEntries-1:0] released_next;
+  gld_uplink_t [NumEntries-1:0] uplink_q;
+  gld_uplink_t [NumEntries-1:0] uplink_next;
   logic [NumEntries-1:0] expired_q;
   logic [NumEntries-1:0] expired_next;
   logic [NumEntries-1:0] epoch_bit_q;
@@ -159,6 +168,8 @@ module gld_event_table
   logic [TimeoutW-1:0] new_timeout;
   logic born_expired;
   logic [TimeW-1:0] new_deadline;
+  gld_uplink_t new_uplink;
+  logic unreleased;
 
   // Deadline
   logic [NumEntries-1:0] deadline_hit;
@@ -197,9 +208,21 @@ module gld_event_table
   logic look_expired_q;
   logic [NumEntries-1:0] skip_mask_q;
 
-  // Release
+  // Release pointers
   logic [NumEntries-1:0] complete;
-  logic [NumEntries-1:0] releasable;
+  logic [NumUplinks-1:0][NumEntries-1:0] offered;
+  logic [NumUplinks-1:0][NumEntries-1:0] passed;
+  logic [NumUplinks-1:0][IndexW-1:0] pointer_q;
+  logic [NumUplinks-1:0][IndexW-1:0] pointer_next;
+  logic [NumUplinks-1:0][NumEntries-1:0] pointer_at;
+  logic [NumUplinks-1:0][NumEntries-1:0] pointer_at_step;
+  logic [NumUplinks-1:0][NumEntries-1:0] pointer_at_next;
+  logic [NumUplinks-1:0] pointer_pass;
+  logic [NumUplinks-1:0] pointer_last;
+  logic [NumUplinks-1:0] pointer_step;
+  logic [NumUplinks-1:0] offer_at_head;
+  logic [NumEntries-1:0] release_mark;
+  logic head_released;
 
   // Timeout counting
   logic [NumChips-1:0][NumEntries-1:0] timeout_hit;
@@ -211,6 +234,8 @@ module gld_event_table
   logic now_mismatch;
   logic head_mismatch;
   logic head_mask_mismatch;
+  logic [NumUplinks-1:0] pointer_mismatch;
+  logic [NumUplinks-1:0] pointer_at_mismatch;
   logic tail_mismatch;
   logic count_mismatch;
   logic occupancy_mismatch;
@@ -306,22 +331,29 @@ module gld_event_table
     end
   end
 
-  // Epoch commit, taken at the next allocation or at once with the table empty
+  // Epoch commit, taken at the next allocation or at once with no entry left unreleased. A
+  // released entry may hold its slot for long behind the other uplink, and its event is already
+  // with the scheduler.
+  assign unreleased = |(open_q & ~released_q);
   assign commit_wanted = commit_request || commit_pending_q;
-  assign commit_take = commit_wanted && (allocate || empty);
+  assign commit_take = commit_wanted && (allocate || !unreleased);
 
   // An allocation always takes a wanted commit, so the epoch of a new entry does not depend on
   // the trigger. This keeps the trigger off the deadline adder. The next epoch is picked from
   // the new-entry epoch rather than written as an XOR with the take, because synthesis of the
   // full chip was seen to share that XOR and put the trigger back in front of the adder.
   assign new_epoch = epoch_q ^ commit_wanted;
-  assign epoch_d = (allocate || empty) ? new_epoch : epoch_q;
+  assign epoch_d = (allocate || !unreleased) ? new_epoch : epoch_q;
 
   // The stored deadline is one edge early, because the sticky bit is set on the edge after the
   // compare. An entry then expires exactly TIMEOUT edges after its accept.
   assign new_timeout = cfg_epoch[new_epoch].timeout;
   assign born_expired = (new_timeout <= TimeoutW'(1'b1));
   assign new_deadline = now_q + TimeW'(new_timeout) - TimeW'(1'b1);
+
+  // Uplink of a new entry, by its epoch's map
+  assign new_uplink = uplink_of(cfg_epoch[new_epoch].uplink_map,
+                                trigger.l1id[UplinkMapIndexW-1:0]);
 
   // Deadline compare in every entry
   always_comb begin
@@ -416,7 +448,7 @@ module gld_event_table
   // We read the next request's chip state and deadline a cycle ahead and merge in the
   // requests of this edge, which keeps the table index off the apply path.
   assign look_allocated = allocate && (tail_q == lookup_entry);
-  assign look_closing = release_fire && (head_q == lookup_entry);
+  assign look_closing = free && (head_q == lookup_entry);
   assign look_skip = bind_fire && skip_mask[lookup_entry] && (bind_chip == lookup_chip);
   assign look_bound = bind_fire && (bind_entry == lookup_entry) && (bind_chip == lookup_chip);
   assign look_done = done_valid && (done_entry == lookup_entry) && (done.chip == lookup_chip);
@@ -446,7 +478,7 @@ module gld_event_table
     end
   end
 
-  assign head_next = release_fire ? head_q + 1'b1 : head_q;
+  assign head_next = free ? head_q + 1'b1 : head_q;
 
   // The skip mask is built from the registered head mask for both outcomes of the release, and
   // the release only picks one. On the ring from head h, entry e is before l exactly when
@@ -455,7 +487,7 @@ module gld_event_table
   assign skip_mask_stay = head_mask_q ^ lookup_mask ^ {NumEntries{!head_mask_q[lookup_entry]}};
   assign skip_mask_step = head_mask_step ^ lookup_mask
       ^ {NumEntries{!head_mask_step[lookup_entry]}};
-  assign skip_mask_next = release_fire ? skip_mask_step : skip_mask_stay;
+  assign skip_mask_next = free ? skip_mask_step : skip_mask_stay;
 
   gld_tmr_reg #(
       .T          (gld_chip_state_e),
@@ -503,50 +535,109 @@ module gld_event_table
     end
   end
 
-  // The open bit of the head stands for a count above zero. It keeps the count off the release
-  // handshake, which returns from the scheduler as release_ready within the same cycle.
-  assign releasable = open_q & complete;
-  assign release_valid = |(releasable & head_at);
-  assign release_fire = release_valid && release_ready;
-
-  // The head entry's fields go out through the one-hot head, because the scheduler answers
-  // with release_ready in the same cycle.
-  logic [L1IdW-1:0] release_l1id;
-  logic [BcidW-1:0] release_bcid;
-  logic release_epoch;
-  logic [NumChips-1:0][$bits(gld_chip_state_e)-1:0] release_state;
-
+  // Each pointer offers the unreleased entry of its own uplink that it stands on, and passes
+  // over an allocated entry of the other uplink or one already released. The open bit stands
+  // for a count above zero and keeps the count off the release handshake, which returns from
+  // the scheduler as release_ready within the same cycle.
   always_comb begin
-    release_l1id  = '0;
-    release_bcid  = '0;
-    release_epoch = 1'b0;
-    release_state = '0;
-    for (int unsigned e = 0; e < NumEntries; e++) begin
-      release_l1id  |= {L1IdW{head_at[e]}} & l1id_q[e];
-      release_bcid  |= {BcidW{head_at[e]}} & bcid_q[e];
-      release_epoch |= head_at[e] & epoch_bit_q[e];
-      release_state |= {$bits(release_state){head_at[e]}} & $bits(release_state)'(state_q[e]);
+    for (int unsigned u = 0; u < NumUplinks; u++) begin
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        offered[u][e] = open_q[e] && !released_q[e] && (uplink_q[e] == UplinkW'(u)) && complete[e];
+        passed[u][e]  = open_q[e] && (released_q[e] || (uplink_q[e] != UplinkW'(u)));
+      end
     end
   end
 
-  always_comb begin
-    release_event.entry = head_q;
-    release_event.l1id  = release_l1id;
-    release_event.bcid  = release_bcid;
-    release_event.epoch = release_epoch;
-    for (int unsigned c = 0; c < NumChips; c++) begin
-      release_event.state[c] = gld_chip_state_e'(release_state[c]);
+  for (genvar u = 0; u < NumUplinks; u++) begin : g_pointer
+    logic [L1IdW-1:0] release_l1id;
+    logic [BcidW-1:0] release_bcid;
+    logic release_epoch;
+    logic [NumChips-1:0][$bits(gld_chip_state_e)-1:0] release_state;
+
+    assign release_valid[u] = |(offered[u] & pointer_at[u]);
+    assign release_fire[u] = release_valid[u] && release_ready[u];
+    assign pointer_pass[u] = |(passed[u] & pointer_at[u]);
+    assign offer_at_head[u] = |(offered[u] & pointer_at[u] & head_at);
+
+    // A pointer on the newest entry of a full ring holds, because one step more would land on
+    // the head and read as the oldest entry again. The step is taken once the head frees.
+    assign pointer_at_step[u] = {pointer_at[u][NumEntries-2:0], pointer_at[u][NumEntries-1]};
+    assign pointer_last[u] = |(pointer_at_step[u] & head_at);
+    assign pointer_step[u] = (pointer_pass[u] || release_fire[u]) && !pointer_last[u];
+    assign pointer_next[u] = pointer_step[u] ? pointer_q[u] + 1'b1 : pointer_q[u];
+    assign pointer_at_next[u] = pointer_step[u] ? pointer_at_step[u] : pointer_at[u];
+
+    gld_tmr_reg #(
+        .T(logic [IndexW-1:0])
+    ) u_tmr_pointer (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (1'b1),
+        .next    (pointer_next[u]),
+        .value   (pointer_q[u]),
+        .mismatch(pointer_mismatch[u])
+    );
+
+    // The one-hot copy of the pointer selects the fields without a decode
+    gld_tmr_reg #(
+        .T          (logic [NumEntries-1:0]),
+        .RESET_VALUE(NumEntries'(1))
+    ) u_tmr_pointer_at (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (1'b1),
+        .next    (pointer_at_next[u]),
+        .value   (pointer_at[u]),
+        .mismatch(pointer_at_mismatch[u])
+    );
+
+    // Entry fields at the pointer
+    always_comb begin
+      release_l1id  = '0;
+      release_bcid  = '0;
+      release_epoch = 1'b0;
+      release_state = '0;
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        release_l1id  |= {L1IdW{pointer_at[u][e]}} & l1id_q[e];
+        release_bcid  |= {BcidW{pointer_at[u][e]}} & bcid_q[e];
+        release_epoch |= pointer_at[u][e] & epoch_bit_q[e];
+        release_state |= {$bits(release_state){pointer_at[u][e]}} &
+            $bits(release_state)'(state_q[e]);
+      end
+    end
+
+    always_comb begin
+      release_event[u].entry = pointer_q[u];
+      release_event[u].l1id  = release_l1id;
+      release_event[u].bcid  = release_bcid;
+      release_event[u].epoch = release_epoch;
+      for (int unsigned c = 0; c < NumChips; c++) begin
+        release_event[u].state[c] = gld_chip_state_e'(release_state[c]);
+      end
     end
   end
+
+  // Entries released on this edge
+  always_comb begin
+    release_mark = '0;
+    for (int unsigned u = 0; u < NumUplinks; u++) begin
+      release_mark |= {NumEntries{release_fire[u]}} & pointer_at[u];
+    end
+  end
+
+  // The head slot is freed once released, on the edge of its release at the earliest. The
+  // ready of each uplink comes late in the cycle, so it meets the rest in the last gate.
+  assign head_released = |(released_q & head_at);
+  assign free = head_released || |(release_ready & offer_at_head);
 
   // Ring pointers and count
   assign tail_next = allocate ? tail_q + 1'b1 : tail_q;
 
   always_comb begin
     count_next = count_q;
-    if (allocate && !release_fire) begin
+    if (allocate && !free) begin
       count_next = count_q + 1'b1;
-    end else if (release_fire && !allocate) begin
+    end else if (free && !allocate) begin
       count_next = count_q - 1'b1;
     end
   end
@@ -568,7 +659,7 @@ module gld_event_table
   assign head_at = head_mask_q & ~{head_mask_q[NumEntries-2:0], 1'b0};
   assign head_mask_step = head_mask_q[NumEntries-2] ? {head_mask_q[NumEntries-2:0], 1'b0} : '1;
   assign head_step_at = head_mask_step & ~{head_mask_step[NumEntries-2:0], 1'b0};
-  assign head_mask_next = release_fire ? head_mask_step : head_mask_q;
+  assign head_mask_next = free ? head_mask_step : head_mask_q;
 
   gld_tmr_reg #(
       .T          (logic [NumEntries-1:0]),
@@ -608,10 +699,10 @@ module gld_event_table
   // otherwise lead the allocation, and with it the epoch and deadline of a new entry.
   always_comb begin
     occupancy_next = occupancy_q;
-    if (allocate && !release_fire) begin
+    if (allocate && !free) begin
       occupancy_next.full  = (count_q == FullCount - 1'b1);
       occupancy_next.empty = 1'b0;
-    end else if (release_fire && !allocate) begin
+    end else if (free && !allocate) begin
       occupancy_next.full  = 1'b0;
       occupancy_next.empty = (count_q == CountW'(1'b1));
     end
@@ -629,18 +720,23 @@ module gld_event_table
       .mismatch(occupancy_mismatch)
   );
 
-  // Open, expired and epoch bits
+  // Open, released, uplink, expired and epoch bits
   always_comb begin
     for (int unsigned e = 0; e < NumEntries; e++) begin
       open_next[e] = open_q[e];
+      released_next[e] = released_q[e] || release_mark[e];
+      uplink_next[e] = uplink_q[e];
       expired_next[e] = expired_now[e];
       epoch_bit_next[e] = epoch_bit_q[e];
       if (allocate_at[e]) begin
         open_next[e] = 1'b1;
+        released_next[e] = 1'b0;
+        uplink_next[e] = new_uplink;
         expired_next[e] = born_expired;
         epoch_bit_next[e] = new_epoch;
-      end else if (release_fire && head_at[e]) begin
+      end else if (free && head_at[e]) begin
         open_next[e] = 1'b0;
+        released_next[e] = 1'b0;
       end
     end
   end
@@ -656,6 +752,8 @@ module gld_event_table
     entry_fields_t fields_value;
 
     assign state_next.open = open_next[e];
+    assign state_next.released = released_next[e];
+    assign state_next.uplink = uplink_next[e];
     assign state_next.expired = expired_next[e];
     assign state_next.epoch = epoch_bit_next[e];
     assign state_next.state = state_d[e];
@@ -672,6 +770,8 @@ module gld_event_table
     );
 
     assign open_q[e] = state_value.open;
+    assign released_q[e] = state_value.released;
+    assign uplink_q[e] = state_value.uplink;
     assign expired_q[e] = state_value.expired;
     assign epoch_bit_q[e] = state_value.epoch;
     assign state_q[e] = state_value.state;
@@ -731,10 +831,10 @@ module gld_event_table
     head_l1id_next = head_l1id_q;
     if (empty && !allocate) begin
       head_l1id_next = newest_accept_q + 1'b1;
-    end else if (empty || (release_fire && (count_q == CountW'(1'b1)))) begin
+    end else if (empty || (free && (count_q == CountW'(1'b1)))) begin
       // The new entry is the only open one
       head_l1id_next = allocate ? trigger.l1id : newest_accept_q + 1'b1;
-    end else if (release_fire) begin
+    end else if (free) begin
       head_l1id_next = step_l1id;
     end
   end
@@ -775,7 +875,8 @@ module gld_event_table
       .mismatch(commit_pending_mismatch)
   );
 
-  assign old_epoch_open = |(open_q & (epoch_bit_q ^{NumEntries{epoch_q}}));
+  // A released entry of the old epoch is counted by the scheduler instead
+  assign old_epoch_open = |(open_q & ~released_q & (epoch_bit_q ^ {NumEntries{epoch_q}}));
 
   // Several entries can time out on one edge, so we count them and report one per cycle.
   always_comb begin
@@ -824,10 +925,11 @@ module gld_event_table
   assign epoch = epoch_q;
   assign open_entries = count_q;
   assign entry_open = open_q;
+  assign entry_released = released_q;
   assign entry_l1id = l1id_q;
   assign entry_bcid = bcid_q;
-  assign head_entry = head_q;
   assign tail_entry = tail_q;
+  assign release_entry = pointer_q;
   assign newest_l1id = newest_trigger_q;
 
   // Upset report
@@ -835,6 +937,8 @@ module gld_event_table
     now_mismatch,
     head_mismatch,
     head_mask_mismatch,
+    pointer_mismatch,
+    pointer_at_mismatch,
     tail_mismatch,
     count_mismatch,
     occupancy_mismatch,
@@ -879,24 +983,62 @@ module gld_event_table
   ring_count_a :
   assert property (@(posedge clk) disable iff (!rst_n) tail_q - head_q == IndexW'(count_q));
 
-  // Release the head, and hold it until taken
-  release_open_a :
-  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> open_q[head_q]);
+  // Released entries hold a slot, and a slot leaves at the head once released
+  released_open_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (released_q & ~open_q) == '0);
 
-  release_count_a :
+  free_released_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      release_valid == ((count_q != '0) && complete[head_q]));
+      free |-> open_q[head_q] && (released_q[head_q] || release_mark[head_q]));
 
-  release_fields_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (release_event.l1id == l1id_q[head_q]) && (release_event.bcid == bcid_q[head_q])
-      && (release_event.epoch == epoch_bit_q[head_q]) && (release_event.state == state_q[head_q]));
+  // Each pointer stays between the head and the tail with no unreleased entry of its uplink
+  // behind it, offers the entry it stands on, and holds the offer until taken
+  for (genvar u = 0; u < NumUplinks; u++) begin : g_pointer_check
+    logic [NumEntries-1:0] waiting_own;
+    logic [IndexW-1:0] position;
 
-  release_hold_a :
+    assign position = pointer_q[u] - head_q;
+
+    always_comb begin
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        waiting_own[e] = open_q[e] && !released_q[e] && (uplink_q[e] == UplinkW'(u));
+      end
+    end
+
+    pointer_at_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pointer_at[u] == (NumEntries'(1) << pointer_q[u]));
+
+    pointer_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        full || (CountW'(position) <= count_q));
+
+    pointer_order_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (ring_before(head_q, pointer_q[u]) & waiting_own) == '0);
+
+    release_offer_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        release_valid[u] == (waiting_own[pointer_q[u]] && complete[pointer_q[u]]));
+
+    release_fields_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (release_event[u].l1id == l1id_q[pointer_q[u]])
+        && (release_event[u].bcid == bcid_q[pointer_q[u]])
+        && (release_event[u].epoch == epoch_bit_q[pointer_q[u]])
+        && (release_event[u].state == state_q[pointer_q[u]]));
+
+    release_hold_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        release_valid[u] && !release_ready[u] |=> release_valid[u] && $stable(
+        release_event[u]
+    ));
+  end
+
+  // The matcher marks a hit on a released entry stale, so the header is late
+  released_stale_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      release_valid && !release_ready |=> release_valid && $stable(
-      release_event
-  ));
+      apply_valid && apply_req.hit && released_q[bind_entry] |-> apply_req.stale);
 
   // Done only for a bound chip of an open entry
   done_bound_a :

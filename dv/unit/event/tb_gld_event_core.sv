@@ -2,10 +2,11 @@
 //
 // The model keeps its own ring of entries and applies the rules of the
 // specification on every edge: allocation, deadline, quarantine, skip, bind,
-// done and release. Each header is applied by the table a fixed three edges
-// after the edge on which it was taken, and the model classifies it then. Every
-// output is compared each cycle, except the timeout counter, whose increments
-// may lag and are compared as totals. The scenario comes from +test=NAME.
+// done, release on each uplink and the freeing of slots. Each header is applied
+// by the table a fixed three edges after the edge on which it was taken, and the
+// model classifies it then. Every output is compared each cycle, except the
+// timeout counter, whose increments may lag and are compared as totals. The
+// scenario comes from +test=NAME.
 module tb_gld_event_core;
   import gld_pkg::*;
 
@@ -41,9 +42,9 @@ module tb_gld_event_core;
   logic [NumChips-1:0] writer_truncate;
   logic done_valid;
   gld_done_t done;
-  logic release_valid;
-  logic release_ready;
-  gld_release_t release_event;
+  logic [NumUplinks-1:0] release_valid;
+  logic [NumUplinks-1:0] release_ready;
+  gld_release_t [NumUplinks-1:0] release_event;
   gld_link_status_t [NumChips-1:0] link_status;
   logic [NumChips-1:0] crc_error;
   logic [NumChips-1:0] force_quarantine;
@@ -107,6 +108,8 @@ module tb_gld_event_core;
   // ---------------------------------------------------------------------------
 
   bit m_open[Entries];
+  bit m_released[Entries];
+  int m_uplink[Entries];
   logic [L1IdW-1:0] m_l1id[Entries];
   logic [BcidW-1:0] m_bcid[Entries];
   bit m_epoch_bit[Entries];
@@ -115,6 +118,8 @@ module tb_gld_event_core;
   int m_head;
   int m_tail;
   int m_count;
+  // Release pointers, as the number of entries from the head that each has passed
+  int m_position[NumUplinks];
   logic [L1IdW-1:0] m_newest_trigger;
   logic [L1IdW-1:0] m_newest_accept;
   bit m_epoch;
@@ -175,6 +180,9 @@ module tb_gld_event_core;
   int m_results[NumChips][8];
   logic [L1IdW-1:0] released_l1id[$];
   gld_chip_state_e [NumChips-1:0] released_state[$];
+  int released_uplink[$];
+  longint released_edge[$];
+  int freed_total;
   int accepted_total;
   int rejected_total;
 
@@ -214,6 +222,9 @@ module tb_gld_event_core;
   int release_permille;
   longint release_at;
   longint stall_until;
+  // The second uplink's scheduler
+  int second_permille;
+  longint second_stall_until;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -236,6 +247,24 @@ module tb_gld_event_core;
       if ((m_state[e][c] == ChipWaiting) || (m_state[e][c] == ChipBound)) return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  // The entry that pointer u offers, or -1
+  function automatic int m_offer(int u);
+    int e;
+    if (m_position[u] >= m_count) return -1;
+    e = (m_head + m_position[u]) % Entries;
+    if ((m_uplink[e] != u) || m_released[e] || !m_complete(e)) return -1;
+    return e;
+  endfunction
+
+  function automatic int m_unreleased();
+    int number;
+    number = 0;
+    for (int e = 0; e < Entries; e++) begin
+      if (m_open[e] && !m_released[e]) number++;
+    end
+    return number;
   endfunction
 
   function automatic logic [L1IdW-1:0] m_extend(logic [TagW-1:0] tag);
@@ -267,6 +296,8 @@ module tb_gld_event_core;
       head_l1id = (m_count > 0) ? m_l1id[m_head] : m_newest_accept + 1;
       return ($signed(p.l1id - head_l1id) < 0) ? BindLate : BindRejected;
     end
+    // A released entry counts as gone, whether or not its slot is still held
+    if (m_released[index]) return BindLate;
     state = m_state[index][p.chip];
     if (state == ChipQuarantined) return BindQuarantined;
     if ((state == ChipTimedOut) || ((state == ChipWaiting) && (m_deadline[index] <= k))) begin
@@ -284,8 +315,11 @@ module tb_gld_event_core;
   function automatic void m_reset();
     for (int e = 0; e < Entries; e++) begin
       m_open[e] = 1'b0;
+      m_released[e] = 1'b0;
+      m_uplink[e] = 0;
       for (int c = 0; c < NumChips; c++) m_state[e][c] = ChipWaiting;
     end
+    for (int u = 0; u < NumUplinks; u++) m_position[u] = 0;
     m_head = 0;
     m_tail = 0;
     m_count = 0;
@@ -328,36 +362,40 @@ module tb_gld_event_core;
   // ---------------------------------------------------------------------------
 
   task automatic check_outputs();
-    bit expect_release;
     bit expect_old;
-    expect_release = (m_count > 0) && m_complete(m_head);
 
     if (open_entries !== EntryCountW'(m_count)) begin
       fail($sformatf("open_entries %0d, model %0d", open_entries, m_count));
     end
-    if (release_valid !== expect_release) begin
-      fail($sformatf("release_valid %b, model %b", release_valid, expect_release));
-    end
-    if (expect_release) begin
-      if ((release_event.entry != EntryW'(m_head)) || (release_event.l1id != m_l1id[m_head]) ||
-          (release_event.bcid != m_bcid[m_head]) || (release_event.epoch != m_epoch_bit[m_head]))
-      begin
-        fail($sformatf(
-             "release of entry %0d L1 ID %h, model entry %0d L1 ID %h",
-             release_event.entry,
-             release_event.l1id,
-             m_head,
-             m_l1id[m_head]
-             ));
+    for (int u = 0; u < NumUplinks; u++) begin
+      int e;
+      e = m_offer(u);
+      if (release_valid[u] !== (e >= 0)) begin
+        fail($sformatf("release_valid[%0d] %b, model %b", u, release_valid[u], e >= 0));
       end
-      for (int c = 0; c < NumChips; c++) begin
-        if (release_event.state[c] != m_state[m_head][c]) begin
+      if (e >= 0) begin
+        if ((release_event[u].entry != EntryW'(e)) || (release_event[u].l1id != m_l1id[e]) ||
+            (release_event[u].bcid != m_bcid[e]) || (release_event[u].epoch != m_epoch_bit[e]))
+        begin
           fail($sformatf(
-               "release state chip %0d %s, model %s",
-               c,
-               release_event.state[c].name(),
-               m_state[m_head][c].name()
+               "uplink %0d release of entry %0d L1 ID %h, model entry %0d L1 ID %h",
+               u,
+               release_event[u].entry,
+               release_event[u].l1id,
+               e,
+               m_l1id[e]
                ));
+        end
+        for (int c = 0; c < NumChips; c++) begin
+          if (release_event[u].state[c] != m_state[e][c]) begin
+            fail($sformatf(
+                 "uplink %0d release state chip %0d %s, model %s",
+                 u,
+                 c,
+                 release_event[u].state[c].name(),
+                 m_state[e][c].name()
+                 ));
+          end
         end
       end
     end
@@ -372,7 +410,7 @@ module tb_gld_event_core;
     if (epoch !== m_epoch) fail($sformatf("epoch %b, model %b", epoch, m_epoch));
     expect_old = 1'b0;
     for (int e = 0; e < Entries; e++) begin
-      if (m_open[e] && (m_epoch_bit[e] != m_epoch)) expect_old = 1'b1;
+      if (m_open[e] && !m_released[e] && (m_epoch_bit[e] != m_epoch)) expect_old = 1'b1;
     end
     if (old_epoch_open !== expect_old) fail("old_epoch_open differs from the model");
 
@@ -463,7 +501,11 @@ module tb_gld_event_core;
     int bind_index;
     int slip_chip;
     gld_bind_result_e result;
-    bit release_now;
+    int offer[NumUplinks];
+    bit pass[NumUplinks];
+    bit release_now[NumUplinks];
+    bit free_now;
+    int unreleased_before;
     bit allocate_now;
     bit commit_take;
     bit next_epoch;
@@ -471,14 +513,21 @@ module tb_gld_event_core;
     int count_before;
     int head_before;
     gld_health_e health_before[NumChips];
-    bit expect_release;
     bit rejoin_now[NumChips];
     logic [TagW-1:0] rejoin_offset[NumChips];
 
     k = edge_count;
-    expect_release = (m_count > 0) && m_complete(m_head);
     count_before = m_count;
     head_before = m_head;
+    unreleased_before = m_unreleased();
+
+    // Each pointer passes an entry of the other uplink or one already released
+    for (int u = 0; u < NumUplinks; u++) begin
+      int e;
+      offer[u] = m_offer(u);
+      e = (m_head + m_position[u]) % Entries;
+      pass[u] = (m_position[u] < m_count) && ((m_uplink[e] != u) || m_released[e]);
+    end
     for (int c = 0; c < NumChips; c++) begin
       bit pulse;
       pulse = (m_timeout_pending[c] != 0);
@@ -565,16 +614,31 @@ module tb_gld_event_core;
       fail("done for a chip that was not bound");
     end
 
-    // Release
-    release_now = expect_release && release_ready;
-    if (release_now) begin
-      gld_chip_state_e [NumChips-1:0] states;
-      released_l1id.push_back(m_l1id[m_head]);
-      for (int c = 0; c < NumChips; c++) states[c] = m_state[m_head][c];
-      released_state.push_back(states);
+    // Release on each uplink, then the head slot once released
+    for (int u = 0; u < NumUplinks; u++) begin
+      release_now[u] = (offer[u] >= 0) && release_ready[u];
+      if (release_now[u]) begin
+        gld_chip_state_e [NumChips-1:0] states;
+        released_l1id.push_back(m_l1id[offer[u]]);
+        for (int c = 0; c < NumChips; c++) states[c] = m_state[offer[u]][c];
+        released_state.push_back(states);
+        released_uplink.push_back(u);
+        released_edge.push_back(k);
+        m_released[offer[u]] = 1'b1;
+      end
+    end
+    free_now = (m_count > 0) && m_released[m_head];
+    for (int u = 0; u < NumUplinks; u++) begin
+      if (pass[u] || release_now[u]) m_position[u]++;
+      if (free_now) m_position[u]--;
+      if (m_position[u] < 0) fail($sformatf("model pointer %0d behind the head", u));
+    end
+    if (free_now) begin
       m_open[m_head] = 1'b0;
+      m_released[m_head] = 1'b0;
       m_head = (m_head + 1) % Entries;
       m_count--;
+      freed_total++;
     end
 
     // Rejoin against the trigger history as it stood before this edge
@@ -605,7 +669,7 @@ module tb_gld_event_core;
 
     // Allocation and epoch
     allocate_now = trigger_valid && (count_before < Entries);
-    commit_take = (commit_request || m_commit_pending) && (allocate_now || (count_before == 0));
+    commit_take = (commit_request || m_commit_pending) && (allocate_now || (unreleased_before == 0));
     next_epoch = m_epoch ^ commit_take;
     m_commit_pending = (commit_request || m_commit_pending) && !commit_take;
     m_epoch = next_epoch;
@@ -623,6 +687,8 @@ module tb_gld_event_core;
     if (allocate_now) begin
       timeout_value = int'(cfg_epoch[next_epoch].timeout);
       m_open[m_tail] = 1'b1;
+      m_released[m_tail] = 1'b0;
+      m_uplink[m_tail] = int'(cfg_epoch[next_epoch].uplink_map[trigger.l1id[3:0]]);
       m_l1id[m_tail] = trigger.l1id;
       m_bcid[m_tail] = trigger.bcid;
       m_epoch_bit[m_tail] = next_epoch;
@@ -866,10 +932,20 @@ module tb_gld_event_core;
     end
   end
 
-  // Uplink side
+  // Uplink side, one scheduler per uplink
   always @(negedge clk) begin
-    release_ready <= ((edge_count + 1 == release_at) ||
-                      (($urandom_range(999, 0) < release_permille) && (edge_count >= stall_until)));
+    release_ready[0] <= ((edge_count + 1 == release_at) ||
+                         (($urandom_range(999, 0) < release_permille) && (edge_count >= stall_until)));
+  end
+
+  // The second uplink draws in a process of its own and only between the two fixed rates, so
+  // the first one's draws stay as they were without it
+  always @(negedge clk) begin
+    bit ready;
+    if (second_permille >= 1000) ready = 1'b1;
+    else if (second_permille <= 0) ready = 1'b0;
+    else ready = $urandom_range(999, 0) < second_permille;
+    release_ready[1] <= ready && (edge_count >= second_stall_until);
   end
 
   // ---------------------------------------------------------------------------
@@ -925,6 +1001,8 @@ module tb_gld_event_core;
     waited = 0;
     release_permille = 1000;
     stall_until = 0;
+    second_permille = 1000;
+    second_stall_until = 0;
     while ((m_count > 0) || (m_pipe.size() > 0) || busy_chips()) begin
       @(negedge clk);
       waited++;
@@ -982,10 +1060,13 @@ module tb_gld_event_core;
     writer_entry = '0;
     done_valid = 1'b0;
     done = '0;
-    release_ready = 1'b0;
+    release_ready = '0;
     release_permille = 1000;
     release_at = -1;
     stall_until = 0;
+    second_permille = 1000;
+    second_stall_until = 0;
+    freed_total = 0;
     for (int c = 0; c < NumChips; c++) begin
       link_status[c] = '{locked: 1'b1, lock_lost: 1'b0, bit_error: 1'b0};
       auto_chip[c] = 1'b0;

@@ -45,11 +45,17 @@ function automatic void expect_released_state(logic [L1IdW-1:0] l1id, int chip,
 endfunction
 
 function automatic void expect_order(int first = 0);
-  for (int i = first + 1; i < released_l1id.size(); i++) begin
-    if (released_l1id[i] - released_l1id[i-1] == 0 || $signed(
-            released_l1id[i] - released_l1id[i-1]
-        ) < 0) begin
-      fail($sformatf("release order %h after %h", released_l1id[i], released_l1id[i-1]));
+  for (int u = 0; u < NumUplinks; u++) begin
+    int last;
+    last = -1;
+    for (int i = first; i < released_l1id.size(); i++) begin
+      if (released_uplink[i] != u) continue;
+      if ((last >= 0) && ((released_l1id[i] - released_l1id[last] == 0) ||
+                          ($signed(released_l1id[i] - released_l1id[last]) < 0))) begin
+        fail($sformatf("uplink %0d release order %h after %h", u, released_l1id[i],
+                       released_l1id[last]));
+      end
+      last = i;
     end
   end
 endfunction
