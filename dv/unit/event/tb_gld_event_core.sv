@@ -21,6 +21,7 @@ module tb_gld_event_core;
   longint unsigned max_cycles;
   int errors = 0;
   string test_name;
+  logic [UplinkMapW-1:0] uplink_map;
 
   always #6.25ns clk = ~clk;
 
@@ -178,6 +179,7 @@ module tb_gld_event_core;
   int m_timeout_hits_last[NumChips];
   int m_timeout_pending[NumChips];
   int m_results[NumChips][8];
+  logic [L1IdW-1:0] accepted_l1id[$];
   logic [L1IdW-1:0] released_l1id[$];
   gld_chip_state_e [NumChips-1:0] released_state[$];
   int released_uplink[$];
@@ -225,6 +227,7 @@ module tb_gld_event_core;
   // The second uplink's scheduler
   int second_permille;
   longint second_stall_until;
+  longint second_release_at;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -705,6 +708,7 @@ module tb_gld_event_core;
         end
       end
       m_newest_accept = trigger.l1id;
+      accepted_l1id.push_back(trigger.l1id);
       m_tail = (m_tail + 1) % Entries;
       m_count++;
     end
@@ -945,7 +949,8 @@ module tb_gld_event_core;
     if (second_permille >= 1000) ready = 1'b1;
     else if (second_permille <= 0) ready = 1'b0;
     else ready = $urandom_range(999, 0) < second_permille;
-    release_ready[1] <= ready && (edge_count >= second_stall_until);
+    release_ready[1] <= (ready && (edge_count >= second_stall_until)) ||
+        (edge_count + 1 == second_release_at);
   end
 
   // ---------------------------------------------------------------------------
@@ -1045,8 +1050,12 @@ module tb_gld_event_core;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
 
-    // Defaults: health errors never reach the quarantine limit unless a test says so
+    // Defaults: health errors never reach the quarantine limit unless a test says so. A
+    // scenario can run with another uplink map in both epochs.
     for (int e = 0; e < 2; e++) cfg_epoch[e] = CfgReset;
+    if ($value$plusargs("uplink_map=%h", uplink_map)) begin
+      for (int e = 0; e < 2; e++) cfg_epoch[e].uplink_map = uplink_map;
+    end
     cfg_now = CfgReset;
     cfg_now.health_errors = 4'd15;
     cfg_now.health_window = 16'd1;
@@ -1066,6 +1075,7 @@ module tb_gld_event_core;
     stall_until = 0;
     second_permille = 1000;
     second_stall_until = 0;
+    second_release_at = -1;
     freed_total = 0;
     for (int c = 0; c < NumChips; c++) begin
       link_status[c] = '{locked: 1'b1, lock_lost: 1'b0, bit_error: 1'b0};

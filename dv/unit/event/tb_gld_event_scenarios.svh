@@ -519,9 +519,12 @@ endtask
 // Random traffic with faulty chips, uplink stalls, quarantines and commits
 task automatic scenario_random();
   int triggers;
+  bit two_uplinks;
   longint alloc_edge;
   logic [L1IdW-1:0] l1id;
   if (!$value$plusargs("triggers=%d", triggers)) triggers = 3000;
+  // With both uplinks the map changes at commits and each uplink stalls on its own
+  two_uplinks = $test$plusargs("two_uplinks");
   l1id = $urandom();
   cfg_epoch[0].timeout = 16'($urandom_range(2000, 300));
   cfg_epoch[1].timeout = 16'($urandom_range(2000, 300));
@@ -533,6 +536,10 @@ task automatic scenario_random();
   auto_bcid_permille[2] = 5;
   writer_time_max = 30;
   release_permille = 700;
+  if (two_uplinks) begin
+    set_map(16'hAAAA);
+    second_permille = 700;
+  end
   for (int n = 0; n < triggers; n++) begin
     int dice;
     fire(l1id, bcid_of(l1id) ^ BcidW'($urandom_range(3, 0)), alloc_edge);
@@ -556,14 +563,19 @@ task automatic scenario_random();
       release_request[3] <= 1'b0;
     end else if ((dice < 14) && !old_epoch_open && !m_commit_pending) begin
       cfg_epoch[!epoch].timeout = 16'($urandom_range(2000, 100));
+      if (two_uplinks) cfg_epoch[!epoch].uplink_map = UplinkMapW'($urandom());
       commit_request <= 1'b1;
       @(negedge clk);
       commit_request <= 1'b0;
+    end else if (two_uplinks && (dice < 18)) begin
+      second_stall_until = edge_count + $urandom_range(6000, 500);
     end
   end
   auto_chip[3] = 1'b1;
   drain();
   expect_order();
+  expect_true(released_l1id.size() == accepted_total, "releases differ from the accepts");
+  $display("released on uplink 0: %0d, uplink 1: %0d", released_on(0), released_on(1));
   for (int c = 0; c < NumChips; c++) begin
     $display(
         "chip %0d: bound %0d late %0d duplicate %0d unmatched %0d desync %0d slip %0d quarantined %0d timeouts %0d",
@@ -676,6 +688,312 @@ task automatic scenario_health();
   drain();
 endtask
 
+// Release counts and checks per uplink
+function automatic int released_on(int uplink, int first = 0);
+  int number;
+  number = 0;
+  for (int i = first; i < released_l1id.size(); i++) begin
+    if (released_uplink[i] == uplink) number++;
+  end
+  return number;
+endfunction
+
+function automatic void set_map(logic [UplinkMapW-1:0] map);
+  for (int e = 0; e < 2; e++) cfg_epoch[e].uplink_map = map;
+endfunction
+
+// Every accepted trigger from the given one on is released once, on the uplink that the map
+// names for its L1 ID, and no other entry is released from the given release on
+function automatic void expect_uplinks(logic [UplinkMapW-1:0] map, int first_accept,
+                                       int first_release);
+  int accepted;
+  accepted = accepted_l1id.size() - first_accept;
+  if (released_l1id.size() - first_release != accepted) begin
+    fail($sformatf("%0d releases for %0d accepted triggers", released_l1id.size() - first_release,
+                   accepted));
+  end
+  for (int a = first_accept; a < accepted_l1id.size(); a++) begin
+    int found;
+    int uplink;
+    found = 0;
+    uplink = -1;
+    for (int r = first_release; r < released_l1id.size(); r++) begin
+      if (released_l1id[r] == accepted_l1id[a]) begin
+        found++;
+        uplink = released_uplink[r];
+      end
+    end
+    if (found != 1) begin
+      fail($sformatf("L1 ID %h released %0d times", accepted_l1id[a], found));
+    end else if (uplink != int'(map[accepted_l1id[a][3:0]])) begin
+      fail($sformatf("L1 ID %h released on uplink %0d, map %h", accepted_l1id[a], uplink, map));
+    end
+  end
+endfunction
+
+// Release order on two uplinks, and one uplink going on while the other is stalled
+task automatic scenario_uplinks();
+  logic [UplinkMapW-1:0] maps[4] = '{16'hAAAA, 16'h0001, 16'hFFFF, 16'h8888};
+  int first_accept;
+  int first_release;
+  cfg_epoch[0].timeout = 16'd2000;
+  cfg_epoch[1].timeout = 16'd2000;
+  for (int c = 0; c < NumChips; c++) auto_chip[c] = 1'b1;
+  auto_latency_min = 6;
+  auto_latency_max = 40;
+  writer_time_max = 20;
+
+  foreach (maps[m]) begin
+    set_map(maps[m]);
+    first_accept = accepted_l1id.size();
+    first_release = released_l1id.size();
+    release_permille = 400;
+    second_permille = 400;
+    fire_series(32'h9000 + 32'h1000 * m, 300, 0, 30);
+    drain();
+    expect_order(first_release);
+    expect_uplinks(maps[m], first_accept, first_release);
+  end
+
+  // Uplink 0 stalled: uplink 1 releases all of its events, and every slot stays allocated
+  // behind the oldest event of uplink 0
+  set_map(16'hAAAA);
+  first_accept = accepted_l1id.size();
+  first_release = released_l1id.size();
+  release_permille = 0;
+  second_permille = 1000;
+  fire_series(32'h9800, 40, 8, 12);
+  idle(300);
+  expect_true(released_on(1, first_release) == 20, $sformatf(
+              "uplink 1 released %0d of 20 while uplink 0 was stalled",
+              released_on(1, first_release)));
+  expect_true(released_on(0, first_release) == 0, "uplink 0 released while stalled");
+  expect_true(open_entries == 7'd40, "slots freed ahead of the oldest unreleased entry");
+  expect_true(release_valid[0] && !release_valid[1], "uplink 0 not offered its oldest event");
+
+  // Uplink 1 stalled the other way round
+  release_permille = 1000;
+  second_permille = 0;
+  idle(100);
+  expect_true(released_on(0, first_release) == 20, "uplink 0 did not catch up");
+  expect_true(open_entries == 7'd0, "slots held with every entry released");
+  fire_series(32'h9829, 21, 8, 12);
+  idle(300);
+  expect_true(released_on(0, first_release) == 30, "uplink 0 held back by uplink 1");
+  expect_true(open_entries == 7'd21, "slots freed ahead of the oldest unreleased entry");
+  drain();
+  expect_order(first_release);
+  expect_uplinks(16'hAAAA, first_accept, first_release);
+endtask
+
+// A fragment for an entry released on one uplink while the other lags is late, as if the slot
+// were free, and one for the lagging entry still binds
+task automatic scenario_released();
+  longint alloc_edge;
+  longint grant_edge;
+  logic [L1IdW-1:0] base;
+  set_map(16'hAAAA);
+  cfg_epoch[0].timeout = 16'd2000;
+  cfg_epoch[1].timeout = 16'd60;
+
+  // Entry 1000 waits for chip 3 on the stalled uplink 0, entry 1001 of the next epoch times
+  // chip 3 out and leaves on uplink 1
+  release_permille = 0;
+  second_permille = 1000;
+  fire(32'd1000, bcid_of(32'd1000), alloc_edge);
+  commit_request <= 1'b1;
+  @(negedge clk);
+  commit_request <= 1'b0;
+  fire(32'd1001, bcid_of(32'd1001), alloc_edge);
+  for (int c = 0; c < 3; c++) begin
+    send(c, TagW'(32'd1000), bcid_of(32'd1000), 0, BindBound);
+    send(c, TagW'(32'd1001), bcid_of(32'd1001), 0, BindBound);
+  end
+  idle(100);
+  expect_released_state(32'd1001, 3, ChipTimedOut);
+  expect_true(released_on(1) == 1 && released_on(0) == 0, "entry 1001 not released on uplink 1");
+  expect_true(open_entries == 7'd2, "slot of entry 1001 freed ahead of entry 1000");
+  send(0, TagW'(32'd1001), bcid_of(32'd1001), 0, BindLate);
+  send(3, TagW'(32'd1001), bcid_of(32'd1001), 0, BindLate);
+  send(1, TagW'(32'd1000), bcid_of(32'd1000), 0, BindDuplicate);
+  send(3, TagW'(32'd1000), bcid_of(32'd1000), 0, BindBound);
+  idle(60);
+  release_permille = 1000;
+  drain();
+  expect_released_state(32'd1000, 3, ChipDone);
+  expect_true(result_count(0, BindLate) == 1 && result_count(3, BindLate) == 1, "late count");
+
+  // Entry base + 1 released on uplink 1 around a header's match. A release before the edge
+  // that applies the header makes it late, one on that edge leaves it a duplicate.
+  cfg_epoch[0].timeout = 16'd2000;
+  cfg_epoch[1].timeout = 16'd2000;
+  for (int delay = 0; delay <= ApplyDelay; delay++) begin
+    base = 32'hA100 + 32'h10 * delay;
+    release_permille = 0;
+    second_permille = 0;
+    fire_series(base, 2);
+    for (int c = 0; c < NumChips; c++) begin
+      for (int i = 0; i < 2; i++) send(c, TagW'(base + i), bcid_of(base + i), 0, BindBound);
+    end
+    idle(100);
+    expect_true(release_valid == 2'b11, "both entries should be offered");
+    grant_edge = edge_count + 10;
+    send(2, TagW'(base + 1), bcid_of(base + 1), grant_edge,
+         (delay < ApplyDelay) ? int'(BindLate) : int'(BindDuplicate));
+    second_release_at = grant_edge + delay;
+    wait_edge(grant_edge + 20);
+    second_release_at = -1;
+    expect_true(released_on(1) == delay + 2, "entry not released at the given edge");
+    drain();
+  end
+endtask
+
+// Tag wrap with 64 entries outstanding over both uplinks, also across the L1 ID wrap
+task automatic scenario_wrap_uplinks();
+  logic [L1IdW-1:0] starts[3] = '{32'h0000_00E0, 32'hFFFF_FFE0, 32'h0001_FFC9};
+  set_map(16'hAAAA);
+  cfg_epoch[0].timeout = 16'd3000;
+  cfg_epoch[1].timeout = 16'd3000;
+  for (int c = 0; c < NumChips; c++) auto_chip[c] = 1'b1;
+  auto_latency_min = 200;
+  auto_latency_max = 400;
+  foreach (starts[s]) begin
+    int first_accept;
+    int first_release;
+    int first_uplink;
+    first_accept = accepted_l1id.size();
+    first_release = released_l1id.size();
+    first_uplink = int'(cfg_epoch[0].uplink_map[starts[s][3:0]]);
+    release_permille = 0;
+    second_permille = 0;
+    fire_series(starts[s], 64);
+    idle(20);
+    expect_true(open_entries == 7'd64, "64 entries should be outstanding");
+
+    // The uplink without the oldest entry goes first and frees no slot
+    if (first_uplink == 0) second_permille = 800;
+    else release_permille = 800;
+    // The writers take each chip's 64 fragments one after another
+    idle(2000);
+    expect_true(released_on(1 - first_uplink, first_release) == 32, $sformatf(
+                "uplink %0d released %0d of 32", 1 - first_uplink,
+                released_on(1 - first_uplink, first_release)));
+    expect_true(open_entries == 7'd64, "slot freed ahead of the oldest entry");
+    drain();
+    expect_order(first_release);
+    expect_uplinks(16'hAAAA, first_accept, first_release);
+  end
+  for (int c = 0; c < NumChips; c++) begin
+    expect_true(result_count(c, BindBound) == 3 * 64, $sformatf(
+                "chip %0d bound %0d of %0d", c, result_count(c, BindBound), 3 * 64));
+  end
+endtask
+
+// A stalled uplink fills the ring until triggers are rejected. Its scheduler then takes its
+// events at full rate, as for a disabled uplink, and the ring frees within one pass.
+task automatic scenario_drain();
+  int first_release;
+  int first_accept;
+  int rejected_before;
+  longint start;
+  longint alloc_edge;
+  set_map(16'hAAAA);
+  cfg_epoch[0].timeout = 16'd2000;
+  cfg_epoch[1].timeout = 16'd2000;
+  for (int c = 0; c < NumChips; c++) auto_chip[c] = 1'b1;
+  auto_latency_min = 6;
+  auto_latency_max = 40;
+  release_permille = 1000;
+  second_permille = 0;
+  fire_series(32'hB000, 100, 8, 12);
+  idle(100);
+  expect_true(open_entries == 7'd64, "ring not full behind the stalled uplink");
+  expect_true(rejected_total > 0, "no trigger rejected");
+  expect_true(released_on(1) == 0, "stalled uplink released");
+  expect_true(released_on(0) == (accepted_total + 1) / 2, "uplink 0 did not release its events");
+
+  // A commit to the reset map waits for an accept
+  cfg_epoch[!epoch].uplink_map = 16'h0000;
+  @(negedge clk);
+  commit_request <= 1'b1;
+  @(negedge clk);
+  commit_request <= 1'b0;
+  idle(10);
+  expect_true(m_commit_pending && (epoch == 1'b0), "commit taken with the ring full");
+
+  // Drain: one entry a cycle for the pointer, and the head frees behind it
+  start = edge_count;
+  second_permille = 1000;
+  while ((open_entries != 0) && (edge_count < start + 200)) @(negedge clk);
+  expect_true(open_entries == 0, "ring did not free");
+  $display("ring of %0d entries freed in %0d cycles", Entries, edge_count - start);
+  expect_true(edge_count - start <= Entries + 4, $sformatf(
+              "drain took %0d cycles for %0d entries", edge_count - start, Entries));
+  expect_true(released_on(1) == accepted_total / 2, "uplink 1 did not drain every event");
+
+  // The next accept takes the commit, and uplink 0 carries every new event
+  first_accept = accepted_l1id.size();
+  first_release = released_l1id.size();
+  rejected_before = rejected_total;
+  second_permille = 0;
+  fire(32'hB064, bcid_of(32'hB064), alloc_edge);
+  expect_true(epoch == 1'b1, "pending commit not taken by the accept");
+  fire_series(32'hB065, 99, 8, 12);
+  idle(100);
+  expect_true(rejected_total == rejected_before, "trigger rejected after the drain");
+  drain();
+  expect_order();
+  expect_uplinks(16'h0000, first_accept, first_release);
+endtask
+
+// Silent chip: each event leaves at its deadline on either uplink, whatever the other does
+task automatic scenario_deadline_uplinks();
+  logic [UplinkMapW-1:0] maps[3] = '{16'hAAAA, 16'h0001, 16'h0001};
+  int timeouts[3] = '{100, 400, 400};
+  int gaps[3] = '{37, 5, 5};
+  foreach (maps[m]) begin
+    longint alloc_edge[$];
+    logic [L1IdW-1:0] base;
+    int number;
+    set_map(maps[m]);
+    base = 32'hC000 + 32'h100 * m;
+    number = (m == 0) ? 20 : 48;
+    for (int e = 0; e < 2; e++) cfg_epoch[e].timeout = 16'(timeouts[m]);
+    release_permille = 1000;
+    second_permille = 1000;
+    // In the last pass uplink 0 is stalled, and uplink 1 still closes its events on time
+    if (m == 2) release_permille = 0;
+    for (int i = 0; i < number; i++) begin
+      longint at;
+      fire(base + i, bcid_of(base + i), at);
+      alloc_edge.push_back(at);
+      for (int c = 0; c < 3; c++) send(c, TagW'(base + i), bcid_of(base + i), at + 8, BindBound);
+      idle(gaps[m]);
+    end
+    wait_edge(alloc_edge[number-1] + timeouts[m] + 20);
+    for (int i = 0; i < number; i++) begin
+      int index;
+      int uplink;
+      uplink = int'(maps[m][(base + i) & 32'hF]);
+      index  = index_of_release(base + i);
+      if ((m == 2) && (uplink == 0)) begin
+        expect_true(index < 0, "event released on the stalled uplink");
+      end else if (index < 0) begin
+        fail($sformatf("L1 ID %h not released by its deadline", base + i));
+      end else begin
+        // The deadline edge makes chip 3 timed out, and the pointer offers the entry on the
+        // next edge
+        expect_true(released_edge[index] == alloc_edge[i] + timeouts[m], $sformatf(
+                    "L1 ID %h on uplink %0d released on edge %0d, deadline edge %0d", base + i,
+                    uplink, released_edge[index], alloc_edge[i] - 1 + timeouts[m]));
+        expect_true(released_uplink[index] == uplink, "released on the wrong uplink");
+        expect_released_state(base + i, 3, ChipTimedOut);
+      end
+    end
+    drain();
+  end
+endtask
+
 task automatic run_scenario(string name);
   case (name)
     "alloc": scenario_alloc();
@@ -689,6 +1007,11 @@ task automatic run_scenario(string name);
     "stall": scenario_stall();
     "random": scenario_random();
     "health": scenario_health();
+    "uplinks": scenario_uplinks();
+    "released": scenario_released();
+    "wrap_uplinks": scenario_wrap_uplinks();
+    "drain": scenario_drain();
+    "deadline_uplinks": scenario_deadline_uplinks();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
