@@ -21,12 +21,12 @@ module event_table_top
     input logic           [NumChips-1:0][IndexW-1:0] writer_entry,
     input logic                                      done_valid,
     input gld_done_t                                 done,
-    input logic                                      release_ready
+    input logic           [NumUplinks-1:0]           release_ready
 );
 
   logic started = 1'b0;
-  logic release_fire;
-  gld_release_t release_event;
+  logic [NumUplinks-1:0] release_fire;
+  gld_release_t [NumUplinks-1:0] release_event;
 
   always @(posedge clk) started <= 1'b1;
   always @(*) if (!started) assume (!rst_n);
@@ -55,12 +55,13 @@ module event_table_top
       .trigger_rejected(),
       .open_entries    (),
       .entry_open      (),
+      .entry_released  (),
       .entry_l1id      (),
       .entry_bcid      (),
-      .head_entry      (),
       .tail_entry      (),
       .allocate        (),
       .release_fire    (release_fire),
+      .release_entry   (),
       .newest_l1id     (),
       .lookup_entry    (lookup_entry),
       .lookup_chip     (lookup_chip),
@@ -82,43 +83,47 @@ module event_table_top
   );
 
 `ifdef EVENT_WRAP
-  // Ring wrap witnesses. Releases leave in ring order, so once the table has released three
-  // times its entry count, every entry has been allocated and released three times.
+  // Ring wrap witnesses. Slots are allocated in ring order and each release takes one
+  // allocation, so once the table has released three times its entry count, every entry has
+  // been allocated three times and released at least twice.
   localparam int unsigned WrapReleases = 3 * NumEntries;
   localparam int unsigned ThirdUse = 2 * NumEntries;
 
-  logic [$clog2(WrapReleases + 1)-1:0] released_q;
-  logic all_done;
-  logic any_done;
-  logic any_timed_out;
+  logic [$clog2(WrapReleases + 2)-1:0] released_q;
+  logic [NumUplinks-1:0] all_done;
+  logic [NumUplinks-1:0] any_done;
+  logic [NumUplinks-1:0] any_timed_out;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       released_q <= '0;
-    end else if (release_fire && (released_q != WrapReleases)) begin
-      released_q <= released_q + 1'b1;
+    end else if (released_q < WrapReleases) begin
+      released_q <= released_q + $countones(release_fire);
     end
   end
 
   always @(*) begin
-    all_done = 1'b1;
-    any_done = 1'b0;
-    any_timed_out = 1'b0;
-    for (int unsigned c = 0; c < NumChips; c++) begin
-      all_done = all_done && (release_event.state[c] == ChipDone);
-      any_done = any_done || (release_event.state[c] == ChipDone);
-      any_timed_out = any_timed_out || (release_event.state[c] == ChipTimedOut);
+    for (int unsigned u = 0; u < NumUplinks; u++) begin
+      all_done[u] = 1'b1;
+      any_done[u] = 1'b0;
+      any_timed_out[u] = 1'b0;
+      for (int unsigned c = 0; c < NumChips; c++) begin
+        all_done[u] = all_done[u] && (release_event[u].state[c] == ChipDone);
+        any_done[u] = any_done[u] || (release_event[u].state[c] == ChipDone);
+        any_timed_out[u] = any_timed_out[u] || (release_event[u].state[c] == ChipTimedOut);
+      end
     end
   end
 
   // A chip cannot be done in an entry born expired, so a timed-out chip beside a done one
-  // expired while it was waiting.
+  // expired while it was waiting. Both uplinks must release on one edge once.
   always @(posedge clk) begin
     if (rst_n) begin
-      wrapped_c : cover (released_q == WrapReleases);
-      full_event_wrapped_c : cover (release_fire && all_done && (released_q >= ThirdUse));
+      wrapped_c : cover (released_q >= WrapReleases);
+      full_event_wrapped_c : cover (|(release_fire & all_done) && (released_q >= ThirdUse));
       expired_wrapped_c :
-      cover (release_fire && any_done && any_timed_out && (released_q >= ThirdUse));
+      cover (|(release_fire & any_done & any_timed_out) && (released_q >= ThirdUse));
+      both_uplinks_c : cover ((release_fire == '1) && (released_q >= ThirdUse));
     end
   end
 `endif

@@ -1,4 +1,5 @@
-// Event table checker for release order, complete release, bound until done and the deadline
+// Event table checker for release order per uplink, slot order, complete release, bound until
+// done and the deadline
 module gld_event_table_props
   import gld_pkg::*;
   import gld_event_pkg::*;
@@ -10,10 +11,14 @@ module gld_event_table_props
     input logic                                           clk,
     input logic                                           rst_n,
     input logic                                           allocate,
-    input logic                                           release_fire,
+    input gld_cfg_t        [           1:0]               cfg_epoch,
+    input logic                                           new_epoch,
+    input gld_trigger_t                                   trigger,
+    input logic            [NumUplinks-1:0]               release_fire,
+    input gld_release_t    [NumUplinks-1:0]               release_event,
+    input logic                                           free,
     input logic            [    IndexW-1:0]               head_q,
     input logic            [    IndexW-1:0]               tail_q,
-    input gld_release_t                                   release_event,
     input logic            [NumEntries-1:0]               open_q,
     input gld_chip_state_e [NumEntries-1:0][NumChips-1:0] state_q,
     input logic                                           done_valid,
@@ -32,26 +37,57 @@ module gld_event_table_props
   // A timeout of 0 or 1 expires the entry at its allocation
   localparam int unsigned MinLiveTimeout = 2;
 
-  // Allocation order and age of every entry
+  // Allocation order, uplink, release and age of every entry. The uplink is taken here from
+  // the map of the new entry's epoch and its L1 ID, apart from the table's own copy.
   logic [SequenceW-1:0] allocated_count;
-  logic [SequenceW-1:0] released_count;
+  logic [SequenceW-1:0] freed_count;
   logic [NumEntries-1:0][SequenceW-1:0] sequence_q;
+  gld_uplink_t [NumEntries-1:0] uplink_q;
+  logic [NumEntries-1:0] released_q;
+  logic [NumEntries-1:0] release_now;
   logic [NumEntries-1:0][TimeW-1:0] age_q;
   logic [NumEntries-1:0][TimeoutW-1:0] limit_q;
+
+  logic [NumUplinks-1:0][IndexW-1:0] release_index;
+
+  always_comb begin
+    for (int unsigned u = 0; u < NumUplinks; u++) begin
+      release_index[u] = release_event[u].entry[IndexW-1:0];
+    end
+  end
+
+  always_comb begin
+    release_now = '0;
+    for (int unsigned u = 0; u < NumUplinks; u++) begin
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        if (release_fire[u] && (release_index[u] == IndexW'(e))) begin
+          release_now[e] = 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       allocated_count <= '0;
-      released_count <= '0;
+      freed_count <= '0;
       sequence_q <= '0;
+      uplink_q <= '0;
+      released_q <= '0;
       age_q <= '0;
       limit_q <= '0;
     end else begin
       allocated_count <= allocated_count + SequenceW'(allocate);
-      released_count  <= released_count + SequenceW'(release_fire);
+      freed_count <= freed_count + SequenceW'(free);
       for (int unsigned e = 0; e < NumEntries; e++) begin
+        if (release_now[e]) begin
+          released_q[e] <= 1'b1;
+        end
         if (allocate && (tail_q == IndexW'(e))) begin
           sequence_q[e] <= allocated_count;
+          uplink_q[e] <= uplink_of(cfg_epoch[new_epoch].uplink_map,
+                                   trigger.l1id[UplinkMapIndexW-1:0]);
+          released_q[e] <= 1'b0;
           age_q[e] <= '0;
           limit_q[e] <= new_timeout;
         end else if (age_q[e] != '1) begin
@@ -87,20 +123,41 @@ module gld_event_table_props
   // Properties as single expressions
   logic release_in_order;
   logic release_complete;
+  logic free_in_order;
+  logic free_released;
   logic bound_kept;
   logic deadline_met;
   logic deadline_tracked;
   logic expired_closed;
 
+  // Each uplink releases an allocated, unreleased entry of its own with no older one of its
+  // own left unreleased, with no chip waiting or bound. Slots are freed from the oldest, and
+  // only once released.
   always_comb begin
-    release_in_order = !release_fire || (sequence_q[head_q] == released_count);
+    release_in_order = 1'b1;
     release_complete = 1'b1;
-    for (int unsigned c = 0; c < NumChips; c++) begin
-      if (release_fire && ((release_event.state[c] == ChipWaiting) ||
-                           (release_event.state[c] == ChipBound))) begin
-        release_complete = 1'b0;
+    for (int unsigned u = 0; u < NumUplinks; u++) begin
+      if (release_fire[u]) begin
+        if (!open_q[release_index[u]] || released_q[release_index[u]] ||
+            (uplink_q[release_index[u]] != UplinkW'(u))) begin
+          release_in_order = 1'b0;
+        end
+        for (int unsigned e = 0; e < NumEntries; e++) begin
+          if (open_q[e] && !released_q[e] && (uplink_q[e] == UplinkW'(u)) &&
+              ($signed(sequence_q[e] - sequence_q[release_index[u]]) < 0)) begin
+            release_in_order = 1'b0;
+          end
+        end
+        for (int unsigned c = 0; c < NumChips; c++) begin
+          if ((release_event[u].state[c] == ChipWaiting) ||
+              (release_event[u].state[c] == ChipBound)) begin
+            release_complete = 1'b0;
+          end
+        end
       end
     end
+    free_in_order = !free || (open_q[head_q] && (sequence_q[head_q] == freed_count));
+    free_released = !free || released_q[head_q] || release_now[head_q];
     bound_kept   = 1'b1;
     deadline_met = 1'b1;
     for (int unsigned e = 0; e < NumEntries; e++) begin
@@ -155,6 +212,8 @@ module gld_event_table_props
 `ifdef EVENT_ORDER
       release_in_order_f : assert (release_in_order);
       release_complete_f : assert (release_complete);
+      free_in_order_f : assert (free_in_order);
+      free_released_f : assert (free_released);
       bound_kept_f : assert (bound_kept);
 `endif
 `ifdef EVENT_DEADLINE
@@ -166,11 +225,16 @@ module gld_event_table_props
   end
 `else
   release_in_order_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      release_fire |-> sequence_q[head_q] == released_count);
+  assert property (@(posedge clk) disable iff (!rst_n) release_in_order);
 
   release_complete_a :
-  assert property (@(posedge clk) disable iff (!rst_n) release_fire |-> release_complete);
+  assert property (@(posedge clk) disable iff (!rst_n) release_complete);
+
+  free_in_order_a :
+  assert property (@(posedge clk) disable iff (!rst_n) free_in_order);
+
+  free_released_a :
+  assert property (@(posedge clk) disable iff (!rst_n) free_released);
 
   // The bound-until-done rule is also the table's own bound_until_done_a
   bound_kept_a :
