@@ -535,6 +535,96 @@ module gld_event_table
     end
   end
 
+  // Ring pointers and count
+  assign tail_next = allocate ? tail_q + 1'b1 : tail_q;
+
+  always_comb begin
+    count_next = count_q;
+    if (allocate && !free) begin
+      count_next = count_q + 1'b1;
+    end else if (free && !allocate) begin
+      count_next = count_q - 1'b1;
+    end
+  end
+
+  gld_tmr_reg #(
+      .T(logic [IndexW-1:0])
+  ) u_tmr_head (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (head_next),
+      .value   (head_q),
+      .mismatch(head_mismatch)
+  );
+
+  // Head mask, the entries at or above the head. It stands beside the head pointer so that the
+  // skip mask and the next head's L1 ID need no decode of the pointer. One step of the head
+  // shifts the mask up, and the step from the last entry fills it.
+  assign head_at = head_mask_q & ~{head_mask_q[NumEntries-2:0], 1'b0};
+  assign head_mask_step = head_mask_q[NumEntries-2] ? {head_mask_q[NumEntries-2:0], 1'b0} : '1;
+  assign head_step_at = head_mask_step & ~{head_mask_step[NumEntries-2:0], 1'b0};
+  assign head_mask_next = free ? head_mask_step : head_mask_q;
+
+  gld_tmr_reg #(
+      .T          (logic [NumEntries-1:0]),
+      .RESET_VALUE('1)
+  ) u_tmr_head_mask (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (head_mask_next),
+      .value   (head_mask_q),
+      .mismatch(head_mask_mismatch)
+  );
+
+  gld_tmr_reg #(
+      .T(logic [IndexW-1:0])
+  ) u_tmr_tail (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (tail_next),
+      .value   (tail_q),
+      .mismatch(tail_mismatch)
+  );
+
+  gld_tmr_reg #(
+      .T(logic [CountW-1:0])
+  ) u_tmr_count (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (count_next),
+      .value   (count_q),
+      .mismatch(count_mismatch)
+  );
+
+  // We keep full and empty as flags beside the count. The vote and compare of the count would
+  // otherwise lead the allocation, and with it the epoch and deadline of a new entry.
+  always_comb begin
+    occupancy_next = occupancy_q;
+    if (allocate && !free) begin
+      occupancy_next.full  = (count_q == FullCount - 1'b1);
+      occupancy_next.empty = 1'b0;
+    end else if (free && !allocate) begin
+      occupancy_next.full  = 1'b0;
+      occupancy_next.empty = (count_q == CountW'(1'b1));
+    end
+  end
+
+  gld_tmr_reg #(
+      .T          (occupancy_t),
+      .RESET_VALUE(OccupancyReset)
+  ) u_tmr_occupancy (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (occupancy_next),
+      .value   (occupancy_q),
+      .mismatch(occupancy_mismatch)
+  );
+
   // Each pointer offers the unreleased entry of its own uplink that it stands on, and passes
   // over an allocated entry of the other uplink or one already released. The open bit stands
   // for a count above zero and keeps the count off the release handshake, which returns from
@@ -629,96 +719,6 @@ module gld_event_table
   // ready of each uplink comes late in the cycle, so it meets the rest in the last gate.
   assign head_released = |(released_q & head_at);
   assign free = head_released || |(release_ready & offer_at_head);
-
-  // Ring pointers and count
-  assign tail_next = allocate ? tail_q + 1'b1 : tail_q;
-
-  always_comb begin
-    count_next = count_q;
-    if (allocate && !free) begin
-      count_next = count_q + 1'b1;
-    end else if (free && !allocate) begin
-      count_next = count_q - 1'b1;
-    end
-  end
-
-  gld_tmr_reg #(
-      .T(logic [IndexW-1:0])
-  ) u_tmr_head (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .load    (1'b1),
-      .next    (head_next),
-      .value   (head_q),
-      .mismatch(head_mismatch)
-  );
-
-  // Head mask, the entries at or above the head. It stands beside the head pointer so that the
-  // skip mask and the next head's L1 ID need no decode of the pointer. One step of the head
-  // shifts the mask up, and the step from the last entry fills it.
-  assign head_at = head_mask_q & ~{head_mask_q[NumEntries-2:0], 1'b0};
-  assign head_mask_step = head_mask_q[NumEntries-2] ? {head_mask_q[NumEntries-2:0], 1'b0} : '1;
-  assign head_step_at = head_mask_step & ~{head_mask_step[NumEntries-2:0], 1'b0};
-  assign head_mask_next = free ? head_mask_step : head_mask_q;
-
-  gld_tmr_reg #(
-      .T          (logic [NumEntries-1:0]),
-      .RESET_VALUE('1)
-  ) u_tmr_head_mask (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .load    (1'b1),
-      .next    (head_mask_next),
-      .value   (head_mask_q),
-      .mismatch(head_mask_mismatch)
-  );
-
-  gld_tmr_reg #(
-      .T(logic [IndexW-1:0])
-  ) u_tmr_tail (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .load    (1'b1),
-      .next    (tail_next),
-      .value   (tail_q),
-      .mismatch(tail_mismatch)
-  );
-
-  gld_tmr_reg #(
-      .T(logic [CountW-1:0])
-  ) u_tmr_count (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .load    (1'b1),
-      .next    (count_next),
-      .value   (count_q),
-      .mismatch(count_mismatch)
-  );
-
-  // We keep full and empty as flags beside the count. The vote and compare of the count would
-  // otherwise lead the allocation, and with it the epoch and deadline of a new entry.
-  always_comb begin
-    occupancy_next = occupancy_q;
-    if (allocate && !free) begin
-      occupancy_next.full  = (count_q == FullCount - 1'b1);
-      occupancy_next.empty = 1'b0;
-    end else if (free && !allocate) begin
-      occupancy_next.full  = 1'b0;
-      occupancy_next.empty = (count_q == CountW'(1'b1));
-    end
-  end
-
-  gld_tmr_reg #(
-      .T          (occupancy_t),
-      .RESET_VALUE(OccupancyReset)
-  ) u_tmr_occupancy (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .load    (1'b1),
-      .next    (occupancy_next),
-      .value   (occupancy_q),
-      .mismatch(occupancy_mismatch)
-  );
 
   // Open, released, uplink, expired and epoch bits
   always_comb begin
