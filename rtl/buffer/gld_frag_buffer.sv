@@ -1,10 +1,12 @@
 // Shared fragment buffer
 //
-// The writers pack their chips' records into page chains of one single-port SRAM, and the reader
-// walks the chains the scheduler asks for and frees their pages. The page allocator enforces the
-// per-chip quota when it grants a writer its spare page. Every SRAM word is stored with SECDED
-// check bits, and the buffer words' check bits sit in a macro of their own that is accessed with
-// the data macros. Control state is held in protected registers.
+// The writers pack their chips' records into page chains of one single-port SRAM, and one reader
+// per uplink walks the chains its scheduler asks for and frees their pages. The readers share the
+// SRAM port with the writers through a slot frame, and share the link table's read port and the
+// allocator's release and abandon ports by round robin. The page allocator enforces the per-chip
+// quota when it grants a writer its spare page. Every SRAM word is stored with SECDED check bits,
+// and the buffer words' check bits sit in a macro of their own that is accessed with the data
+// macros. Control state is held in protected registers.
 module gld_frag_buffer
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -34,22 +36,25 @@ module gld_frag_buffer
     output logic                             done_valid,
     output done_t                            done,
 
-    // Uplink scheduler
-    input  logic                desc_req_valid,
-    input  desc_req_t           desc_req,
-    output logic                desc_rsp_valid,
-    output desc_t               desc_rsp,
-    output logic                desc_rsp_corrupt,
-    input  logic                read_cmd_valid,
-    output logic                read_cmd_ready,
-    input  read_cmd_t           read_cmd,
-    output logic                read_valid,
-    input  logic                read_ready,
-    output logic      [UpW-1:0] read_data,
-    output logic                read_corrupt,
+    // Uplink schedulers, one descriptor port and a reader per uplink
+    input  logic                                  desc_req_valid,
+    input  desc_req_t                             desc_req,
+    output logic                                  desc_rsp_valid,
+    output desc_t                                 desc_rsp,
+    output logic                                  desc_rsp_corrupt,
+    input  logic      [NumUplinks-1:0]            read_cmd_valid,
+    output logic      [NumUplinks-1:0]            read_cmd_ready,
+    input  read_cmd_t [NumUplinks-1:0]            read_cmd,
+    output logic      [NumUplinks-1:0]            read_valid,
+    input  logic      [NumUplinks-1:0]            read_ready,
+    output logic      [NumUplinks-1:0][UpW-1:0]   read_data,
+    output logic      [NumUplinks-1:0]            read_corrupt,
 
+    // Counter increments: writers and reader 0, reader 1, descriptors
     output logic    [PageCountW-1:0] used_pages,
     output counts_t [  NumChips-1:0] counts,
+    output counts_t [  NumChips-1:0] second_reader_counts,
+    output counts_t [  NumChips-1:0] descriptor_counts,
 
     // Error correction
     input  gld_ecc_inject_t ecc_inject,
@@ -78,8 +83,11 @@ module gld_frag_buffer
   gld_link_write_t [NumChips-1:0] link_write;
   logic [ChipW-1:0] link_index;
   logic link_write_any;
-  logic link_read_enable;
-  logic [PageW-1:0] link_read_page;
+  logic [NumUplinks-1:0] link_read_request;
+  logic [NumUplinks-1:0][PageW-1:0] link_read_page;
+  logic [NumUplinks-1:0] link_read_grant;
+  logic link_read_index;
+  logic link_read_any;
   logic [LinkCheckW+LinkDataW-1:0] link_write_word;
   logic [LinkCheckW-1:0] link_write_check;
   logic [LinkCheckW+LinkDataW-1:0] link_read_data;
@@ -89,9 +97,9 @@ module gld_frag_buffer
   logic [NumChips-1:0] buf_write_urgent;
   logic [NumChips-1:0] buf_write_ready;
   gld_buf_write_t [NumChips-1:0] buf_write;
-  logic buf_read_request;
-  logic [BufAddrW-1:0] buf_read_address;
-  logic buf_read_grant;
+  logic [NumUplinks-1:0] buf_read_request;
+  logic [NumUplinks-1:0][BufAddrW-1:0] buf_read_address;
+  logic [NumUplinks-1:0] buf_read_grant;
   logic ram_enable;
   logic ram_write;
   logic [BufAddrW-1:0] ram_address;
@@ -120,13 +128,27 @@ module gld_frag_buffer
   logic [ChipW-1:0] abandon_owner;
   logic [PageCountW-1:0] abandon_pages;
 
+  // Readers' release and abandon requests, shared by round robin
+  logic [NumUplinks-1:0] reader_release_valid;
+  logic [NumUplinks-1:0] reader_release_ready;
+  gld_page_free_t [NumUplinks-1:0] reader_release_page;
+  logic [NumUplinks-1:0] release_grant;
+  logic release_index;
+  logic [NumUplinks-1:0] reader_abandon_valid;
+  logic [NumUplinks-1:0] reader_abandon_ready;
+  logic [NumUplinks-1:0][ChipW-1:0] reader_abandon_owner;
+  logic [NumUplinks-1:0][PageCountW-1:0] reader_abandon_pages;
+  logic [NumUplinks-1:0] abandon_grant;
+  logic abandon_index;
+  logic [NumUplinks-1:0] reader_idle_each;
+
   // Error report
-  logic [1:0] word_corrected;
-  logic [1:0] word_uncorrectable;
-  logic link_corrected;
-  logic link_uncorrectable;
-  logic [PageW-1:0] link_error_page;
-  logic [NumChips-1:0] reader_corrupted;
+  logic [NumUplinks-1:0][1:0] word_corrected;
+  logic [NumUplinks-1:0][1:0] word_uncorrectable;
+  logic [NumUplinks-1:0] link_corrected;
+  logic [NumUplinks-1:0] link_uncorrectable;
+  logic [NumUplinks-1:0][PageW-1:0] link_error_page;
+  logic [NumUplinks-1:0][NumChips-1:0] reader_corrupted;
   logic desc_corrected;
   logic stranded_any;
   logic [ChipW-1:0] desc_rsp_chip;
@@ -148,8 +170,11 @@ module gld_frag_buffer
   logic [NumChips-1:0] writer_mismatch;
   logic alloc_mismatch;
   logic link_arb_mismatch;
+  logic link_read_arb_mismatch;
+  logic release_arb_mismatch;
+  logic abandon_arb_mismatch;
   logic arbiter_mismatch;
-  logic reader_mismatch;
+  logic [NumUplinks-1:0] reader_mismatch;
   logic desc_mismatch;
   logic mismatch_any;
 
@@ -194,12 +219,17 @@ module gld_frag_buffer
         .tmr_mismatch      (writer_mismatch[chip])
     );
 
+    // Two fragments of one chip can be marked corrupt in a cycle, so each marker has its own set
     always_comb begin
       counts[chip] = '0;
       counts[chip].regions_truncated = TrailerCountW'(region_truncated[chip]);
       counts[chip].fragment_truncated = fragment_truncated[chip];
-      counts[chip].fragment_corrupted = reader_corrupted[chip]
-          || (desc_rsp_corrupt && (desc_rsp_chip == ChipW'(chip)));
+      counts[chip].fragment_corrupted = reader_corrupted[0][chip];
+      second_reader_counts[chip] = '0;
+      second_reader_counts[chip].fragment_corrupted = reader_corrupted[1][chip];
+      descriptor_counts[chip] = '0;
+      descriptor_counts[chip].fragment_corrupted = desc_rsp_corrupt
+          && (desc_rsp_chip == ChipW'(chip));
     end
 
     // Chains handed to the descriptor store, with their pages
@@ -270,6 +300,21 @@ module gld_frag_buffer
 
   assign link_write_word = {link_write_check, link_write[link_index].entry};
 
+  // Link table reads by round robin. Both walkers see the read data, and each takes it only in
+  // the cycle after its own grant.
+  gld_rr_arb #(
+      .N(NumUplinks)
+  ) u_link_read_arb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (link_read_request),
+      .advance     (1'b1),
+      .grant       (link_read_grant),
+      .grant_index (link_read_index),
+      .grant_valid (link_read_any),
+      .tmr_mismatch(link_read_arb_mismatch)
+  );
+
   gld_ram_2p #(
       .WIDTH(LinkCheckW + LinkDataW),
       .DEPTH(Pages)
@@ -278,8 +323,8 @@ module gld_frag_buffer
       .write_enable (link_write_any),
       .write_address(link_write[link_index].page),
       .write_data   (link_write_word),
-      .read_enable  (link_read_enable),
-      .read_address (link_read_page),
+      .read_enable  (link_read_any),
+      .read_address (link_read_page[link_read_index]),
       .read_data    (link_read_data)
   );
 
@@ -357,42 +402,80 @@ module gld_frag_buffer
       .read_data (ram_read_check)
   );
 
-  gld_frag_reader #(
-      .read_cmd_t(read_cmd_t)
-  ) u_reader (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .read_cmd_valid  (read_cmd_valid),
-      .read_cmd_ready  (read_cmd_ready),
-      .read_cmd        (read_cmd),
-      .read_valid      (read_valid),
-      .read_ready      (read_ready),
-      .read_data       (read_data),
-      .read_corrupt    (read_corrupt),
-      .link_read_enable(link_read_enable),
-      .link_read_page  (link_read_page),
-      .link_read_data  (link_read_data),
-      .buf_read_request(buf_read_request),
-      .buf_read_address(buf_read_address),
-      .buf_read_grant  (buf_read_grant),
-      .buf_read_data   (ram_read_data),
-      .buf_read_check  (ram_read_check),
-      .release_valid   (release_valid),
-      .release_ready   (release_ready),
-      .release_page    (release_page),
-      .abandon_valid   (abandon_valid),
-      .abandon_ready   (abandon_ready),
-      .abandon_owner   (abandon_owner),
-      .abandon_pages   (abandon_pages),
-      .word_corrected    (word_corrected),
-      .word_uncorrectable(word_uncorrectable),
-      .link_corrected    (link_corrected),
-      .link_uncorrectable(link_uncorrectable),
-      .link_error_page   (link_error_page),
-      .fragment_corrupted(reader_corrupted),
-      .idle            (reader_idle),
-      .tmr_mismatch    (reader_mismatch)
+  // Readers, one per uplink
+  for (genvar uplink = 0; uplink < NumUplinks; uplink++) begin : gen_reader
+    gld_frag_reader #(
+        .read_cmd_t(read_cmd_t)
+    ) u_reader (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .read_cmd_valid    (read_cmd_valid[uplink]),
+        .read_cmd_ready    (read_cmd_ready[uplink]),
+        .read_cmd          (read_cmd[uplink]),
+        .read_valid        (read_valid[uplink]),
+        .read_ready        (read_ready[uplink]),
+        .read_data         (read_data[uplink]),
+        .read_corrupt      (read_corrupt[uplink]),
+        .link_read_request (link_read_request[uplink]),
+        .link_read_page    (link_read_page[uplink]),
+        .link_read_grant   (link_read_grant[uplink]),
+        .link_read_data    (link_read_data),
+        .buf_read_request  (buf_read_request[uplink]),
+        .buf_read_address  (buf_read_address[uplink]),
+        .buf_read_grant    (buf_read_grant[uplink]),
+        .buf_read_data     (ram_read_data),
+        .buf_read_check    (ram_read_check),
+        .release_valid     (reader_release_valid[uplink]),
+        .release_ready     (reader_release_ready[uplink]),
+        .release_page      (reader_release_page[uplink]),
+        .abandon_valid     (reader_abandon_valid[uplink]),
+        .abandon_ready     (reader_abandon_ready[uplink]),
+        .abandon_owner     (reader_abandon_owner[uplink]),
+        .abandon_pages     (reader_abandon_pages[uplink]),
+        .word_corrected    (word_corrected[uplink]),
+        .word_uncorrectable(word_uncorrectable[uplink]),
+        .link_corrected    (link_corrected[uplink]),
+        .link_uncorrectable(link_uncorrectable[uplink]),
+        .link_error_page   (link_error_page[uplink]),
+        .fragment_corrupted(reader_corrupted[uplink]),
+        .idle              (reader_idle_each[uplink]),
+        .tmr_mismatch      (reader_mismatch[uplink])
+    );
+  end
+
+  // Page releases and abandoned chains into the allocator. The allocator may refuse a release
+  // for a spare return, so a refused reader keeps its grant and its page stays on the port. A
+  // page waiting here keeps its reader busy, which holds off the rebuild.
+  gld_pair_arb u_release_arb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (reader_release_valid),
+      .taken       (release_ready),
+      .grant       (release_grant),
+      .grant_index (release_index),
+      .tmr_mismatch(release_arb_mismatch)
   );
+
+  assign release_valid = (reader_release_valid != '0);
+  assign release_page = reader_release_page[release_index];
+  assign reader_release_ready = release_grant & {NumUplinks{release_ready}};
+
+  gld_pair_arb u_abandon_arb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (reader_abandon_valid),
+      .taken       (abandon_ready),
+      .grant       (abandon_grant),
+      .grant_index (abandon_index),
+      .tmr_mismatch(abandon_arb_mismatch)
+  );
+
+  assign abandon_valid = (reader_abandon_valid != '0);
+  assign abandon_owner = reader_abandon_owner[abandon_index];
+  assign abandon_pages = reader_abandon_pages[abandon_index];
+  assign reader_abandon_ready = abandon_grant & {NumUplinks{abandon_ready}};
+
+  assign reader_idle = (reader_idle_each == '1);
 
   gld_desc_store #(
       .desc_t    (desc_t),
@@ -419,20 +502,27 @@ module gld_frag_buffer
       .tmr_mismatch      (desc_mismatch)
   );
 
-  // Error report, the descriptors ahead of the link table and the link table ahead of the FIFO
+  // Error report, the descriptors ahead of the link table and the link table ahead of the FIFO.
+  // One buffer word is read a cycle, so only one reader has word counts, but both walkers may
+  // decode a link entry in the same cycle. The sum stays within the three-bit counts.
   always_comb begin
     report_next = '0;
-    report_next.corrected = 3'(word_corrected) + 3'(link_corrected) + 3'(desc_corrected)
+    report_next.corrected = 3'(word_corrected[0]) + 3'(word_corrected[1])
+        + 3'(link_corrected[0]) + 3'(link_corrected[1]) + 3'(desc_corrected)
         + 3'(free_corrected);
-    report_next.uncorrectable = 3'(word_uncorrectable) + 3'(link_uncorrectable)
-        + 3'(desc_rsp_corrupt) + 3'(free_uncorrectable);
-    report_next.fatal = desc_rsp_corrupt || link_uncorrectable || free_uncorrectable;
+    report_next.uncorrectable = 3'(word_uncorrectable[0]) + 3'(word_uncorrectable[1])
+        + 3'(link_uncorrectable[0]) + 3'(link_uncorrectable[1]) + 3'(desc_rsp_corrupt)
+        + 3'(free_uncorrectable);
+    report_next.fatal = desc_rsp_corrupt || (link_uncorrectable != '0) || free_uncorrectable;
     if (desc_rsp_corrupt) begin
       report_next.fatal_array = 2'd0;
       report_next.fatal_address = 9'(desc_rsp_address);
-    end else if (link_uncorrectable) begin
+    end else if (link_uncorrectable[0]) begin
       report_next.fatal_array = 2'd1;
-      report_next.fatal_address = link_error_page;
+      report_next.fatal_address = link_error_page[0];
+    end else if (link_uncorrectable[1]) begin
+      report_next.fatal_array = 2'd1;
+      report_next.fatal_address = link_error_page[1];
     end else if (free_uncorrectable) begin
       report_next.fatal_array = 2'd2;
       report_next.fatal_address = free_error_slot;
@@ -455,7 +545,8 @@ module gld_frag_buffer
 
   // Upset report, a statistic and not protected
   assign mismatch_any = (writer_mismatch != '0) || alloc_mismatch || link_arb_mismatch
-      || arbiter_mismatch || reader_mismatch || desc_mismatch || report_mismatch;
+      || link_read_arb_mismatch || release_arb_mismatch || abandon_arb_mismatch
+      || arbiter_mismatch || (reader_mismatch != '0) || desc_mismatch || report_mismatch;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -471,15 +562,29 @@ module gld_frag_buffer
   assert property (@(posedge clk) disable iff (!rst_n)
       (used_pages <= PageCountW'(Pages)) && (free_pages <= PageCountW'(Pages)));
 
-  // Grant of a page still being released
-  grant_not_released_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (page_grant != '0) && release_valid |-> page_granted != release_page.page);
+  // Grant of a page still being released, on the port or held back in either reader
+  for (genvar uplink = 0; uplink < NumUplinks; uplink++) begin : g_release_check
+    grant_not_released_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (page_grant != '0) && reader_release_valid[uplink]
+        |-> page_granted != reader_release_page[uplink].page);
+  end
 
   // Link read-write collision
   link_no_collision_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      link_write_any && link_read_enable |-> link_write[link_index].page != link_read_page);
+      link_write_any && link_read_any |-> link_write[link_index].page
+      != link_read_page[link_read_index]);
+
+  // Two readers never walk or free the same page
+  readers_apart_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (reader_release_valid == '1) |-> reader_release_page[0].page != reader_release_page[1].page);
+
+  // A release held back by the other reader keeps the buffer from idle
+  held_release_not_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (reader_release_valid != '0) |-> !reader_idle);
 
   done_follows_request_a :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> $past(

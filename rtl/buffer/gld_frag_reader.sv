@@ -3,8 +3,9 @@
 // A walker follows each command's page chain through the link table, and a fetcher reads the
 // pages' words and frees each page after its last word. The words pass a register stage and the
 // decoder before they enter the prefetch FIFO. A link entry with a double error ends the walk, and
-// the rest of the fragment goes out as zero words marked corrupt, so its length holds. Control
-// state is held in protected registers.
+// the rest of the fragment goes out as zero words marked corrupt, so its length holds. The link
+// table, the buffer port and the page release path may be shared with another reader, so each
+// request is held until it is granted. Control state is held in protected registers.
 module gld_frag_reader
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -24,8 +25,9 @@ module gld_frag_reader
     output logic                read_corrupt,
 
     // Link table, entry and check bits
-    output logic                                  link_read_enable,
+    output logic                                  link_read_request,
     output logic [                     PageW-1:0] link_read_page,
+    input  logic                                  link_read_grant,
     input  logic [LinkCheckW+LinkDataW-1:0]       link_read_data,
 
     // Buffer SRAM
@@ -164,11 +166,13 @@ module gld_frag_reader
 
   // Chain walker, three cycles a page. The link entry goes into a register as it leaves the
   // macro and is decoded in the next cycle, since the macro's read data arrives too late for
-  // the decoder and the page queue in one cycle.
-  assign read_cmd_ready = (walk.state == WalkIdle);
+  // the decoder and the page queue in one cycle. A command is taken with the grant of its head
+  // page's link read, so a walker waiting for the shared port holds the command.
+  assign link_read_request = ((walk.state == WalkIdle) && read_cmd_valid)
+      || ((walk.state == WalkRead) && !walk.broken);
+  assign link_read_page = (walk.state == WalkIdle) ? read_cmd.head_page : walk.page;
+  assign read_cmd_ready = (walk.state == WalkIdle) && link_read_grant;
   assign command_accept = read_cmd_valid && read_cmd_ready;
-  assign link_read_enable = command_accept || ((walk.state == WalkRead) && !walk.broken);
-  assign link_read_page = command_accept ? read_cmd.head_page : walk.page;
 
   // Payload like the buffer's read flops, whose upsets the decoder corrects
   always_ff @(posedge clk) begin
@@ -224,7 +228,9 @@ module gld_frag_reader
         end
       end
       WalkRead: begin
-        walk_next.state = WalkWait;
+        if (walk.broken || link_read_grant) begin
+          walk_next.state = WalkWait;
+        end
       end
       WalkWait: begin
         walk_next.state = WalkDecode;
@@ -522,6 +528,21 @@ module gld_frag_reader
 
   grant_on_request_a :
   assert property (@(posedge clk) disable iff (!rst_n) buf_read_grant |-> buf_read_request);
+
+  link_grant_on_request_a :
+  assert property (@(posedge clk) disable iff (!rst_n) link_read_grant |-> link_read_request);
+
+  link_request_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      link_read_request && !link_read_grant |=> link_read_request && $stable(
+      link_read_page
+  ));
+
+  abandon_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abandon_valid && !abandon_ready |=> abandon_valid && $stable(
+      {abandon_owner, abandon_pages}
+  ));
 
   release_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
