@@ -602,7 +602,9 @@ module gld_page_alloc
 
   // A chip with no stored chain and no page on its way back holds only its writer's pages, so
   // any charge beyond them is stranded. One chip moves per cycle, and the choice rests on
-  // registers only, since the grant arrives late in the cycle.
+  // registers only, since the grant arrives late in the cycle. The release path must be empty,
+  // as for the rebuild, because the owner of the page on it comes through the readers' round
+  // robin too late for this decision.
   always_comb begin
     strand = '0;
     strand_any = 1'b0;
@@ -610,7 +612,7 @@ module gld_page_alloc
     transfer = '0;
     for (int unsigned chip = 0; chip < NumChips; chip++) begin
       strand_ready[chip] = (chains[chip].stored == '0) && !abandon.valid && !loss.draining
-          && !(release_valid && (release_page.owner == ChipW'(chip)))
+          && !release_valid
           && !chain_stranded[chip]
           && (quota[chip].charged != chains[chip].held);
       if (strand_ready[chip] && !strand_any) begin
