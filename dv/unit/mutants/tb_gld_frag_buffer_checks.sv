@@ -30,9 +30,9 @@ module tb_gld_frag_buffer_checks;
   logic          [NumChips-1:0]         writer_truncate = '0;
   logic                                 desc_req_valid = 1'b0;
   gld_desc_req_t                        desc_req = '0;
-  logic                                 read_cmd_valid = 1'b0;
-  gld_read_cmd_t                        read_cmd = '0;
-  logic                                 read_ready = 1'b1;
+  logic          [NumUplinks-1:0]       read_cmd_valid = '0;
+  gld_read_cmd_t [NumUplinks-1:0]       read_cmd = '0;
+  logic          [NumUplinks-1:0]       read_ready = '1;
 
   // Outputs
   logic             [NumChips-1:0]             token_ready;
@@ -42,11 +42,13 @@ module tb_gld_frag_buffer_checks;
   gld_done_t                                   done;
   logic                                        desc_rsp_valid;
   gld_desc_t                                   desc_rsp;
-  logic                                        read_cmd_ready;
-  logic                                        read_valid;
-  logic             [UpW-1:0]                  read_data;
+  logic             [NumUplinks-1:0]           read_cmd_ready;
+  logic             [NumUplinks-1:0]           read_valid;
+  logic             [NumUplinks-1:0][UpW-1:0]  read_data;
   logic             [PageCountW-1:0]           used_pages;
   gld_chip_counts_t [NumChips-1:0]             counts;
+  gld_chip_counts_t [NumChips-1:0]             second_reader_counts;
+  gld_chip_counts_t [NumChips-1:0]             descriptor_counts;
 
   gld_frag_buffer u_dut (
       .clk            (clk),
@@ -73,6 +75,8 @@ module tb_gld_frag_buffer_checks;
       .read_data      (read_data),
       .used_pages     (used_pages),
       .counts         (counts),
+      .second_reader_counts(second_reader_counts),
+      .descriptor_counts(descriptor_counts),
       .ecc_inject     ('0),
       .reclaim        (1'b0)
   );
@@ -97,6 +101,8 @@ module tb_gld_frag_buffer_checks;
     expect_known("read_valid", $isunknown(read_valid));
     expect_known("used_pages", $isunknown(used_pages));
     expect_known("counts", $isunknown(counts));
+    expect_known("second_reader_counts", $isunknown(second_reader_counts));
+    expect_known("descriptor_counts", $isunknown(descriptor_counts));
   endtask
 
   // Every register that the writers reset
