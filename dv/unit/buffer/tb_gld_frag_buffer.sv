@@ -944,6 +944,35 @@ module tb_gld_frag_buffer;
     end
   end
 
+  // Each page between its grant and its return, from the allocator's ports. A page granted while
+  // out, or returned while free, means two owners. A rebuild takes every page back.
+  bit page_out[Pages];
+  longint pages_granted = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || u_dut.u_page_alloc.rebuild) begin
+      foreach (page_out[p]) page_out[p] = 1'b0;
+    end else begin
+      if (u_dut.u_page_alloc.ram_write) begin
+        automatic int page = int'(u_dut.u_page_alloc.released_page);
+        if (!page_out[page]) begin
+          $error("page %0d returned to the allocator while free", page);
+          errors++;
+        end
+        page_out[page] = 1'b0;
+      end
+      if (u_dut.page_grant != '0) begin
+        automatic int page = int'(u_dut.page_granted);
+        pages_granted++;
+        if (page_out[page]) begin
+          $error("page %0d granted while out", page);
+          errors++;
+        end
+        page_out[page] = 1'b1;
+      end
+    end
+  end
+
   // Page accounting while a strand race runs
   always @(posedge clk) begin
     if (rst_n && race_watch) begin
@@ -2330,6 +2359,7 @@ module tb_gld_frag_buffer;
              injections, seen_corrected, seen_uncorrectable, corrupt_words_checked);
     $display("%0d pages lost, %0d rebuilds, guarantee at risk in %0d cycles", seen_lost,
              seen_rebuilds, at_risk_cycles);
+    $display("%0d page grants, each checked against the pages out", pages_granted);
     $display("truncation to done: %0d cycles at most, %0d for a lone writer", max_truncate_latency,
              max_lone_truncate_latency);
     for (int c = 0; c < Chips; c++) begin
