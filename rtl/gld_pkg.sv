@@ -89,7 +89,7 @@ package gld_pkg;
   localparam int unsigned EventHeaderWords = 3;
   localparam int unsigned TrailerWords = 2;
   localparam int unsigned ReadbackPacketWords = 5;
-  localparam int unsigned StatusPacketWords = 6;
+  localparam int unsigned StatusPacketWords = 7;
 
   // Event-class to monitoring-class uplink share under backlog
   localparam int unsigned EventQuantum = 15;

@@ -2,8 +2,8 @@
 //
 // Each chip's readbacks wait in a short queue and are dropped and counted when it is full.
 // The queues and the periodic status record share the formatter by round robin, and a status
-// record still waiting only has its contents refreshed at the next period end. Control state is
-// held in protected registers.
+// record still waiting only has its contents refreshed at the next period end. The record
+// holds the events sent on each uplink. Control state is held in protected registers.
 module gld_monitor_queue
   import gld_pkg::*;
   import gld_uplink_pkg::*;
@@ -22,7 +22,7 @@ module gld_monitor_queue
     input  logic                            busy,
     input  logic        [   PageCountW-1:0] used_pages,
     input  logic        [  EntryCountW-1:0] open_entries,
-    input  logic        [     CounterW-1:0] events_sent,
+    input  logic        [   NumUplinks-1:0][CounterW-1:0] events_sent,
     output logic                            packet_valid,
     input  logic                            packet_ready,
     output monitor_t                        packet,
@@ -81,7 +81,7 @@ module gld_monitor_queue
   logic                     status_taken;
   logic [          UpW-1:0] status_state;
   logic [          UpW-1:0] status_occupancy;
-  logic [          UpW-1:0] status_events;
+  logic [NumUplinks-1:0][UpW-1:0] status_events;
   logic [          UpW-1:0] state_now;
   logic [          UpW-1:0] occupancy_now;
   logic                     count_mismatch;
@@ -193,7 +193,9 @@ module gld_monitor_queue
       packet.kind = PacketStatus;
       packet.body[0] = status_state;
       packet.body[1] = status_occupancy;
-      packet.body[2] = status_events;
+      for (int unsigned u = 0; u < NumUplinks; u++) begin
+        packet.body[2+u] = status_events[u];
+      end
     end else begin
       packet.kind = PacketReadback;
       packet.body[0][ReadbackAddrW+:ChipW] = grant_index[ChipW-1:0];

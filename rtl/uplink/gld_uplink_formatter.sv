@@ -3,8 +3,9 @@
 // A deficit round robin in words picks the event or the monitoring class between packets,
 // and the first word of the winner is loaded in the same cycle. The CRC takes each word as
 // it enters the output register. The corrupt marks of an event's payload words and descriptors
-// are gathered per chip for the first trailer word. Control state is held in protected
-// registers.
+// are gathered per chip for the first trailer word. While the uplink is disabled, words are
+// made at full rate and dropped, and a packet that was under way when it was disabled is
+// dropped to its end. Control state is held in protected registers.
 module gld_uplink_formatter
   import gld_pkg::*;
   import gld_uplink_pkg::*;
@@ -14,6 +15,8 @@ module gld_uplink_formatter
 ) (
     input  logic               clk,
     input  logic               rst_n,
+    input  logic               enable,
+    input  logic               monitor_owner,
     input  logic               job_valid,
     input  job_t               job,
     output logic               job_pop,
@@ -28,6 +31,7 @@ module gld_uplink_formatter
     output logic               up_valid,
     input  logic               up_ready,
     output logic               event_sent,
+    output logic               event_discarded,
     output logic               sent_epoch,
     output logic               uplink_word,
     output logic               monitor_sent,
@@ -50,7 +54,8 @@ module gld_uplink_formatter
     StepFragment = 3'd3,
     StepPayload  = 3'd4,
     StepLength   = 3'd5,
-    StepCrc      = 3'd6
+    StepCrc      = 3'd6,
+    StepWord4    = 3'd7
   } step_e;
 
   typedef enum logic {
@@ -61,6 +66,7 @@ module gld_uplink_formatter
   // Packet state
   typedef struct packed {
     logic             active;
+    logic             dropping;
     class_e           packet_class;
     step_e            step;
     logic [ChipW-1:0] chip;
@@ -69,6 +75,7 @@ module gld_uplink_formatter
 
   localparam packet_t PacketReset = '{
       active: 1'b0,
+      dropping: 1'b0,
       packet_class: ClassEvent,
       step: StepWord1,
       chip: '0,
@@ -78,6 +85,9 @@ module gld_uplink_formatter
   packet_t                                          packet;
   packet_t                                          packet_next;
   logic                                             active;
+  logic                                             dropping;
+  logic                                             drop_word;
+  logic                                             monitor_offered;
   class_e                                           packet_class;
   step_e                                            step;
   logic             [           ChipW-1:0]          chip;
@@ -98,14 +108,16 @@ module gld_uplink_formatter
   // Output stage
   logic                                             load;
   logic                                             produce;
-  logic             [             UpW-1:0]          word;
+  logic             [             UpW-1:0]          next_word;
   logic                                             word_last;
   logic                                             out_last;
   class_e                                           out_class;
   logic                                             out_epoch;
   logic             [            CrcW-1:0]          crc;
 
-  assign load = !up_valid || up_ready;
+  // A disabled uplink drops its words, and the word it holds goes with them.
+  assign drop_word = !enable || (active && dropping);
+  assign load = !up_valid || up_ready || !enable;
 
   // Class arbiter
   typedef struct packed {
@@ -135,12 +147,15 @@ module gld_uplink_formatter
   logic     [DeficitMonitorW-1:0] deficit_monitor_next;
   logic                           charge_next;
   logic                           charge_event;
-  logic                           start;
+  logic                           packet_start;
 
   assign turn = arbiter.turn;
   assign deficit_event = arbiter.deficit_event;
   assign deficit_monitor = arbiter.deficit_monitor;
   assign charge_event = arbiter.charge_event;
+
+  // Only the owning uplink sees the monitoring class, and a disabled one starts none.
+  assign monitor_offered = monitor_valid && monitor_owner && enable;
 
   assign event_size = DeficitEventW'(job.length);
   assign monitor_size = (monitor.kind == PacketStatus) ? DeficitMonitorW'(StatusPacketWords)
@@ -155,13 +170,13 @@ module gld_uplink_formatter
   // A monitoring packet fits once its quantum is added, which skips at most one turn. A class
   // alone on the uplink goes ahead with both deficits at zero.
   always_comb begin
-    pick_valid = job_valid || monitor_valid;
+    pick_valid = job_valid || monitor_offered;
     pick = ClassEvent;
     turn_next = turn;
     deficit_event_next = deficit_event;
     deficit_monitor_next = deficit_monitor;
     charge_next = 1'b0;
-    if (job_valid && monitor_valid) begin
+    if (job_valid && monitor_offered) begin
       if (turn == ClassEvent) begin
         if (event_fits) begin
           pick = ClassEvent;
@@ -224,45 +239,49 @@ module gld_uplink_formatter
 
   // Next word
   always_comb begin
-    word = '0;
+    next_word = '0;
     produce = 1'b0;
     word_last = 1'b0;
     if (!active) begin
       produce = load && pick_valid;
       if (pick == ClassEvent) begin
-        word[PacketTypeLsb+:PacketTypeW] = PacketEvent;
-        word[0+:PacketLengthW] = job.length;
+        next_word[PacketTypeLsb+:PacketTypeW] = PacketEvent;
+        next_word[0+:PacketLengthW] = job.length;
       end else begin
-        word[PacketTypeLsb+:PacketTypeW] = monitor.kind;
-        word[0+:PacketLengthW] = (monitor.kind == PacketStatus) ? StatusLength : ReadbackLength;
+        next_word[PacketTypeLsb+:PacketTypeW] = monitor.kind;
+        next_word[0+:PacketLengthW] = (monitor.kind == PacketStatus) ? StatusLength
+                                                                     : ReadbackLength;
       end
     end else begin
       produce = load;
       case (step)
         StepWord1: begin
-          word = (packet_class == ClassEvent) ? job.l1id : monitor_body[0];
+          next_word = (packet_class == ClassEvent) ? job.l1id : monitor_body[0];
         end
         StepWord2: begin
-          word = (packet_class == ClassEvent) ? flags_word : monitor_body[1];
+          next_word = (packet_class == ClassEvent) ? flags_word : monitor_body[1];
         end
         StepWord3: begin
-          word = monitor_body[2];
+          next_word = monitor_body[2];
+        end
+        StepWord4: begin
+          next_word = monitor_body[3];
         end
         StepFragment: begin
-          word = {chip, fragment.flags, fragment.regions, fragment.words};
+          next_word = {chip, fragment.flags, fragment.regions, fragment.words};
         end
         StepPayload: begin
-          word = payload;
+          next_word = payload;
           produce = load && payload_valid;
         end
         StepLength: begin
-          word = UpW'(packet_length);
+          next_word = UpW'(packet_length);
           if (packet_class == ClassEvent) begin
-            word[TrailerCorruptLsb+:NumChips] = corrupt_chips;
+            next_word[TrailerCorruptLsb+:NumChips] = corrupt_chips;
           end
         end
         StepCrc: begin
-          word = crc;
+          next_word = crc;
           word_last = 1'b1;
         end
         default: begin
@@ -279,6 +298,7 @@ module gld_uplink_formatter
   // Packet walk
   assign active = packet.active;
   assign packet_class = packet.packet_class;
+  assign dropping = packet.dropping;
   assign step = packet.step;
   assign chip = packet.chip;
   assign monitor_kind = packet.monitor_kind;
@@ -290,6 +310,7 @@ module gld_uplink_formatter
     if (produce) begin
       if (!active) begin
         packet_next.active = 1'b1;
+        packet_next.dropping = !enable;
         packet_next.packet_class = pick;
         packet_next.step = StepWord1;
         packet_next.chip = '0;
@@ -300,6 +321,7 @@ module gld_uplink_formatter
           packet_length_next = (monitor.kind == PacketStatus) ? StatusLength : ReadbackLength;
         end
       end else begin
+        packet_next.dropping = dropping || !enable;
         case (step)
           StepWord1: begin
             packet_next.step = StepWord2;
@@ -314,6 +336,9 @@ module gld_uplink_formatter
             end
           end
           StepWord3: begin
+            packet_next.step = StepWord4;
+          end
+          StepWord4: begin
             packet_next.step = StepLength;
           end
           StepFragment: begin
@@ -408,12 +433,12 @@ module gld_uplink_formatter
   // Event deficit
   // We charge the registered packet length to keep the descriptor answered in the start cycle
   // on the compare path only.
-  assign start = produce && !active;
+  assign packet_start = produce && !active;
 
   always_comb begin
     arbiter_next = arbiter;
-    arbiter_next.charge_event = start && charge_next;
-    if (start) begin
+    arbiter_next.charge_event = packet_start && charge_next;
+    if (packet_start) begin
       arbiter_next.turn = turn_next;
       arbiter_next.deficit_monitor = deficit_monitor_next;
       arbiter_next.deficit_event = deficit_event_next;
@@ -454,7 +479,7 @@ module gld_uplink_formatter
       .rst_n (rst_n),
       .clear (crc_clear),
       .enable(crc_enable),
-      .data  (word),
+      .data  (next_word),
       .crc   (crc)
   );
 
@@ -483,7 +508,7 @@ module gld_uplink_formatter
       .clk     (clk),
       .rst_n   (rst_n),
       .load    (load),
-      .next    (produce),
+      .next    (produce && !drop_word),
       .value   (up_valid),
       .mismatch(up_valid_mismatch)
   );
@@ -493,8 +518,8 @@ module gld_uplink_formatter
   ) u_tmr_up_data (
       .clk     (clk),
       .rst_n   (rst_n),
-      .load    (load && produce),
-      .next    (word),
+      .load    (load && produce && !drop_word),
+      .next    (next_word),
       .value   (up_data),
       .mismatch(up_data_mismatch)
   );
@@ -504,7 +529,7 @@ module gld_uplink_formatter
   ) u_tmr_out_tag (
       .clk     (clk),
       .rst_n   (rst_n),
-      .load    (load && produce),
+      .load    (load && produce && !drop_word),
       .next    (word_tag),
       .value   (out_tag),
       .mismatch(tag_mismatch)
@@ -515,13 +540,21 @@ module gld_uplink_formatter
   assign out_epoch = out_tag.epoch;
 
   // Pulses
+  // An event ends discarded when its last word is made while dropping, or when the uplink is
+  // disabled while that word waits in the output register. The two never meet in one cycle.
   logic sent;
+  logic discard_made;
+  logic discard_held;
 
   assign sent = up_valid && up_ready;
   assign uplink_word = sent;
   assign event_sent = sent && out_last && (out_class == ClassEvent);
   assign monitor_sent = sent && out_last && (out_class == ClassMonitor);
-  assign sent_epoch = out_epoch;
+  assign discard_made = produce && active && (step == StepCrc) && (packet_class == ClassEvent) &&
+      drop_word;
+  assign discard_held = up_valid && !up_ready && !enable && out_last && (out_class == ClassEvent);
+  assign event_discarded = discard_made || discard_held;
+  assign sent_epoch = discard_made ? job.epoch : out_epoch;
 
   // Upset report
   assign tmr_mismatch = packet_mismatch || length_mismatch || remaining_mismatch ||
@@ -532,9 +565,34 @@ module gld_uplink_formatter
   // Assertions
   hold_while_stalled_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    up_valid && !up_ready |=> up_valid && $stable(
+    up_valid && !up_ready && enable |=> up_valid && $stable(
       up_data
   ));
+
+  // Disabled, the valid register falls on the next edge and stays low
+  disabled_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !enable |=> !up_valid);
+
+  dropping_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) active && dropping |-> !up_valid);
+
+  discard_single_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(discard_made && discard_held) && !(event_sent && event_discarded));
+
+  monitor_only_owner_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    monitor_take |-> monitor_owner && enable);
+
+  // A disabled uplink walks its packet at full rate, waiting only for payload
+  disabled_full_rate_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !enable && active && !(step == StepPayload && !payload_valid) |-> produce);
+
+  // A dropped monitoring packet is not counted
+  monitor_dropped_silent_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    active && dropping && packet_class == ClassMonitor |-> !monitor_sent);
 
   payload_in_event_a :
   assert property (@(posedge clk) disable iff (!rst_n) payload_pop |-> packet_class == ClassEvent);
@@ -545,7 +603,7 @@ module gld_uplink_formatter
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       payload_words <= '0;
-    end else if (start) begin
+    end else if (packet_start) begin
       payload_words <= '0;
     end else if (payload_pop) begin
       payload_words <= payload_words + 1'b1;

@@ -8,7 +8,7 @@ package gld_uplink_pkg;
   localparam int unsigned PacketTypeW = $bits(gld_packet_type_e);
   localparam int unsigned FlagsW = $bits(gld_chip_flags_t);
   localparam int unsigned CrcW = 32;
-  localparam int unsigned MonitorBodyWords = 3;
+  localparam int unsigned MonitorBodyWords = 4;
 
   // Event words before payload
   localparam int unsigned EventBaseWords = EventHeaderWords + NumChips + TrailerWords;

@@ -1,10 +1,11 @@
 // Uplink scheduler
 //
-// We read the descriptors of the oldest complete event and queue one buffer read per fragment
-// with payload. A short job queue lets the next event's reads go out while the formatter sends
-// the current one. A descriptor with a double error gives a fragment with no payload, and each
-// payload word carries its corrupt mark to the formatter for the trailer. Control state is held
-// in protected registers.
+// Each uplink has its own scheduler, which reads the descriptors of the oldest complete event
+// at its release pointer and queues one buffer read per fragment with payload. A job queue of
+// four events lets the next events' reads go out while the formatter of that uplink sends the
+// current one. The two schedulers share the descriptor port by round robin, and the monitoring
+// queue offers its packets to the formatter of the uplink that MONITOR names. Control state is
+// held in protected registers.
 module gld_uplink_sched
   import gld_pkg::*;
   import gld_uplink_pkg::*;
@@ -17,48 +18,48 @@ module gld_uplink_sched
     parameter type cfg_t = gld_cfg_t,
     parameter type counts_t = gld_chip_counts_t
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input  logic                                             clk,
+    input  logic                                             rst_n,
     // Only the status period is used here
     // verilator lint_off UNUSEDSIGNAL
-    input  cfg_t                          cfg_now,
+    input  cfg_t                                             cfg_now,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                          release_valid,
-    output logic                          release_ready,
-    input  release_t                      release_event,
-    output logic                          desc_req_valid,
-    output desc_req_t                     desc_req,
-    input  logic                          desc_rsp_valid,
-    input  desc_t                         desc_rsp,
-    input  logic                          desc_rsp_corrupt,
-    output logic                          read_cmd_valid,
-    input  logic                          read_cmd_ready,
-    output read_cmd_t                     read_cmd,
-    input  logic                          read_valid,
-    output logic                          read_ready,
-    input  logic        [        UpW-1:0] read_data,
-    input  logic                          read_corrupt,
-    input  logic        [   NumChips-1:0] readback_valid,
-    input  readback_t   [   NumChips-1:0] readback,
-    input  gld_health_e [   NumChips-1:0] health,
-    input  logic        [   NumChips-1:0] link_locked,
-    input  logic                          busy,
-    input  logic        [ PageCountW-1:0] used_pages,
-    input  logic        [EntryCountW-1:0] open_entries,
-    output logic        [        UpW-1:0] up_data,
-    output logic                          up_valid,
-    input  logic                          up_ready,
-    output logic        [     Epochs-1:0] epoch_busy,
-    output logic                          event_sent,
-    output logic                          uplink_word,
-    output logic                          monitor_packet,
-    output counts_t     [   NumChips-1:0] counts,
+    input  gld_uplink_ctrl_t                                 uplink_ctrl,
+    input  logic               [NumUplinks-1:0]              release_valid,
+    output logic               [NumUplinks-1:0]              release_ready,
+    input  release_t           [NumUplinks-1:0]              release_event,
+    output logic                                             desc_req_valid,
+    output desc_req_t                                        desc_req,
+    input  logic                                             desc_rsp_valid,
+    input  desc_t                                            desc_rsp,
+    input  logic                                             desc_rsp_corrupt,
+    output logic               [NumUplinks-1:0]              read_cmd_valid,
+    input  logic               [NumUplinks-1:0]              read_cmd_ready,
+    output read_cmd_t          [NumUplinks-1:0]              read_cmd,
+    input  logic               [NumUplinks-1:0]              read_valid,
+    output logic               [NumUplinks-1:0]              read_ready,
+    input  logic               [NumUplinks-1:0][    UpW-1:0] read_data,
+    input  logic               [NumUplinks-1:0]              read_corrupt,
+    input  logic               [  NumChips-1:0]              readback_valid,
+    input  readback_t          [  NumChips-1:0]              readback,
+    input  gld_health_e        [  NumChips-1:0]              health,
+    input  logic               [  NumChips-1:0]              link_locked,
+    input  logic                                             busy,
+    input  logic               [PageCountW-1:0]              used_pages,
+    input  logic               [EntryCountW-1:0]             open_entries,
+    output logic               [NumUplinks-1:0][    UpW-1:0] up_data,
+    output logic               [NumUplinks-1:0]              up_valid,
+    input  logic               [NumUplinks-1:0]              up_ready,
+    output logic               [    Epochs-1:0]              epoch_busy,
+    output gld_uplink_counts_t [NumUplinks-1:0]              uplink_counts,
+    output logic                                             monitor_packet,
+    output counts_t            [  NumChips-1:0]              counts,
 
     // Upset report
     output logic tmr_mismatch
 );
 
-  localparam int unsigned JobDepth = 2;
+  localparam int unsigned JobDepth = 4;
   localparam int unsigned CommandDepth = 4;
   localparam int unsigned ReadDepth = 8;
   localparam int unsigned JobCountW = $clog2(JobDepth + 1);
@@ -70,350 +71,41 @@ module gld_uplink_sched
   localparam int unsigned DescLatency = 2;
   localparam logic [PacketLengthW-1:0] BaseLength = PacketLengthW'(EventBaseWords);
 
-  // Chips to read
-  logic [NumChips-1:0] done_mask;
-  logic [NumChips-1:0] requested;
-  logic [NumChips-1:0] answered;
-  logic [NumChips-1:0] answered_now;
-  logic [NumChips-1:0] pending;
-  logic [ChipW-1:0]    next_chip;
+  // Descriptor port sharing
+  logic      [NumUplinks-1:0] desc_want;
+  logic      [NumUplinks-1:0] desc_grant;
+  logic      [   UplinkW-1:0] desc_grant_index;
+  logic                       desc_grant_valid;
+  desc_req_t [NumUplinks-1:0] desc_req_of;
+  logic      [NumUplinks-1:0] desc_answer;
+  logic                       desc_arbiter_mismatch;
 
-  always_comb begin
-    for (int unsigned c = 0; c < NumChips; c++) begin
-      done_mask[c] = release_valid && (release_event.state[c] == ChipDone);
-    end
-  end
-
-  assign pending = done_mask & ~requested;
-
-  always_comb begin
-    next_chip = '0;
-    for (int unsigned c = NumChips; c > 0; c--) begin
-      if (pending[c-1]) begin
-        next_chip = ChipW'(c - 1);
-      end
-    end
-  end
-
-  // Descriptor reads in flight, oldest in the last stage
-  typedef struct packed {
-    logic [DescLatency-1:0]            valid;
-    logic [DescLatency-1:0][ChipW-1:0] chip;
-  } lookup_t;
-
-  lookup_t                                lookup;
-  lookup_t                                lookup_next;
-  logic                                   lookup_mismatch;
-  logic    [  DescLatency-1:0]            lookup_valid;
-  logic    [  DescLatency-1:0][ChipW-1:0] lookup_chip;
-  logic                                   answer;
-  logic    [        ChipW-1:0]            answer_chip;
-  logic    [CommandCountW-1:0]            command_count;
-  logic    [  CommandCountW:0]            command_claim;
-  logic                                   command_room;
-  logic                                   issue;
-
-  assign answer = lookup_valid[DescLatency-1];
-  assign answer_chip = lookup_chip[DescLatency-1];
-
-  // Each read in flight holds a command slot because its answer may add a command.
-  always_comb begin
-    command_claim = (CommandCountW + 1)'(command_count);
-    for (int unsigned stage = 0; stage < DescLatency; stage++) begin
-      command_claim = command_claim + (CommandCountW + 1)'(lookup_valid[stage]);
-    end
-  end
-
-  assign command_room = command_claim < (CommandCountW + 1)'(CommandDepth);
-  assign issue = (pending != '0) && command_room;
-
-  assign desc_req_valid = issue;
-
-  always_comb begin
-    desc_req = '0;
-    desc_req.entry = release_event.entry;
-    desc_req.chip = next_chip;
-  end
-
-  always_comb begin
-    lookup_next.valid   = {lookup.valid[DescLatency-2:0], issue};
-    lookup_next.chip[0] = next_chip;
-    for (int unsigned stage = 1; stage < DescLatency; stage++) begin
-      lookup_next.chip[stage] = lookup.chip[stage-1];
-    end
-  end
-
-  gld_tmr_reg #(
-      .T(lookup_t)
-  ) u_tmr_lookup (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .load    (1'b1),
-      .next    (lookup_next),
-      .value   (lookup),
-      .mismatch(lookup_mismatch)
-  );
-
-  assign lookup_valid = lookup.valid;
-  assign lookup_chip  = lookup.chip;
-
-  // Release handshake
-  typedef struct packed {
-    logic [NumChips-1:0] requested;
-    logic [NumChips-1:0] answered;
-  } request_state_t;
-
-  request_state_t request_state;
-  request_state_t request_state_next;
-  logic           request_mismatch;
-  logic           accept;
-  logic           job_in_ready;
-
-  assign requested = request_state.requested;
-  assign answered  = request_state.answered;
-
-  always_comb begin
-    answered_now = answered;
-    if (answer) begin
-      answered_now[answer_chip] = 1'b1;
-    end
-  end
-
-  assign release_ready = release_valid && (answered_now == done_mask) && job_in_ready;
-  assign accept = release_valid && release_ready;
-
-  always_comb begin
-    request_state_next = request_state;
-    if (accept) begin
-      request_state_next = '0;
-    end else begin
-      if (issue) begin
-        request_state_next.requested[next_chip] = 1'b1;
-      end
-      request_state_next.answered = answered_now;
-    end
-  end
-
-  gld_tmr_reg #(
-      .T(request_state_t)
-  ) u_tmr_request_state (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .load    (1'b1),
-      .next    (request_state_next),
-      .value   (request_state),
-      .mismatch(request_mismatch)
-  );
-
-  // Event descriptors
-  // The head page is not kept, since only the read command needs it.
-  typedef struct packed {
-    logic [FragWordsW-1:0]   words;
-    logic [FragRegionsW-1:0] regions;
-    logic                    truncated;
-    logic                    crc_error;
-    logic                    corrupt;
-  } descriptor_t;
-
-  descriptor_t [     NumChips-1:0] stored;
-  descriptor_t [     NumChips-1:0] desc_now;
-  descriptor_t                     answered_desc;
-  logic        [     NumChips-1:0] stored_mismatch;
-  logic        [PacketLengthW-1:0] length_sum;
-  logic        [PacketLengthW-1:0] length_sum_next;
-  logic        [PacketLengthW-1:0] length_answered;
-  logic        [PacketLengthW-1:0] length_total;
-  logic                            length_mismatch;
-
-  // Nothing of a corrupt descriptor is used
-  always_comb begin
-    answered_desc = '0;
-    answered_desc.corrupt = desc_rsp_corrupt;
-    if (!desc_rsp_corrupt) begin
-      answered_desc.words = desc_rsp.words;
-      answered_desc.regions = desc_rsp.regions;
-      answered_desc.truncated = desc_rsp.truncated;
-      answered_desc.crc_error = desc_rsp.crc_error;
-    end
-  end
-
-  for (genvar c = 0; c < NumChips; c++) begin : g_stored
-    gld_tmr_reg #(
-        .T(descriptor_t)
-    ) u_tmr_descriptor (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .load    (answer && !accept && answer_chip == ChipW'(c)),
-        .next    (answered_desc),
-        .value   (stored[c]),
-        .mismatch(stored_mismatch[c])
-    );
-  end
-
-  // Keep a single adder here, fed by registers only. With one adder for the running sum and
-  // another for the job, synthesis shared them behind an operand select on accept, which put the
-  // release handshake in front of the carry chain.
-  assign length_answered = length_sum + PacketLengthW'(answered_desc.words);
-  assign length_total = answer ? length_answered : length_sum;
-  assign length_sum_next = accept ? BaseLength : length_total;
-
-  gld_tmr_reg #(
-      .T          (logic [PacketLengthW-1:0]),
-      .RESET_VALUE(BaseLength)
-  ) u_tmr_length_sum (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .load    (1'b1),
-      .next    (length_sum_next),
-      .value   (length_sum),
-      .mismatch(length_mismatch)
-  );
-
-  always_comb begin
-    for (int unsigned c = 0; c < NumChips; c++) begin
-      desc_now[c] = (answer && answer_chip == ChipW'(c)) ? answered_desc : stored[c];
-    end
-  end
-
-  // Job of the accepted event
-  gld_uplink_job_t job_in;
-
-  always_comb begin
-    job_in = '0;
-    job_in.l1id = release_event.l1id;
-    job_in.bcid = release_event.bcid;
-    job_in.epoch = release_event.epoch;
-    job_in.length = length_total;
-    for (int unsigned c = 0; c < NumChips; c++) begin
-      job_in.fragment[c].flags.present = done_mask[c];
-      job_in.fragment[c].flags.missing = !done_mask[c];
-      job_in.fragment[c].flags.truncated = done_mask[c] && desc_now[c].truncated;
-      job_in.fragment[c].flags.crc_error = done_mask[c] && desc_now[c].crc_error;
-      job_in.fragment[c].flags.quarantined = (release_event.state[c] == ChipQuarantined);
-      job_in.fragment[c].corrupt = done_mask[c] && desc_now[c].corrupt;
-      if (done_mask[c]) begin
-        job_in.fragment[c].regions = desc_now[c].regions;
-        job_in.fragment[c].words   = desc_now[c].words;
-      end
-    end
-  end
-
-  // Job queue
-  logic                            job_out_valid;
-  logic                            job_pop;
-  gld_uplink_job_t                 job_out;
-  logic            [JobCountW-1:0] job_count;
-  logic                            job_valid;
-  gld_uplink_job_t                 job_head;
-  logic                            job_queue_mismatch;
-
-  gld_fifo #(
-      .T           (gld_uplink_job_t),
-      .DEPTH       (JobDepth),
-      .PROTECT_DATA(1'b1)
-  ) u_job_queue (
+  gld_rr_arb #(
+      .N(NumUplinks)
+  ) u_desc_arbiter (
       .clk         (clk),
       .rst_n       (rst_n),
-      .in_valid    (accept),
-      .in_ready    (job_in_ready),
-      .in_data     (job_in),
-      .out_valid   (job_out_valid),
-      .out_ready   (job_pop),
-      .out_data    (job_out),
-      .count       (job_count),
-      .tmr_mismatch(job_queue_mismatch)
+      .request     (desc_want),
+      .advance     (desc_grant_valid),
+      .grant       (desc_grant),
+      .grant_index (desc_grant_index),
+      .grant_valid (desc_grant_valid),
+      .tmr_mismatch(desc_arbiter_mismatch)
   );
 
-  // The formatter sees a job only from the queue registers. A bypass in the accept cycle would
-  // chain the descriptor answer, the length sum and the class pick into the CRC in one cycle.
-  assign job_valid = job_out_valid;
-  assign job_head  = job_out;
-
-  // Read commands
-  logic      command_push;
-  logic      command_in_ready;
-  read_cmd_t command_in;
-  logic      command_queue_mismatch;
-
-  assign command_push = answer && (answered_desc.words != '0);
-
-  always_comb begin
-    command_in = '0;
-    command_in.head_page = desc_rsp.head_page;
-    command_in.words = desc_rsp.words;
-    command_in.chip = answer_chip;
-  end
-
-  gld_fifo #(
-      .T           (read_cmd_t),
-      .DEPTH       (CommandDepth),
-      .PROTECT_DATA(1'b1)
-  ) u_command_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (command_push),
-      .in_ready    (command_in_ready),
-      .in_data     (command_in),
-      .out_valid   (read_cmd_valid),
-      .out_ready   (read_cmd_ready),
-      .out_data    (read_cmd),
-      .count       (command_count),
-      .tmr_mismatch(command_queue_mismatch)
-  );
-
-  // Payload queue
-  logic                  payload_valid;
-  logic                  payload_pop;
-  logic [       UpW-1:0] payload;
-  logic [ReadCountW-1:0] payload_count;
-  logic                  payload_queue_mismatch;
-  logic                  payload_corrupt;
-  logic                  corrupt_valid;
-  logic                  corrupt_ready;
-  logic [ReadCountW-1:0] corrupt_count;
-  logic                  corrupt_queue_mismatch;
-
-  gld_fifo #(
-      .T    (logic [UpW-1:0]),
-      .DEPTH(ReadDepth)
-  ) u_payload_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (read_valid),
-      .in_ready    (read_ready),
-      .in_data     (read_data),
-      .out_valid   (payload_valid),
-      .out_ready   (payload_pop),
-      .out_data    (payload),
-      .count       (payload_count),
-      .tmr_mismatch(payload_queue_mismatch)
-  );
-
-  // The corrupt marks run beside the payload in a protected queue of their own, because a mark
-  // names the fragment whose trailer bit it sets while the payload words need no protection.
-  gld_fifo #(
-      .T           (logic),
-      .DEPTH       (ReadDepth),
-      .PROTECT_DATA(1'b1)
-  ) u_corrupt_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .in_valid    (read_valid),
-      .in_ready    (corrupt_ready),
-      .in_data     (read_corrupt),
-      .out_valid   (corrupt_valid),
-      .out_ready   (payload_pop),
-      .out_data    (payload_corrupt),
-      .count       (corrupt_count),
-      .tmr_mismatch(corrupt_queue_mismatch)
-  );
+  assign desc_req_valid = desc_grant_valid;
+  assign desc_req = desc_req_of[desc_grant_index];
 
   // Monitoring class
-  logic                               monitor_valid;
-  logic                               monitor_take;
-  gld_monitor_packet_t                monitor;
-  logic                [CounterW-1:0] events_sent;
-  logic                               monitor_mismatch;
+  logic                                       monitor_valid;
+  logic                                       monitor_ready;
+  gld_monitor_packet_t                        monitor;
+  logic                [  NumUplinks-1:0]     monitor_take;
+  logic                [  NumUplinks-1:0]     monitor_sent;
+  logic [NumUplinks-1:0][CounterW-1:0]        events_sent;
+  logic                                       monitor_mismatch;
+
+  assign monitor_ready = (monitor_take != '0);
 
   gld_monitor_queue #(
       .readback_t(readback_t),
@@ -432,102 +124,619 @@ module gld_uplink_sched
       .open_entries  (open_entries),
       .events_sent   (events_sent),
       .packet_valid  (monitor_valid),
-      .packet_ready  (monitor_take),
+      .packet_ready  (monitor_ready),
       .packet        (monitor),
       .counts        (counts),
       .tmr_mismatch  (monitor_mismatch)
   );
 
-  // Formatter
-  logic sent_epoch;
-  logic formatter_mismatch;
+  // One scheduler, job queue, read queues and formatter per uplink
+  logic [NumUplinks-1:0]              uplink_mismatch;
+  logic [NumUplinks-1:0][Epochs-1:0]  uplink_epoch_busy;
 
-  gld_uplink_formatter #(
-      .job_t    (gld_uplink_job_t),
-      .monitor_t(gld_monitor_packet_t)
-  ) u_formatter (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .job_valid    (job_valid),
-      .job          (job_head),
-      .job_pop      (job_pop),
-      .payload_valid(payload_valid),
-      .payload      (payload),
-      .payload_corrupt(payload_corrupt),
-      .payload_pop  (payload_pop),
-      .monitor_valid(monitor_valid),
-      .monitor      (monitor),
-      .monitor_take (monitor_take),
-      .up_data      (up_data),
-      .up_valid     (up_valid),
-      .up_ready     (up_ready),
-      .event_sent   (event_sent),
-      .sent_epoch   (sent_epoch),
-      .uplink_word  (uplink_word),
-      .monitor_sent (monitor_packet),
-      .tmr_mismatch (formatter_mismatch)
-  );
+  for (genvar u = 0; u < NumUplinks; u++) begin : g_uplink
+    release_t            release_here;
+    logic                release_here_valid;
 
-  // Events sent, a statistic
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      events_sent <= '0;
-    end else if (event_sent) begin
-      events_sent <= events_sent + 1'b1;
-    end
-  end
+    assign release_here = release_event[u];
+    assign release_here_valid = release_valid[u];
 
-  // Events per epoch in flight
-  logic [Epochs-1:0][EpochCountW-1:0] epoch_count;
-  logic [Epochs-1:0]                  epoch_mismatch;
-
-  for (genvar e = 0; e < Epochs; e++) begin : g_epoch
-    logic                   epoch_in;
-    logic                   epoch_out;
-    logic [EpochCountW-1:0] count_next;
-
-    assign epoch_in  = accept && (release_event.epoch == e[0]);
-    assign epoch_out = event_sent && (sent_epoch == e[0]);
+    // Chips to read
+    logic [NumChips-1:0] done_mask;
+    logic [NumChips-1:0] requested;
+    logic [NumChips-1:0] answered;
+    logic [NumChips-1:0] answered_now;
+    logic [NumChips-1:0] pending;
+    logic [ChipW-1:0]    next_chip;
 
     always_comb begin
-      count_next = epoch_count[e];
-      if (epoch_in && !epoch_out) begin
-        count_next = epoch_count[e] + 1'b1;
-      end else if (epoch_out && !epoch_in) begin
-        count_next = epoch_count[e] - 1'b1;
+      for (int unsigned c = 0; c < NumChips; c++) begin
+        done_mask[c] = release_here_valid && (release_here.state[c] == ChipDone);
+      end
+    end
+
+    assign pending = done_mask & ~requested;
+
+    always_comb begin
+      next_chip = '0;
+      for (int unsigned c = NumChips; c > 0; c--) begin
+        if (pending[c-1]) begin
+          next_chip = ChipW'(c - 1);
+        end
+      end
+    end
+
+    // Descriptor reads in flight, oldest in the last stage
+    typedef struct packed {
+      logic [DescLatency-1:0]            valid;
+      logic [DescLatency-1:0][ChipW-1:0] chip;
+    } lookup_t;
+
+    lookup_t                                lookup;
+    lookup_t                                lookup_next;
+    logic                                   lookup_mismatch;
+    logic    [  DescLatency-1:0]            lookup_valid;
+    logic    [  DescLatency-1:0][ChipW-1:0] lookup_chip;
+    logic                                   answer;
+    logic    [        ChipW-1:0]            answer_chip;
+    logic    [CommandCountW-1:0]            command_count;
+    logic    [  CommandCountW:0]            command_claim;
+    logic                                   command_room;
+    logic                                   issue;
+
+    assign answer = lookup_valid[DescLatency-1];
+    assign answer_chip = lookup_chip[DescLatency-1];
+    assign desc_answer[u] = answer;
+
+    // Each read in flight holds a command slot because its answer may add a command.
+    always_comb begin
+      command_claim = (CommandCountW + 1)'(command_count);
+      for (int unsigned stage = 0; stage < DescLatency; stage++) begin
+        command_claim = command_claim + (CommandCountW + 1)'(lookup_valid[stage]);
+      end
+    end
+
+    assign command_room = command_claim < (CommandCountW + 1)'(CommandDepth);
+    assign desc_want[u] = (pending != '0) && command_room;
+    assign issue = desc_want[u] && desc_grant[u];
+
+    always_comb begin
+      desc_req_of[u] = '0;
+      desc_req_of[u].entry = release_here.entry;
+      desc_req_of[u].chip = next_chip;
+    end
+
+    always_comb begin
+      lookup_next.valid   = {lookup.valid[DescLatency-2:0], issue};
+      lookup_next.chip[0] = next_chip;
+      for (int unsigned stage = 1; stage < DescLatency; stage++) begin
+        lookup_next.chip[stage] = lookup.chip[stage-1];
       end
     end
 
     gld_tmr_reg #(
-        .T(logic [EpochCountW-1:0])
-    ) u_tmr_epoch_count (
+        .T(lookup_t)
+    ) u_tmr_lookup (
         .clk     (clk),
         .rst_n   (rst_n),
         .load    (1'b1),
-        .next    (count_next),
-        .value   (epoch_count[e]),
-        .mismatch(epoch_mismatch[e])
+        .next    (lookup_next),
+        .value   (lookup),
+        .mismatch(lookup_mismatch)
     );
 
-    assign epoch_busy[e] = (epoch_count[e] != '0);
+    assign lookup_valid = lookup.valid;
+    assign lookup_chip  = lookup.chip;
+
+    // Release handshake
+    typedef struct packed {
+      logic [NumChips-1:0] requested;
+      logic [NumChips-1:0] answered;
+    } request_state_t;
+
+    request_state_t request_state;
+    request_state_t request_state_next;
+    logic           request_mismatch;
+    logic           accept;
+    logic           job_in_ready;
+
+    assign requested = request_state.requested;
+    assign answered  = request_state.answered;
+
+    always_comb begin
+      answered_now = answered;
+      if (answer) begin
+        answered_now[answer_chip] = 1'b1;
+      end
+    end
+
+    assign release_ready[u] = release_here_valid && (answered_now == done_mask) && job_in_ready;
+    assign accept = release_here_valid && release_ready[u];
+
+    always_comb begin
+      request_state_next = request_state;
+      if (accept) begin
+        request_state_next = '0;
+      end else begin
+        if (issue) begin
+          request_state_next.requested[next_chip] = 1'b1;
+        end
+        request_state_next.answered = answered_now;
+      end
+    end
+
+    gld_tmr_reg #(
+        .T(request_state_t)
+    ) u_tmr_request_state (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (1'b1),
+        .next    (request_state_next),
+        .value   (request_state),
+        .mismatch(request_mismatch)
+    );
+
+    // Event descriptors
+    // The head page is not kept, since only the read command needs it.
+    typedef struct packed {
+      logic [FragWordsW-1:0]   words;
+      logic [FragRegionsW-1:0] regions;
+      logic                    truncated;
+      logic                    crc_error;
+      logic                    corrupt;
+    } descriptor_t;
+
+    descriptor_t [     NumChips-1:0] stored;
+    descriptor_t [     NumChips-1:0] desc_now;
+    descriptor_t                     answered_desc;
+    logic        [     NumChips-1:0] stored_mismatch;
+    logic        [PacketLengthW-1:0] length_sum;
+    logic        [PacketLengthW-1:0] length_sum_next;
+    logic        [PacketLengthW-1:0] length_answered;
+    logic        [PacketLengthW-1:0] length_total;
+    logic                            length_mismatch;
+
+    // Nothing of a corrupt descriptor is used
+    always_comb begin
+      answered_desc = '0;
+      answered_desc.corrupt = desc_rsp_corrupt;
+      if (!desc_rsp_corrupt) begin
+        answered_desc.words = desc_rsp.words;
+        answered_desc.regions = desc_rsp.regions;
+        answered_desc.truncated = desc_rsp.truncated;
+        answered_desc.crc_error = desc_rsp.crc_error;
+      end
+    end
+
+    for (genvar c = 0; c < NumChips; c++) begin : g_stored
+      gld_tmr_reg #(
+          .T(descriptor_t)
+      ) u_tmr_descriptor (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .load    (answer && !accept && answer_chip == ChipW'(c)),
+          .next    (answered_desc),
+          .value   (stored[c]),
+          .mismatch(stored_mismatch[c])
+      );
+    end
+
+    // Keep a single adder here, fed by registers only. With one adder for the running sum and
+    // another for the job, synthesis shared them behind an operand select on accept, which put
+    // the release handshake in front of the carry chain.
+    assign length_answered = length_sum + PacketLengthW'(answered_desc.words);
+    assign length_total = answer ? length_answered : length_sum;
+    assign length_sum_next = accept ? BaseLength : length_total;
+
+    gld_tmr_reg #(
+        .T          (logic [PacketLengthW-1:0]),
+        .RESET_VALUE(BaseLength)
+    ) u_tmr_length_sum (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (1'b1),
+        .next    (length_sum_next),
+        .value   (length_sum),
+        .mismatch(length_mismatch)
+    );
+
+    always_comb begin
+      for (int unsigned c = 0; c < NumChips; c++) begin
+        desc_now[c] = (answer && answer_chip == ChipW'(c)) ? answered_desc : stored[c];
+      end
+    end
+
+    // Job of the accepted event
+    gld_uplink_job_t job_in;
+
+    always_comb begin
+      job_in = '0;
+      job_in.l1id = release_here.l1id;
+      job_in.bcid = release_here.bcid;
+      job_in.epoch = release_here.epoch;
+      job_in.length = length_total;
+      for (int unsigned c = 0; c < NumChips; c++) begin
+        job_in.fragment[c].flags.present = done_mask[c];
+        job_in.fragment[c].flags.missing = !done_mask[c];
+        job_in.fragment[c].flags.truncated = done_mask[c] && desc_now[c].truncated;
+        job_in.fragment[c].flags.crc_error = done_mask[c] && desc_now[c].crc_error;
+        job_in.fragment[c].flags.quarantined = (release_here.state[c] == ChipQuarantined);
+        job_in.fragment[c].corrupt = done_mask[c] && desc_now[c].corrupt;
+        if (done_mask[c]) begin
+          job_in.fragment[c].regions = desc_now[c].regions;
+          job_in.fragment[c].words   = desc_now[c].words;
+        end
+      end
+    end
+
+    // Job queue
+    // Jobs shift towards slot 0 as the head leaves, so the formatter reads one register and no
+    // read multiplexer sits in front of the CRC. It sees a job only from there, because a bypass
+    // in the accept cycle would chain the descriptor answer, the length sum and the class pick
+    // into the CRC.
+    logic                                            job_pop;
+    gld_uplink_job_t [JobDepth-1:0]                  job_slot;
+    gld_uplink_job_t [JobDepth-1:0]                  job_slot_next;
+    logic            [JobDepth-1:0]                  job_slot_load;
+    logic            [JobDepth-1:0]                  job_slot_mismatch;
+    logic            [JobCountW-1:0]                 job_count;
+    logic            [JobCountW-1:0]                 job_count_next;
+    logic            [JobCountW-1:0]                 job_landing;
+    logic                                            job_count_mismatch;
+    logic                                            head_valid;
+    gld_uplink_job_t                                 job_head;
+
+    assign head_valid = (job_count != '0);
+    assign job_head = job_slot[0];
+    assign job_in_ready = (job_count != JobCountW'(JobDepth));
+    assign job_landing = job_pop ? job_count - 1'b1 : job_count;
+
+    always_comb begin
+      job_count_next = job_count;
+      if (accept && !job_pop) begin
+        job_count_next = job_count + 1'b1;
+      end else if (job_pop && !accept) begin
+        job_count_next = job_count - 1'b1;
+      end
+    end
+
+    gld_tmr_reg #(
+        .T(logic [JobCountW-1:0])
+    ) u_tmr_job_count (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (1'b1),
+        .next    (job_count_next),
+        .value   (job_count),
+        .mismatch(job_count_mismatch)
+    );
+
+    for (genvar slot = 0; slot < JobDepth; slot++) begin : g_job_slot
+      logic lands;
+
+      assign lands = accept && (job_landing == JobCountW'(slot));
+
+      if (slot + 1 < JobDepth) begin : g_shift
+        assign job_slot_next[slot] = lands ? job_in : job_slot[slot+1];
+        assign job_slot_load[slot] = lands ||
+            (job_pop && (JobCountW'(slot + 1) < job_count));
+      end else begin : g_last
+        assign job_slot_next[slot] = job_in;
+        assign job_slot_load[slot] = lands;
+      end
+
+      gld_tmr_reg #(
+          .T(gld_uplink_job_t)
+      ) u_tmr_job (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .load    (job_slot_load[slot]),
+          .next    (job_slot_next[slot]),
+          .value   (job_slot[slot]),
+          .mismatch(job_slot_mismatch[slot])
+      );
+    end
+
+    // Read commands
+    logic      command_push;
+    logic      command_in_ready;
+    read_cmd_t command_in;
+    logic      command_queue_mismatch;
+
+    assign command_push = answer && (answered_desc.words != '0);
+
+    always_comb begin
+      command_in = '0;
+      command_in.head_page = desc_rsp.head_page;
+      command_in.words = desc_rsp.words;
+      command_in.chip = answer_chip;
+    end
+
+    gld_fifo #(
+        .T           (read_cmd_t),
+        .DEPTH       (CommandDepth),
+        .PROTECT_DATA(1'b1)
+    ) u_command_queue (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in_valid    (command_push),
+        .in_ready    (command_in_ready),
+        .in_data     (command_in),
+        .out_valid   (read_cmd_valid[u]),
+        .out_ready   (read_cmd_ready[u]),
+        .out_data    (read_cmd[u]),
+        .count       (command_count),
+        .tmr_mismatch(command_queue_mismatch)
+    );
+
+    // Payload queue
+    logic                  payload_valid;
+    logic                  payload_pop;
+    logic [       UpW-1:0] payload;
+    logic [ReadCountW-1:0] payload_count;
+    logic                  payload_queue_mismatch;
+    logic                  payload_corrupt;
+    logic                  corrupt_valid;
+    logic                  corrupt_ready;
+    logic [ReadCountW-1:0] corrupt_count;
+    logic                  corrupt_queue_mismatch;
+
+    gld_fifo #(
+        .T    (logic [UpW-1:0]),
+        .DEPTH(ReadDepth)
+    ) u_payload_queue (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in_valid    (read_valid[u]),
+        .in_ready    (read_ready[u]),
+        .in_data     (read_data[u]),
+        .out_valid   (payload_valid),
+        .out_ready   (payload_pop),
+        .out_data    (payload),
+        .count       (payload_count),
+        .tmr_mismatch(payload_queue_mismatch)
+    );
+
+    // The corrupt marks run beside the payload in a protected queue of their own, because a
+    // mark names the fragment whose trailer bit it sets while the payload words need no
+    // protection.
+    gld_fifo #(
+        .T           (logic),
+        .DEPTH       (ReadDepth),
+        .PROTECT_DATA(1'b1)
+    ) u_corrupt_queue (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in_valid    (read_valid[u]),
+        .in_ready    (corrupt_ready),
+        .in_data     (read_corrupt[u]),
+        .out_valid   (corrupt_valid),
+        .out_ready   (payload_pop),
+        .out_data    (payload_corrupt),
+        .count       (corrupt_count),
+        .tmr_mismatch(corrupt_queue_mismatch)
+    );
+
+    // Formatter
+    logic event_sent;
+    logic event_discarded;
+    logic sent_epoch;
+    logic uplink_word;
+    logic formatter_mismatch;
+
+    gld_uplink_formatter #(
+        .job_t    (gld_uplink_job_t),
+        .monitor_t(gld_monitor_packet_t)
+    ) u_formatter (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .enable         (uplink_ctrl.enable[u]),
+        .monitor_owner  (uplink_ctrl.monitor == UplinkW'(u)),
+        .job_valid      (head_valid),
+        .job            (job_head),
+        .job_pop        (job_pop),
+        .payload_valid  (payload_valid),
+        .payload        (payload),
+        .payload_corrupt(payload_corrupt),
+        .payload_pop    (payload_pop),
+        .monitor_valid  (monitor_valid),
+        .monitor        (monitor),
+        .monitor_take   (monitor_take[u]),
+        .up_data        (up_data[u]),
+        .up_valid       (up_valid[u]),
+        .up_ready       (up_ready[u]),
+        .event_sent     (event_sent),
+        .event_discarded(event_discarded),
+        .sent_epoch     (sent_epoch),
+        .uplink_word    (uplink_word),
+        .monitor_sent   (monitor_sent[u]),
+        .tmr_mismatch   (formatter_mismatch)
+    );
+
+    always_comb begin
+      uplink_counts[u] = '0;
+      uplink_counts[u].event_sent = event_sent;
+      uplink_counts[u].event_discarded = event_discarded;
+      uplink_counts[u].uplink_word = uplink_word;
+    end
+
+    // Events sent for the status packet, a statistic
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        events_sent[u] <= '0;
+      end else if (event_sent) begin
+        events_sent[u] <= events_sent[u] + 1'b1;
+      end
+    end
+
+    // Events per epoch in flight, until sent or discarded
+    logic [Epochs-1:0][EpochCountW-1:0] epoch_count;
+    logic [Epochs-1:0]                  epoch_mismatch;
+    logic                               event_done;
+
+    assign event_done = event_sent || event_discarded;
+
+    for (genvar e = 0; e < Epochs; e++) begin : g_epoch
+      logic                   epoch_in;
+      logic                   epoch_out;
+      logic [EpochCountW-1:0] count_next;
+
+      assign epoch_in  = accept && (release_here.epoch == e[0]);
+      assign epoch_out = event_done && (sent_epoch == e[0]);
+
+      always_comb begin
+        count_next = epoch_count[e];
+        if (epoch_in && !epoch_out) begin
+          count_next = epoch_count[e] + 1'b1;
+        end else if (epoch_out && !epoch_in) begin
+          count_next = epoch_count[e] - 1'b1;
+        end
+      end
+
+      gld_tmr_reg #(
+          .T(logic [EpochCountW-1:0])
+      ) u_tmr_epoch_count (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .load    (1'b1),
+          .next    (count_next),
+          .value   (epoch_count[e]),
+          .mismatch(epoch_mismatch[e])
+      );
+
+      assign uplink_epoch_busy[u][e] = (epoch_count[e] != '0);
 
 `ifndef SYNTHESIS
-    epoch_count_no_wrap_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      epoch_in && !epoch_out |-> epoch_count[e] != '1);
+      epoch_count_no_wrap_a :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        epoch_in && !epoch_out |-> epoch_count[e] != '1);
 
-    epoch_out_counted_a :
-    assert property (@(posedge clk) disable iff (!rst_n) epoch_out |-> epoch_count[e] != '0);
+      epoch_out_counted_a :
+      assert property (@(posedge clk) disable iff (!rst_n) epoch_out |-> epoch_count[e] != '0);
+`endif
+    end
+
+    assign uplink_mismatch[u] = lookup_mismatch || request_mismatch || (stored_mismatch != '0) ||
+        length_mismatch || job_count_mismatch || (job_slot_mismatch != '0) ||
+        command_queue_mismatch || payload_queue_mismatch || corrupt_queue_mismatch ||
+        formatter_mismatch || (epoch_mismatch != '0);
+
+`ifndef SYNTHESIS
+    // Answer for the head event
+    answer_for_head_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      answer |-> release_here_valid && release_here.state[answer_chip] == ChipDone);
+
+    release_after_descriptors_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      accept |-> requested == done_mask && !issue && (lookup_valid[DescLatency-2:0] == '0));
+
+    release_held_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      release_here_valid && !release_ready[u] |=> release_here_valid && $stable(
+        release_here
+    ));
+
+    // The corrupt marks move with the payload words
+    corrupt_queue_in_step_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      corrupt_count == payload_count && corrupt_valid == payload_valid &&
+        corrupt_ready == read_ready[u]);
+
+    corrupt_descriptor_no_read_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      answer && desc_rsp_corrupt |-> !command_push);
+
+    command_no_overflow_a :
+    assert property (@(posedge clk) disable iff (!rst_n) command_push |-> command_in_ready);
+
+    command_not_empty_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      read_cmd_valid[u] |-> read_cmd[u].words != '0);
+
+    // Read command hold
+    read_cmd_hold_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      read_cmd_valid[u] && !read_cmd_ready[u] |=> read_cmd_valid[u] && $stable(
+        read_cmd[u]
+    ));
+
+    job_count_bound_a :
+    assert property (@(posedge clk) disable iff (!rst_n) job_count <= JobCountW'(JobDepth));
+
+    job_pop_held_a :
+    assert property (@(posedge clk) disable iff (!rst_n) job_pop |-> head_valid);
+
+    // Queued jobs counted in their epochs
+    epoch_covers_jobs_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (EpochCountW + 1)'(job_count) <= (EpochCountW + 1)'(epoch_count[0]) +
+        (EpochCountW + 1)'(epoch_count[1]));
+
+    // Payload only under a job, queued or offered. With the descriptor port shared, the first
+    // fragment's words can arrive before the last descriptor answer.
+    payload_has_job_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (payload_count != '0) |-> head_valid || release_here_valid);
+
+    // An accepted job reaches an idle formatter on the next edge
+    job_registered_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      accept && !head_valid |=> head_valid && job_head == $past(
+        job_in
+    ));
+
+    // Job hold until popped
+    job_hold_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid && !job_pop |=> head_valid && $stable(
+        job_head
+    ));
+
+    // Jobs leave in the order they came
+    job_next_in_order_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      job_pop && job_count > JobCountW'(1) |=> head_valid && job_head == $past(
+        job_slot[1]
+    ));
 `endif
   end
+
+  always_comb begin
+    epoch_busy = '0;
+    for (int unsigned u = 0; u < NumUplinks; u++) begin
+      epoch_busy = epoch_busy | uplink_epoch_busy[u];
+    end
+  end
+
+  // Monitoring packets sent
+  // After a change of MONITOR both uplinks can end a monitoring packet on one edge. We pass
+  // one pulse on and the other a cycle later, which never piles up because a packet takes
+  // at least five cycles.
+  logic monitor_carry;
+  logic monitor_carry_next;
+  logic carry_mismatch;
+
+  assign monitor_packet = (monitor_sent != '0) || monitor_carry;
+  assign monitor_carry_next = (monitor_sent == '1) ||
+      (monitor_carry && (monitor_sent != '0));
+
+  gld_tmr_reg #(
+      .T(logic)
+  ) u_tmr_monitor_carry (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (monitor_carry_next),
+      .value   (monitor_carry),
+      .mismatch(carry_mismatch)
+  );
 
   // Upset report
   logic mismatch_any;
 
-  assign mismatch_any = lookup_mismatch || request_mismatch || (stored_mismatch != '0) ||
-      length_mismatch || job_queue_mismatch || command_queue_mismatch ||
-      payload_queue_mismatch || corrupt_queue_mismatch || monitor_mismatch || formatter_mismatch ||
-      (epoch_mismatch != '0);
+  assign mismatch_any = (uplink_mismatch != '0) || desc_arbiter_mismatch || monitor_mismatch ||
+      carry_mismatch;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -540,69 +749,22 @@ module gld_uplink_sched
 `ifndef SYNTHESIS
   // Assertions
   desc_answer_timing_a :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_rsp_valid == answer);
+  assert property (@(posedge clk) disable iff (!rst_n) desc_rsp_valid == (desc_answer != '0));
 
-  // Answer for the head event
-  answer_for_head_a :
+  desc_answer_single_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(desc_answer));
+
+  desc_request_offered_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    answer |-> release_valid && release_event.state[answer_chip] == ChipDone);
+    desc_req_valid |-> release_valid[desc_grant_index]);
 
-  release_after_descriptors_a :
+  // Only the owner takes a monitoring packet
+  monitor_take_owner_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    accept |-> requested == done_mask && !issue && (lookup_valid[DescLatency-2:0] == '0));
+    monitor_take != '0 |-> monitor_take == (NumUplinks'(1) << uplink_ctrl.monitor));
 
-  release_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    release_valid && !release_ready |=> release_valid && $stable(
-      release_event
-  ));
-
-  // The corrupt marks move with the payload words
-  corrupt_queue_in_step_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    corrupt_count == payload_count && corrupt_valid == payload_valid && corrupt_ready == read_ready);
-
-  corrupt_descriptor_no_read_a :
-  assert property (@(posedge clk) disable iff (!rst_n) answer && desc_rsp_corrupt |-> !command_push);
-
-  command_no_overflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n) command_push |-> command_in_ready);
-
-  command_not_empty_a :
-  assert property (@(posedge clk) disable iff (!rst_n) read_cmd_valid |-> read_cmd.words != '0);
-
-  // Read command hold
-  read_cmd_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    read_cmd_valid && !read_cmd_ready |=> read_cmd_valid && $stable(
-      read_cmd
-  ));
-
-  // Queued jobs counted in their epochs
-  epoch_covers_jobs_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (EpochCountW + 1)'(job_count) <= (EpochCountW + 1)'(epoch_count[0]) + (EpochCountW + 1)'(
-      epoch_count[1]
-  ));
-
-  // Payload only under a job, queued or being accepted
-  payload_has_job_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (payload_count != '0) |-> job_out_valid || accept);
-
-  // An accepted job reaches an idle formatter on the next edge
-  job_registered_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    accept && !job_out_valid |=> job_valid && job_head == $past(
-      job_in
-  ));
-
-  // Job hold until popped
-  job_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    job_valid && !job_pop |=> job_valid && $stable(
-      job_head
-  ));
+  monitor_carry_drains_a :
+  assert property (@(posedge clk) disable iff (!rst_n) monitor_carry |-> monitor_sent == '0);
 `endif
 
 endmodule
