@@ -1,12 +1,14 @@
 // Uplink scheduler unit test: table, buffer and serializer models and an own packet builder
 //
-// The testbench plays the event table, the buffer (descriptors two cycles after the request,
-// read data as a stream) and the serializer. It builds every expected packet itself, with the
-// CRC from zlib through DPI, and checks each uplink word, the pulses, epoch_busy, readback
-// drops, status records and resets in mid-traffic, and in some scenarios the release latency,
-// idle cycles under backlog, the monitoring share, and descriptors and words that the buffer
-// marks corrupt. The scenario is picked with
-// +scenario=random|backlog|latency|monitor|reset.
+// The testbench plays the event table with a release port per uplink, the buffer (descriptors
+// two cycles after the request on the one shared port, read data as a stream per uplink), the
+// two serializers and the registers' UPLINK_CTRL. It builds every expected packet itself, with
+// the CRC from zlib through DPI, and checks each word on both uplinks, the pulses, epoch_busy,
+// readback drops, status records, discards and resets in mid-traffic, and in some scenarios the
+// release latency, idle cycles under backlog, the monitoring share, the hand-over of the
+// monitoring class and descriptors and words that the buffer marks corrupt. The scenario is
+// picked with +scenario=random|backlog|latency|monitor|reset|dual|dual_backlog|dual_latency|
+// handover|enable.
 module tb_gld_uplink_sched;
 
   import gld_pkg::*;
@@ -19,12 +21,16 @@ module tb_gld_uplink_sched;
   import "DPI-C" function int unsigned gld_zlib_crc32_check();
 
   localparam int unsigned QueueDepth = 4;
+  localparam int unsigned Uplinks = NumUplinks;
+  // Entries the testbench keeps allocated at most, from the oldest event not yet released to
+  // the newest, so that a descriptor is never overwritten before its event has read it
+  localparam int unsigned TableLimit = 48;
 
   // Knobs, set by the scenario
   string       scenario;
   int unsigned event_total;
-  int unsigned ready_percent;
-  int unsigned stall_per_mille;
+  int unsigned ready_percent            [Uplinks];
+  int unsigned stall_per_mille          [Uplinks];
   int unsigned read_gap_percent;
   int unsigned command_ready_percent;
   int unsigned release_gap_max;
@@ -43,6 +49,13 @@ module tb_gld_uplink_sched;
   bit          idle_reported;
   int unsigned desc_corrupt_per_mille;
   int unsigned word_corrupt_per_mille;
+  logic [15:0] uplink_map;
+  int unsigned map_change_per_mille;
+  bit          balance_uplinks;
+  int unsigned monitor_change_per_10k;
+  int unsigned enable_change_per_10k;
+  bit          handover_run;
+  int unsigned handover_rounds;
 
   // Clock and reset
   logic        clk = 1'b0;
@@ -56,37 +69,37 @@ module tb_gld_uplink_sched;
   assign rst_n = power_rst_n && mid_rst_n;
 
   // Device under test
-  gld_cfg_t                           cfg_now;
-  logic                               release_valid;
-  logic                               release_ready;
-  gld_release_t                       release_event;
-  logic                               desc_req_valid;
-  gld_desc_req_t                      desc_req;
-  logic                               desc_rsp_valid;
-  gld_desc_t                          desc_rsp;
-  logic                               desc_rsp_corrupt;
-  logic                               read_cmd_valid;
-  logic                               read_cmd_ready;
-  gld_read_cmd_t                      read_cmd;
-  logic                               read_valid;
-  logic                               read_ready;
-  logic             [        UpW-1:0] read_data;
-  logic                               read_corrupt;
-  logic             [   NumChips-1:0] readback_valid;
-  gld_readback_t    [   NumChips-1:0] readback;
-  gld_health_e      [   NumChips-1:0] health;
-  logic             [   NumChips-1:0] link_locked;
-  logic                               busy;
-  logic             [ PageCountW-1:0] used_pages;
-  logic             [EntryCountW-1:0] open_entries;
-  logic             [        UpW-1:0] up_data;
-  logic                               up_valid;
-  logic                               up_ready;
-  logic             [            1:0] epoch_busy;
-  logic                               event_sent;
-  logic                               uplink_word;
-  logic                               monitor_packet;
-  gld_chip_counts_t [   NumChips-1:0] counts;
+  gld_cfg_t                                            cfg_now;
+  gld_uplink_ctrl_t                                    uplink_ctrl;
+  logic               [  Uplinks-1:0]                  release_valid;
+  logic               [  Uplinks-1:0]                  release_ready;
+  gld_release_t       [  Uplinks-1:0]                  release_event;
+  logic                                                desc_req_valid;
+  gld_desc_req_t                                       desc_req;
+  logic                                                desc_rsp_valid;
+  gld_desc_t                                           desc_rsp;
+  logic                                                desc_rsp_corrupt;
+  logic               [  Uplinks-1:0]                  read_cmd_valid;
+  logic               [  Uplinks-1:0]                  read_cmd_ready;
+  gld_read_cmd_t      [  Uplinks-1:0]                  read_cmd;
+  logic               [  Uplinks-1:0]                  read_valid;
+  logic               [  Uplinks-1:0]                  read_ready;
+  logic               [  Uplinks-1:0][        UpW-1:0] read_data;
+  logic               [  Uplinks-1:0]                  read_corrupt;
+  logic               [ NumChips-1:0]                  readback_valid;
+  gld_readback_t      [ NumChips-1:0]                  readback;
+  gld_health_e        [ NumChips-1:0]                  health;
+  logic               [ NumChips-1:0]                  link_locked;
+  logic                                                busy;
+  logic               [PageCountW-1:0]                 used_pages;
+  logic               [EntryCountW-1:0]                open_entries;
+  logic               [  Uplinks-1:0][        UpW-1:0] up_data;
+  logic               [  Uplinks-1:0]                  up_valid;
+  logic               [  Uplinks-1:0]                  up_ready;
+  logic               [          1:0]                  epoch_busy;
+  gld_uplink_counts_t [  Uplinks-1:0]                  uplink_counts;
+  logic                                                monitor_packet;
+  gld_chip_counts_t   [ NumChips-1:0]                  counts;
 
   gld_uplink_sched #(
       .release_t (gld_release_t),
@@ -97,46 +110,49 @@ module tb_gld_uplink_sched;
       .cfg_t     (gld_cfg_t),
       .counts_t  (gld_chip_counts_t)
   ) u_dut (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg_now       (cfg_now),
-      .release_valid (release_valid),
-      .release_ready (release_ready),
-      .release_event (release_event),
-      .desc_req_valid(desc_req_valid),
-      .desc_req      (desc_req),
-      .desc_rsp_valid(desc_rsp_valid),
-      .desc_rsp      (desc_rsp),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_now         (cfg_now),
+      .uplink_ctrl     (uplink_ctrl),
+      .release_valid   (release_valid),
+      .release_ready   (release_ready),
+      .release_event   (release_event),
+      .desc_req_valid  (desc_req_valid),
+      .desc_req        (desc_req),
+      .desc_rsp_valid  (desc_rsp_valid),
+      .desc_rsp        (desc_rsp),
       .desc_rsp_corrupt(desc_rsp_corrupt),
-      .read_cmd_valid(read_cmd_valid),
-      .read_cmd_ready(read_cmd_ready),
-      .read_cmd      (read_cmd),
-      .read_valid    (read_valid),
-      .read_ready    (read_ready),
-      .read_data     (read_data),
-      .read_corrupt  (read_corrupt),
-      .readback_valid(readback_valid),
-      .readback      (readback),
-      .health        (health),
-      .link_locked   (link_locked),
-      .busy          (busy),
-      .used_pages    (used_pages),
-      .open_entries  (open_entries),
-      .up_data       (up_data),
-      .up_valid      (up_valid),
-      .up_ready      (up_ready),
-      .epoch_busy    (epoch_busy),
-      .event_sent    (event_sent),
-      .uplink_word   (uplink_word),
-      .monitor_packet(monitor_packet),
-      .counts        (counts)
+      .read_cmd_valid  (read_cmd_valid),
+      .read_cmd_ready  (read_cmd_ready),
+      .read_cmd        (read_cmd),
+      .read_valid      (read_valid),
+      .read_ready      (read_ready),
+      .read_data       (read_data),
+      .read_corrupt    (read_corrupt),
+      .readback_valid  (readback_valid),
+      .readback        (readback),
+      .health          (health),
+      .link_locked     (link_locked),
+      .busy            (busy),
+      .used_pages      (used_pages),
+      .open_entries    (open_entries),
+      .up_data         (up_data),
+      .up_valid        (up_valid),
+      .up_ready        (up_ready),
+      .epoch_busy      (epoch_busy),
+      .uplink_counts   (uplink_counts),
+      .monitor_packet  (monitor_packet),
+      .counts          (counts),
+      .tmr_mismatch    ()
   );
 
   // One event as the table holds it, with its descriptors, payload and expected packet
   class tb_event;
+    int unsigned index;
     int unsigned entry;
     int unsigned l1id;
     int unsigned bcid;
+    int unsigned uplink;
     bit epoch;
     gld_chip_state_e state[NumChips];
     int unsigned head_page[NumChips];
@@ -156,8 +172,18 @@ module tb_gld_uplink_sched;
   class tb_command;
     int unsigned head_page;
     int unsigned words;
+    int unsigned chip;
     int unsigned data[$];
     bit corrupt[$];
+  endclass
+
+  // A readback kept in its chip's queue
+  class tb_readback;
+    int unsigned chip;
+    int unsigned order;
+    int unsigned address;
+    int unsigned data;
+    int start_cycle;
   endclass
 
   int unsigned errors = 0;
@@ -250,97 +276,165 @@ module tb_gld_uplink_sched;
   // Table contents and queues of the models
   gld_desc_t                    descriptor_memory    [Entries] [NumChips];
   bit                           desc_corrupt_memory  [Entries] [NumChips];
-  bit                           buffer_corrupt       [      $];
   int unsigned                  corrupt_descriptors;
   int unsigned                  corrupt_words;
   int unsigned                  corrupt_trailers;
-  tb_event                      table_queue          [      $];
-  tb_event                      expected_events      [      $];
-  tb_command                    expected_commands    [      $];
-  int unsigned                  buffer_words         [      $];
-  int                           buffer_ready_cycle   [      $];
-  tb_event                      current;
+  tb_event                      table_queue          [Uplinks] [$];
+  tb_event                      expected_events      [Uplinks] [$];
+  tb_command                    expected_commands    [Uplinks] [$];
+  int unsigned                  buffer_words         [Uplinks] [$];
+  bit                           buffer_corrupt       [Uplinks] [$];
+  int                           buffer_ready_cycle   [Uplinks] [$];
+  tb_event                      current              [Uplinks];
   int unsigned                  next_entry;
   int unsigned                  next_l1id;
   bit                           next_epoch;
   int unsigned                  events_made;
-  int unsigned                  release_gap;
+  int unsigned                  events_mapped        [Uplinks];
+  int unsigned                  release_gap          [Uplinks];
 
-  // Descriptor tracking of the offered release, by nonblocking update for the assertion
-  logic          [NumChips-1:0] requested_mask;
-  logic          [NumChips-1:0] answered_mask;
-  logic          [NumChips-1:0] offered_done;
-  logic                         descriptors_complete;
-  logic                         pipe_valid;
-  gld_desc_req_t                pipe_request;
-  logic          [   ChipW-1:0] pipe_answer_chip;
+  // Descriptor tracking of the offered releases, by nonblocking update for the assertion
+  logic          [Uplinks-1:0][NumChips-1:0] requested_mask;
+  logic          [Uplinks-1:0][NumChips-1:0] answered_mask;
+  logic          [Uplinks-1:0][NumChips-1:0] offered_done;
+  logic          [Uplinks-1:0]               descriptors_complete;
+  logic                                      pipe_valid;
+  gld_desc_req_t                             pipe_request;
+  int unsigned                               pipe_uplink;
+  logic          [ChipW-1:0]                 answer_chip;
+  int unsigned                               answer_uplink;
+  int unsigned                               desc_requests        [Uplinks];
 
   always_comb begin
-    logic [NumChips-1:0] answered_now;
-    answered_now = answered_mask;
-    if (desc_rsp_valid) answered_now = answered_now | (NumChips'(1) << pipe_answer_chip);
-    descriptors_complete = (requested_mask == offered_done) && (answered_now == offered_done);
+    for (int u = 0; u < Uplinks; u++) begin
+      logic [NumChips-1:0] answered_now;
+      answered_now = answered_mask[u];
+      if (desc_rsp_valid && answer_uplink == u) begin
+        answered_now = answered_now | (NumChips'(1) << answer_chip);
+      end
+      descriptors_complete[u] = (requested_mask[u] == offered_done[u]) &&
+          (answered_now == offered_done[u]);
+    end
   end
 
   // Readbacks
-  int unsigned readback_expected    [  NumChips] [$];
-  int unsigned readback_sent        [  NumChips];
-  int unsigned readback_dropped     [  NumChips];
-  int unsigned readback_received    [  NumChips];
-  int unsigned readback_waiting     [  NumChips];
-  int unsigned burst_left           [  NumChips];
-  int unsigned readback_flushed     [  NumChips];
+  tb_readback  readback_pending     [NumChips] [$];
+  tb_readback  readback_done        [NumChips] [$];
+  int unsigned readback_sequence    [NumChips];
+  int          readback_last        [ Uplinks] [NumChips];
+  int unsigned readback_sent        [NumChips];
+  int unsigned readback_dropped     [NumChips];
+  int unsigned readback_received    [NumChips];
+  int unsigned readback_on_uplink   [ Uplinks];
+  int unsigned burst_left           [NumChips];
+  int unsigned readback_flushed     [NumChips];
 
   // Resets in mid-traffic
   int unsigned mid_reset_left;
   int unsigned resets_done;
-  int unsigned events_discarded;
+  int unsigned events_lost;
 
   // Status model
   int unsigned tick_count;
-  int unsigned tick_cycle           [         $];
-  int unsigned tick_state           [         $];
-  int unsigned tick_occupancy       [         $];
-  int unsigned tick_events          [         $];
-  bit          tick_quiet           [         $];
-  int          last_status_tick;
+  int unsigned tick_cycle           [$];
+  int unsigned tick_state           [$];
+  int unsigned tick_occupancy       [$];
+  int unsigned tick_events          [$] [Uplinks];
+  bit          tick_quiet           [$];
+  bit          tick_used            [$];
   int unsigned status_received;
   int unsigned status_exact;
 
-  // Uplink receiver
-  int unsigned packet_words         [         $];
-  int unsigned packet_length;
-  int          word_visible_cycle;
-  int          packet_visible_cycle;
-  bit          word_held;
-  int unsigned events_received;
-  int unsigned events_sent_count;
-  int unsigned monitor_received;
-  int unsigned epoch_open           [         2];
-  int unsigned stall_left;
-  int          latency_worst        [NumChips+1];
-  int unsigned latency_count        [NumChips+1];
+  // Uplink control as the registers drive it
+  int          monitor_changed_cycle;
+  int          enable_changed_cycle [Uplinks];
+  int unsigned monitor_changes;
+  int unsigned enable_changes       [Uplinks];
+  bit          discard_window       [Uplinks];
+  bit          disable_at_last      [Uplinks];
+  int          disable_drawn_cycle  [Uplinks];
+  bit          hold_once            [Uplinks];
+  int unsigned last_word_disables   [Uplinks];
 
-  // Backlog measurement
-  bit          window_open;
-  bit          window_done;
-  int unsigned window_cycles;
-  int unsigned window_words;
-  int unsigned window_bubbles;
-  int unsigned window_monitor_words;
-  int unsigned window_event_words;
+  // Uplink receivers
+  int unsigned packet_words         [Uplinks] [$];
+  int unsigned packet_length        [Uplinks];
+  int          word_visible_cycle   [Uplinks];
+  int          packet_visible_cycle [Uplinks];
+  bit          word_held            [Uplinks];
+  int unsigned events_received      [Uplinks];
+  int unsigned events_discarded     [Uplinks];
+  int unsigned events_cut           [Uplinks];
+  int unsigned events_sent_count    [Uplinks];
+  int unsigned words_sent_count     [Uplinks];
+  int unsigned monitor_received;
+  int unsigned monitor_ended;
+  int unsigned monitor_pulses;
+  int unsigned epoch_open           [2];
+  int unsigned stall_left           [Uplinks];
+  int          latency_worst        [Uplinks] [NumChips+1];
+  int unsigned latency_count        [Uplinks] [NumChips+1];
+
+  // Backlog measurement, per uplink
+  bit          window_open          [Uplinks];
+  bit          window_done          [Uplinks];
+  int unsigned window_cycles        [Uplinks];
+  int unsigned window_words         [Uplinks];
+  int unsigned window_bubbles       [Uplinks];
+  int unsigned window_monitor_words [Uplinks];
+  int unsigned window_event_words   [Uplinks];
   int unsigned max_event_length;
+
+  // Hand-over run
+  typedef enum int {
+    HandoverIdle,
+    HandoverWaitStart,
+    HandoverHeld,
+    HandoverRelease
+  } handover_phase_e;
+
+  handover_phase_e handover_phase;
+  int unsigned     handover_round;
+  int              handover_cycle;
+  int unsigned     handover_old;
+  int unsigned     handover_new_before;
+  int unsigned     handover_moved;
+
+  function automatic int unsigned allocated_entries();
+    int unsigned oldest;
+    oldest = events_made;
+    for (int u = 0; u < Uplinks; u++) begin
+      if (table_queue[u].size() != 0 && table_queue[u][0].index < oldest) begin
+        oldest = table_queue[u][0].index;
+      end
+    end
+    return events_made - oldest;
+  endfunction
+
+  // An uplink that the map or the balancing can give events to
+  function automatic bit uplink_in_use(int u);
+    if (balance_uplinks) return 1;
+    return (u == 0) ? (uplink_map != 16'hFFFF) : (uplink_map != 16'h0000);
+  endfunction
 
   function automatic tb_event make_event();
     tb_event ev;
     int unsigned roll;
     ev = new();
+    ev.index = events_made;
     ev.entry = next_entry;
     next_entry = (next_entry + 1) % Entries;
     ev.l1id = next_l1id;
     next_l1id += chance_percent(10) ? 2 + random_below(5) : 1;
     if (chance_percent(2)) next_epoch = !next_epoch;
+    if (chance_per_mille(map_change_per_mille)) uplink_map = 16'($urandom);
     ev.epoch = next_epoch;
+    ev.uplink = int'(uplink_map[ev.l1id[3:0]]);
+    // The unit never sees the map, so the backlog runs give each event to the uplink with
+    // less waiting, which keeps both uplinks backlogged
+    if (balance_uplinks) begin
+      ev.uplink = (table_queue[0].size() <= table_queue[1].size()) ? 0 : 1;
+    end
     ev.bcid = random_below(4096);
     ev.done_count = 0;
     for (int chip = 0; chip < NumChips; chip++) begin
@@ -387,13 +481,14 @@ module tb_gld_uplink_sched;
           command = new();
           command.head_page = ev.head_page[chip];
           command.words = ev.words[chip];
+          command.chip = chip;
           for (int i = 0; i < int'(ev.words[chip]); i++) begin
             command.data.push_back($urandom);
             command.corrupt.push_back(chance_per_mille(word_corrupt_per_mille));
             ev.words_corrupt[chip] |= command.corrupt[i];
             ev.payload.push_back(command.data[i]);
           end
-          expected_commands.push_back(command);
+          expected_commands[ev.uplink].push_back(command);
         end
       end else begin
         desc_corrupt_memory[ev.entry][chip] = 1'($urandom);
@@ -409,6 +504,7 @@ module tb_gld_uplink_sched;
     end
     build_packet(ev);
     if (ev.packet.size() > max_event_length) max_event_length = ev.packet.size();
+    events_mapped[ev.uplink]++;
     return ev;
   endfunction
 
@@ -435,48 +531,64 @@ module tb_gld_uplink_sched;
     return 32'(used_pages) | (32'(open_entries) << 16);
   endfunction
 
-  // Uplink idle and nothing waiting, as far as the models can see
-  function automatic bit uplink_quiet();
+  function automatic int unsigned readbacks_waiting(int chip);
+    return readback_pending[chip].size();
+  endfunction
+
+  // Uplink idle and nothing waiting for it, as far as the models can see
+  function automatic bit uplink_quiet(int u);
     bit quiet;
-    quiet = !up_valid && !release_valid && expected_events.size() == 0 && packet_words.size() == 0;
-    for (int chip = 0; chip < NumChips; chip++) begin
-      if (readback_waiting[chip] != 0) quiet = 0;
+    quiet = !up_valid[u] && !release_valid[u] && expected_events[u].size() == 0 &&
+        packet_words[u].size() == 0;
+    if (u == int'(uplink_ctrl.monitor)) begin
+      for (int chip = 0; chip < NumChips; chip++) begin
+        if (readbacks_waiting(chip) != 0) quiet = 0;
+      end
     end
     return quiet;
   endfunction
 
+  // A monitoring packet under way or offered on uplink u
+  function automatic bit monitor_on(int u);
+    if (packet_words[u].size() != 0) return (packet_words[u][0] >> 28) != 1;
+    return up_valid[u] && (up_data[u][31:28] != 4'h1);
+  endfunction
+
   // Checks of one received packet
-  function automatic void check_packet(int unsigned words[$], int visible_cycle);
+  function automatic void check_packet(int u, int unsigned words[$], int visible_cycle);
     int unsigned kind;
     int unsigned length;
     kind   = words[0] >> 28;
     length = words[0] & 32'hFFFF;
     if (((words[0] >> 16) & 12'hFFF) != 0)
-      fail($sformatf("reserved header bits set: %08h", words[0]));
+      fail($sformatf("uplink %0d: reserved header bits set: %08h", u, words[0]));
     if ((words[length-2] & 32'hFFFF) != length)
-      fail($sformatf("trailer length %0d, header %0d", words[length-2] & 32'hFFFF, length));
+      fail($sformatf("uplink %0d: trailer length %0d, header %0d", u, words[length-2] & 32'hFFFF,
+                     length));
     if ((words[length-2] >> 20) != 0 || (kind != 1 && (words[length-2] >> 16) != 0))
-      fail($sformatf("trailer word %08h in a packet of type %0d", words[length-2], kind));
+      fail($sformatf("uplink %0d: trailer word %08h in a packet of type %0d", u, words[length-2],
+                     kind));
     corrupt_trailers += ((words[length-2] >> 16) != 0);
     if (words[length-1] != crc_of(words[0:length-2])) begin
-      fail($sformatf("packet CRC %08h, expected %08h", words[length-1], crc_of(words[0:length-2])));
+      fail($sformatf("uplink %0d: packet CRC %08h, expected %08h", u, words[length-1],
+                     crc_of(words[0:length-2])));
     end
     case (kind)
       1: begin
         tb_event ev;
-        if (expected_events.size() == 0) begin
-          fail($sformatf("event packet with no event accepted"));
+        if (expected_events[u].size() == 0) begin
+          fail($sformatf("uplink %0d: event packet with no event accepted", u));
           return;
         end
-        ev = expected_events.pop_front();
+        ev = expected_events[u].pop_front();
         if (words.size() != ev.packet.size()) begin
-          fail($sformatf(
-               "event %0d: %0d words, expected %0d", ev.l1id, words.size(), ev.packet.size()));
+          fail($sformatf("uplink %0d: event %0d: %0d words, expected %0d", u, ev.l1id,
+                         words.size(), ev.packet.size()));
         end else begin
           foreach (words[i]) begin
             if (words[i] !== ev.packet[i]) begin
-              fail($sformatf(
-                   "event %0d word %0d: %08h, expected %08h", ev.l1id, i, words[i], ev.packet[i]));
+              fail($sformatf("uplink %0d: event %0d word %0d: %08h, expected %08h", u, ev.l1id, i,
+                             words[i], ev.packet[i]));
             end
           end
         end
@@ -484,157 +596,187 @@ module tb_gld_uplink_sched;
           int latency;
           int bound;
           latency = visible_cycle - ev.rise_cycle;
-          // Four cycles, or the descriptor reads and the job queue where they take longer
+          // Four cycles, or the descriptor reads and the job queue where they take longer. Each
+          // read can lose one cycle to the other uplink's scheduler on the shared port.
           bound   = (ev.done_count + 3 > 4) ? ev.done_count + 3 : 4;
+          if (uplink_map != 16'h0000 || balance_uplinks) bound += ev.done_count;
           if (latency > bound) begin
             fail($sformatf(
-                 "event %0d with %0d done chips: first word %0d cycles after release_valid, bound %0d",
+                 "uplink %0d: event %0d with %0d done chips: first word %0d cycles after release_valid, bound %0d",
+                 u,
                  ev.l1id,
                  ev.done_count,
                  latency,
                  bound
                  ));
           end
-          latency_count[ev.done_count]++;
-          if (latency > latency_worst[ev.done_count]) latency_worst[ev.done_count] = latency;
+          latency_count[u][ev.done_count]++;
+          if (latency > latency_worst[u][ev.done_count]) begin
+            latency_worst[u][ev.done_count] = latency;
+          end
         end
-        events_received++;
+        events_received[u]++;
         epoch_open[ev.epoch]--;
       end
       2: begin
         int chip;
-        int unsigned expected;
-        if (length != ReadbackPacketWords) fail($sformatf("readback packet of %0d words", length));
+        int found;
+        tb_readback rb;
+        if (length != ReadbackPacketWords) begin
+          fail($sformatf("uplink %0d: readback packet of %0d words", u, length));
+        end
         chip = (words[1] >> 16) & 3;
-        if ((words[1] >> 18) != 0) fail($sformatf("readback word 1 high bits set: %08h", words[1]));
-        if (readback_expected[chip].size() < 2) begin
-          fail($sformatf("readback packet of chip %0d with none waiting", chip));
+        if ((words[1] >> 18) != 0) begin
+          fail($sformatf("uplink %0d: readback word 1 high bits set: %08h", u, words[1]));
+        end
+        found = -1;
+        for (int i = 0; i < readback_pending[chip].size(); i++) begin
+          if (found < 0 && readback_pending[chip][i].address == (words[1] & 32'hFFFF) &&
+              readback_pending[chip][i].data == words[2]) begin
+            found = i;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("uplink %0d: chip %0d readback %04h %08h not waiting, or sent twice", u,
+                         chip, words[1] & 32'hFFFF, words[2]));
           return;
         end
-        expected = readback_expected[chip].pop_front();
-        if ((words[1] & 32'hFFFF) != expected) begin
-          fail($sformatf(
-               "chip %0d readback address %04h, expected %04h", chip, words[1] & 32'hFFFF, expected
-               ));
+        rb = readback_pending[chip][found];
+        readback_pending[chip].delete(found);
+        if (int'(rb.order) <= readback_last[u][chip]) begin
+          fail($sformatf("uplink %0d: chip %0d readback %0d after readback %0d", u, chip,
+                         rb.order, readback_last[u][chip]));
         end
-        expected = readback_expected[chip].pop_front();
-        if (words[2] != expected) begin
-          fail($sformatf("chip %0d readback data %08h, expected %08h", chip, words[2], expected));
-        end
+        readback_last[u][chip] = rb.order;
+        rb.start_cycle = visible_cycle;
+        readback_done[chip].push_back(rb);
         readback_received[chip]++;
-        readback_waiting[chip]--;
+        readback_on_uplink[u]++;
         monitor_received++;
       end
       3: begin
         int match;
-        if (length != StatusPacketWords) fail($sformatf("status packet of %0d words", length));
+        if (length != StatusPacketWords) begin
+          fail($sformatf("uplink %0d: status packet of %0d words", u, length));
+        end
+        // The record holds the period end before the packet was taken, and each period's
+        // record goes out at most once
         match = -1;
         foreach (tick_cycle[i]) begin
           if (int'(tick_cycle[i]) <= visible_cycle - 2) match = i;
         end
         if (match < 0) begin
-          fail($sformatf("status packet at cycle %0d with no period ended before it", visible_cycle
-               ));
+          fail($sformatf("uplink %0d: status packet at cycle %0d with no period ended before it",
+                         u, visible_cycle));
           return;
         end
-        if (int'(tick_cycle[match]) <= last_status_tick) begin
-          fail($sformatf(
-               "status packet at cycle %0d repeats the period ended at %0d",
-               visible_cycle,
-               tick_cycle[match]
-               ));
+        if (tick_used[match]) begin
+          fail($sformatf("uplink %0d: status packet at cycle %0d repeats the period ended at %0d",
+                         u, visible_cycle, tick_cycle[match]));
         end
+        tick_used[match] = 1;
         if (words[1] != tick_state[match] || words[2] != tick_occupancy[match]
-            || words[3] != tick_events[match]) begin
+            || words[3] != tick_events[match][0] || words[4] != tick_events[match][1]) begin
           fail($sformatf(
-               "status %08h %08h %08h, expected %08h %08h %08h (period end at %0d)",
+               "uplink %0d: status %08h %08h %08h %08h, expected %08h %08h %08h %08h (period end at %0d)",
+               u,
                words[1],
                words[2],
                words[3],
+               words[4],
                tick_state[match],
                tick_occupancy[match],
-               tick_events[match],
+               tick_events[match][0],
+               tick_events[match][1],
                tick_cycle[match]
                ));
         end
         if (tick_quiet[match] && visible_cycle != int'(tick_cycle[match]) + 2) begin
-          fail($sformatf(
-               "status due at %0d on a quiet uplink appeared at %0d",
-               tick_cycle[match],
-               visible_cycle
-               ));
+          fail($sformatf("uplink %0d: status due at %0d on a quiet uplink appeared at %0d", u,
+                         tick_cycle[match], visible_cycle));
         end
         if (tick_quiet[match]) status_exact++;
-        last_status_tick = tick_cycle[match];
-        for (int i = 0; i <= match; i++) begin
-          void'(tick_cycle.pop_front());
-          void'(tick_state.pop_front());
-          void'(tick_occupancy.pop_front());
-          void'(tick_events.pop_front());
-          void'(tick_quiet.pop_front());
-        end
         status_received++;
         monitor_received++;
       end
-      default: fail($sformatf("packet type %0d", kind));
+      default: fail($sformatf("uplink %0d: packet type %0d", u, kind));
     endcase
   endfunction
 
-  // Offer the oldest table entry
-  task automatic present_event();
-    current = table_queue[0];
-    current.rise_cycle = cycle + 1;
-    release_valid <= 1'b1;
-    release_event <= release_of(current);
+  // Offer the oldest table entry of an uplink
+  task automatic present_event(int u);
+    current[u] = table_queue[u][0];
+    current[u].rise_cycle = cycle + 1;
+    release_valid[u] <= 1'b1;
+    release_event[u] <= release_of(current[u]);
     for (int chip = 0; chip < NumChips; chip++) begin
-      offered_done[chip] <= (current.state[chip] == ChipDone);
+      offered_done[u][chip] <= (current[u].state[chip] == ChipDone);
     end
   endtask
 
   // Everything in flight is lost in a reset
   task automatic flush_models();
-    events_discarded += expected_events.size() + table_queue.size();
-    expected_events.delete();
-    table_queue.delete();
-    expected_commands.delete();
-    buffer_words.delete();
-    buffer_corrupt.delete();
-    buffer_ready_cycle.delete();
-    packet_words.delete();
-    word_held = 0;
+    for (int u = 0; u < Uplinks; u++) begin
+      events_lost += expected_events[u].size() + table_queue[u].size();
+      expected_events[u].delete();
+      table_queue[u].delete();
+      expected_commands[u].delete();
+      buffer_words[u].delete();
+      buffer_corrupt[u].delete();
+      buffer_ready_cycle[u].delete();
+      packet_words[u].delete();
+      word_held[u] = 0;
+      events_sent_count[u] = 0;
+      stall_left[u] = 0;
+      release_gap[u] = 0;
+      for (int chip = 0; chip < NumChips; chip++) readback_last[u][chip] = -1;
+    end
     epoch_open[0] = 0;
     epoch_open[1] = 0;
-    events_sent_count = 0;
     tick_cycle.delete();
     tick_state.delete();
     tick_occupancy.delete();
     tick_events.delete();
     tick_quiet.delete();
+    tick_used.delete();
     for (int chip = 0; chip < NumChips; chip++) begin
-      readback_flushed[chip] += readback_waiting[chip];
-      readback_waiting[chip] = 0;
-      readback_expected[chip].delete();
+      readback_flushed[chip] += readback_pending[chip].size();
+      readback_pending[chip].delete();
       burst_left[chip] = 0;
     end
-    stall_left  = 0;
-    release_gap = 0;
+  endtask
+
+  // Uplink control changes, as software writes them
+  task automatic move_monitor(int to);
+    uplink_ctrl.monitor <= gld_uplink_t'(to);
+    monitor_changed_cycle = cycle;
+    monitor_changes++;
+    // A status period end just before the move may go out on either uplink
+    foreach (tick_quiet[i]) tick_quiet[i] = 0;
+  endtask
+
+  task automatic set_enable(int u, bit value);
+    uplink_ctrl.enable[u] <= value;
+    enable_changed_cycle[u] = cycle;
+    enable_changes[u]++;
+    if (!value) discard_window[u] = 1;
   endtask
 
   // All models, one clocked process so that their order within an edge is fixed
   always @(posedge clk) begin
     if (!rst_n) begin
-      release_valid <= 1'b0;
+      release_valid <= '0;
       release_event <= '0;
       desc_rsp_valid <= 1'b0;
       desc_rsp <= '0;
       desc_rsp_corrupt <= 1'b0;
-      read_cmd_ready <= 1'b0;
-      read_valid <= 1'b0;
+      read_cmd_ready <= '0;
+      read_valid <= '0;
       read_data <= '0;
-      read_corrupt <= 1'b0;
+      read_corrupt <= '0;
       readback_valid <= '0;
       readback <= '0;
-      up_ready <= 1'b0;
+      up_ready <= '0;
       requested_mask <= '0;
       answered_mask <= '0;
       offered_done <= '0;
@@ -647,16 +789,18 @@ module tb_gld_uplink_sched;
         if (mid_reset_left == 0) begin
           mid_rst_n <= 1'b1;
           if (events_made < event_total) begin
-            table_queue.push_back(make_event());
+            tb_event ev;
+            ev = make_event();
+            table_queue[ev.uplink].push_back(ev);
             events_made++;
-            present_event();
+            present_event(ev.uplink);
           end
           readback_valid[0] <= 1'b1;
           readback[0] <= '{address: ReadbackAddrW'($urandom), data: $urandom};
         end
       end
     end else begin
-      // Epoch busy against the events accepted and not yet fully received
+      // Epoch busy against the events accepted and not yet fully received or discarded
       for (int e = 0; e < 2; e++) begin
         if (epoch_busy[e] !== (epoch_open[e] != 0)) begin
           fail($sformatf(
@@ -667,20 +811,26 @@ module tb_gld_uplink_sched;
       // Status period, sampled before this edge's transfers
       if (period != 0) begin
         if (tick_count == period - 1) begin
+          int unsigned events_now[Uplinks];
           tick_count = 0;
           tick_cycle.push_back(cycle);
           tick_state.push_back(state_word());
           tick_occupancy.push_back(occupancy_word());
-          tick_events.push_back(events_sent_count);
-          tick_quiet.push_back(uplink_quiet() && readback_valid == '0);
+          for (int u = 0; u < Uplinks; u++) events_now[u] = events_sent_count[u];
+          tick_events.push_back(events_now);
+          tick_quiet.push_back(uplink_quiet(int'(uplink_ctrl.monitor)) && readback_valid == '0 &&
+                               cycle > monitor_changed_cycle + 2);
+          tick_used.push_back(0);
         end else begin
           tick_count++;
         end
       end
 
-      // Descriptor requests and answers, two cycles apart
+      // Descriptor requests and answers, two cycles apart. The request does not say which
+      // uplink asked, so we find the offered entry it names.
       if (desc_rsp_valid) begin
-        answered_mask <= answered_mask | (NumChips'(1) << pipe_answer_chip);
+        answered_mask[answer_uplink] <= answered_mask[answer_uplink] |
+            (NumChips'(1) << answer_chip);
       end
       desc_rsp_valid <= pipe_valid;
       desc_rsp_corrupt <= 1'b0;
@@ -688,95 +838,120 @@ module tb_gld_uplink_sched;
         desc_rsp <= descriptor_memory[pipe_request.entry][pipe_request.chip];
         desc_rsp_corrupt <= desc_corrupt_memory[pipe_request.entry][pipe_request.chip];
         corrupt_descriptors += desc_corrupt_memory[pipe_request.entry][pipe_request.chip];
-        pipe_answer_chip <= pipe_request.chip;
+        answer_chip <= pipe_request.chip;
+        answer_uplink <= pipe_uplink;
       end
       pipe_valid = 1'b0;
       if (desc_req_valid) begin
-        if (!release_valid) begin
-          fail($sformatf("descriptor request with no release offered"));
-        end else if (desc_req.entry != current.entry) begin
-          fail($sformatf(
-               "descriptor request for entry %0d, offered %0d", desc_req.entry, current.entry));
-        end else if (current.state[desc_req.chip] != ChipDone) begin
-          fail($sformatf("descriptor request for chip %0d, which is not done", desc_req.chip));
-        end else if (requested_mask[desc_req.chip]) begin
-          fail($sformatf("second descriptor request for chip %0d", desc_req.chip));
+        int asker;
+        asker = -1;
+        for (int u = 0; u < Uplinks; u++) begin
+          if (release_valid[u] && desc_req.entry == current[u].entry) asker = u;
         end
-        requested_mask <= requested_mask | (NumChips'(1) << desc_req.chip);
-        pipe_valid   = 1'b1;
-        pipe_request = desc_req;
+        if (asker < 0) begin
+          fail($sformatf("descriptor request for entry %0d, which no uplink offers",
+                         desc_req.entry));
+        end else begin
+          if (current[asker].state[desc_req.chip] != ChipDone) begin
+            fail($sformatf("uplink %0d: descriptor request for chip %0d, which is not done",
+                           asker, desc_req.chip));
+          end else if (requested_mask[asker][desc_req.chip]) begin
+            fail($sformatf("uplink %0d: second descriptor request for chip %0d", asker,
+                           desc_req.chip));
+          end
+          requested_mask[asker] <= requested_mask[asker] | (NumChips'(1) << desc_req.chip);
+          desc_requests[asker]++;
+          pipe_valid   = 1'b1;
+          pipe_request = desc_req;
+          pipe_uplink  = asker;
+        end
       end
 
       // Table
-      if (release_valid && release_ready) begin
-        if (!descriptors_complete)
-          fail($sformatf("release accepted before its descriptors were read"));
-        expected_events.push_back(current);
-        epoch_open[current.epoch]++;
-        release_valid  <= 1'b0;
-        requested_mask <= '0;
-        answered_mask  <= '0;
-        offered_done   <= '0;
-        table_queue.delete(0);
-        release_gap = random_below(release_gap_max + 1);
-      end else if (!release_valid) begin
-        if (release_gap != 0) begin
-          release_gap--;
-        end else if (table_queue.size() != 0 && (!wait_idle || uplink_quiet())) begin
-          present_event();
-          if (wait_idle) release_gap = 4 + random_below(6);
-          if (tick_quiet.size() != 0 && tick_cycle[$] == cycle) tick_quiet[$] = 0;
-        end
-      end
-      if (table_queue.size() < 2 && events_made < event_total) begin
-        table_queue.push_back(make_event());
-        events_made++;
-      end
-
-      // Buffer read commands
-      if (read_cmd_valid && read_cmd_ready) begin
-        tb_command command;
-        if (expected_commands.size() == 0) begin
-          fail($sformatf("read command with none expected"));
-        end else begin
-          command = expected_commands.pop_front();
-          if (read_cmd.head_page != command.head_page || read_cmd.words != command.words) begin
-            fail($sformatf(
-                 "read command page %0d words %0d, expected page %0d words %0d",
-                 read_cmd.head_page,
-                 read_cmd.words,
-                 command.head_page,
-                 command.words
-                 ));
+      for (int u = 0; u < Uplinks; u++) begin
+        if (release_valid[u] && release_ready[u]) begin
+          if (!descriptors_complete[u]) begin
+            fail($sformatf("uplink %0d: release accepted before its descriptors were read", u));
           end
-          foreach (command.data[i]) begin
-            buffer_words.push_back(command.data[i]);
-            buffer_corrupt.push_back(command.corrupt[i]);
-            buffer_ready_cycle.push_back(cycle + int'(buffer_latency) + i / 4);
+          expected_events[u].push_back(current[u]);
+          epoch_open[current[u].epoch]++;
+          release_valid[u]  <= 1'b0;
+          requested_mask[u] <= '0;
+          answered_mask[u]  <= '0;
+          offered_done[u]   <= '0;
+          table_queue[u].delete(0);
+          release_gap[u] = random_below(release_gap_max + 1);
+        end else if (!release_valid[u]) begin
+          if (release_gap[u] != 0) begin
+            release_gap[u]--;
+          end else if (table_queue[u].size() != 0 && (!wait_idle || uplink_quiet(u))) begin
+            present_event(u);
+            if (wait_idle) release_gap[u] = 4 + random_below(6);
+            if (tick_quiet.size() != 0 && tick_cycle[$] == cycle) tick_quiet[$] = 0;
           end
         end
       end
-      read_cmd_ready <= chance_percent(
-          command_ready_percent
-      ) && buffer_words.size() < (buffer_single ? 1 : 64);
-
-      // Buffer read data, held until taken
-      if (read_valid && read_ready) begin
-        void'(buffer_words.pop_front());
-        corrupt_words += buffer_corrupt.pop_front();
-        void'(buffer_ready_cycle.pop_front());
-        read_valid <= 1'b0;
+      // New events while an uplink in use has fewer than two waiting. An uplink that does not
+      // take its events lets them pile up to the limit, as in the table.
+      for (int u = 0; u < Uplinks; u++) begin
+        if (uplink_in_use(u) && table_queue[u].size() < 2 && events_made < event_total &&
+            allocated_entries() < TableLimit) begin
+          tb_event ev;
+          ev = make_event();
+          table_queue[ev.uplink].push_back(ev);
+          events_made++;
+        end
       end
-      if (!read_valid || read_ready) begin
-        if (buffer_words.size() != 0 && buffer_ready_cycle[0] <= cycle && !chance_percent(
-                read_gap_percent
-            )) begin
-          read_valid <= 1'b1;
-          read_data  <= buffer_words[0];
-          read_corrupt <= buffer_corrupt[0];
-        end else begin
-          read_valid <= 1'b0;
-          read_corrupt <= 1'($urandom);
+
+      for (int u = 0; u < Uplinks; u++) begin
+        // Buffer read commands
+        if (read_cmd_valid[u] && read_cmd_ready[u]) begin
+          tb_command command;
+          if (expected_commands[u].size() == 0) begin
+            fail($sformatf("uplink %0d: read command with none expected", u));
+          end else begin
+            command = expected_commands[u].pop_front();
+            if (read_cmd[u].head_page != command.head_page || read_cmd[u].words != command.words
+                || read_cmd[u].chip != command.chip) begin
+              fail($sformatf(
+                   "uplink %0d: read command page %0d words %0d chip %0d, expected page %0d words %0d chip %0d",
+                   u,
+                   read_cmd[u].head_page,
+                   read_cmd[u].words,
+                   read_cmd[u].chip,
+                   command.head_page,
+                   command.words,
+                   command.chip
+                   ));
+            end
+            foreach (command.data[i]) begin
+              buffer_words[u].push_back(command.data[i]);
+              buffer_corrupt[u].push_back(command.corrupt[i]);
+              buffer_ready_cycle[u].push_back(cycle + int'(buffer_latency) + i / 4);
+            end
+          end
+        end
+        read_cmd_ready[u] <= chance_percent(
+            command_ready_percent
+        ) && buffer_words[u].size() < (buffer_single ? 1 : 64);
+
+        // Buffer read data, held until taken
+        if (read_valid[u] && read_ready[u]) begin
+          void'(buffer_words[u].pop_front());
+          corrupt_words += buffer_corrupt[u].pop_front();
+          void'(buffer_ready_cycle[u].pop_front());
+          read_valid[u] <= 1'b0;
+        end
+        if (!read_valid[u] || read_ready[u]) begin
+          if (buffer_words[u].size() != 0 && buffer_ready_cycle[u][0] <= cycle &&
+              !chance_percent(read_gap_percent)) begin
+            read_valid[u] <= 1'b1;
+            read_data[u]  <= buffer_words[u][0];
+            read_corrupt[u] <= buffer_corrupt[u][0];
+          end else begin
+            read_valid[u] <= 1'b0;
+            read_corrupt[u] <= 1'($urandom);
+          end
         end
       end
 
@@ -785,19 +960,24 @@ module tb_gld_uplink_sched;
         if (readback_valid[chip]) begin
           readback_sent[chip]++;
           if (counts[chip].readback_overflow) begin
-            if (readback_waiting[chip] < QueueDepth) begin
+            if (readbacks_waiting(chip) < QueueDepth) begin
               fail($sformatf(
-                   "chip %0d readback dropped with %0d waiting", chip, readback_waiting[chip]));
+                   "chip %0d readback dropped with %0d waiting", chip, readbacks_waiting(chip)));
             end
             readback_dropped[chip]++;
           end else begin
-            if (readback_waiting[chip] > QueueDepth) begin
-              fail($sformatf("chip %0d readback kept with %0d waiting", chip, readback_waiting[chip]
-                   ));
+            tb_readback rb;
+            // Waiting counts the packets under way too, one per uplink at most
+            if (readbacks_waiting(chip) > QueueDepth + Uplinks) begin
+              fail($sformatf("chip %0d readback kept with %0d waiting", chip,
+                             readbacks_waiting(chip)));
             end
-            readback_expected[chip].push_back(readback[chip].address);
-            readback_expected[chip].push_back(readback[chip].data);
-            readback_waiting[chip]++;
+            rb = new();
+            rb.chip = chip;
+            rb.order = readback_sequence[chip]++;
+            rb.address = readback[chip].address;
+            rb.data = readback[chip].data;
+            readback_pending[chip].push_back(rb);
           end
         end else if (counts[chip].readback_overflow) begin
           fail($sformatf("chip %0d overflow counted with no readback", chip));
@@ -815,9 +995,8 @@ module tb_gld_uplink_sched;
         end else if (chance_per_mille(readback_burst_per_mille)) begin
           burst_left[chip] = 1 + random_below(8);
         end
-        if (events_made < event_total && (chance_per_mille(
-                readback_per_mille
-            ) || burst_left[chip] != 0)) begin
+        if ((events_made < event_total || handover_run && handover_round < handover_rounds) &&
+            (chance_per_mille(readback_per_mille) || burst_left[chip] != 0)) begin
           readback_valid[chip] <= 1'b1;
           readback[chip] <= '{address: ReadbackAddrW'($urandom), data: $urandom};
         end else begin
@@ -834,59 +1013,172 @@ module tb_gld_uplink_sched;
         open_entries <= EntryCountW'(random_below(Entries + 1));
       end
 
-      // Serializer
-      if (up_valid && !word_held) word_visible_cycle = cycle;
-      if (uplink_word !== (up_valid && up_ready)) fail($sformatf("uplink_word pulse wrong"));
-      if (up_valid && up_ready) begin
-        bit last;
-        int unsigned kind;
-        if (packet_words.size() == 0) begin
-          packet_length = up_data[15:0];
-          packet_visible_cycle = word_visible_cycle;
-          if (packet_length < 5) fail($sformatf("packet length %0d", packet_length));
+      // Serializers
+      for (int u = 0; u < Uplinks; u++) begin
+        bit disabled_settled;
+        if (up_valid[u] && !word_held[u]) word_visible_cycle[u] = cycle;
+        // A disabled uplink may still transfer on the edge after the write and the next one
+        disabled_settled = !uplink_ctrl.enable[u] && cycle >= enable_changed_cycle[u] + 2;
+        if (disabled_settled && up_valid[u]) begin
+          fail($sformatf("uplink %0d: word offered while disabled", u));
         end
-        packet_words.push_back(up_data);
-        kind = packet_words[0] >> 28;
-        last = (packet_words.size() == packet_length);
-        if (event_sent !== (last && kind == 1)) fail($sformatf("event_sent pulse wrong"));
-        if (monitor_packet !== (last && kind != 1)) fail($sformatf("monitor_packet pulse wrong"));
-        if (last && kind == 1) events_sent_count++;
-        if (window_open) begin
-          if (kind == 1) window_event_words++;
-          else window_monitor_words++;
+        if (uplink_counts[u].uplink_word !== (up_valid[u] && up_ready[u])) begin
+          fail($sformatf("uplink %0d: word pulse wrong", u));
         end
-        if (last) begin
-          check_packet(packet_words, packet_visible_cycle);
-          packet_words.delete();
+        if (up_valid[u] && up_ready[u]) begin
+          bit last;
+          int unsigned kind;
+          words_sent_count[u]++;
+          if (packet_words[u].size() == 0) begin
+            packet_length[u] = up_data[u][15:0];
+            packet_visible_cycle[u] = word_visible_cycle[u];
+            if (packet_length[u] < 5) begin
+              fail($sformatf("uplink %0d: packet length %0d", u, packet_length[u]));
+            end
+            // After a change of MONITOR the old uplink starts no monitoring packet
+            if ((up_data[u][31:28] != 4'h1) && u != int'(uplink_ctrl.monitor) &&
+                word_visible_cycle[u] > monitor_changed_cycle + 1) begin
+              fail($sformatf("uplink %0d: monitoring packet first offered at %0d, after MONITOR moved at %0d",
+                             u, word_visible_cycle[u], monitor_changed_cycle));
+            end
+            if (discard_window[u] && uplink_ctrl.enable[u]) discard_window[u] = 0;
+          end
+          packet_words[u].push_back(up_data[u]);
+          kind = packet_words[u][0] >> 28;
+          last = (packet_words[u].size() == packet_length[u]);
+          if (uplink_counts[u].event_sent !== (last && kind == 1)) begin
+            fail($sformatf("uplink %0d: event_sent pulse wrong", u));
+          end
+          if (last && kind == 1) events_sent_count[u]++;
+          if (last && kind != 1) monitor_ended++;
+          if (window_open[u]) begin
+            if (kind == 1) window_event_words[u]++;
+            else window_monitor_words[u]++;
+          end
+          if (last) begin
+            check_packet(u, packet_words[u], packet_visible_cycle[u]);
+            packet_words[u].delete();
+          end
+        end else if (uplink_counts[u].event_sent) begin
+          fail($sformatf("uplink %0d: event_sent pulse without a transfer", u));
         end
-      end else if (event_sent || monitor_packet) begin
-        fail($sformatf("packet pulse without a transfer"));
-      end
-      word_held = up_valid && !up_ready;
 
-      // Backlog window, while the table always has events and the monitoring queues are full
+        // Discards: the oldest event of the uplink, of which a first part may have arrived
+        if (uplink_counts[u].event_discarded) begin
+          tb_event ev;
+          if (!discard_window[u]) begin
+            fail($sformatf("uplink %0d: event discarded while enabled", u));
+          end
+          if (expected_events[u].size() == 0) begin
+            fail($sformatf("uplink %0d: discard with no event accepted", u));
+          end else begin
+            ev = expected_events[u].pop_front();
+            if (packet_words[u].size() != 0) begin
+              events_cut[u]++;
+              if (packet_words[u].size() >= ev.packet.size()) begin
+                fail($sformatf("uplink %0d: event %0d discarded after all its words", u, ev.l1id));
+              end
+              for (int i = 0; i < packet_words[u].size(); i++) begin
+                if (i < ev.packet.size() && packet_words[u][i] !== ev.packet[i]) begin
+                  fail($sformatf("uplink %0d: cut event %0d word %0d: %08h, expected %08h", u,
+                                 ev.l1id, i, packet_words[u][i], ev.packet[i]));
+                end
+              end
+              packet_words[u].delete();
+            end
+            epoch_open[ev.epoch]--;
+            events_discarded[u]++;
+          end
+        end
+        word_held[u] = up_valid[u] && !up_ready[u];
+      end
+
+      // Monitoring pulses, one a cycle, where two packets that end together are one cycle apart
+      if (monitor_packet) monitor_pulses++;
+      if (monitor_pulses > monitor_ended || monitor_ended > monitor_pulses + 1) begin
+        fail($sformatf("%0d monitoring pulses for %0d packets ended", monitor_pulses,
+                       monitor_ended));
+      end
+
+      // Backlog windows, while the table always has events and the monitoring queues are full
       if (measure_backlog) begin
-        if (!window_open && !window_done && events_received >= 5) window_open = 1;
-        if (window_open && events_made >= event_total) begin
-          window_open = 0;
-          window_done = 1;
-        end
-        if (window_open) begin
-          window_cycles++;
-          if (up_valid) window_words++;
-          else window_bubbles++;
+        for (int u = 0; u < Uplinks; u++) begin
+          if (!window_open[u] && !window_done[u] && events_received[u] >= 5) window_open[u] = 1;
+          if (window_open[u] && events_made >= event_total) begin
+            window_open[u] = 0;
+            window_done[u] = 1;
+          end
+          if (window_open[u]) begin
+            window_cycles[u]++;
+            if (up_valid[u]) window_words[u]++;
+            else window_bubbles[u]++;
+          end
         end
       end
 
-      // Serializer readiness, with long stalls
-      if (stall_left != 0) begin
-        stall_left--;
-        up_ready <= 1'b0;
-      end else if (chance_per_mille(stall_per_mille)) begin
-        stall_left = 50 + random_below(400);
-        up_ready <= 1'b0;
+      // Uplink control
+      if (handover_run) begin
+        handover_step();
       end else begin
-        up_ready <= chance_percent(ready_percent);
+        for (int u = 0; u < Uplinks; u++) begin
+          int other;
+          other = 1 - u;
+          if (enable_change_per_10k != 0 && random_below(10000) < enable_change_per_10k) begin
+            if (!uplink_ctrl.enable[u]) begin
+              set_enable(u, 1'b1);
+            end else if (u != int'(uplink_ctrl.monitor) && !monitor_on(u) &&
+                         cycle > monitor_changed_cycle + 2) begin
+              // Half the disables wait for the last word of an event held by the serializer
+              if (chance_percent(50)) begin
+                disable_at_last[u] = 1;
+                disable_drawn_cycle[u] = cycle;
+              end else begin
+                set_enable(u, 1'b0);
+              end
+            end else if (u == int'(uplink_ctrl.monitor) && uplink_ctrl.enable[other]) begin
+              // Software moves MONITOR before it disables the monitoring uplink
+              move_monitor(other);
+            end
+          end
+        end
+        for (int u = 0; u < Uplinks; u++) begin
+          if (disable_at_last[u] && (u == int'(uplink_ctrl.monitor) || !uplink_ctrl.enable[u])) begin
+            disable_at_last[u] = 0;
+          end else if (disable_at_last[u] && up_valid[u] && !up_ready[u] &&
+                       packet_words[u].size() != 0 && (packet_words[u][0] >> 28) == 1 &&
+                       packet_words[u].size() + 1 == packet_length[u]) begin
+            disable_at_last[u] = 0;
+            hold_once[u] = 1;
+            last_word_disables[u]++;
+            set_enable(u, 1'b0);
+          end else if (disable_at_last[u] && cycle > disable_drawn_cycle[u] + 3000) begin
+            disable_at_last[u] = 0;
+            set_enable(u, 1'b0);
+          end
+        end
+        if (monitor_change_per_10k != 0 && random_below(10000) < monitor_change_per_10k) begin
+          int to;
+          to = 1 - int'(uplink_ctrl.monitor);
+          if (uplink_ctrl.enable[to]) move_monitor(to);
+        end
+      end
+
+      // Serializer readiness, with long stalls, each uplink on its own
+      for (int u = 0; u < Uplinks; u++) begin
+        if (handover_run && u == int'(handover_old) && handover_phase == HandoverHeld) begin
+          up_ready[u] <= 1'b0;
+        end else if (hold_once[u]) begin
+          hold_once[u] = 0;
+          up_ready[u] <= 1'b0;
+        end else if (stall_left[u] != 0) begin
+          stall_left[u]--;
+          up_ready[u] <= 1'b0;
+        end else if (chance_per_mille(stall_per_mille[u])) begin
+          stall_left[u] = 50 + random_below(400);
+          up_ready[u] <= 1'b0;
+        end else begin
+          up_ready[u] <= chance_percent(ready_percent[u]);
+        end
       end
 
       // Reset in mid-traffic, one to four cycles long
@@ -895,9 +1187,9 @@ module tb_gld_uplink_sched;
           ) < reset_per_10k) begin
         // The other units share the reset, so their offers drop with it
         mid_rst_n <= 1'b0;
-        release_valid <= 1'b0;
+        release_valid <= '0;
         desc_rsp_valid <= 1'b0;
-        read_valid <= 1'b0;
+        read_valid <= '0;
         readback_valid <= '0;
         mid_reset_left = 1 + random_below(4);
         resets_done++;
@@ -906,35 +1198,92 @@ module tb_gld_uplink_sched;
     cycle++;
   end
 
+  // Hand-over of the monitoring class inside a readback packet whose uplink is held. We wait
+  // until a readback packet has started on the owner, hold that uplink after its second word,
+  // move MONITOR, and then count the readbacks that arrive on the new owner while the old one
+  // is held. The old packet must end whole once the uplink takes words again.
+  task automatic handover_step();
+    case (handover_phase)
+      HandoverIdle: begin
+        if (handover_round < handover_rounds && cycle > monitor_changed_cycle + 20) begin
+          handover_old = uplink_ctrl.monitor;
+          handover_phase = HandoverWaitStart;
+        end
+      end
+      HandoverWaitStart: begin
+        int u;
+        u = int'(handover_old);
+        // Hold the uplink in the cycle its next readback word is offered
+        if (packet_words[u].size() == 2 && (packet_words[u][0] >> 28) == 2) begin
+          handover_phase = HandoverHeld;
+          handover_cycle = cycle;
+          handover_new_before = readback_on_uplink[1-u];
+          stall_left[u] = 0;
+          up_ready[u] <= 1'b0;
+          move_monitor(1 - u);
+        end
+      end
+      HandoverHeld: begin
+        int u;
+        u = int'(handover_old);
+        if (up_ready[u]) fail($sformatf("uplink %0d took words while held", u));
+        if (cycle >= handover_cycle + 600) begin
+          handover_moved += readback_on_uplink[1-u] - handover_new_before;
+          if (readback_on_uplink[1-u] - handover_new_before < 4) begin
+            fail($sformatf("only %0d readbacks on uplink %0d while uplink %0d was held",
+                           readback_on_uplink[1-u] - handover_new_before, 1 - u, u));
+          end
+          if (packet_words[u].size() != 2) begin
+            fail($sformatf("uplink %0d: held readback packet has %0d words", u,
+                           packet_words[u].size()));
+          end
+          handover_phase = HandoverRelease;
+        end
+      end
+      HandoverRelease: begin
+        if (packet_words[int'(handover_old)].size() == 0) begin
+          handover_round++;
+          handover_phase = HandoverIdle;
+        end
+      end
+      default: handover_phase = HandoverIdle;
+    endcase
+  endtask
+
   // Interface properties
-  up_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    up_valid && !up_ready |=> up_valid && $stable(
-      up_data
-  ));
+  for (genvar u = 0; u < Uplinks; u++) begin : g_uplink_checks
+    up_hold_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      up_valid[u] && !up_ready[u] && uplink_ctrl.enable[u] |=> up_valid[u] && $stable(
+        up_data[u]
+    ));
 
-  release_after_descriptors_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    release_valid && release_ready |-> descriptors_complete);
+    release_after_descriptors_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid[u] && release_ready[u] |-> descriptors_complete[u]);
 
-  command_not_empty_a :
-  assert property (@(posedge clk) disable iff (!rst_n) read_cmd_valid |-> read_cmd.words != '0);
+    command_not_empty_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      read_cmd_valid[u] |-> read_cmd[u].words != '0);
 
-  command_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    read_cmd_valid && !read_cmd_ready |=> read_cmd_valid && $stable(
-      read_cmd
-  ));
+    command_hold_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      read_cmd_valid[u] && !read_cmd_ready[u] |=> read_cmd_valid[u] && $stable(
+        read_cmd[u]
+    ));
 
-  desc_request_offered_a :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_req_valid |-> release_valid);
+    idle_in_reset_a :
+    assert property (@(posedge clk) !rst_n |=> !up_valid[u]);
+  end
 
   // Scenario set-up
   task automatic set_scenario();
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
     event_total = 400;
-    ready_percent = 100;
-    stall_per_mille = 0;
+    for (int u = 0; u < Uplinks; u++) begin
+      ready_percent[u] = 100;
+      stall_per_mille[u] = 0;
+    end
     read_gap_percent = 0;
     command_ready_percent = 100;
     release_gap_max = 0;
@@ -953,12 +1302,20 @@ module tb_gld_uplink_sched;
     idle_reported = 0;
     desc_corrupt_per_mille = 0;
     word_corrupt_per_mille = 0;
+    uplink_map = 16'h0000;
+    map_change_per_mille = 0;
+    balance_uplinks = 0;
+    monitor_change_per_10k = 0;
+    enable_change_per_10k = 0;
+    handover_run = 0;
+    handover_rounds = 0;
     case (scenario)
+      // With the reset map, as with one uplink, uplink 1 ready at random and idle
       "random": begin
         desc_corrupt_per_mille = 40;
         word_corrupt_per_mille = 5;
-        ready_percent = 70;
-        stall_per_mille = 2;
+        ready_percent = '{70, 50};
+        stall_per_mille[0] = 2;
         read_gap_percent = 30;
         command_ready_percent = 60;
         release_gap_max = 6;
@@ -968,8 +1325,8 @@ module tb_gld_uplink_sched;
         huge_per_mille = 2;
       end
       "reset": begin
-        ready_percent = 80;
-        stall_per_mille = 1;
+        ready_percent = '{80, 80};
+        stall_per_mille[0] = 1;
         read_gap_percent = 20;
         command_ready_percent = 70;
         release_gap_max = 4;
@@ -996,11 +1353,78 @@ module tb_gld_uplink_sched;
       end
       "monitor": begin
         event_total = 200;
-        ready_percent = 90;
-        stall_per_mille = 1;
+        ready_percent = '{90, 90};
+        stall_per_mille[0] = 1;
         release_gap_max = 40;
         readback_burst_per_mille = 1;
         period = 97;
+      end
+      // Both uplinks, the map changed now and then, independent backpressure and stalls,
+      // corrupt descriptors and words, readbacks, status packets and MONITOR moves
+      "dual": begin
+        event_total = 800;
+        uplink_map = 16'hAAAA;
+        map_change_per_mille = 20;
+        desc_corrupt_per_mille = 40;
+        word_corrupt_per_mille = 5;
+        ready_percent = '{70, 60};
+        stall_per_mille = '{2, 2};
+        read_gap_percent = 30;
+        command_ready_percent = 60;
+        release_gap_max = 6;
+        readback_per_mille = 2;
+        readback_burst_per_mille = 1;
+        period = 300;
+        huge_per_mille = 2;
+        monitor_change_per_10k = 20;
+      end
+      "dual_backlog": begin
+        event_total = 1200;
+        balance_uplinks = 1;
+        readback_per_mille = 500;
+        period = 200;
+        max_words = 60;
+        measure_backlog = 1;
+        max_cycles = 600000;
+      end
+      "dual_latency": begin
+        event_total = 400;
+        uplink_map = 16'hAAAA;
+        map_change_per_mille = 20;
+        wait_idle = 1;
+        max_words = 8;
+        big_words_percent = 0;
+        buffer_latency = 1;
+      end
+      "handover": begin
+        event_total = 300;
+        uplink_map = 16'h6C39;
+        ready_percent = '{90, 90};
+        release_gap_max = 60;
+        readback_per_mille = 20;
+        readback_burst_per_mille = 2;
+        period = 211;
+        handover_run = 1;
+        handover_rounds = 6;
+        max_cycles = 200000;
+      end
+      "enable": begin
+        event_total = 1500;
+        uplink_map = 16'hAAAA;
+        map_change_per_mille = 10;
+        desc_corrupt_per_mille = 20;
+        word_corrupt_per_mille = 5;
+        ready_percent = '{80, 70};
+        stall_per_mille = '{1, 1};
+        read_gap_percent = 20;
+        command_ready_percent = 70;
+        release_gap_max = 8;
+        readback_per_mille = 2;
+        readback_burst_per_mille = 1;
+        period = 250;
+        enable_change_per_10k = 15;
+        monitor_change_per_10k = 5;
+        max_cycles = 600000;
       end
       default: $fatal(1, "unknown scenario %s", scenario);
     endcase
@@ -1016,10 +1440,20 @@ module tb_gld_uplink_sched;
   // Watchdog
   always @(posedge clk) begin
     if (cycle >= int'(max_cycles)) begin
-      $fatal(1, "WATCHDOG: no finish after %0d cycles (%0d of %0d events received)", max_cycles,
-             events_received, event_total);
+      $fatal(1, "WATCHDOG: no finish after %0d cycles (%0d and %0d of %0d events received)",
+             max_cycles, events_received[0], events_received[1], event_total);
     end
   end
+
+  function automatic bit all_done();
+    bit done;
+    done = events_made >= event_total && rst_n;
+    for (int u = 0; u < Uplinks; u++) begin
+      if (table_queue[u].size() != 0 || expected_events[u].size() != 0) done = 0;
+    end
+    if (handover_run && handover_round < handover_rounds) done = 0;
+    return done;
+  endfunction
 
   initial begin
     set_scenario();
@@ -1029,6 +1463,7 @@ module tb_gld_uplink_sched;
     end
     cfg_now = CfgReset;
     cfg_now.status_period = 16'(period);
+    uplink_ctrl = UplinkCtrlReset;
     health = {NumChips{HealthNormal}};
     link_locked = '1;
     busy = 1'b0;
@@ -1038,57 +1473,105 @@ module tb_gld_uplink_sched;
     next_l1id = $urandom;
     next_epoch = 1'b0;
     events_made = 0;
-    release_gap = 0;
-    last_status_tick = -1;
-    word_held = 0;
-    foreach (latency_worst[i]) latency_worst[i] = -1;
+    monitor_changed_cycle = -100;
+    handover_phase = HandoverIdle;
+    for (int u = 0; u < Uplinks; u++) begin
+      release_gap[u] = 0;
+      word_held[u] = 0;
+      enable_changed_cycle[u] = -100;
+      discard_window[u] = 0;
+      disable_at_last[u] = 0;
+      hold_once[u] = 0;
+      for (int i = 0; i <= NumChips; i++) latency_worst[u][i] = -1;
+      for (int chip = 0; chip < NumChips; chip++) readback_last[u][chip] = -1;
+    end
     // Falling reset edge after time zero, so every flop sees it
     #1ns power_rst_n = 1'b0;
     repeat (3) @(posedge clk);
     power_rst_n <= 1'b1;
 
-    while (events_made < event_total || table_queue.size() != 0 || expected_events.size() != 0
-           || !rst_n) begin
+    while (!all_done()) @(posedge clk);
+    // Let the readbacks drain, with every uplink enabled and taking words
+    uplink_ctrl.enable <= '1;
+    repeat (2000) @(posedge clk);
+    // Status packets keep coming, so we stop between packets
+    for (int i = 0; i < 200; i++) begin
+      if (packet_words[0].size() == 0 && packet_words[1].size() == 0) break;
       @(posedge clk);
     end
-    // Let the readbacks drain
-    repeat (2000) @(posedge clk);
     for (int chip = 0; chip < NumChips; chip++) begin
-      if (readback_waiting[chip] != 0) begin
-        fail($sformatf("chip %0d: %0d readbacks never sent", chip, readback_waiting[chip]));
+      if (readbacks_waiting(chip) != 0) begin
+        fail($sformatf("chip %0d: %0d readbacks never sent", chip, readbacks_waiting(chip)));
       end
       if (readback_sent[chip] != readback_received[chip] + readback_dropped[chip]
           + readback_flushed[chip]) begin
         fail($sformatf(
-             "chip %0d: %0d readbacks offered, %0d sent, %0d dropped",
+             "chip %0d: %0d readbacks offered, %0d sent, %0d dropped, %0d lost in resets",
              chip,
              readback_sent[chip],
              readback_received[chip],
-             readback_dropped[chip]
+             readback_dropped[chip],
+             readback_flushed[chip]
              ));
       end
+      // Readbacks of a chip start in the order they were kept, whichever uplink took them
+      readback_done[chip].sort(rb) with (rb.order);
+      for (int i = 1; i < readback_done[chip].size(); i++) begin
+        if (readback_done[chip][i].start_cycle <= readback_done[chip][i-1].start_cycle &&
+            resets_done == 0) begin
+          fail($sformatf("chip %0d: readback %0d started at %0d, readback %0d at %0d", chip,
+                         readback_done[chip][i].order, readback_done[chip][i].start_cycle,
+                         readback_done[chip][i-1].order,
+                         readback_done[chip][i-1].start_cycle));
+        end
+      end
     end
-    if (expected_commands.size() != 0)
-      fail($sformatf("%0d read commands never issued", expected_commands.size()));
-    if (buffer_words.size() != 0)
-      fail($sformatf("%0d read words never taken", buffer_words.size()));
+    for (int u = 0; u < Uplinks; u++) begin
+      if (expected_commands[u].size() != 0)
+        fail($sformatf("uplink %0d: %0d read commands never issued", u,
+                       expected_commands[u].size()));
+      if (buffer_words[u].size() != 0)
+        fail($sformatf("uplink %0d: %0d read words never taken", u, buffer_words[u].size()));
+      if (packet_words[u].size() != 0) begin
+        fail($sformatf("uplink %0d: a packet of %0d words never ended, the first %08h, valid %b ready %b",
+                       u, packet_words[u].size(), packet_words[u][0], up_valid[u], up_ready[u]));
+      end
+    end
+    if (monitor_pulses != monitor_ended) begin
+      fail($sformatf("%0d monitoring pulses for %0d packets", monitor_pulses, monitor_ended));
+    end
 
-    $display("scenario %s: %0d events, %0d monitoring packets (%0d status, %0d timed exactly)",
-             scenario, events_received, monitor_received, status_received, status_exact);
+    $display("scenario %s: %0d monitoring packets (%0d status, %0d timed exactly)", scenario,
+             monitor_received, status_received, status_exact);
+    for (int u = 0; u < Uplinks; u++) begin
+      $display(
+          "uplink %0d: %0d events mapped, %0d received, %0d discarded (%0d cut, %0d at a held last word), %0d words, %0d readbacks, %0d descriptor reads, %0d enable changes",
+          u, events_mapped[u], events_received[u], events_discarded[u], events_cut[u],
+          last_word_disables[u], words_sent_count[u], readback_on_uplink[u], desc_requests[u],
+          enable_changes[u]);
+    end
+    $display("%0d MONITOR moves", monitor_changes);
     for (int chip = 0; chip < NumChips; chip++) begin
       $display("chip %0d: %0d readbacks offered, %0d sent, %0d dropped", chip, readback_sent[chip],
                readback_received[chip], readback_dropped[chip]);
     end
-    if (events_received + events_discarded != event_total) begin
-      fail($sformatf(
-           "%0d events received and %0d lost in resets, of %0d",
-           events_received,
-           events_discarded,
-           event_total
-           ));
+    if (events_received[0] + events_received[1] + events_discarded[0] + events_discarded[1] +
+        events_lost != event_total) begin
+      fail($sformatf("%0d + %0d events received, %0d + %0d discarded and %0d lost in resets, of %0d",
+                     events_received[0], events_received[1], events_discarded[0],
+                     events_discarded[1], events_lost, event_total));
+    end
+    // One event per accepted trigger on its uplink, sent or counted as discarded there
+    if (reset_per_10k == 0) begin
+      for (int u = 0; u < Uplinks; u++) begin
+        if (events_received[u] + events_discarded[u] != events_mapped[u]) begin
+          fail($sformatf("uplink %0d: %0d sent and %0d discarded of %0d mapped", u,
+                         events_received[u], events_discarded[u], events_mapped[u]));
+        end
+      end
     end
     if (reset_per_10k != 0) begin
-      $display("%0d resets in mid-traffic, %0d events lost in them", resets_done, events_discarded);
+      $display("%0d resets in mid-traffic, %0d events lost in them", resets_done, events_lost);
       if (resets_done == 0) fail($sformatf("no reset happened"));
     end
     if (period != 0 && status_received == 0) fail($sformatf("no status packet received"));
@@ -1098,30 +1581,68 @@ module tb_gld_uplink_sched;
                                         corrupt_trailers < 20)) begin
       fail($sformatf("too few corrupt descriptors or words for the scenario"));
     end
+    if (uplink_map != 16'h0000 || balance_uplinks) begin
+      for (int u = 0; u < Uplinks; u++) begin
+        if (events_received[u] < 20) fail($sformatf("uplink %0d sent only %0d events", u,
+                                                    events_received[u]));
+      end
+    end else if (events_mapped[1] != 0 || words_sent_count[1] != 0) begin
+      fail($sformatf("uplink 1 carried %0d words with the reset map", words_sent_count[1]));
+    end
+    if (monitor_change_per_10k != 0 && monitor_changes < 5) begin
+      fail($sformatf("only %0d MONITOR moves", monitor_changes));
+    end
+    if (enable_change_per_10k != 0) begin
+      for (int u = 0; u < Uplinks; u++) begin
+        if (enable_changes[u] < 4 || events_discarded[u] < 5 || events_cut[u] == 0 ||
+            last_word_disables[u] == 0) begin
+          fail($sformatf("uplink %0d: %0d enable changes, %0d discards, %0d cut, %0d at a last word, too few",
+                         u, enable_changes[u], events_discarded[u], events_cut[u],
+                         last_word_disables[u]));
+        end
+      end
+    end
+    if (handover_run) begin
+      $display("hand-over: %0d rounds, %0d readbacks on the new owner while the old one was held",
+               handover_round, handover_moved);
+    end
     if (wait_idle) begin
-      for (int done = 0; done <= NumChips; done++) begin
-        $display("release latency, %0d done chips: worst %0d cycles over %0d events", done,
-                 latency_worst[done], latency_count[done]);
+      for (int u = 0; u < Uplinks; u++) begin
+        for (int done = 0; done <= NumChips; done++) begin
+          $display("uplink %0d release latency, %0d done chips: worst %0d cycles over %0d events",
+                   u, done, latency_worst[u][done], latency_count[u][done]);
+        end
       end
     end
     if (measure_backlog) begin
-      real busy_share;
-      real monitor_share;
-      busy_share = real'(window_words) / real'(window_cycles);
-      monitor_share = real'(window_monitor_words) / real'(window_words);
-      $display("backlog window: %0d cycles, %0d words (%.2f%%), %0d idle cycles", window_cycles,
-               window_words, 100.0 * busy_share, window_bubbles);
-      $display("monitoring share %.4f (%0d of %0d words), largest event %0d words", monitor_share,
-               window_monitor_words, window_words, max_event_length);
-      if (window_cycles < 10000)
-        fail($sformatf("backlog window of %0d cycles is too short", window_cycles));
-      if (window_bubbles != 0 && !idle_reported)
-        fail($sformatf("%0d idle uplink cycles under backlog", window_bubbles));
-      if (busy_share < 0.95)
-        fail($sformatf("uplink busy on %.2f%% of cycles under backlog", 100.0 * busy_share));
-      // Deficit round robin holds the share to within one round and one packet at the edges
-      if (16 * window_monitor_words + 2 * (max_event_length + 256) < window_words) begin
-        fail($sformatf("monitoring share %.4f under one sixteenth", monitor_share));
+      for (int u = 0; u < Uplinks; u++) begin
+        real busy_share;
+        real monitor_share;
+        if (!window_done[u] && events_mapped[u] == 0) continue;
+        busy_share = real'(window_words[u]) / real'(window_cycles[u]);
+        monitor_share = real'(window_monitor_words[u]) / real'(window_words[u]);
+        $display("uplink %0d backlog window: %0d cycles, %0d words (%.2f%%), %0d idle cycles", u,
+                 window_cycles[u], window_words[u], 100.0 * busy_share, window_bubbles[u]);
+        $display("uplink %0d monitoring share %.4f (%0d of %0d words), largest event %0d words", u,
+                 monitor_share, window_monitor_words[u], window_words[u], max_event_length);
+        if (window_cycles[u] < 10000)
+          fail($sformatf("uplink %0d: backlog window of %0d cycles is too short", u,
+                         window_cycles[u]));
+        if (window_bubbles[u] != 0 && !idle_reported)
+          fail($sformatf("uplink %0d: %0d idle cycles under backlog", u, window_bubbles[u]));
+        if (busy_share < 0.95)
+          fail($sformatf("uplink %0d busy on %.2f%% of cycles under backlog", u,
+                         100.0 * busy_share));
+        // Deficit round robin holds the share to within one round and one packet at the edges,
+        // and only on the monitoring uplink
+        if (u == 0 && 16 * window_monitor_words[u] + 2 * (max_event_length + 256) <
+            window_words[u]) begin
+          fail($sformatf("monitoring share %.4f under one sixteenth", monitor_share));
+        end
+        if (u != 0 && window_monitor_words[u] != 0) begin
+          fail($sformatf("uplink %0d carried %0d monitoring words without owning the class", u,
+                         window_monitor_words[u]));
+        end
       end
     end
     if (errors != 0) $fatal(1, "%0d checks failed", errors);
