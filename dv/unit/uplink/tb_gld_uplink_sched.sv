@@ -7,8 +7,8 @@
 // readback drops, status records, discards and resets in mid-traffic, and in some scenarios the
 // release latency, idle cycles under backlog, the monitoring share, the hand-over of the
 // monitoring class and descriptors and words that the buffer marks corrupt. The scenario is
-// picked with +scenario=random|backlog|latency|monitor|reset|dual|dual_backlog|dual_latency|
-// handover|enable.
+// picked with +scenario=random|backlog|latency|monitor|reset|dual|dual_reset|dual_backlog|
+// dual_latency|handover|enable.
 module tb_gld_uplink_sched;
 
   import gld_pkg::*;
@@ -783,6 +783,9 @@ module tb_gld_uplink_sched;
       pipe_valid = 1'b0;
       tick_count = 0;
       flush_models();
+      // The registers share the reset, so UPLINK_CTRL returns to its reset value
+      if (uplink_ctrl.monitor != UplinkCtrlReset.monitor) monitor_changed_cycle = cycle;
+      uplink_ctrl <= UplinkCtrlReset;
       // Out of reset with an event and a readback offered in the first cycle
       if (mid_reset_left != 0) begin
         mid_reset_left--;
@@ -1376,6 +1379,22 @@ module tb_gld_uplink_sched;
         readback_burst_per_mille = 1;
         period = 300;
         huge_per_mille = 2;
+        monitor_change_per_10k = 20;
+      end
+      "dual_reset": begin
+        uplink_map = 16'hAAAA;
+        map_change_per_mille = 20;
+        ready_percent = '{80, 70};
+        stall_per_mille = '{1, 1};
+        read_gap_percent = 20;
+        command_ready_percent = 70;
+        release_gap_max = 4;
+        readback_per_mille = 2;
+        readback_burst_per_mille = 1;
+        period = 150;
+        reset_per_10k = 8;
+        desc_corrupt_per_mille = 40;
+        word_corrupt_per_mille = 5;
         monitor_change_per_10k = 20;
       end
       "dual_backlog": begin
