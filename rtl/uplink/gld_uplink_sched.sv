@@ -321,10 +321,13 @@ module gld_uplink_sched
       );
     end
 
-    // Keep a single adder here, fed by registers only. With one adder for the running sum and
-    // another for the job, synthesis shared them behind an operand select on accept, which put
-    // the release handshake in front of the carry chain.
-    assign length_answered = length_sum + PacketLengthW'(answered_desc.words);
+    // Keep a single adder here, fed by registers and the answer's word count only. With one
+    // adder for the running sum and another for the job, synthesis shared them behind an
+    // operand select on accept, which put the release handshake in front of the carry chain.
+    // The corrupt mark selects the sum after the adder rather than clearing its operand,
+    // because the mark's fanout to both schedulers made it the later input.
+    assign length_answered = desc_rsp_corrupt ? length_sum :
+        length_sum + PacketLengthW'(desc_rsp.words);
     assign length_total = answer ? length_answered : length_sum;
     assign length_sum_next = accept ? BaseLength : length_total;
 
@@ -561,13 +564,25 @@ module gld_uplink_sched
     end
 
     // Events sent for the status packet, a statistic
+    // The pulse is registered before it is counted, which keeps up_ready out of the carry
+    // chain, and the record adds it back so that it still holds the events sent before the
+    // edge on which it became due.
+    logic                sent_pulse;
+    logic [CounterW-1:0] events_counted;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        events_sent[u] <= '0;
-      end else if (event_sent) begin
-        events_sent[u] <= events_sent[u] + 1'b1;
+        sent_pulse <= 1'b0;
+        events_counted <= '0;
+      end else begin
+        sent_pulse <= event_sent;
+        if (sent_pulse) begin
+          events_counted <= events_counted + 1'b1;
+        end
       end
     end
+
+    assign events_sent[u] = events_counted + CounterW'(sent_pulse);
 
     // Events per epoch in flight, until sent or discarded
     logic [Epochs-1:0][EpochCountW-1:0] epoch_count;
