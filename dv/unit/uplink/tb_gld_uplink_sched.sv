@@ -399,6 +399,7 @@ module tb_gld_uplink_sched;
   int unsigned     handover_old;
   int unsigned     handover_new_before;
   int unsigned     handover_moved;
+  int              handover_held_worst;
 
   function automatic int unsigned allocated_entries();
     int unsigned oldest;
@@ -1203,8 +1204,8 @@ module tb_gld_uplink_sched;
 
   // Hand-over of the monitoring class inside a readback packet whose uplink is held. We wait
   // until a readback packet has started on the owner, hold that uplink after its second word,
-  // move MONITOR, and then count the readbacks that arrive on the new owner while the old one
-  // is held. The old packet must end whole once the uplink takes words again.
+  // move MONITOR, and then wait for four readbacks on the new owner while the old one is held.
+  // The old packet must end whole once the uplink takes words again.
   task automatic handover_step();
     case (handover_phase)
       HandoverIdle: begin
@@ -1230,11 +1231,19 @@ module tb_gld_uplink_sched;
         int u;
         u = int'(handover_old);
         if (up_ready[u]) fail($sformatf("uplink %0d took words while held", u));
-        if (cycle >= handover_cycle + 600) begin
+        // The new owner shares its uplink with events by the deficit round robin, and a long
+        // event goes whole before a monitoring packet, so we wait for four readbacks there
+        // rather than for a fixed time
+        if (cycle >= handover_cycle + 200 &&
+            readback_on_uplink[1-u] - handover_new_before >= 4 ||
+            cycle >= handover_cycle + 8000) begin
           handover_moved += readback_on_uplink[1-u] - handover_new_before;
+          handover_held_worst = (cycle - handover_cycle > handover_held_worst) ?
+              cycle - handover_cycle : handover_held_worst;
           if (readback_on_uplink[1-u] - handover_new_before < 4) begin
-            fail($sformatf("only %0d readbacks on uplink %0d while uplink %0d was held",
-                           readback_on_uplink[1-u] - handover_new_before, 1 - u, u));
+            fail($sformatf("only %0d readbacks on uplink %0d in %0d cycles while uplink %0d was held",
+                           readback_on_uplink[1-u] - handover_new_before, 1 - u,
+                           cycle - handover_cycle, u));
           end
           if (packet_words[u].size() != 2) begin
             fail($sformatf("uplink %0d: held readback packet has %0d words", u,
@@ -1622,8 +1631,9 @@ module tb_gld_uplink_sched;
       end
     end
     if (handover_run) begin
-      $display("hand-over: %0d rounds, %0d readbacks on the new owner while the old one was held",
-               handover_round, handover_moved);
+      $display(
+          "hand-over: %0d rounds, %0d readbacks on the new owner while the old one was held, held up to %0d cycles",
+          handover_round, handover_moved, handover_held_worst);
     end
     if (wait_idle) begin
       for (int u = 0; u < Uplinks; u++) begin
