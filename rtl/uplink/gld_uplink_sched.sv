@@ -637,6 +637,41 @@ module gld_uplink_sched
         formatter_mismatch || (epoch_mismatch != '0);
 
 `ifndef SYNTHESIS
+    // Conditions and values of the previous edge for the hold and order checks. Verilator
+    // mixed up the two uplinks' instances of a |=> property in this generate block, so these
+    // checks look one edge back through registers of their own.
+    release_t        release_before;
+    read_cmd_t       read_cmd_before;
+    gld_uplink_job_t job_in_before;
+    gld_uplink_job_t job_head_before;
+    gld_uplink_job_t job_next_before;
+    logic            release_waited;
+    logic            read_cmd_waited;
+    logic            job_first;
+    logic            job_stayed;
+    logic            job_moved;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        release_waited  <= 1'b0;
+        read_cmd_waited <= 1'b0;
+        job_first       <= 1'b0;
+        job_stayed      <= 1'b0;
+        job_moved       <= 1'b0;
+      end else begin
+        release_waited  <= release_valid[u] && !release_ready[u];
+        read_cmd_waited <= read_cmd_valid[u] && !read_cmd_ready[u];
+        job_first       <= accept && !head_valid;
+        job_stayed      <= head_valid && !job_pop;
+        job_moved       <= job_pop && job_count > JobCountW'(1);
+      end
+      release_before  <= release_event[u];
+      read_cmd_before <= read_cmd[u];
+      job_in_before   <= job_in;
+      job_head_before <= job_head;
+      job_next_before <= job_slot[1];
+    end
+
     // Answer for the head event
     answer_for_head_a :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -648,9 +683,7 @@ module gld_uplink_sched
 
     release_held_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      release_here_valid && !release_ready[u] |=> release_here_valid && $stable(
-        release_here
-    ));
+      release_waited |-> release_valid[u] && release_event[u] == release_before);
 
     // The corrupt marks move with the payload words
     corrupt_queue_in_step_a :
@@ -672,9 +705,7 @@ module gld_uplink_sched
     // Read command hold
     read_cmd_hold_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      read_cmd_valid[u] && !read_cmd_ready[u] |=> read_cmd_valid[u] && $stable(
-        read_cmd[u]
-    ));
+      read_cmd_waited |-> read_cmd_valid[u] && read_cmd[u] == read_cmd_before);
 
     job_count_bound_a :
     assert property (@(posedge clk) disable iff (!rst_n) job_count <= JobCountW'(JobDepth));
@@ -697,23 +728,17 @@ module gld_uplink_sched
     // An accepted job reaches an idle formatter on the next edge
     job_registered_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      accept && !head_valid |=> head_valid && job_head == $past(
-        job_in
-    ));
+      job_first |-> head_valid && job_head == job_in_before);
 
     // Job hold until popped
     job_hold_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid && !job_pop |=> head_valid && $stable(
-        job_head
-    ));
+      job_stayed |-> head_valid && job_head == job_head_before);
 
     // Jobs leave in the order they came
     job_next_in_order_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      job_pop && job_count > JobCountW'(1) |=> head_valid && job_head == $past(
-        job_slot[1]
-    ));
+      job_moved |-> head_valid && job_head == job_next_before);
 `endif
   end
 
