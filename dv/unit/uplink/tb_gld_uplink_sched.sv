@@ -349,6 +349,7 @@ module tb_gld_uplink_sched;
   int          monitor_changed_cycle;
   int          enable_changed_cycle [Uplinks];
   int unsigned monitor_changes;
+  int unsigned owner_disables;
   int unsigned enable_changes       [Uplinks];
   bit          discard_window       [Uplinks];
   bit          disable_at_last      [Uplinks];
@@ -761,6 +762,8 @@ module tb_gld_uplink_sched;
     enable_changed_cycle[u] = cycle;
     enable_changes[u]++;
     if (!value) discard_window[u] = 1;
+    // A status period end just before the change may wait for the uplink
+    foreach (tick_quiet[i]) tick_quiet[i] = 0;
   endtask
 
   // All models, one clocked process so that their order within an edge is fixed
@@ -823,7 +826,9 @@ module tb_gld_uplink_sched;
           for (int u = 0; u < Uplinks; u++) events_now[u] = events_sent_count[u];
           tick_events.push_back(events_now);
           tick_quiet.push_back(uplink_quiet(int'(uplink_ctrl.monitor)) && readback_valid == '0 &&
-                               cycle > monitor_changed_cycle + 2);
+                               cycle > monitor_changed_cycle + 2 &&
+                               uplink_ctrl.enable[uplink_ctrl.monitor] &&
+                               cycle > enable_changed_cycle[uplink_ctrl.monitor] + 2);
           tick_used.push_back(0);
         end else begin
           tick_count++;
@@ -1139,6 +1144,14 @@ module tb_gld_uplink_sched;
               end else begin
                 set_enable(u, 1'b0);
               end
+            end else if (u == int'(uplink_ctrl.monitor) && chance_percent(50) &&
+                         packet_words[u].size() != 0 && (packet_words[u][0] >> 28) == 1 &&
+                         packet_length[u] >= packet_words[u].size() + 4) begin
+              // The monitoring uplink disabled in an event, which cannot end before the disable
+              // acts, so no monitoring packet is under way. None may start until it is enabled
+              // again, and the readbacks wait.
+              owner_disables++;
+              set_enable(u, 1'b0);
             end else if (u == int'(uplink_ctrl.monitor) && uplink_ctrl.enable[other]) begin
               // Software moves MONITOR before it disables the monitoring uplink
               move_monitor(other);
@@ -1578,7 +1591,8 @@ module tb_gld_uplink_sched;
           last_word_disables[u], words_sent_count[u], readback_on_uplink[u], desc_requests[u],
           enable_changes[u]);
     end
-    $display("%0d MONITOR moves", monitor_changes);
+    $display("%0d MONITOR moves, %0d disables of the monitoring uplink", monitor_changes,
+             owner_disables);
     for (int chip = 0; chip < NumChips; chip++) begin
       $display("chip %0d: %0d readbacks offered, %0d sent, %0d dropped", chip, readback_sent[chip],
                readback_received[chip], readback_dropped[chip]);
@@ -1619,6 +1633,9 @@ module tb_gld_uplink_sched;
     end
     if (monitor_change_per_10k != 0 && monitor_changes < 5) begin
       fail($sformatf("only %0d MONITOR moves", monitor_changes));
+    end
+    if (enable_change_per_10k != 0 && owner_disables == 0) begin
+      fail($sformatf("the monitoring uplink was never disabled"));
     end
     if (enable_change_per_10k != 0) begin
       for (int u = 0; u < Uplinks; u++) begin
