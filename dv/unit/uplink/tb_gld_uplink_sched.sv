@@ -976,8 +976,9 @@ module tb_gld_uplink_sched;
             readback_dropped[chip]++;
           end else begin
             tb_readback rb;
-            // Waiting counts the packets under way too, one per uplink at most
-            if (readbacks_waiting(chip) > QueueDepth + Uplinks) begin
+            // Waiting counts the packets under way too, one per uplink at most, and a kept
+            // readback found room in the queue. A second packet under way needs a MONITOR move.
+            if (readbacks_waiting(chip) > QueueDepth + ((monitor_changes == 0) ? 0 : 1)) begin
               fail($sformatf("chip %0d readback kept with %0d waiting", chip,
                              readbacks_waiting(chip)));
             end
