@@ -1536,8 +1536,9 @@ module tb_gld_uplink_sched;
     // Let the readbacks drain, with every uplink enabled and taking words
     uplink_ctrl.enable <= '1;
     repeat (2000) @(posedge clk);
-    // Status packets keep coming, so we stop between packets
-    for (int i = 0; i < 200; i++) begin
+    // Status packets keep coming, so we stop between packets, which a serializer stall of up
+    // to 450 cycles can put off
+    for (int i = 0; i < 3000; i++) begin
       if (packet_words[0].size() == 0 && packet_words[1].size() == 0) break;
       @(posedge clk);
     end
