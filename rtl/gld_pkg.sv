@@ -353,8 +353,6 @@ package gld_pkg;
   typedef struct packed {
     logic trigger_accepted;
     logic trigger_rejected;
-    logic event_sent;
-    logic uplink_word;
     logic busy_cycle;
     logic monitor_packet;
     logic tmr_correction;

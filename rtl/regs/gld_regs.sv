@@ -3,8 +3,8 @@
 // An APB4 slave with no wait state. Configuration writes land in a shadow that a commit copies
 // into the idle epoch bank, and CAM writes are staged until the same commit. The commit stays
 // pending until the event core has switched epochs and the old epoch has left the table and the
-// uplink scheduler. Reads go through one-hot selects decoded in the setup phase. Control state
-// is held in protected registers.
+// uplink schedulers. CTRL and UPLINK_CTRL act on the edge after their write. Reads go through
+// one-hot selects decoded in the setup phase. Control state is held in protected registers.
 module gld_regs
   import gld_pkg::*;
 #(
@@ -15,6 +15,8 @@ module gld_regs
     parameter type cam_load_t = gld_pkg::gld_cam_load_t,
     parameter type ecc_inject_t = gld_pkg::gld_ecc_inject_t,
     parameter type ecc_report_t = gld_pkg::gld_ecc_report_t,
+    parameter type uplink_ctrl_t = gld_pkg::gld_uplink_ctrl_t,
+    parameter type uplink_counts_t = gld_pkg::gld_uplink_counts_t,
     parameter int unsigned CountSources = CounterSources
 ) (
     input  logic                                            clk,
@@ -56,6 +58,10 @@ module gld_regs
     output logic        reclaim,
     input  ecc_report_t ecc_report,
 
+    // Uplinks
+    output uplink_ctrl_t                    uplink_ctrl,
+    input  uplink_counts_t [NumUplinks-1:0] uplink_counts,
+
     // Upset report
     input  logic tmr_mismatch_units,
     output logic tmr_mismatch
@@ -75,25 +81,29 @@ module gld_regs
   localparam logic [ApbAddrW-1:0] AddrStatusPeriod = 12'h028;
   localparam logic [ApbAddrW-1:0] AddrHealth = 12'h02C;
   localparam logic [ApbAddrW-1:0] AddrLockLossLimit = 12'h030;
+  localparam logic [ApbAddrW-1:0] AddrUplinkMap = 12'h034;
   localparam logic [ApbAddrW-1:0] AddrEccInject = 12'h040;
   localparam logic [ApbAddrW-1:0] AddrEccErrorInfo = 12'h044;
   localparam logic [ApbAddrW-1:0] AddrPagesLost = 12'h048;
+  localparam logic [ApbAddrW-1:0] AddrUplinkCtrl = 12'h04C;
   localparam logic [ApbAddrW-1:0] AddrGlobalCounters = 12'h080;
   localparam logic [ApbAddrW-1:0] AddrChipCounters = 12'h100;
   localparam logic [ApbAddrW-1:0] AddrChipCountersEnd = 12'h300;
   localparam logic [ApbAddrW-1:0] AddrCam = 12'h400;
   localparam logic [ApbAddrW-1:0] AddrCamEnd = 12'h800;
-  localparam logic [ApbDataW-1:0] BlockId = 32'h474C_4402;
+  localparam logic [ApbDataW-1:0] BlockId = 32'h474C_4403;
   localparam int unsigned MaxGuarantee = Pages / NumChips;
   localparam logic [PoolAlphaW-1:0] IllegalPoolAlpha = PoolAlphaW'(7);
 
-  // CTRL fields
+  // CTRL and UPLINK_CTRL fields
   localparam int unsigned CtrlCommit = 0;
   localparam int unsigned CtrlCounterClear = 1;
   localparam int unsigned CtrlReclaim = 4;
   localparam int unsigned CtrlChipResetLsb = 8;
   localparam int unsigned CtrlForceQuarantineLsb = 16;
   localparam int unsigned CtrlReleaseLsb = 20;
+  localparam int unsigned UplinkCtrlMonitorLsb = 0;
+  localparam int unsigned UplinkCtrlEnableLsb = 8;
 
   // STATUS and OCCUPANCY fields
   localparam int unsigned StatusCommitPendingBit = 0;
@@ -130,7 +140,7 @@ module gld_regs
   localparam int unsigned WordLsb = 2;
   localparam int unsigned EccCounters = 2;
   localparam int unsigned EccStepW = $bits(ecc_report.corrected);
-  localparam int unsigned AllGlobal = GlobalCounters + EccCounters;
+  localparam int unsigned AllGlobal = GlobalCounters + EccCounters + 3 * NumUplinks;
   localparam int unsigned GlobalIndexW = $clog2(AllGlobal);
   localparam int unsigned GlobalBlockLsb = WordLsb + GlobalIndexW;
   localparam int unsigned CounterIndexW = $bits(gld_chip_counter_e);
@@ -170,6 +180,7 @@ module gld_regs
         word[HealthErrorsLsb+:$bits(cfg.health_errors)] = cfg.health_errors;
       end
       AddrLockLossLimit: word[$bits(cfg.lock_loss_limit)-1:0] = cfg.lock_loss_limit;
+      AddrUplinkMap: word[$bits(cfg.uplink_map)-1:0] = cfg.uplink_map;
       default: word = '0;
     endcase
     return word;
@@ -207,6 +218,7 @@ module gld_regs
         result.health_errors = word[HealthErrorsLsb+:$bits(cfg.health_errors)];
       end
       AddrLockLossLimit: result.lock_loss_limit = word[$bits(cfg.lock_loss_limit)-1:0];
+      AddrUplinkMap: result.uplink_map = word[$bits(cfg.uplink_map)-1:0];
       default: result = cfg;
     endcase
     return result;
@@ -231,6 +243,7 @@ module gld_regs
   logic                     is_ecc_inject;
   logic                     is_ecc_error_info;
   logic                     is_pages_lost;
+  logic                     is_uplink_ctrl;
   logic                     is_cfg;
   logic                     is_global_counter;
   logic                     is_chip_counter;
@@ -263,7 +276,8 @@ module gld_regs
   assign is_ecc_inject = paddr == AddrEccInject;
   assign is_ecc_error_info = paddr == AddrEccErrorInfo;
   assign is_pages_lost = paddr == AddrPagesLost;
-  assign is_cfg = aligned && (paddr >= AddrTimeout) && (paddr <= AddrLockLossLimit);
+  assign is_uplink_ctrl = paddr == AddrUplinkCtrl;
+  assign is_cfg = aligned && (paddr >= AddrTimeout) && (paddr <= AddrUplinkMap);
   assign global_index = paddr[WordLsb+:GlobalIndexW];
   assign is_global_counter = aligned
       && (paddr[ApbAddrW-1:GlobalBlockLsb] == AddrGlobalCounters[ApbAddrW-1:GlobalBlockLsb])
@@ -276,7 +290,8 @@ module gld_regs
   assign cam_index = paddr[WordLsb+:CamIndexW];
   assign is_cam = aligned && (paddr >= AddrCam) && (paddr < AddrCamEnd);
   assign mapped = is_id || is_ctrl || is_status || is_occupancy || is_cfg || is_global_counter
-      || is_chip_counter || is_cam || is_ecc_inject || is_ecc_error_info || is_pages_lost;
+      || is_chip_counter || is_cam || is_ecc_inject || is_ecc_error_info || is_pages_lost
+      || is_uplink_ctrl;
   assign read_only = is_id || is_status || is_occupancy || is_global_counter || is_chip_counter
       || is_ecc_error_info || is_pages_lost;
 
@@ -287,7 +302,7 @@ module gld_regs
   end
 
   // Configuration shadow and epochs
-  localparam logic [ApbAddrW-1:0] CfgSpan = AddrLockLossLimit - AddrTimeout;
+  localparam logic [ApbAddrW-1:0] CfgSpan = AddrUplinkMap - AddrTimeout;
   localparam int unsigned CfgWords = 32'(CfgSpan >> WordLsb) + 1;
   localparam int unsigned CfgW = $bits(cfg_t);
 
@@ -306,6 +321,7 @@ module gld_regs
   // Control bits
   logic counter_clear;
   logic [ApbDataW-1:0] inject_word;
+  logic [ApbDataW-1:0] uplink_ctrl_word;
 
   always_comb begin
     ctrl_word = '0;
@@ -323,10 +339,18 @@ module gld_regs
   end
 
   always_comb begin
+    uplink_ctrl_word = '0;
+    uplink_ctrl_word[UplinkCtrlMonitorLsb+:UplinkW] = uplink_ctrl.monitor;
+    uplink_ctrl_word[UplinkCtrlEnableLsb+:NumUplinks] = uplink_ctrl.enable;
+  end
+
+  always_comb begin
     if (is_ctrl) begin
       current_word = ctrl_word;
     end else if (is_ecc_inject) begin
       current_word = inject_word;
+    end else if (is_uplink_ctrl) begin
+      current_word = uplink_ctrl_word;
     end else if (is_cam) begin
       current_word = cam_word;
     end else begin
@@ -385,6 +409,7 @@ module gld_regs
     logic                      ecc_inject;
     logic                      ecc_error_info;
     logic                      pages_lost;
+    logic                      uplink_ctrl;
     logic                      cam;
     logic [CfgWords-1:0]       cfg;
     logic [AllGlobal-1:0]      global_counter;
@@ -405,6 +430,7 @@ module gld_regs
     read_select_next.ecc_inject = is_ecc_inject;
     read_select_next.ecc_error_info = is_ecc_error_info;
     read_select_next.pages_lost = is_pages_lost;
+    read_select_next.uplink_ctrl = is_uplink_ctrl;
     read_select_next.cam = is_cam;
     read_select_next.cfg = cfg_selected;
     for (int unsigned counter = 0; counter < AllGlobal; counter++) begin
@@ -631,6 +657,27 @@ module gld_regs
   assign counter_clear = pulses.counter_clear;
   assign commit_request = pulses.commit_request;
 
+  // Uplink control, which follows no epoch
+  uplink_ctrl_t uplink_ctrl_next;
+  logic         uplink_ctrl_mismatch;
+
+  always_comb begin
+    uplink_ctrl_next.monitor = written_word[UplinkCtrlMonitorLsb+:UplinkW];
+    uplink_ctrl_next.enable  = written_word[UplinkCtrlEnableLsb+:NumUplinks];
+  end
+
+  gld_tmr_reg #(
+      .T          (uplink_ctrl_t),
+      .RESET_VALUE(uplink_ctrl_t'(UplinkCtrlReset))
+  ) u_tmr_uplink_ctrl (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (write_ok && is_uplink_ctrl),
+      .next    (uplink_ctrl_next),
+      .value   (uplink_ctrl),
+      .mismatch(uplink_ctrl_mismatch)
+  );
+
   // Shadow, banks and the commit
   logic       shadow_mismatch;
   logic       now_mismatch;
@@ -816,6 +863,7 @@ module gld_regs
   gld_regs_counters #(
       .counts_t       (counts_t),
       .global_counts_t(global_counts_t),
+      .uplink_counts_t(uplink_counts_t),
       .CountSources   (CountSources),
       .EccCounters    (EccCounters),
       .EccStepW       (EccStepW)
@@ -825,6 +873,7 @@ module gld_regs
       .chip_counts  (chip_counts),
       .global_counts(counted),
       .ecc_counts   (ecc_counts),
+      .uplink_counts(uplink_counts),
       .clear        (counter_clear),
       .chip_value   (chip_value),
       .global_value (global_value),
@@ -886,6 +935,7 @@ module gld_regs
         | ({ApbDataW{read_select.ecc_inject}} & inject_word)
         | ({ApbDataW{read_select.ecc_error_info}} & error_info_word)
         | ({ApbDataW{read_select.pages_lost}} & pages_lost_word)
+        | ({ApbDataW{read_select.uplink_ctrl}} & uplink_ctrl_word)
         | ({ApbDataW{read_select.cam}} & cam_word);
     for (int unsigned word = 0; word < CfgWords; word++) begin
       read_word |= {ApbDataW{read_select.cfg[word]}} & cfg_words[word];
@@ -907,7 +957,7 @@ module gld_regs
 
   assign any_mismatch = ctrl_mismatch || pulses_mismatch || shadow_mismatch || now_mismatch
       || (bank_mismatch != '0) || commit_mismatch || staging_mismatch || (slot_mismatch != '0)
-      || inject_mismatch || fatal_stage_mismatch || fatal_record_mismatch;
+      || inject_mismatch || fatal_stage_mismatch || fatal_record_mismatch || uplink_ctrl_mismatch;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -925,7 +975,7 @@ module gld_regs
   error_changes_nothing_a :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |=> $stable(
       {shadow, cfg_now, cfg_epoch, chip_reset, force_quarantine, staged_count,
-       ecc_inject.check_bit, ecc_inject.codeword, ecc_inject.double_flip}
+       ecc_inject.check_bit, ecc_inject.codeword, ecc_inject.double_flip, uplink_ctrl}
   ) && !commit_request && !counter_clear && (release_request == '0));
 
   // Outside a commit the epoch in use runs on cfg_now
@@ -994,6 +1044,8 @@ module gld_regs
       read_by_address = error_info_word;
     end else if (is_pages_lost) begin
       read_by_address = pages_lost_word;
+    end else if (is_uplink_ctrl) begin
+      read_by_address = uplink_ctrl_word;
     end else if (is_cfg) begin
       read_by_address = cfg_word(shadow, paddr);
     end else if (is_cam) begin

@@ -2,7 +2,9 @@
 //
 // Each unit reports its increments every cycle. We sum them into a registered step and add the
 // step on the next edge, and a clear drops the increments reported in the cycle of the clear
-// write. The two ECC counters follow the global ones and can step by more than one. A counter is kept as a low part that takes the step, its carry out, and a high part
+// write. The global counters are kept in register order, the two ECC counters among them
+// stepping by more than one, and each uplink's sent, word and discard pulses step counters of
+// their own. A counter is kept as a low part that takes the step, its carry out, and a high part
 // that takes that carry one edge later, and the value read is the high part plus the carry. The
 // upset flag is a global count like the others, and tmr_upset is set with each of its counts
 // until the next clear.
@@ -11,6 +13,7 @@ module gld_regs_counters
 #(
     parameter type counts_t = gld_pkg::gld_chip_counts_t,
     parameter type global_counts_t = gld_pkg::gld_global_counts_t,
+    parameter type uplink_counts_t = gld_pkg::gld_uplink_counts_t,
     parameter int unsigned CountSources = CounterSources,
     parameter int unsigned EccCounters = 2,
     parameter int unsigned EccStepW = 3
@@ -20,9 +23,10 @@ module gld_regs_counters
     input  counts_t        [  CountSources-1:0][    NumChips-1:0]               chip_counts,
     input  global_counts_t                                                      global_counts,
     input  logic           [   EccCounters-1:0][    EccStepW-1:0]               ecc_counts,
+    input  uplink_counts_t [    NumUplinks-1:0]                                 uplink_counts,
     input  logic                                                                clear,
     output logic           [      NumChips-1:0][ChipCounters-1:0][CounterW-1:0] chip_value,
-    output logic [GlobalCounters+EccCounters-1:0][  CounterW-1:0]               global_value,
+    output logic [GlobalCounters+EccCounters+3*NumUplinks-1:0][CounterW-1:0]    global_value,
     output logic                                                                tmr_upset
 );
 
@@ -30,8 +34,24 @@ module gld_regs_counters
   localparam int unsigned StepW = TrailerCountW + SourceW;
   localparam int unsigned LowW = StepW + 1;
   localparam int unsigned HighW = CounterW - LowW;
-  localparam int unsigned TmrCorrectionIndex = GlobalCounters - 1;
-  localparam int unsigned AllGlobal = GlobalCounters + EccCounters;
+  localparam int unsigned AllGlobal = GlobalCounters + EccCounters + 3 * NumUplinks;
+
+  // Global counter index, four times the index above 0x080 on the bus. EVENTS_SENT and
+  // UPLINK_WORDS of uplink 0 keep the addresses of the single counters of one uplink.
+  localparam int unsigned TriggersAccepted = 0;
+  localparam int unsigned TriggersRejected = 1;
+  localparam int unsigned EventsSentFirst = 2;
+  localparam int unsigned UplinkWordsFirst = 3;
+  localparam int unsigned BusyCycles = 4;
+  localparam int unsigned MonitorPackets = 5;
+  localparam int unsigned TmrCorrections = 6;
+  localparam int unsigned EccFirst = 7;
+  localparam int unsigned OtherUplinks = EccFirst + EccCounters;
+  localparam int unsigned EventsDiscardedFirst = OtherUplinks + 2 * (NumUplinks - 1);
+
+  if ($bits(global_counts_t) != 5) begin : g_layout_check
+    $fatal(1, "gld_regs_counters: the register order holds five global counts");
+  end
 
   typedef logic [ChipCounters-1:0][TrailerCountW-1:0] chip_steps_t;
 
@@ -85,15 +105,22 @@ module gld_regs_counters
       global_step <= '0;
     end else begin
       chip_step <= chip_step_sum;
-      global_step[0] <= EccStepW'(global_counts.trigger_accepted);
-      global_step[1] <= EccStepW'(global_counts.trigger_rejected);
-      global_step[2] <= EccStepW'(global_counts.event_sent);
-      global_step[3] <= EccStepW'(global_counts.uplink_word);
-      global_step[4] <= EccStepW'(global_counts.busy_cycle);
-      global_step[5] <= EccStepW'(global_counts.monitor_packet);
-      global_step[6] <= EccStepW'(global_counts.tmr_correction);
+      global_step[TriggersAccepted] <= EccStepW'(global_counts.trigger_accepted);
+      global_step[TriggersRejected] <= EccStepW'(global_counts.trigger_rejected);
+      global_step[EventsSentFirst] <= EccStepW'(uplink_counts[0].event_sent);
+      global_step[UplinkWordsFirst] <= EccStepW'(uplink_counts[0].uplink_word);
+      global_step[BusyCycles] <= EccStepW'(global_counts.busy_cycle);
+      global_step[MonitorPackets] <= EccStepW'(global_counts.monitor_packet);
+      global_step[TmrCorrections] <= EccStepW'(global_counts.tmr_correction);
       for (int unsigned counter = 0; counter < EccCounters; counter++) begin
-        global_step[GlobalCounters+counter] <= ecc_counts[counter];
+        global_step[EccFirst+counter] <= ecc_counts[counter];
+      end
+      for (int unsigned uplink = 1; uplink < NumUplinks; uplink++) begin
+        global_step[OtherUplinks+2*(uplink-1)] <= EccStepW'(uplink_counts[uplink].event_sent);
+        global_step[OtherUplinks+2*(uplink-1)+1] <= EccStepW'(uplink_counts[uplink].uplink_word);
+      end
+      for (int unsigned uplink = 0; uplink < NumUplinks; uplink++) begin
+        global_step[EventsDiscardedFirst+uplink] <= EccStepW'(uplink_counts[uplink].event_discarded);
       end
     end
   end
@@ -161,7 +188,7 @@ module gld_regs_counters
       tmr_upset <= 1'b0;
     end else if (clear) begin
       tmr_upset <= 1'b0;
-    end else if (global_step[TmrCorrectionIndex] != '0) begin
+    end else if (global_step[TmrCorrections] != '0) begin
       tmr_upset <= 1'b1;
     end
   end
@@ -206,7 +233,7 @@ module gld_regs_counters
 
   tmr_upset_with_count_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (global_step[TmrCorrectionIndex] != '0) && !clear |=> tmr_upset);
+      (global_step[TmrCorrections] != '0) && !clear |=> tmr_upset);
 `endif
 
 endmodule

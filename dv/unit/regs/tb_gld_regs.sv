@@ -2,8 +2,8 @@
 module tb_gld_regs;
   import gld_pkg::*;
 
-  localparam int unsigned CountSources = 6;
-  localparam int unsigned CfgRegs = 9;
+  localparam int unsigned CountSources = 8;
+  localparam int unsigned CfgRegs = 10;
 
   // Register map as software sees it
   localparam logic [11:0] AddrId = 12'h000;
@@ -14,11 +14,26 @@ module tb_gld_regs;
   localparam logic [11:0] AddrEccInject = 12'h040;
   localparam logic [11:0] AddrEccErrorInfo = 12'h044;
   localparam logic [11:0] AddrPagesLost = 12'h048;
+  localparam logic [11:0] AddrUplinkMap = 12'h034;
+  localparam logic [11:0] AddrUplinkCtrl = 12'h04C;
   localparam logic [11:0] AddrGlobal = 12'h080;
+  localparam logic [11:0] AddrTriggersAccepted = 12'h080;
+  localparam logic [11:0] AddrTriggersRejected = 12'h084;
+  localparam logic [11:0] AddrEventsSent0 = 12'h088;
+  localparam logic [11:0] AddrUplinkWords0 = 12'h08C;
+  localparam logic [11:0] AddrBusyCycles = 12'h090;
+  localparam logic [11:0] AddrMonitorPackets = 12'h094;
   localparam logic [11:0] AddrTmrCorrections = 12'h098;
   localparam logic [11:0] AddrEccCorrected = 12'h09C;
   localparam logic [11:0] AddrEccUncorrectable = 12'h0A0;
-  localparam int unsigned AllGlobal = GlobalCounters + 2;
+  localparam logic [11:0] AddrEventsSent1 = 12'h0A4;
+  localparam logic [11:0] AddrUplinkWords1 = 12'h0A8;
+  localparam logic [11:0] AddrEventsDiscarded0 = 12'h0AC;
+  localparam logic [11:0] AddrEventsDiscarded1 = 12'h0B0;
+  localparam int unsigned AllGlobal = 13;
+  localparam logic [31:0] BlockId = 32'h474C_4403;
+  localparam logic [31:0] UplinkCtrlMask = 32'h0000_0301;
+  localparam logic [31:0] UplinkCtrlReset = 32'h0000_0300;
   localparam logic [11:0] AddrChip = 12'h100;
   localparam logic [11:0] AddrCam = 12'h400;
   localparam logic [11:0] AddrCamEnd = 12'h800;
@@ -38,6 +53,7 @@ module tb_gld_regs;
       32'h007F_007F,
       32'h0000_FFFF,
       32'h000F_FFFF,
+      32'h0000_FFFF,
       32'h0000_FFFF
   };
   localparam logic [31:0] CfgResetWord[CfgRegs] = '{
@@ -49,17 +65,18 @@ module tb_gld_regs;
       32'h0030_0038,
       32'h0000_0000,
       32'h0004_2000,
-      32'h0000_1000
+      32'h0000_1000,
+      32'h0000_0000
   };
   localparam logic [31:0] CtrlMask = 32'h000F_0F10;
   localparam logic [11:0] UnmappedAddress[16] = '{
       12'h001,
       12'h006,
       12'h013,
-      12'h034,
+      12'h038,
       12'h03C,
-      12'h04C,
-      12'h0A4,
+      12'h050,
+      12'h0B4,
       12'h148,
       12'h17C,
       12'h2C8,
@@ -124,6 +141,8 @@ module tb_gld_regs;
   logic                                                ecc_inject_taken = 1'b0;
   logic                                                reclaim;
   gld_ecc_report_t                                     ecc_report = '0;
+  gld_uplink_ctrl_t                                    uplink_ctrl;
+  gld_uplink_counts_t [  NumUplinks-1:0]               uplink_counts = '0;
 
   gld_regs #(
       .cfg_t          (gld_cfg_t),
@@ -169,6 +188,8 @@ module tb_gld_regs;
       .ecc_inject_taken  (ecc_inject_taken),
       .reclaim           (reclaim),
       .ecc_report        (ecc_report),
+      .uplink_ctrl       (uplink_ctrl),
+      .uplink_counts     (uplink_counts),
       .tmr_mismatch_units(tmr_mismatch_units),
       .tmr_mismatch      (tmr_mismatch)
   );
@@ -176,6 +197,7 @@ module tb_gld_regs;
   // Model state
   logic [31:0] cfg_word[CfgRegs];
   logic [31:0] ctrl_rw;
+  logic [31:0] uplink_ctrl_rw;
   logic [31:0] bank_word[2][CfgRegs];
   logic [31:0] now_word[CfgRegs];
   logic pending;
@@ -238,6 +260,7 @@ module tb_gld_regs;
   int unsigned fatal_records = 0;
   int unsigned fatal_kept_at_clear = 0;
   int unsigned ecc_multi_steps = 0;
+  int unsigned uplink_ctrl_writes = 0;
 
   function automatic int cfg_index(logic [11:0] address);
     if (address[1:0] == 2'b00 && address >= AddrCfgFirst &&
@@ -274,6 +297,7 @@ module tb_gld_regs;
     cfg.health_window = words[7][15:0];
     cfg.health_errors = words[7][19:16];
     cfg.lock_loss_limit = words[8][15:0];
+    cfg.uplink_map = words[9][15:0];
     return cfg;
   endfunction
 
@@ -301,17 +325,23 @@ module tb_gld_regs;
     endcase
   endfunction
 
+  // Global counters by address, TMR_CORRECTIONS aside
   function automatic logic [2:0] global_field(gld_global_counts_t counts, gld_ecc_report_t report,
-                                             int unsigned counter);
-    case (counter)
-      0: return 3'(counts.trigger_accepted);
-      1: return 3'(counts.trigger_rejected);
-      2: return 3'(counts.event_sent);
-      3: return 3'(counts.uplink_word);
-      4: return 3'(counts.busy_cycle);
-      5: return 3'(counts.monitor_packet);
-      7: return report.corrected;
-      8: return report.uncorrectable;
+                                             gld_uplink_counts_t [NumUplinks-1:0] uplinks,
+                                             logic [11:0] address);
+    case (address)
+      AddrTriggersAccepted: return 3'(counts.trigger_accepted);
+      AddrTriggersRejected: return 3'(counts.trigger_rejected);
+      AddrEventsSent0: return 3'(uplinks[0].event_sent);
+      AddrUplinkWords0: return 3'(uplinks[0].uplink_word);
+      AddrBusyCycles: return 3'(counts.busy_cycle);
+      AddrMonitorPackets: return 3'(counts.monitor_packet);
+      AddrEccCorrected: return report.corrected;
+      AddrEccUncorrectable: return report.uncorrectable;
+      AddrEventsSent1: return 3'(uplinks[1].event_sent);
+      AddrUplinkWords1: return 3'(uplinks[1].uplink_word);
+      AddrEventsDiscarded0: return 3'(uplinks[0].event_discarded);
+      AddrEventsDiscarded1: return 3'(uplinks[1].event_discarded);
       default: return 3'd0;
     endcase
   endfunction
@@ -346,7 +376,7 @@ module tb_gld_regs;
     if (paddr[1:0] != 2'b00) begin
       error = 1'b1;
     end else if (paddr == AddrId) begin
-      read_value = 32'h474C_4402;
+      read_value = BlockId;
     end else if (paddr == AddrCtrl) begin
       read_only  = 1'b0;
       read_value = ctrl_rw;
@@ -365,6 +395,9 @@ module tb_gld_regs;
       read_value = error_info;
     end else if (paddr == AddrPagesLost) begin
       read_value = {22'h0, ecc_report.pages_lost};
+    end else if (paddr == AddrUplinkCtrl) begin
+      read_only  = 1'b0;
+      read_value = uplink_ctrl_rw;
     end else if (index >= 0) begin
       read_only  = 1'b0;
       read_value = cfg_word[index];
@@ -421,6 +454,7 @@ module tb_gld_regs;
       load_due = 1'b0;
       load_epoch = 1'b0;
       ctrl_rw = '0;
+      uplink_ctrl_rw = UplinkCtrlReset;
       pending = 1'b0;
       pending_epoch = 1'b0;
       drained_last = 1'b0;
@@ -477,6 +511,12 @@ module tb_gld_regs;
       if (ecc_inject.armed !== inject_rw[16] || ecc_inject.double_flip !== inject_rw[9] ||
           ecc_inject.codeword !== inject_rw[8] || ecc_inject.check_bit !== inject_rw[2:0]) begin
         $error("cycle %0d: ecc_inject %p, expected ECC_INJECT %h", cycle, ecc_inject, inject_rw);
+        errors++;
+      end
+      if (uplink_ctrl.monitor !== uplink_ctrl_rw[0] || uplink_ctrl.enable !== uplink_ctrl_rw[9:8])
+      begin
+        $error("cycle %0d: uplink_ctrl %p, expected UPLINK_CTRL %h", cycle, uplink_ctrl,
+               uplink_ctrl_rw);
         errors++;
       end
       if (reclaim !== ctrl_rw[CtrlReclaimBit]) begin
@@ -562,6 +602,9 @@ module tb_gld_regs;
             cam_model[write.chip][write.index] = write.word;
             staged.push_back(write);
             cam_writes++;
+          end else if (paddr == AddrUplinkCtrl) begin
+            uplink_ctrl_rw = ((uplink_ctrl_rw & ~mask) | (pwdata & mask)) & UplinkCtrlMask;
+            uplink_ctrl_writes++;
           end else if (paddr == AddrEccInject) begin
             injects_replaced += inject_rw[16];
             inject_write_wins += ecc_inject_taken;
@@ -625,9 +668,11 @@ module tb_gld_regs;
       tmr_upset = !clear_step && (tmr_upset || global_step[TmrCounter] != 0);
       tmr_counts += (!clear_step && global_step[TmrCounter] != 0);
       foreach (global_model[n]) begin
+        automatic logic [11:0] address = AddrGlobal + 12'(4 * n);
         global_model[n] = clear_step ? '0 : global_model[n] + 32'(global_step[n]);
-        global_step[n]  = global_field(global_counts, ecc_report, n);
-        ecc_multi_steps += (n >= GlobalCounters && global_step[n] > 1);
+        global_step[n]  = global_field(global_counts, ecc_report, uplink_counts, address);
+        ecc_multi_steps += ((address == AddrEccCorrected || address == AddrEccUncorrectable) &&
+                            global_step[n] > 1);
       end
       global_step[TmrCounter] = longint'(tmr_mismatch_units);
 
@@ -720,6 +765,7 @@ module tb_gld_regs;
     used_pages = PageCountW'($urandom());
     chip_counts = '0;
     global_counts = '0;
+    uplink_counts = '0;
     if (!directed_ecc) begin
       ecc_report.pages_lost = PageCountW'($urandom());
       ecc_report.guarantee_at_risk = $urandom_range(1);
@@ -744,6 +790,7 @@ module tb_gld_regs;
         end
       end
       global_counts = $bits(gld_global_counts_t)'($urandom());
+      uplink_counts = $bits(uplink_counts)'($urandom());
     end
     if (count_traffic && !directed_ecc) begin
       ecc_report.corrected = 3'($urandom());
@@ -757,6 +804,7 @@ module tb_gld_regs;
     end
     if (count_traffic && every_source) begin
       global_counts = '1;
+      uplink_counts = '1;
     end
 
     // Upset flags from the units, at random with traffic or as the directed test asks
@@ -875,6 +923,7 @@ module tb_gld_regs;
     read_reg(AddrEccInject);
     read_reg(AddrEccErrorInfo);
     read_reg(AddrPagesLost);
+    read_reg(AddrUplinkCtrl);
     for (int unsigned i = 0; i < AllGlobal; i++) begin
       read_reg(AddrGlobal + 12'(4 * i));
     end
@@ -898,6 +947,10 @@ module tb_gld_regs;
     write_reg(AddrEccCorrected, 32'h1);
     write_reg(AddrEccUncorrectable, 32'h1);
     write_reg(AddrChip + 12'(4 * CntFragmentsCorrupted), 32'h1);
+    write_reg(AddrEventsSent1, 32'h1);
+    write_reg(AddrUplinkWords1, 32'h1);
+    write_reg(AddrEventsDiscarded0, 32'h1);
+    write_reg(AddrEventsDiscarded1, 32'h1);
     // Illegal values, also made by strobes
     write_reg(AddrCfgFirst, 32'h0000_0000);
     write_reg(AddrCfgFirst, 32'hFFFF_0000);
@@ -1304,6 +1357,7 @@ module tb_gld_regs;
              reclaim_write_wins);
     $display("fatal errors recorded %0d, kept at a clear %0d, ECC steps above one %0d",
              fatal_records, fatal_kept_at_clear, ecc_multi_steps);
+    $display("UPLINK_CTRL writes %0d", uplink_ctrl_writes);
     if (own_flag_cycles != own_flips) begin
       $error("tmr_mismatch high in %0d cycles for %0d flipped copies", own_flag_cycles, own_flips);
       errors++;
@@ -1314,7 +1368,7 @@ module tb_gld_regs;
         cam_reads_loaded < 12 || tmr_counts < 100 || tmr_reads_set < 10 || own_flips < 2 ||
         injects_taken < 10 || injects_replaced < 5 || inject_write_wins == 0 ||
         reclaims_cleared < 5 || reclaim_write_wins == 0 || fatal_records < 5 ||
-        fatal_kept_at_clear < 2 || ecc_multi_steps < 100) begin
+        fatal_kept_at_clear < 2 || ecc_multi_steps < 100 || uplink_ctrl_writes < 5) begin
       $error("a planned case never ran");
       errors++;
     end
