@@ -34,6 +34,15 @@ module tb_gld_regs;
   localparam logic [31:0] BlockId = 32'h474C_4403;
   localparam logic [31:0] UplinkCtrlMask = 32'h0000_0301;
   localparam logic [31:0] UplinkCtrlReset = 32'h0000_0300;
+  localparam logic [11:0] UplinkUntouched[7] = '{
+      AddrTriggersAccepted,
+      AddrTriggersRejected,
+      AddrBusyCycles,
+      AddrMonitorPackets,
+      AddrTmrCorrections,
+      AddrEccCorrected,
+      AddrEccUncorrectable
+  };
   localparam logic [11:0] AddrChip = 12'h100;
   localparam logic [11:0] AddrCam = 12'h400;
   localparam logic [11:0] AddrCamEnd = 12'h800;
@@ -753,6 +762,8 @@ module tb_gld_regs;
   bit big_steps = 1'b0;
   bit every_source = 1'b0;
   bit directed_ecc = 1'b0;
+  bit directed_uplink = 1'b0;
+  bit quiet_inputs = 1'b0;
   bit corrupt_pulse = 1'b0;
 
   always @(negedge clk) begin
@@ -763,9 +774,21 @@ module tb_gld_regs;
     end
     open_entries = EntryCountW'($urandom());
     used_pages = PageCountW'($urandom());
+    // Status inputs as they are out of reset, for reads against the header's reset values
+    if (quiet_inputs) begin
+      busy = 1'b1;
+      link_locked = '0;
+      for (int unsigned c = 0; c < NumChips; c++) begin
+        health[c] = HealthNormal;
+      end
+      open_entries = '0;
+      used_pages = '0;
+    end
     chip_counts = '0;
     global_counts = '0;
-    uplink_counts = '0;
+    if (!directed_uplink) begin
+      uplink_counts = '0;
+    end
     if (!directed_ecc) begin
       ecc_report.pages_lost = PageCountW'($urandom());
       ecc_report.guarantee_at_risk = $urandom_range(1);
@@ -1248,9 +1271,423 @@ module tb_gld_regs;
     directed_ecc = 1'b0;
   endtask
 
+  // Register header: every offset it names against the register map above, and the reset
+  // values and field masks it gives against reads and writes through the bus
+  typedef struct {
+    string name;
+    logic [11:0] address;
+    string reset_name;
+  } map_row_t;
+
+  logic [31:0] header[string];
+  int unsigned header_checks = 0;
+
+  function automatic void read_header();
+    int file;
+    string line;
+    string name;
+    string text;
+    logic [31:0] value;
+    file = $fopen("sw/gld_regs.h", "r");
+    if (file == 0) begin
+      $error("the register header sw/gld_regs.h cannot be opened");
+      errors++;
+      return;
+    end
+    while ($fgets(line, file) != 0) begin
+      if ($sscanf(line, "#define %s %s", name, text) == 2 && text.len() > 3 &&
+          text.substr(0, 1) == "0x" && text[text.len()-1] == "u") begin
+        if ($sscanf(text.substr(2, text.len() - 2), "%h", value) == 1) begin
+          header[name] = value;
+        end
+      end
+    end
+    $fclose(file);
+  endfunction
+
+  function automatic logic [31:0] header_value(string name);
+    if (!header.exists(name)) begin
+      $error("the register header has no %s", name);
+      errors++;
+      return 'x;
+    end
+    return header[name];
+  endfunction
+
+  task automatic header_sweep();
+    map_row_t rows[$];
+    bit listed[string];
+    rows.push_back('{"ID", AddrId, "ID_RESET"});
+    rows.push_back('{"CTRL", AddrCtrl, "CTRL_RESET"});
+    rows.push_back('{"STATUS", AddrStatus, "STATUS_RESET"});
+    rows.push_back('{"OCCUPANCY", AddrOccupancy, "OCCUPANCY_RESET"});
+    rows.push_back('{"TIMEOUT", 12'h010, "TIMEOUT_RESET"});
+    rows.push_back('{"FILTER", 12'h014, "FILTER_RESET"});
+    rows.push_back('{"QUOTA", 12'h018, "QUOTA_RESET"});
+    rows.push_back('{"CREDIT", 12'h01C, "CREDIT_RESET"});
+    rows.push_back('{"BUSY_PAGES", 12'h020, "BUSY_PAGES_RESET"});
+    rows.push_back('{"BUSY_ENTRIES", 12'h024, "BUSY_ENTRIES_RESET"});
+    rows.push_back('{"STATUS_PERIOD", 12'h028, "STATUS_PERIOD_RESET"});
+    rows.push_back('{"HEALTH", 12'h02C, "HEALTH_RESET"});
+    rows.push_back('{"LOCK_LOSS_LIMIT", 12'h030, "LOCK_LOSS_LIMIT_RESET"});
+    rows.push_back('{"UPLINK_MAP", AddrUplinkMap, "UPLINK_MAP_RESET"});
+    rows.push_back('{"ECC_INJECT", AddrEccInject, "ECC_INJECT_RESET"});
+    rows.push_back('{"ECC_ERROR_INFO", AddrEccErrorInfo, "ECC_ERROR_INFO_RESET"});
+    rows.push_back('{"PAGES_LOST", AddrPagesLost, "PAGES_LOST_RESET"});
+    rows.push_back('{"UPLINK_CTRL", AddrUplinkCtrl, "UPLINK_CTRL_RESET"});
+    rows.push_back('{"TRIGGERS_ACCEPTED", AddrTriggersAccepted, "COUNTER_RESET"});
+    rows.push_back('{"TRIGGERS_REJECTED", AddrTriggersRejected, "COUNTER_RESET"});
+    rows.push_back('{"EVENTS_SENT", AddrEventsSent0, "COUNTER_RESET"});
+    rows.push_back('{"UPLINK_WORDS", AddrUplinkWords0, "COUNTER_RESET"});
+    rows.push_back('{"BUSY_CYCLES", AddrBusyCycles, "COUNTER_RESET"});
+    rows.push_back('{"MONITOR_PACKETS", AddrMonitorPackets, "COUNTER_RESET"});
+    rows.push_back('{"TMR_CORRECTIONS", AddrTmrCorrections, "COUNTER_RESET"});
+    rows.push_back('{"ECC_CORRECTED", AddrEccCorrected, "COUNTER_RESET"});
+    rows.push_back('{"ECC_UNCORRECTABLE", AddrEccUncorrectable, "COUNTER_RESET"});
+    rows.push_back('{"EVENTS_SENT_1", AddrEventsSent1, "COUNTER_RESET"});
+    rows.push_back('{"UPLINK_WORDS_1", AddrUplinkWords1, "COUNTER_RESET"});
+    rows.push_back('{"EVENTS_DISCARDED_0", AddrEventsDiscarded0, "COUNTER_RESET"});
+    rows.push_back('{"EVENTS_DISCARDED_1", AddrEventsDiscarded1, "COUNTER_RESET"});
+    rows.push_back('{"CHIP_COUNTERS", AddrChip, "COUNTER_RESET"});
+    rows.push_back('{"CAM_BASE", AddrCam, "CAM_RESET"});
+
+    read_header();
+    foreach (rows[i]) begin
+      automatic string offset_name = {"GLD_", rows[i].name, "_OFFSET"};
+      listed[offset_name] = 1'b1;
+      if (header_value(offset_name) !== 32'(rows[i].address)) begin
+        $error("header %s is %h, the register map has %h", offset_name, header[offset_name],
+               rows[i].address);
+        errors++;
+      end
+      expect_value(rows[i].address, '1, header_value({"GLD_", rows[i].reset_name}),
+                   {rows[i].name, " reset value from the header"});
+      header_checks++;
+    end
+    foreach (header[name]) begin
+      if (name.len() > 7 && name.substr(name.len() - 7, name.len() - 1) == "_OFFSET" &&
+          !listed.exists(name)) begin
+        $error("header %s = %h is not in the register map", name, header[name]);
+        errors++;
+      end
+    end
+
+    // Field masks of the new registers, written with every bit set
+    write_reg(AddrUplinkMap, 32'hFFFF_FFFF);
+    expect_value(AddrUplinkMap, '1, header_value("GLD_UPLINK_MAP_MAP_MASK"), "UPLINK_MAP fields");
+    write_reg(AddrUplinkCtrl, 32'hFFFF_FFFF);
+    expect_value(AddrUplinkCtrl, '1, header_value("GLD_UPLINK_CTRL_MONITOR_MASK") |
+                 header_value("GLD_UPLINK_CTRL_ENABLE_MASK"), "UPLINK_CTRL fields");
+    if (header_value("GLD_UPLINK_CTRL_RESET") !== header_value("GLD_UPLINK_CTRL_ENABLE_MASK") ||
+        header_value("GLD_ID_RESET") !== BlockId) begin
+      $error("header: UPLINK_CTRL does not reset with both uplinks enabled, or ID is not %h",
+             BlockId);
+      errors++;
+    end
+    write_reg(AddrUplinkMap, 32'h0);
+    write_reg(AddrUplinkCtrl, UplinkCtrlReset);
+    header_checks += 3;
+  endtask
+
+  // An access whose pslverr the caller checks
+  task automatic apb_result(input bit write, input logic [11:0] address, input logic [31:0] data,
+                            input logic [3:0] strobes, input logic expected_error,
+                            input string what);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = address;
+    pwdata = data;
+    pstrb = write ? strobes : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    #1ns;
+    if (pslverr !== expected_error) begin
+      $error("%s: 0x%03h pslverr %b, expected %b", what, address, pslverr, expected_error);
+      errors++;
+    end
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic expect_maps(input logic [15:0] now, input logic [15:0] bank0,
+                             input logic [15:0] bank1, input string what);
+    if (cfg_now.uplink_map !== now || cfg_epoch[0].uplink_map !== bank0 ||
+        cfg_epoch[1].uplink_map !== bank1) begin
+      $error("%s: maps now %h banks %h %h, expected %h %h %h", what, cfg_now.uplink_map,
+             cfg_epoch[0].uplink_map, cfg_epoch[1].uplink_map, now, bank0, bank1);
+      errors++;
+    end
+  endtask
+
+  task automatic wait_commit_taken();
+    repeat (200) begin
+      if (!commit_pending) break;
+      @(negedge clk);
+    end
+    if (commit_pending) begin
+      $error("a commit is still pending after 200 cycles");
+      errors++;
+    end
+  endtask
+
+  // UPLINK_MAP is shadowed and goes to the idle bank at a commit, so events of the running
+  // epoch keep their map
+  int unsigned map_commits = 0;
+
+  task automatic uplink_map_epochs();
+    logic running;
+    wait_commit_taken();
+    expect_maps(16'h0000, 16'h0000, 16'h0000, "out of reset");
+    apb_result(1'b1, AddrUplinkMap, 32'hFFFF_AAAA, 4'hF, 1'b0, "map write");
+    expect_value(AddrUplinkMap, '1, 32'h0000_AAAA, "map written, reserved bits ignored");
+    repeat (4) @(negedge clk);
+    expect_maps(16'h0000, 16'h0000, 16'h0000, "map in the shadow only");
+
+    running = epoch;
+    write_reg(AddrCtrl, 32'h0000_0001);
+    if (running == 1'b0) begin
+      expect_maps(16'hAAAA, 16'h0000, 16'hAAAA, "map in the idle bank at the commit");
+    end else begin
+      expect_maps(16'hAAAA, 16'hAAAA, 16'h0000, "map in the idle bank at the commit");
+    end
+    wait_commit_taken();
+    if (epoch == running || cfg_epoch[epoch].uplink_map !== 16'hAAAA ||
+        cfg_epoch[running].uplink_map !== 16'h0000) begin
+      $error("after the epoch change: epoch %b, banks %h %h", epoch, cfg_epoch[0].uplink_map,
+             cfg_epoch[1].uplink_map);
+      errors++;
+    end
+    map_commits++;
+
+    // Byte strobes, and a write with none
+    apb_result(1'b1, AddrUplinkMap, 32'h1234_5655, 4'b0001, 1'b0, "map low byte");
+    expect_value(AddrUplinkMap, '1, 32'h0000_AA55, "map low byte");
+    apb_result(1'b1, AddrUplinkMap, 32'h0000_0F00, 4'b0000, 1'b0, "map with no strobe");
+    expect_value(AddrUplinkMap, '1, 32'h0000_AA55, "map with no strobe");
+    apb_result(1'b1, AddrUplinkMap, 32'h0000_3C00, 4'b1110, 1'b0, "map high byte");
+    expect_value(AddrUplinkMap, '1, 32'h0000_3C55, "map high byte");
+
+    // A second commit: the bank of the old epoch keeps 0xAAAA until its own commit
+    running = epoch;
+    write_reg(AddrCtrl, 32'h0000_0001);
+    if (cfg_now.uplink_map !== 16'h3C55 || cfg_epoch[!running].uplink_map !== 16'h3C55 ||
+        cfg_epoch[running].uplink_map !== 16'hAAAA) begin
+      $error("second commit: now %h banks %h %h", cfg_now.uplink_map, cfg_epoch[0].uplink_map,
+             cfg_epoch[1].uplink_map);
+      errors++;
+    end
+    wait_commit_taken();
+    map_commits++;
+
+    // Back to one uplink, committed twice to reach both banks
+    write_reg(AddrUplinkMap, 32'h0);
+    repeat (2) begin
+      write_reg(AddrCtrl, 32'h0000_0001);
+      wait_commit_taken();
+      map_commits++;
+    end
+    expect_maps(16'h0000, 16'h0000, 16'h0000, "reset map committed twice");
+  endtask
+
+  // UPLINK_CTRL acts on the edge that completes its write, follows no commit and survives a
+  // counter clear
+  int unsigned control_checks = 0;
+
+  task automatic expect_control(input logic monitor, input logic [1:0] enable, input string what);
+    if (uplink_ctrl.monitor !== monitor || uplink_ctrl.enable !== enable) begin
+      $error("%s: uplink_ctrl %p, expected monitor %b enable %b", what, uplink_ctrl, monitor,
+             enable);
+      errors++;
+    end
+    control_checks++;
+  endtask
+
+  task automatic control_write_edge(input logic [31:0] data, input logic before_monitor,
+                                    input logic [1:0] before_enable, input logic monitor,
+                                    input logic [1:0] enable, input string what);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = AddrUplinkCtrl;
+    pwdata = data;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    expect_control(before_monitor, before_enable, {what, ", in the access phase"});
+    @(posedge clk);
+    #1ns;
+    expect_control(monitor, enable, {what, ", after the completing edge"});
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic uplink_control();
+    logic running;
+    expect_control(1'b0, 2'b11, "out of reset");
+    expect_value(AddrUplinkCtrl, '1, 32'h0000_0300, "out of reset");
+    control_write_edge(32'h0000_0001, 1'b0, 2'b11, 1'b1, 2'b00, "monitor 1, both disabled");
+    expect_value(AddrUplinkCtrl, '1, 32'h0000_0001, "monitor 1, both disabled");
+    control_write_edge(32'hFFFF_FFFF, 1'b1, 2'b00, 1'b1, 2'b11, "every bit written");
+    expect_value(AddrUplinkCtrl, '1, 32'h0000_0301, "every bit written");
+    control_write_edge(32'h0000_0200, 1'b1, 2'b11, 1'b0, 2'b10, "uplink 0 disabled");
+    expect_value(AddrUplinkCtrl, '1, 32'h0000_0200, "uplink 0 disabled");
+
+    // Byte strobes
+    apb_result(1'b1, AddrUplinkCtrl, 32'h0000_0101, 4'b0001, 1'b0, "monitor byte");
+    expect_value(AddrUplinkCtrl, '1, 32'h0000_0201, "monitor byte alone");
+    apb_result(1'b1, AddrUplinkCtrl, 32'h0000_0100, 4'b0010, 1'b0, "enable byte");
+    expect_value(AddrUplinkCtrl, '1, 32'h0000_0101, "enable byte alone");
+    expect_control(1'b1, 2'b01, "after the strobed writes");
+
+    // A commit, its epoch change and a counter clear leave it alone
+    wait_commit_taken();
+    running = epoch;
+    apb_result(1'b1, AddrCtrl, 32'h0000_0003, 4'hF, 1'b0, "commit and clear");
+    expect_control(1'b1, 2'b01, "at a commit and a clear");
+    wait_commit_taken();
+    if (epoch == running) begin
+      $error("the commit was not taken");
+      errors++;
+    end
+    expect_control(1'b1, 2'b01, "after the epoch change");
+    expect_value(AddrUplinkCtrl, '1, 32'h0000_0101, "after the epoch change");
+
+    // Refused accesses leave it alone
+    apb_result(1'b1, AddrUplinkCtrl + 12'h1, 32'h0000_0000, 4'hF, 1'b1, "misaligned");
+    apb_result(1'b1, AddrCfgFirst, 32'h0000_0000, 4'hF, 1'b1, "illegal TIMEOUT");
+    expect_control(1'b1, 2'b01, "after refused writes");
+    write_reg(AddrUplinkCtrl, UplinkCtrlReset);
+    expect_control(1'b0, 2'b11, "back to the reset value");
+  endtask
+
+  // One copy of UPLINK_CTRL flipped: the outputs hold and the copy is repaired
+  task automatic uplink_control_flip();
+    gld_uplink_ctrl_t copy;
+    @(negedge clk);
+    copy = u_dut.u_tmr_uplink_ctrl.copies[2];
+    copy.enable[1] = !copy.enable[1];
+    u_dut.u_tmr_uplink_ctrl.copies[2] <= copy;
+    own_flips++;
+    #1ns;
+    if (u_dut.u_tmr_uplink_ctrl.mismatch !== 1'b1) begin
+      $error("flipped UPLINK_CTRL copy: no mismatch");
+      errors++;
+    end
+    expect_control(1'b0, 2'b11, "one copy flipped");
+    @(posedge clk);
+    #1ns;
+    if (tmr_mismatch !== 1'b1 || u_dut.u_tmr_uplink_ctrl.mismatch !== 1'b0) begin
+      $error("flipped UPLINK_CTRL copy: tmr_mismatch %b and copy mismatch %b after the edge",
+             tmr_mismatch, u_dut.u_tmr_uplink_ctrl.mismatch);
+      errors++;
+    end
+    expect_control(1'b0, 2'b11, "copy repaired");
+  endtask
+
+  // Uplink counters from fixed pulse trains
+  int unsigned uplink_counter_checks = 0;
+
+  task automatic expect_uplink_counters(input logic [31:0] sent0, input logic [31:0] words0,
+                                        input logic [31:0] sent1, input logic [31:0] words1,
+                                        input logic [31:0] discarded0,
+                                        input logic [31:0] discarded1, input string what);
+    expect_value(AddrEventsSent0, '1, sent0, {what, ", EVENTS_SENT[0]"});
+    expect_value(AddrUplinkWords0, '1, words0, {what, ", UPLINK_WORDS[0]"});
+    expect_value(AddrEventsSent1, '1, sent1, {what, ", EVENTS_SENT[1]"});
+    expect_value(AddrUplinkWords1, '1, words1, {what, ", UPLINK_WORDS[1]"});
+    expect_value(AddrEventsDiscarded0, '1, discarded0, {what, ", EVENTS_DISCARDED[0]"});
+    expect_value(AddrEventsDiscarded1, '1, discarded1, {what, ", EVENTS_DISCARDED[1]"});
+    uplink_counter_checks++;
+  endtask
+
+  task automatic uplink_counters();
+    directed_uplink = 1'b1;
+    write_reg(AddrCtrl, 32'h0000_0002);
+    expect_uplink_counters(0, 0, 0, 0, 0, 0, "after a clear");
+
+    for (int unsigned i = 0; i < 40; i++) begin
+      @(negedge clk);
+      uplink_counts = '0;
+      uplink_counts[0].event_sent = (i < 3);
+      uplink_counts[1].event_sent = (i % 5 == 0) && (i < 25);
+      uplink_counts[0].uplink_word = (i < 17);
+      uplink_counts[1].uplink_word = (i >= 3) && (i < 32);
+      uplink_counts[0].event_discarded = (i == 4) || (i == 9);
+      uplink_counts[1].event_discarded = (i >= 10) && (i < 17);
+    end
+    @(negedge clk);
+    uplink_counts = '0;
+    expect_uplink_counters(3, 17, 5, 29, 2, 7, "fixed pulse trains");
+    foreach (UplinkUntouched[i]) begin
+      expect_value(UplinkUntouched[i], '1, 32'd0, "a counter the uplinks do not step");
+    end
+
+    // The new counters are read only
+    apb_result(1'b1, AddrEventsSent1, 32'h1, 4'hF, 1'b1, "EVENTS_SENT[1] write");
+    apb_result(1'b1, AddrUplinkWords1, 32'h1, 4'hF, 1'b1, "UPLINK_WORDS[1] write");
+    apb_result(1'b1, AddrEventsDiscarded0, 32'h1, 4'hF, 1'b1, "EVENTS_DISCARDED[0] write");
+    apb_result(1'b1, AddrEventsDiscarded1, 32'h1, 4'hF, 1'b1, "EVENTS_DISCARDED[1] write");
+    expect_uplink_counters(3, 17, 5, 29, 2, 7, "after refused writes");
+
+    // Every pulse in the cycle of the clear write is lost, and the next one counts
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = AddrCtrl;
+    pwdata = 32'h0000_0002;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    uplink_counts = '1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    uplink_counts = '1;
+    @(negedge clk);
+    uplink_counts = '0;
+    expect_uplink_counters(1, 1, 1, 1, 1, 1, "pulses at the clear and one cycle after");
+    directed_uplink = 1'b0;
+  endtask
+
+  // The scenario for the registers of two uplinks
+  task automatic uplink_scenario();
+    quiet_inputs = 1'b1;
+    directed_ecc = 1'b1;
+    ecc_report = '0;
+    ecc_inject_taken = 1'b0;
+    header_sweep();
+    uplink_control();
+    uplink_control_flip();
+    uplink_map_epochs();
+    uplink_counters();
+    quiet_inputs = 1'b0;
+    directed_ecc = 1'b0;
+
+    // The model goes on checking with the new registers in random traffic
+    count_traffic = 1'b1;
+    random_accesses(1500);
+    clear_with_increments();
+    random_accesses(500);
+    count_traffic = 1'b0;
+    repeat (4) @(negedge clk);
+  endtask
+
   initial begin
+    string scenario;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
       max_cycles = 200000;
+    end
+    if (!$value$plusargs("scenario=%s", scenario)) begin
+      scenario = "random";
+    end
+    if (scenario != "random" && scenario != "uplink") begin
+      $fatal(1, "unknown scenario %s", scenario);
     end
     for (int unsigned c = 0; c < NumChips; c++) begin
       health[c] = HealthNormal;
@@ -1298,6 +1735,24 @@ module tb_gld_regs;
     @(negedge clk);
     rst_n = 1'b1;
     read_every_register();
+
+    if (scenario == "uplink") begin
+      uplink_scenario();
+      $display("header checks %0d, UPLINK_CTRL output checks %0d, map commits %0d",
+               header_checks, control_checks, map_commits);
+      $display("uplink counter checks %0d, UPLINK_CTRL writes %0d, accesses %0d, commits %0d",
+               uplink_counter_checks, uplink_ctrl_writes, accesses, commits);
+      if (header_checks < 36 || control_checks < 14 || map_commits != 4 ||
+          uplink_counter_checks != 4 || own_flips != 1 || uplink_ctrl_writes < 15) begin
+        $error("a planned case never ran");
+        errors++;
+      end
+      if (errors != 0) begin
+        $fatal(1, "%0d errors", errors);
+      end
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // Commits against the core's epoch
     repeat (12) begin
