@@ -17,7 +17,8 @@ module gld_regs
     parameter type ecc_report_t = gld_pkg::gld_ecc_report_t,
     parameter type uplink_ctrl_t = gld_pkg::gld_uplink_ctrl_t,
     parameter type uplink_counts_t = gld_pkg::gld_uplink_counts_t,
-    parameter int unsigned CountSources = CounterSources
+    parameter int unsigned CountSources = CounterSources,
+    parameter int unsigned FullSources = CountSources
 ) (
     input  logic                                            clk,
     input  logic                                            rst_n,
@@ -865,6 +866,7 @@ module gld_regs
       .global_counts_t(global_counts_t),
       .uplink_counts_t(uplink_counts_t),
       .CountSources   (CountSources),
+      .FullSources    (FullSources),
       .EccCounters    (EccCounters),
       .EccStepW       (EccStepW)
   ) u_counters (

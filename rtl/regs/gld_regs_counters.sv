@@ -15,6 +15,7 @@ module gld_regs_counters
     parameter type global_counts_t = gld_pkg::gld_global_counts_t,
     parameter type uplink_counts_t = gld_pkg::gld_uplink_counts_t,
     parameter int unsigned CountSources = CounterSources,
+    parameter int unsigned FullSources = CountSources,
     parameter int unsigned EccCounters = 2,
     parameter int unsigned EccStepW = 3
 ) (
@@ -81,7 +82,9 @@ module gld_regs_counters
     return steps;
   endfunction
 
-  // Steps summed over the sources
+  // Steps summed over the sources. A source from FullSources on carries only corrupted-fragment
+  // marks, and leaving its other fields out of the sums keeps the adders as deep as with
+  // FullSources sources.
   logic [NumChips-1:0][ChipCounters-1:0][StepW-1:0] chip_step_sum;
   logic [NumChips-1:0][ChipCounters-1:0][StepW-1:0] chip_step;
   logic [AllGlobal-1:0][EccStepW-1:0] global_step;
@@ -93,7 +96,9 @@ module gld_regs_counters
       for (int unsigned source = 0; source < CountSources; source++) begin
         steps = source_steps(chip_counts[source][chip]);
         for (int unsigned counter = 0; counter < ChipCounters; counter++) begin
-          chip_step_sum[chip][counter] += StepW'(steps[counter]);
+          if (source < FullSources || counter == int'(CntFragmentsCorrupted)) begin
+            chip_step_sum[chip][counter] += StepW'(steps[counter]);
+          end
         end
       end
     end

@@ -3,6 +3,7 @@ module tb_gld_regs;
   import gld_pkg::*;
 
   localparam int unsigned CountSources = 8;
+  localparam int unsigned FullSources = 6;
   localparam int unsigned CfgRegs = 10;
 
   // Register map as software sees it
@@ -159,7 +160,8 @@ module tb_gld_regs;
       .global_counts_t(gld_global_counts_t),
       .cam_entry_t    (gld_cam_entry_t),
       .cam_load_t     (gld_cam_load_t),
-      .CountSources   (CountSources)
+      .CountSources   (CountSources),
+      .FullSources    (FullSources)
   ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -669,8 +671,11 @@ module tb_gld_regs;
         chip_model[c][n] = clear_step ? '0 : chip_model[c][n] + 32'(chip_step[c][n]);
         counter_wraps += (!clear_step && chip_model[c][n] < previous);
         chip_step[c][n] = 0;
+        // The reader and descriptor sources above FullSources count corrupted fragments alone
         for (int unsigned s = 0; s < CountSources; s++) begin
-          chip_step[c][n] += chip_field(chip_counts[s][c], n);
+          if (s < FullSources || n == CntFragmentsCorrupted) begin
+            chip_step[c][n] += chip_field(chip_counts[s][c], n);
+          end
         end
       end
       // The upset flags come in on their own port, and the field of the counts is ignored
