@@ -1,9 +1,10 @@
 // Gilding-EVB top level
 //
 // Four chip receive paths feed the event core (table, matcher, health) and the shared
-// fragment buffer. The uplink scheduler formats released events and monitoring packets.
-// The registers drive both configuration epochs and collect every counter. Control state is
-// held in protected registers, and their upset flags are counted at the registers.
+// fragment buffer. The uplink unit formats the released events of each uplink and the
+// monitoring packets onto two uplinks. The registers drive both configuration epochs and the
+// uplink control and collect every counter. Control state is held in protected registers, and
+// their upset flags are counted at the registers.
 module gld_top
   import gld_pkg::*;
 (
@@ -21,10 +22,10 @@ module gld_top
     input  logic [BcidW-1:0] l1a_bcid,
     output logic             busy,
 
-    // Uplink
-    output logic [UpW-1:0] up_data,
-    output logic           up_valid,
-    input  logic           up_ready,
+    // Uplinks
+    output logic [NumUplinks-1:0][UpW-1:0] up_data,
+    output logic [NumUplinks-1:0]          up_valid,
+    input  logic [NumUplinks-1:0]          up_ready,
 
     // APB4
     input  logic                  psel,
@@ -38,7 +39,7 @@ module gld_top
     output logic                  pslverr
 );
 
-  localparam int unsigned CountSources = 6;
+  localparam int unsigned CountSources = SourceDescriptors + 1;
 
   // Reset
   logic core_rst_n;
@@ -89,9 +90,9 @@ module gld_top
   logic [NumChips-1:0] writer_truncate;
   logic done_valid;
   gld_done_t done;
-  logic release_valid;
-  logic release_ready;
-  gld_release_t release_event;
+  logic [NumUplinks-1:0] release_valid;
+  logic [NumUplinks-1:0] release_ready;
+  gld_release_t [NumUplinks-1:0] release_event;
   gld_health_e [NumChips-1:0] health;
   logic [NumChips-1:0][ResyncCountW-1:0] resync_count;
   logic [EntryCountW-1:0] open_entries;
@@ -99,22 +100,24 @@ module gld_top
   logic trigger_accepted;
   logic trigger_rejected;
 
-  // Scheduler
+  // Schedulers, one descriptor port and a reader per uplink
   logic desc_req_valid;
   gld_desc_req_t desc_req;
   logic desc_rsp_valid;
   gld_desc_t desc_rsp;
-  logic read_cmd_valid;
-  logic read_cmd_ready;
-  gld_read_cmd_t read_cmd;
-  logic read_valid;
-  logic read_ready;
-  logic [UpW-1:0] read_data;
   logic desc_rsp_corrupt;
-  logic read_corrupt;
-  logic event_sent;
-  logic uplink_word;
+  logic [NumUplinks-1:0] read_cmd_valid;
+  logic [NumUplinks-1:0] read_cmd_ready;
+  gld_read_cmd_t [NumUplinks-1:0] read_cmd;
+  logic [NumUplinks-1:0] read_valid;
+  logic [NumUplinks-1:0] read_ready;
+  logic [NumUplinks-1:0][UpW-1:0] read_data;
+  logic [NumUplinks-1:0] read_corrupt;
   logic monitor_packet;
+
+  // Uplink control and counts
+  gld_uplink_ctrl_t uplink_ctrl;
+  gld_uplink_counts_t [NumUplinks-1:0] uplink_counts;
 
   // Error correction
   gld_ecc_inject_t ecc_inject;
@@ -312,7 +315,9 @@ module gld_top
       .read_corrupt   (read_corrupt),
       .desc_rsp_corrupt(desc_rsp_corrupt),
       .used_pages     (used_pages),
-      .counts         (chip_counts[4]),
+      .counts         (chip_counts[SourceBuffer]),
+      .second_reader_counts(chip_counts[SourceSecondReader]),
+      .descriptor_counts(chip_counts[SourceDescriptors]),
       .ecc_inject     (ecc_inject),
       .ecc_inject_taken(ecc_inject_taken),
       .reclaim        (reclaim),
@@ -320,7 +325,7 @@ module gld_top
       .tmr_mismatch   (frag_buffer_mismatch)
   );
 
-  // Uplink scheduler and formatter
+  // Schedulers and formatters of both uplinks
   gld_uplink_sched u_uplink_sched (
       .clk           (clk),
       .rst_n         (core_rst_n),
@@ -350,9 +355,9 @@ module gld_top
       .up_data       (up_data),
       .up_valid      (up_valid),
       .up_ready      (up_ready),
+      .uplink_ctrl   (uplink_ctrl),
+      .uplink_counts (uplink_counts),
       .epoch_busy    (sched_epoch_busy),
-      .event_sent    (event_sent),
-      .uplink_word   (uplink_word),
       .monitor_packet(monitor_packet),
       .counts        (chip_counts[5]),
       .tmr_mismatch  (uplink_mismatch)
@@ -374,8 +379,6 @@ module gld_top
     global_counts = '0;
     global_counts.trigger_accepted = trigger_accepted;
     global_counts.trigger_rejected = trigger_rejected;
-    global_counts.event_sent = event_sent;
-    global_counts.uplink_word = uplink_word;
     global_counts.busy_cycle = busy;
     global_counts.monitor_packet = monitor_packet;
   end
@@ -395,7 +398,8 @@ module gld_top
 
   // Registers and counters
   gld_regs #(
-      .CountSources(CountSources)
+      .CountSources(CountSources),
+      .FullSources (SourceSecondReader)
   ) u_regs (
       .clk               (clk),
       .rst_n             (core_rst_n),
@@ -433,16 +437,18 @@ module gld_top
       .ecc_inject_taken  (ecc_inject_taken),
       .reclaim           (reclaim),
       .ecc_report        (ecc_report),
+      .uplink_ctrl       (uplink_ctrl),
+      .uplink_counts     (uplink_counts),
       .tmr_mismatch_units(tmr_mismatch_units),
       .tmr_mismatch      (regs_mismatch)
   );
 
 `ifndef SYNTHESIS
-  // Addresses refused without a register decode: misaligned, the gaps after LOCK_LOSS_LIMIT and
-  // after PAGES_LOST up to the global counters, and above the CAM
-  localparam logic [ApbAddrW-1:0] AddrConfigEnd = 12'h034;
+  // Addresses refused without a register decode: misaligned, the gaps after UPLINK_MAP and
+  // after UPLINK_CTRL up to the global counters, and above the CAM
+  localparam logic [ApbAddrW-1:0] AddrConfigEnd = 12'h038;
   localparam logic [ApbAddrW-1:0] AddrEccFirst = 12'h040;
-  localparam logic [ApbAddrW-1:0] AddrEccEnd = 12'h04C;
+  localparam logic [ApbAddrW-1:0] AddrEccEnd = 12'h050;
   localparam logic [ApbAddrW-1:0] AddrGlobalCounters = 12'h080;
   localparam logic [ApbAddrW-1:0] AddrCamEnd = 12'h800;
 
@@ -466,12 +472,13 @@ module gld_top
       (paddr < AddrEccFirst)) || ((paddr >= AddrEccEnd) && (paddr < AddrGlobalCounters))
       || (paddr >= AddrCamEnd);
 
-  // Uplink
-  uplink_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      up_valid && !up_ready |=> up_valid && $stable(
-      up_data
-  ));
+  // Uplinks hold a word they offer, unless software disables the uplink meanwhile
+  for (genvar uplink = 0; uplink < NumUplinks; uplink++) begin : g_uplink_check
+    uplink_hold_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        up_valid[uplink] && !up_ready[uplink] |=> !uplink_ctrl.enable[uplink]
+        || (up_valid[uplink] && $stable(up_data[uplink])));
+  end
 
   // Resync requests
   for (genvar chip = 0; chip < NumChips; chip++) begin : g_chip_check
@@ -483,7 +490,7 @@ module gld_top
   // the first low edge, because a simulation started from random values can leave the internal
   // reset low with no falling edge, so the flops take their reset only on that clock edge.
   reset_outputs_a :
-  assert property (@(posedge clk) !rst_n |=> (!pready && !up_valid && busy) [* 2]);
+  assert property (@(posedge clk) !rst_n |=> (!pready && (up_valid == '0) && busy) [* 2]);
 
   // Known outputs
   outputs_known_a :
