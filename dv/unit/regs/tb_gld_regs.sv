@@ -2,8 +2,9 @@
 module tb_gld_regs;
   import gld_pkg::*;
 
-  localparam int unsigned CountSources = 6;
-  localparam int unsigned CfgRegs = 9;
+  localparam int unsigned CountSources = 8;
+  localparam int unsigned FullSources = 6;
+  localparam int unsigned CfgRegs = 10;
 
   // Register map as software sees it
   localparam logic [11:0] AddrId = 12'h000;
@@ -14,11 +15,35 @@ module tb_gld_regs;
   localparam logic [11:0] AddrEccInject = 12'h040;
   localparam logic [11:0] AddrEccErrorInfo = 12'h044;
   localparam logic [11:0] AddrPagesLost = 12'h048;
+  localparam logic [11:0] AddrUplinkMap = 12'h034;
+  localparam logic [11:0] AddrUplinkCtrl = 12'h04C;
   localparam logic [11:0] AddrGlobal = 12'h080;
+  localparam logic [11:0] AddrTriggersAccepted = 12'h080;
+  localparam logic [11:0] AddrTriggersRejected = 12'h084;
+  localparam logic [11:0] AddrEventsSent0 = 12'h088;
+  localparam logic [11:0] AddrUplinkWords0 = 12'h08C;
+  localparam logic [11:0] AddrBusyCycles = 12'h090;
+  localparam logic [11:0] AddrMonitorPackets = 12'h094;
   localparam logic [11:0] AddrTmrCorrections = 12'h098;
   localparam logic [11:0] AddrEccCorrected = 12'h09C;
   localparam logic [11:0] AddrEccUncorrectable = 12'h0A0;
-  localparam int unsigned AllGlobal = GlobalCounters + 2;
+  localparam logic [11:0] AddrEventsSent1 = 12'h0A4;
+  localparam logic [11:0] AddrUplinkWords1 = 12'h0A8;
+  localparam logic [11:0] AddrEventsDiscarded0 = 12'h0AC;
+  localparam logic [11:0] AddrEventsDiscarded1 = 12'h0B0;
+  localparam int unsigned AllGlobal = 13;
+  localparam logic [31:0] BlockId = 32'h474C_4403;
+  localparam logic [31:0] UplinkCtrlMask = 32'h0000_0301;
+  localparam logic [31:0] UplinkCtrlReset = 32'h0000_0300;
+  localparam logic [11:0] UplinkUntouched[7] = '{
+      AddrTriggersAccepted,
+      AddrTriggersRejected,
+      AddrBusyCycles,
+      AddrMonitorPackets,
+      AddrTmrCorrections,
+      AddrEccCorrected,
+      AddrEccUncorrectable
+  };
   localparam logic [11:0] AddrChip = 12'h100;
   localparam logic [11:0] AddrCam = 12'h400;
   localparam logic [11:0] AddrCamEnd = 12'h800;
@@ -38,6 +63,7 @@ module tb_gld_regs;
       32'h007F_007F,
       32'h0000_FFFF,
       32'h000F_FFFF,
+      32'h0000_FFFF,
       32'h0000_FFFF
   };
   localparam logic [31:0] CfgResetWord[CfgRegs] = '{
@@ -49,17 +75,18 @@ module tb_gld_regs;
       32'h0030_0038,
       32'h0000_0000,
       32'h0004_2000,
-      32'h0000_1000
+      32'h0000_1000,
+      32'h0000_0000
   };
   localparam logic [31:0] CtrlMask = 32'h000F_0F10;
   localparam logic [11:0] UnmappedAddress[16] = '{
       12'h001,
       12'h006,
       12'h013,
-      12'h034,
+      12'h038,
       12'h03C,
-      12'h04C,
-      12'h0A4,
+      12'h050,
+      12'h0B4,
       12'h148,
       12'h17C,
       12'h2C8,
@@ -124,6 +151,8 @@ module tb_gld_regs;
   logic                                                ecc_inject_taken = 1'b0;
   logic                                                reclaim;
   gld_ecc_report_t                                     ecc_report = '0;
+  gld_uplink_ctrl_t                                    uplink_ctrl;
+  gld_uplink_counts_t [  NumUplinks-1:0]               uplink_counts = '0;
 
   gld_regs #(
       .cfg_t          (gld_cfg_t),
@@ -131,7 +160,8 @@ module tb_gld_regs;
       .global_counts_t(gld_global_counts_t),
       .cam_entry_t    (gld_cam_entry_t),
       .cam_load_t     (gld_cam_load_t),
-      .CountSources   (CountSources)
+      .CountSources   (CountSources),
+      .FullSources    (FullSources)
   ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -169,6 +199,8 @@ module tb_gld_regs;
       .ecc_inject_taken  (ecc_inject_taken),
       .reclaim           (reclaim),
       .ecc_report        (ecc_report),
+      .uplink_ctrl       (uplink_ctrl),
+      .uplink_counts     (uplink_counts),
       .tmr_mismatch_units(tmr_mismatch_units),
       .tmr_mismatch      (tmr_mismatch)
   );
@@ -176,6 +208,7 @@ module tb_gld_regs;
   // Model state
   logic [31:0] cfg_word[CfgRegs];
   logic [31:0] ctrl_rw;
+  logic [31:0] uplink_ctrl_rw;
   logic [31:0] bank_word[2][CfgRegs];
   logic [31:0] now_word[CfgRegs];
   logic pending;
@@ -238,6 +271,7 @@ module tb_gld_regs;
   int unsigned fatal_records = 0;
   int unsigned fatal_kept_at_clear = 0;
   int unsigned ecc_multi_steps = 0;
+  int unsigned uplink_ctrl_writes = 0;
 
   function automatic int cfg_index(logic [11:0] address);
     if (address[1:0] == 2'b00 && address >= AddrCfgFirst &&
@@ -274,6 +308,7 @@ module tb_gld_regs;
     cfg.health_window = words[7][15:0];
     cfg.health_errors = words[7][19:16];
     cfg.lock_loss_limit = words[8][15:0];
+    cfg.uplink_map = words[9][15:0];
     return cfg;
   endfunction
 
@@ -301,17 +336,23 @@ module tb_gld_regs;
     endcase
   endfunction
 
+  // Global counters by address, TMR_CORRECTIONS aside
   function automatic logic [2:0] global_field(gld_global_counts_t counts, gld_ecc_report_t report,
-                                             int unsigned counter);
-    case (counter)
-      0: return 3'(counts.trigger_accepted);
-      1: return 3'(counts.trigger_rejected);
-      2: return 3'(counts.event_sent);
-      3: return 3'(counts.uplink_word);
-      4: return 3'(counts.busy_cycle);
-      5: return 3'(counts.monitor_packet);
-      7: return report.corrected;
-      8: return report.uncorrectable;
+                                             gld_uplink_counts_t [NumUplinks-1:0] uplinks,
+                                             logic [11:0] address);
+    case (address)
+      AddrTriggersAccepted: return 3'(counts.trigger_accepted);
+      AddrTriggersRejected: return 3'(counts.trigger_rejected);
+      AddrEventsSent0: return 3'(uplinks[0].event_sent);
+      AddrUplinkWords0: return 3'(uplinks[0].uplink_word);
+      AddrBusyCycles: return 3'(counts.busy_cycle);
+      AddrMonitorPackets: return 3'(counts.monitor_packet);
+      AddrEccCorrected: return report.corrected;
+      AddrEccUncorrectable: return report.uncorrectable;
+      AddrEventsSent1: return 3'(uplinks[1].event_sent);
+      AddrUplinkWords1: return 3'(uplinks[1].uplink_word);
+      AddrEventsDiscarded0: return 3'(uplinks[0].event_discarded);
+      AddrEventsDiscarded1: return 3'(uplinks[1].event_discarded);
       default: return 3'd0;
     endcase
   endfunction
@@ -346,7 +387,7 @@ module tb_gld_regs;
     if (paddr[1:0] != 2'b00) begin
       error = 1'b1;
     end else if (paddr == AddrId) begin
-      read_value = 32'h474C_4402;
+      read_value = BlockId;
     end else if (paddr == AddrCtrl) begin
       read_only  = 1'b0;
       read_value = ctrl_rw;
@@ -365,6 +406,9 @@ module tb_gld_regs;
       read_value = error_info;
     end else if (paddr == AddrPagesLost) begin
       read_value = {22'h0, ecc_report.pages_lost};
+    end else if (paddr == AddrUplinkCtrl) begin
+      read_only  = 1'b0;
+      read_value = uplink_ctrl_rw;
     end else if (index >= 0) begin
       read_only  = 1'b0;
       read_value = cfg_word[index];
@@ -421,6 +465,7 @@ module tb_gld_regs;
       load_due = 1'b0;
       load_epoch = 1'b0;
       ctrl_rw = '0;
+      uplink_ctrl_rw = UplinkCtrlReset;
       pending = 1'b0;
       pending_epoch = 1'b0;
       drained_last = 1'b0;
@@ -477,6 +522,12 @@ module tb_gld_regs;
       if (ecc_inject.armed !== inject_rw[16] || ecc_inject.double_flip !== inject_rw[9] ||
           ecc_inject.codeword !== inject_rw[8] || ecc_inject.check_bit !== inject_rw[2:0]) begin
         $error("cycle %0d: ecc_inject %p, expected ECC_INJECT %h", cycle, ecc_inject, inject_rw);
+        errors++;
+      end
+      if (uplink_ctrl.monitor !== uplink_ctrl_rw[0] || uplink_ctrl.enable !== uplink_ctrl_rw[9:8])
+      begin
+        $error("cycle %0d: uplink_ctrl %p, expected UPLINK_CTRL %h", cycle, uplink_ctrl,
+               uplink_ctrl_rw);
         errors++;
       end
       if (reclaim !== ctrl_rw[CtrlReclaimBit]) begin
@@ -562,6 +613,9 @@ module tb_gld_regs;
             cam_model[write.chip][write.index] = write.word;
             staged.push_back(write);
             cam_writes++;
+          end else if (paddr == AddrUplinkCtrl) begin
+            uplink_ctrl_rw = ((uplink_ctrl_rw & ~mask) | (pwdata & mask)) & UplinkCtrlMask;
+            uplink_ctrl_writes++;
           end else if (paddr == AddrEccInject) begin
             injects_replaced += inject_rw[16];
             inject_write_wins += ecc_inject_taken;
@@ -617,17 +671,22 @@ module tb_gld_regs;
         chip_model[c][n] = clear_step ? '0 : chip_model[c][n] + 32'(chip_step[c][n]);
         counter_wraps += (!clear_step && chip_model[c][n] < previous);
         chip_step[c][n] = 0;
+        // The reader and descriptor sources above FullSources count corrupted fragments alone
         for (int unsigned s = 0; s < CountSources; s++) begin
-          chip_step[c][n] += chip_field(chip_counts[s][c], n);
+          if (s < FullSources || n == CntFragmentsCorrupted) begin
+            chip_step[c][n] += chip_field(chip_counts[s][c], n);
+          end
         end
       end
       // The upset flags come in on their own port, and the field of the counts is ignored
       tmr_upset = !clear_step && (tmr_upset || global_step[TmrCounter] != 0);
       tmr_counts += (!clear_step && global_step[TmrCounter] != 0);
       foreach (global_model[n]) begin
+        automatic logic [11:0] address = AddrGlobal + 12'(4 * n);
         global_model[n] = clear_step ? '0 : global_model[n] + 32'(global_step[n]);
-        global_step[n]  = global_field(global_counts, ecc_report, n);
-        ecc_multi_steps += (n >= GlobalCounters && global_step[n] > 1);
+        global_step[n]  = global_field(global_counts, ecc_report, uplink_counts, address);
+        ecc_multi_steps += ((address == AddrEccCorrected || address == AddrEccUncorrectable) &&
+                            global_step[n] > 1);
       end
       global_step[TmrCounter] = longint'(tmr_mismatch_units);
 
@@ -708,6 +767,8 @@ module tb_gld_regs;
   bit big_steps = 1'b0;
   bit every_source = 1'b0;
   bit directed_ecc = 1'b0;
+  bit directed_uplink = 1'b0;
+  bit quiet_inputs = 1'b0;
   bit corrupt_pulse = 1'b0;
 
   always @(negedge clk) begin
@@ -718,8 +779,21 @@ module tb_gld_regs;
     end
     open_entries = EntryCountW'($urandom());
     used_pages = PageCountW'($urandom());
+    // Status inputs as they are out of reset, for reads against the header's reset values
+    if (quiet_inputs) begin
+      busy = 1'b1;
+      link_locked = '0;
+      for (int unsigned c = 0; c < NumChips; c++) begin
+        health[c] = HealthNormal;
+      end
+      open_entries = '0;
+      used_pages = '0;
+    end
     chip_counts = '0;
     global_counts = '0;
+    if (!directed_uplink) begin
+      uplink_counts = '0;
+    end
     if (!directed_ecc) begin
       ecc_report.pages_lost = PageCountW'($urandom());
       ecc_report.guarantee_at_risk = $urandom_range(1);
@@ -744,6 +818,7 @@ module tb_gld_regs;
         end
       end
       global_counts = $bits(gld_global_counts_t)'($urandom());
+      uplink_counts = $bits(uplink_counts)'($urandom());
     end
     if (count_traffic && !directed_ecc) begin
       ecc_report.corrected = 3'($urandom());
@@ -757,6 +832,7 @@ module tb_gld_regs;
     end
     if (count_traffic && every_source) begin
       global_counts = '1;
+      uplink_counts = '1;
     end
 
     // Upset flags from the units, at random with traffic or as the directed test asks
@@ -875,6 +951,7 @@ module tb_gld_regs;
     read_reg(AddrEccInject);
     read_reg(AddrEccErrorInfo);
     read_reg(AddrPagesLost);
+    read_reg(AddrUplinkCtrl);
     for (int unsigned i = 0; i < AllGlobal; i++) begin
       read_reg(AddrGlobal + 12'(4 * i));
     end
@@ -898,6 +975,10 @@ module tb_gld_regs;
     write_reg(AddrEccCorrected, 32'h1);
     write_reg(AddrEccUncorrectable, 32'h1);
     write_reg(AddrChip + 12'(4 * CntFragmentsCorrupted), 32'h1);
+    write_reg(AddrEventsSent1, 32'h1);
+    write_reg(AddrUplinkWords1, 32'h1);
+    write_reg(AddrEventsDiscarded0, 32'h1);
+    write_reg(AddrEventsDiscarded1, 32'h1);
     // Illegal values, also made by strobes
     write_reg(AddrCfgFirst, 32'h0000_0000);
     write_reg(AddrCfgFirst, 32'hFFFF_0000);
@@ -1195,9 +1276,423 @@ module tb_gld_regs;
     directed_ecc = 1'b0;
   endtask
 
+  // Register header: every offset it names against the register map above, and the reset
+  // values and field masks it gives against reads and writes through the bus
+  typedef struct {
+    string name;
+    logic [11:0] address;
+    string reset_name;
+  } map_row_t;
+
+  logic [31:0] header[string];
+  int unsigned header_checks = 0;
+
+  function automatic void read_header();
+    int file;
+    string line;
+    string name;
+    string text;
+    logic [31:0] value;
+    file = $fopen("sw/gld_regs.h", "r");
+    if (file == 0) begin
+      $error("the register header sw/gld_regs.h cannot be opened");
+      errors++;
+      return;
+    end
+    while ($fgets(line, file) != 0) begin
+      if ($sscanf(line, "#define %s %s", name, text) == 2 && text.len() > 3 &&
+          text.substr(0, 1) == "0x" && text[text.len()-1] == "u") begin
+        if ($sscanf(text.substr(2, text.len() - 2), "%h", value) == 1) begin
+          header[name] = value;
+        end
+      end
+    end
+    $fclose(file);
+  endfunction
+
+  function automatic logic [31:0] header_value(string name);
+    if (!header.exists(name)) begin
+      $error("the register header has no %s", name);
+      errors++;
+      return 'x;
+    end
+    return header[name];
+  endfunction
+
+  task automatic header_sweep();
+    map_row_t rows[$];
+    bit listed[string];
+    rows.push_back('{"ID", AddrId, "ID_RESET"});
+    rows.push_back('{"CTRL", AddrCtrl, "CTRL_RESET"});
+    rows.push_back('{"STATUS", AddrStatus, "STATUS_RESET"});
+    rows.push_back('{"OCCUPANCY", AddrOccupancy, "OCCUPANCY_RESET"});
+    rows.push_back('{"TIMEOUT", 12'h010, "TIMEOUT_RESET"});
+    rows.push_back('{"FILTER", 12'h014, "FILTER_RESET"});
+    rows.push_back('{"QUOTA", 12'h018, "QUOTA_RESET"});
+    rows.push_back('{"CREDIT", 12'h01C, "CREDIT_RESET"});
+    rows.push_back('{"BUSY_PAGES", 12'h020, "BUSY_PAGES_RESET"});
+    rows.push_back('{"BUSY_ENTRIES", 12'h024, "BUSY_ENTRIES_RESET"});
+    rows.push_back('{"STATUS_PERIOD", 12'h028, "STATUS_PERIOD_RESET"});
+    rows.push_back('{"HEALTH", 12'h02C, "HEALTH_RESET"});
+    rows.push_back('{"LOCK_LOSS_LIMIT", 12'h030, "LOCK_LOSS_LIMIT_RESET"});
+    rows.push_back('{"UPLINK_MAP", AddrUplinkMap, "UPLINK_MAP_RESET"});
+    rows.push_back('{"ECC_INJECT", AddrEccInject, "ECC_INJECT_RESET"});
+    rows.push_back('{"ECC_ERROR_INFO", AddrEccErrorInfo, "ECC_ERROR_INFO_RESET"});
+    rows.push_back('{"PAGES_LOST", AddrPagesLost, "PAGES_LOST_RESET"});
+    rows.push_back('{"UPLINK_CTRL", AddrUplinkCtrl, "UPLINK_CTRL_RESET"});
+    rows.push_back('{"TRIGGERS_ACCEPTED", AddrTriggersAccepted, "COUNTER_RESET"});
+    rows.push_back('{"TRIGGERS_REJECTED", AddrTriggersRejected, "COUNTER_RESET"});
+    rows.push_back('{"EVENTS_SENT", AddrEventsSent0, "COUNTER_RESET"});
+    rows.push_back('{"UPLINK_WORDS", AddrUplinkWords0, "COUNTER_RESET"});
+    rows.push_back('{"BUSY_CYCLES", AddrBusyCycles, "COUNTER_RESET"});
+    rows.push_back('{"MONITOR_PACKETS", AddrMonitorPackets, "COUNTER_RESET"});
+    rows.push_back('{"TMR_CORRECTIONS", AddrTmrCorrections, "COUNTER_RESET"});
+    rows.push_back('{"ECC_CORRECTED", AddrEccCorrected, "COUNTER_RESET"});
+    rows.push_back('{"ECC_UNCORRECTABLE", AddrEccUncorrectable, "COUNTER_RESET"});
+    rows.push_back('{"EVENTS_SENT_1", AddrEventsSent1, "COUNTER_RESET"});
+    rows.push_back('{"UPLINK_WORDS_1", AddrUplinkWords1, "COUNTER_RESET"});
+    rows.push_back('{"EVENTS_DISCARDED_0", AddrEventsDiscarded0, "COUNTER_RESET"});
+    rows.push_back('{"EVENTS_DISCARDED_1", AddrEventsDiscarded1, "COUNTER_RESET"});
+    rows.push_back('{"CHIP_COUNTERS", AddrChip, "COUNTER_RESET"});
+    rows.push_back('{"CAM_BASE", AddrCam, "CAM_RESET"});
+
+    read_header();
+    foreach (rows[i]) begin
+      automatic string offset_name = {"GLD_", rows[i].name, "_OFFSET"};
+      listed[offset_name] = 1'b1;
+      if (header_value(offset_name) !== 32'(rows[i].address)) begin
+        $error("header %s is %h, the register map has %h", offset_name, header[offset_name],
+               rows[i].address);
+        errors++;
+      end
+      expect_value(rows[i].address, '1, header_value({"GLD_", rows[i].reset_name}),
+                   {rows[i].name, " reset value from the header"});
+      header_checks++;
+    end
+    foreach (header[name]) begin
+      if (name.len() > 7 && name.substr(name.len() - 7, name.len() - 1) == "_OFFSET" &&
+          !listed.exists(name)) begin
+        $error("header %s = %h is not in the register map", name, header[name]);
+        errors++;
+      end
+    end
+
+    // Field masks of the new registers, written with every bit set
+    write_reg(AddrUplinkMap, 32'hFFFF_FFFF);
+    expect_value(AddrUplinkMap, '1, header_value("GLD_UPLINK_MAP_MAP_MASK"), "UPLINK_MAP fields");
+    write_reg(AddrUplinkCtrl, 32'hFFFF_FFFF);
+    expect_value(AddrUplinkCtrl, '1, header_value("GLD_UPLINK_CTRL_MONITOR_MASK") |
+                 header_value("GLD_UPLINK_CTRL_ENABLE_MASK"), "UPLINK_CTRL fields");
+    if (header_value("GLD_UPLINK_CTRL_RESET") !== header_value("GLD_UPLINK_CTRL_ENABLE_MASK") ||
+        header_value("GLD_ID_RESET") !== BlockId) begin
+      $error("header: UPLINK_CTRL does not reset with both uplinks enabled, or ID is not %h",
+             BlockId);
+      errors++;
+    end
+    write_reg(AddrUplinkMap, 32'h0);
+    write_reg(AddrUplinkCtrl, UplinkCtrlReset);
+    header_checks += 3;
+  endtask
+
+  // An access whose pslverr the caller checks
+  task automatic apb_result(input bit write, input logic [11:0] address, input logic [31:0] data,
+                            input logic [3:0] strobes, input logic expected_error,
+                            input string what);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = address;
+    pwdata = data;
+    pstrb = write ? strobes : 4'h0;
+    @(negedge clk);
+    penable = 1'b1;
+    #1ns;
+    if (pslverr !== expected_error) begin
+      $error("%s: 0x%03h pslverr %b, expected %b", what, address, pslverr, expected_error);
+      errors++;
+    end
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic expect_maps(input logic [15:0] now, input logic [15:0] bank0,
+                             input logic [15:0] bank1, input string what);
+    if (cfg_now.uplink_map !== now || cfg_epoch[0].uplink_map !== bank0 ||
+        cfg_epoch[1].uplink_map !== bank1) begin
+      $error("%s: maps now %h banks %h %h, expected %h %h %h", what, cfg_now.uplink_map,
+             cfg_epoch[0].uplink_map, cfg_epoch[1].uplink_map, now, bank0, bank1);
+      errors++;
+    end
+  endtask
+
+  task automatic wait_commit_taken();
+    repeat (200) begin
+      if (!commit_pending) break;
+      @(negedge clk);
+    end
+    if (commit_pending) begin
+      $error("a commit is still pending after 200 cycles");
+      errors++;
+    end
+  endtask
+
+  // UPLINK_MAP is shadowed and goes to the idle bank at a commit, so events of the running
+  // epoch keep their map
+  int unsigned map_commits = 0;
+
+  task automatic uplink_map_epochs();
+    logic running;
+    wait_commit_taken();
+    expect_maps(16'h0000, 16'h0000, 16'h0000, "out of reset");
+    apb_result(1'b1, AddrUplinkMap, 32'hFFFF_AAAA, 4'hF, 1'b0, "map write");
+    expect_value(AddrUplinkMap, '1, 32'h0000_AAAA, "map written, reserved bits ignored");
+    repeat (4) @(negedge clk);
+    expect_maps(16'h0000, 16'h0000, 16'h0000, "map in the shadow only");
+
+    running = epoch;
+    write_reg(AddrCtrl, 32'h0000_0001);
+    if (running == 1'b0) begin
+      expect_maps(16'hAAAA, 16'h0000, 16'hAAAA, "map in the idle bank at the commit");
+    end else begin
+      expect_maps(16'hAAAA, 16'hAAAA, 16'h0000, "map in the idle bank at the commit");
+    end
+    wait_commit_taken();
+    if (epoch == running || cfg_epoch[epoch].uplink_map !== 16'hAAAA ||
+        cfg_epoch[running].uplink_map !== 16'h0000) begin
+      $error("after the epoch change: epoch %b, banks %h %h", epoch, cfg_epoch[0].uplink_map,
+             cfg_epoch[1].uplink_map);
+      errors++;
+    end
+    map_commits++;
+
+    // Byte strobes, and a write with none
+    apb_result(1'b1, AddrUplinkMap, 32'h1234_5655, 4'b0001, 1'b0, "map low byte");
+    expect_value(AddrUplinkMap, '1, 32'h0000_AA55, "map low byte");
+    apb_result(1'b1, AddrUplinkMap, 32'h0000_0F00, 4'b0000, 1'b0, "map with no strobe");
+    expect_value(AddrUplinkMap, '1, 32'h0000_AA55, "map with no strobe");
+    apb_result(1'b1, AddrUplinkMap, 32'h0000_3C00, 4'b1110, 1'b0, "map high byte");
+    expect_value(AddrUplinkMap, '1, 32'h0000_3C55, "map high byte");
+
+    // A second commit: the bank of the old epoch keeps 0xAAAA until its own commit
+    running = epoch;
+    write_reg(AddrCtrl, 32'h0000_0001);
+    if (cfg_now.uplink_map !== 16'h3C55 || cfg_epoch[!running].uplink_map !== 16'h3C55 ||
+        cfg_epoch[running].uplink_map !== 16'hAAAA) begin
+      $error("second commit: now %h banks %h %h", cfg_now.uplink_map, cfg_epoch[0].uplink_map,
+             cfg_epoch[1].uplink_map);
+      errors++;
+    end
+    wait_commit_taken();
+    map_commits++;
+
+    // Back to one uplink, committed twice to reach both banks
+    write_reg(AddrUplinkMap, 32'h0);
+    repeat (2) begin
+      write_reg(AddrCtrl, 32'h0000_0001);
+      wait_commit_taken();
+      map_commits++;
+    end
+    expect_maps(16'h0000, 16'h0000, 16'h0000, "reset map committed twice");
+  endtask
+
+  // UPLINK_CTRL acts on the edge that completes its write, follows no commit and survives a
+  // counter clear
+  int unsigned control_checks = 0;
+
+  task automatic expect_control(input logic monitor, input logic [1:0] enable, input string what);
+    if (uplink_ctrl.monitor !== monitor || uplink_ctrl.enable !== enable) begin
+      $error("%s: uplink_ctrl %p, expected monitor %b enable %b", what, uplink_ctrl, monitor,
+             enable);
+      errors++;
+    end
+    control_checks++;
+  endtask
+
+  task automatic control_write_edge(input logic [31:0] data, input logic before_monitor,
+                                    input logic [1:0] before_enable, input logic monitor,
+                                    input logic [1:0] enable, input string what);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = AddrUplinkCtrl;
+    pwdata = data;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    expect_control(before_monitor, before_enable, {what, ", in the access phase"});
+    @(posedge clk);
+    #1ns;
+    expect_control(monitor, enable, {what, ", after the completing edge"});
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic uplink_control();
+    logic running;
+    expect_control(1'b0, 2'b11, "out of reset");
+    expect_value(AddrUplinkCtrl, '1, 32'h0000_0300, "out of reset");
+    control_write_edge(32'h0000_0001, 1'b0, 2'b11, 1'b1, 2'b00, "monitor 1, both disabled");
+    expect_value(AddrUplinkCtrl, '1, 32'h0000_0001, "monitor 1, both disabled");
+    control_write_edge(32'hFFFF_FFFF, 1'b1, 2'b00, 1'b1, 2'b11, "every bit written");
+    expect_value(AddrUplinkCtrl, '1, 32'h0000_0301, "every bit written");
+    control_write_edge(32'h0000_0200, 1'b1, 2'b11, 1'b0, 2'b10, "uplink 0 disabled");
+    expect_value(AddrUplinkCtrl, '1, 32'h0000_0200, "uplink 0 disabled");
+
+    // Byte strobes
+    apb_result(1'b1, AddrUplinkCtrl, 32'h0000_0101, 4'b0001, 1'b0, "monitor byte");
+    expect_value(AddrUplinkCtrl, '1, 32'h0000_0201, "monitor byte alone");
+    apb_result(1'b1, AddrUplinkCtrl, 32'h0000_0100, 4'b0010, 1'b0, "enable byte");
+    expect_value(AddrUplinkCtrl, '1, 32'h0000_0101, "enable byte alone");
+    expect_control(1'b1, 2'b01, "after the strobed writes");
+
+    // A commit, its epoch change and a counter clear leave it alone
+    wait_commit_taken();
+    running = epoch;
+    apb_result(1'b1, AddrCtrl, 32'h0000_0003, 4'hF, 1'b0, "commit and clear");
+    expect_control(1'b1, 2'b01, "at a commit and a clear");
+    wait_commit_taken();
+    if (epoch == running) begin
+      $error("the commit was not taken");
+      errors++;
+    end
+    expect_control(1'b1, 2'b01, "after the epoch change");
+    expect_value(AddrUplinkCtrl, '1, 32'h0000_0101, "after the epoch change");
+
+    // Refused accesses leave it alone
+    apb_result(1'b1, AddrUplinkCtrl + 12'h1, 32'h0000_0000, 4'hF, 1'b1, "misaligned");
+    apb_result(1'b1, AddrCfgFirst, 32'h0000_0000, 4'hF, 1'b1, "illegal TIMEOUT");
+    expect_control(1'b1, 2'b01, "after refused writes");
+    write_reg(AddrUplinkCtrl, UplinkCtrlReset);
+    expect_control(1'b0, 2'b11, "back to the reset value");
+  endtask
+
+  // One copy of UPLINK_CTRL flipped: the outputs hold and the copy is repaired
+  task automatic uplink_control_flip();
+    gld_uplink_ctrl_t copy;
+    @(negedge clk);
+    copy = u_dut.u_tmr_uplink_ctrl.copies[2];
+    copy.enable[1] = !copy.enable[1];
+    u_dut.u_tmr_uplink_ctrl.copies[2] <= copy;
+    own_flips++;
+    #1ns;
+    if (u_dut.u_tmr_uplink_ctrl.mismatch !== 1'b1) begin
+      $error("flipped UPLINK_CTRL copy: no mismatch");
+      errors++;
+    end
+    expect_control(1'b0, 2'b11, "one copy flipped");
+    @(posedge clk);
+    #1ns;
+    if (tmr_mismatch !== 1'b1 || u_dut.u_tmr_uplink_ctrl.mismatch !== 1'b0) begin
+      $error("flipped UPLINK_CTRL copy: tmr_mismatch %b and copy mismatch %b after the edge",
+             tmr_mismatch, u_dut.u_tmr_uplink_ctrl.mismatch);
+      errors++;
+    end
+    expect_control(1'b0, 2'b11, "copy repaired");
+  endtask
+
+  // Uplink counters from fixed pulse trains
+  int unsigned uplink_counter_checks = 0;
+
+  task automatic expect_uplink_counters(input logic [31:0] sent0, input logic [31:0] words0,
+                                        input logic [31:0] sent1, input logic [31:0] words1,
+                                        input logic [31:0] discarded0,
+                                        input logic [31:0] discarded1, input string what);
+    expect_value(AddrEventsSent0, '1, sent0, {what, ", EVENTS_SENT[0]"});
+    expect_value(AddrUplinkWords0, '1, words0, {what, ", UPLINK_WORDS[0]"});
+    expect_value(AddrEventsSent1, '1, sent1, {what, ", EVENTS_SENT[1]"});
+    expect_value(AddrUplinkWords1, '1, words1, {what, ", UPLINK_WORDS[1]"});
+    expect_value(AddrEventsDiscarded0, '1, discarded0, {what, ", EVENTS_DISCARDED[0]"});
+    expect_value(AddrEventsDiscarded1, '1, discarded1, {what, ", EVENTS_DISCARDED[1]"});
+    uplink_counter_checks++;
+  endtask
+
+  task automatic uplink_counters();
+    directed_uplink = 1'b1;
+    write_reg(AddrCtrl, 32'h0000_0002);
+    expect_uplink_counters(0, 0, 0, 0, 0, 0, "after a clear");
+
+    for (int unsigned i = 0; i < 40; i++) begin
+      @(negedge clk);
+      uplink_counts = '0;
+      uplink_counts[0].event_sent = (i < 3);
+      uplink_counts[1].event_sent = (i % 5 == 0) && (i < 25);
+      uplink_counts[0].uplink_word = (i < 17);
+      uplink_counts[1].uplink_word = (i >= 3) && (i < 32);
+      uplink_counts[0].event_discarded = (i == 4) || (i == 9);
+      uplink_counts[1].event_discarded = (i >= 10) && (i < 17);
+    end
+    @(negedge clk);
+    uplink_counts = '0;
+    expect_uplink_counters(3, 17, 5, 29, 2, 7, "fixed pulse trains");
+    foreach (UplinkUntouched[i]) begin
+      expect_value(UplinkUntouched[i], '1, 32'd0, "a counter the uplinks do not step");
+    end
+
+    // The new counters are read only
+    apb_result(1'b1, AddrEventsSent1, 32'h1, 4'hF, 1'b1, "EVENTS_SENT[1] write");
+    apb_result(1'b1, AddrUplinkWords1, 32'h1, 4'hF, 1'b1, "UPLINK_WORDS[1] write");
+    apb_result(1'b1, AddrEventsDiscarded0, 32'h1, 4'hF, 1'b1, "EVENTS_DISCARDED[0] write");
+    apb_result(1'b1, AddrEventsDiscarded1, 32'h1, 4'hF, 1'b1, "EVENTS_DISCARDED[1] write");
+    expect_uplink_counters(3, 17, 5, 29, 2, 7, "after refused writes");
+
+    // Every pulse in the cycle of the clear write is lost, and the next one counts
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = AddrCtrl;
+    pwdata = 32'h0000_0002;
+    pstrb = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    uplink_counts = '1;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+    uplink_counts = '1;
+    @(negedge clk);
+    uplink_counts = '0;
+    expect_uplink_counters(1, 1, 1, 1, 1, 1, "pulses at the clear and one cycle after");
+    directed_uplink = 1'b0;
+  endtask
+
+  // The scenario for the registers of two uplinks
+  task automatic uplink_scenario();
+    quiet_inputs = 1'b1;
+    directed_ecc = 1'b1;
+    ecc_report = '0;
+    ecc_inject_taken = 1'b0;
+    header_sweep();
+    uplink_control();
+    uplink_control_flip();
+    uplink_map_epochs();
+    uplink_counters();
+    quiet_inputs = 1'b0;
+    directed_ecc = 1'b0;
+
+    // The model goes on checking with the new registers in random traffic
+    count_traffic = 1'b1;
+    random_accesses(1500);
+    clear_with_increments();
+    random_accesses(500);
+    count_traffic = 1'b0;
+    repeat (4) @(negedge clk);
+  endtask
+
   initial begin
+    string scenario;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
       max_cycles = 200000;
+    end
+    if (!$value$plusargs("scenario=%s", scenario)) begin
+      scenario = "random";
+    end
+    if (scenario != "random" && scenario != "uplink") begin
+      $fatal(1, "unknown scenario %s", scenario);
     end
     for (int unsigned c = 0; c < NumChips; c++) begin
       health[c] = HealthNormal;
@@ -1245,6 +1740,24 @@ module tb_gld_regs;
     @(negedge clk);
     rst_n = 1'b1;
     read_every_register();
+
+    if (scenario == "uplink") begin
+      uplink_scenario();
+      $display("header checks %0d, UPLINK_CTRL output checks %0d, map commits %0d",
+               header_checks, control_checks, map_commits);
+      $display("uplink counter checks %0d, UPLINK_CTRL writes %0d, accesses %0d, commits %0d",
+               uplink_counter_checks, uplink_ctrl_writes, accesses, commits);
+      if (header_checks < 36 || control_checks < 14 || map_commits != 4 ||
+          uplink_counter_checks != 4 || own_flips != 1 || uplink_ctrl_writes < 15) begin
+        $error("a planned case never ran");
+        errors++;
+      end
+      if (errors != 0) begin
+        $fatal(1, "%0d errors", errors);
+      end
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // Commits against the core's epoch
     repeat (12) begin
@@ -1304,6 +1817,7 @@ module tb_gld_regs;
              reclaim_write_wins);
     $display("fatal errors recorded %0d, kept at a clear %0d, ECC steps above one %0d",
              fatal_records, fatal_kept_at_clear, ecc_multi_steps);
+    $display("UPLINK_CTRL writes %0d", uplink_ctrl_writes);
     if (own_flag_cycles != own_flips) begin
       $error("tmr_mismatch high in %0d cycles for %0d flipped copies", own_flag_cycles, own_flips);
       errors++;
@@ -1314,7 +1828,7 @@ module tb_gld_regs;
         cam_reads_loaded < 12 || tmr_counts < 100 || tmr_reads_set < 10 || own_flips < 2 ||
         injects_taken < 10 || injects_replaced < 5 || inject_write_wins == 0 ||
         reclaims_cleared < 5 || reclaim_write_wins == 0 || fatal_records < 5 ||
-        fatal_kept_at_clear < 2 || ecc_multi_steps < 100) begin
+        fatal_kept_at_clear < 2 || ecc_multi_steps < 100 || uplink_ctrl_writes < 5) begin
       $error("a planned case never ran");
       errors++;
     end
