@@ -20,6 +20,8 @@ extern "C" {
 #define MAX_EPOCHS 256
 #define TABLE_ENTRIES 64
 #define RECENT_ACCEPTS 16
+#define NUM_UPLINKS 2
+#define MAX_UPLINK_CHANGES 1024
 
 /* Ambiguity windows at the ports, in cycles */
 #define HEADER_MIN 4
@@ -55,11 +57,17 @@ enum {
   REG_ID = 0x000, REG_CTRL = 0x004, REG_STATUS = 0x008, REG_OCCUPANCY = 0x00C,
   REG_TIMEOUT = 0x010, REG_FILTER = 0x014, REG_QUOTA = 0x018, REG_CREDIT = 0x01C,
   REG_BUSY_PAGES = 0x020, REG_BUSY_ENTRIES = 0x024, REG_STATUS_PERIOD = 0x028,
-  REG_HEALTH = 0x02C, REG_LOCK_LOSS_LIMIT = 0x030, REG_ECC_INJECT = 0x040, REG_ECC_ERROR_INFO = 0x044,
-  REG_PAGES_LOST = 0x048
+  REG_HEALTH = 0x02C, REG_LOCK_LOSS_LIMIT = 0x030, REG_UPLINK_MAP = 0x034, REG_ECC_INJECT = 0x040,
+  REG_ECC_ERROR_INFO = 0x044, REG_PAGES_LOST = 0x048, REG_UPLINK_CTRL = 0x04C
 };
 
-#define ID_VALUE 0x474C4402u
+/* The block with one uplink answers as version 2 and has no uplink registers */
+#define ID_VALUE_ONE_UPLINK 0x474C4402u
+#define ID_VALUE 0x474C4403u
+#define COUNTERS_LAST_ONE_UPLINK 0x0A0u
+#define COUNTERS_LAST 0x0B0u
+#define UPLINK_CTRL_FIELDS 0x00000301u
+#define UPLINK_CTRL_RESET 0x00000300u
 #define CTRL_FIELDS 0x000F0F10u
 #define CTRL_RECLAIM 0x00000010u
 #define ECC_INJECT_FIELDS 0x00010307u
@@ -84,14 +92,16 @@ static const char *chip_counter_names[NUM_CHIP_COUNTERS] = {
 typedef struct {
   uint32_t timeout;
   uint32_t filter;
+  uint32_t uplink_map;
   uint32_t cam[NUM_CHIPS][CAM_ENTRIES];
 } epoch_config_t;
 
 typedef struct {
   uint32_t ctrl_rw;
   uint32_t timeout, filter, quota, credit, busy_pages, busy_entries, status_period;
-  uint32_t health, lock_loss_limit;
+  uint32_t health, lock_loss_limit, uplink_map;
   uint32_t ecc_inject;
+  uint32_t uplink_ctrl;
   uint32_t cam[NUM_CHIPS][CAM_ENTRIES];
   int cam_staged;
 } shadow_t;
@@ -144,7 +154,9 @@ static int record_bits(const record_t *r) {
 
 /* Accepts */
 
-enum { ACCEPT_UNKNOWN, ACCEPT_TAKEN, ACCEPT_REJECTED };
+/* MISSED: passed over on a disabled uplink, so rejected or discarded. DISCARDED: its packet was
+   seen cut by a disable. */
+enum { ACCEPT_UNKNOWN, ACCEPT_TAKEN, ACCEPT_REJECTED, ACCEPT_MISSED, ACCEPT_DISCARDED };
 
 typedef struct {
   uint32_t id;
@@ -155,11 +167,25 @@ typedef struct {
   int outstanding;
   cycle_t deadline;
   int resolved;
+  int uplink;
 } accept_t;
 
 static accept_t *accepts;
 static int accept_count;
-static int accept_seen_next;
+static int accept_counter_start;
+
+/* Uplinks: the first accept of each uplink not yet passed by its events */
+static int uplinks_built = 1;
+static int uplink_seen_next[NUM_UPLINKS];
+
+/* Enable and monitoring owner history: the edge of each write of UPLINK_CTRL that changed them */
+typedef struct {
+  cycle_t cycle;
+  uint32_t value;
+} uplink_change_t;
+
+static uplink_change_t uplink_changes[MAX_UPLINK_CHANGES];
+static int uplink_change_count;
 
 /* Fragments */
 
@@ -244,7 +270,7 @@ static int ecc_double_count;
 static int64_t events_taken;
 static int strict_truncation[NUM_CHIPS];
 static cycle_t reset_cycle;
-static int64_t triggers_accepted, triggers_rejected, events_sent, monitor_words, event_words;
+static int64_t events_sent[NUM_UPLINKS], event_words[NUM_UPLINKS];
 
 static void model_error(const char *format, const char *detail) {
   errors_total++;
@@ -263,6 +289,7 @@ static void reset_shadow(void) {
   shadow.busy_entries = 0x00300038;
   shadow.health = 0x00042000;
   shadow.lock_loss_limit = 0x00001000;
+  shadow.uplink_ctrl = UPLINK_CTRL_RESET;
 }
 
 static void free_fragments(void) {
@@ -294,15 +321,21 @@ void gm_reset(long long cycle) {
   memset(rejoin_check, 0, sizeof rejoin_check);
   clear_cycle = -1;
   accept_count = 0;
-  accept_seen_next = 0;
+  accept_counter_start = 0;
+  memset(uplink_seen_next, 0, sizeof uplink_seen_next);
+  uplink_change_count = 0;
   fragment_counter_start = 0;
   reset_cycle = cycle;
-  triggers_accepted = triggers_rejected = events_sent = monitor_words = event_words = 0;
+  memset(events_sent, 0, sizeof events_sent);
+  memset(event_words, 0, sizeof event_words);
   ecc_double_count = 0;
   events_taken = 0;
 }
 
 void gm_strict_truncation(int chip, int strict) { strict_truncation[chip] = strict; }
+
+/* Uplinks of the top under test, 1 or 2, set once before the first reset */
+void gm_uplinks(int count) { uplinks_built = count >= NUM_UPLINKS ? NUM_UPLINKS : 1; }
 
 int gm_errors(void) { return errors_total; }
 
@@ -319,6 +352,7 @@ static int config_index(uint32_t address) {
     case REG_STATUS_PERIOD: return 6;
     case REG_HEALTH: return 7;
     case REG_LOCK_LOSS_LIMIT: return 8;
+    case REG_UPLINK_MAP: return uplinks_built > 1 ? 9 : -1;
     default: return -1;
   }
 }
@@ -326,13 +360,13 @@ static int config_index(uint32_t address) {
 static uint32_t *config_slot(int index) {
   uint32_t *slots[] = {&shadow.timeout, &shadow.filter, &shadow.quota, &shadow.credit,
                        &shadow.busy_pages, &shadow.busy_entries, &shadow.status_period,
-                       &shadow.health, &shadow.lock_loss_limit};
+                       &shadow.health, &shadow.lock_loss_limit, &shadow.uplink_map};
   return slots[index];
 }
 
-static const uint32_t config_fields[9] = {
+static const uint32_t config_fields[10] = {
   0x0000FFFF, 0x0FFF000F, 0x000701FF, 0xFFFF0FFF, 0x03FF03FF, 0x007F007F, 0x0000FFFF,
-  0x000FFFFF, 0x0000FFFF
+  0x000FFFFF, 0x0000FFFF, 0x0000FFFF
 };
 
 static int config_legal(int index, uint32_t value) {
@@ -352,13 +386,61 @@ static uint32_t strobe_merge(uint32_t old, uint32_t data, int strobe) {
   return (old & ~mask) | (data & mask);
 }
 
-/* Some earlier-epoch event may still be waiting for the uplink */
+static int oldest_unpassed(void) {
+  int oldest = accept_count;
+  for (int u = 0; u < NUM_UPLINKS; u++)
+    if (uplink_seen_next[u] < oldest) oldest = uplink_seen_next[u];
+  return oldest;
+}
+
+/* Some earlier-epoch event may still be waiting for its uplink */
 static int commit_pending_possible(void) {
   if (commit_pending_epoch < 0) return 0;
-  for (int i = accept_seen_next; i < accept_count; i++)
-    if (accepts[i].epoch < commit_pending_epoch && accepts[i].status != ACCEPT_REJECTED)
-      return 1;
+  for (int i = oldest_unpassed(); i < accept_count; i++)
+    if (accepts[i].epoch < commit_pending_epoch && !accepts[i].resolved) return 1;
   return 0;
+}
+
+/* Uplink control history. A write on edge w acts from edge w + 1, and an uplink may still
+   start a word on edge w + 1 under the old value, so on that edge either value holds. */
+static uint32_t uplink_ctrl_before(cycle_t cycle) {
+  uint32_t value = UPLINK_CTRL_RESET;
+  for (int k = 0; k < uplink_change_count && uplink_changes[k].cycle < cycle; k++) value = uplink_changes[k].value;
+  return value;
+}
+
+static int uplink_of(const accept_t *a) {
+  return (int)((epochs[a->epoch].uplink_map >> (a->id & 0xF)) & 1);
+}
+
+/* Whether an event of uplink u accepted on the given edge can have been discarded: the uplink
+   was disabled at some time after the accept. A packet still draining when the uplink is
+   enabled again is dropped too, so a disable that ended after the accept counts. */
+static int discard_possible(int uplink, cycle_t accept_cycle) {
+  int enabled = 1;
+  for (int k = 0; k < uplink_change_count; k++) {
+    int now = (int)((uplink_changes[k].value >> (8 + uplink)) & 1);
+    if (!enabled && now && uplink_changes[k].cycle + 2 >= accept_cycle) return 1;
+    enabled = now;
+  }
+  return !enabled;
+}
+
+/* A monitoring packet first offered on an uplink on the given edge must have the monitoring
+   class there, and the uplink must be enabled. Returns 0 when it may start there. */
+int gm_monitor_start(int uplink, long long cycle) {
+  int allowed = 0;
+  for (int edge = 0; edge < 2; edge++) {
+    uint32_t value = uplink_ctrl_before(cycle - edge);
+    if ((int)(value & 1) == uplink && ((value >> (8 + uplink)) & 1)) allowed = 1;
+  }
+  if (uplinks_built == 1) allowed = uplink == 0;
+  if (allowed) return 0;
+  char text[160];
+  snprintf(text, sizeof text, "monitoring packet started on uplink %d at cycle %lld, UPLINK_CTRL 0x%08x",
+           uplink, cycle, uplink_ctrl_before(cycle));
+  model_error(text, NULL);
+  return 1;
 }
 
 static int uplink_held;
@@ -372,9 +454,25 @@ void gm_uplink_held(int held) { uplink_held = held; }
 int gm_apb_write(long long cycle, int address, int data, int strobe, int actual_error) {
   uint32_t a = (uint32_t)address, d = (uint32_t)data;
   if (a & 3) return 1;
+  uint32_t counters_last = uplinks_built > 1 ? COUNTERS_LAST : COUNTERS_LAST_ONE_UPLINK;
   if (a == REG_ID || a == REG_STATUS || a == REG_OCCUPANCY || a == REG_ECC_ERROR_INFO ||
-      a == REG_PAGES_LOST || (a >= 0x080 && a <= 0x0A0) || (a >= 0x100 && a < 0x300))
+      a == REG_PAGES_LOST || (a >= 0x080 && a <= counters_last) || (a >= 0x100 && a < 0x300))
     return 1;
+  if (a == REG_UPLINK_CTRL) {
+    if (uplinks_built == 1) return 1;
+    uint32_t value = strobe_merge(shadow.uplink_ctrl, d, strobe) & UPLINK_CTRL_FIELDS;
+    if (!actual_error && value != shadow.uplink_ctrl) {
+      if (uplink_change_count >= MAX_UPLINK_CHANGES) {
+        model_error("too many uplink control changes", NULL);
+      } else {
+        uplink_changes[uplink_change_count].cycle = cycle;
+        uplink_changes[uplink_change_count].value = value;
+        uplink_change_count++;
+      }
+    }
+    if (!actual_error) shadow.uplink_ctrl = value;
+    return 0;
+  }
   if (a == REG_ECC_INJECT) {
     if (!actual_error) shadow.ecc_inject = strobe_merge(shadow.ecc_inject, d, strobe) & ECC_INJECT_FIELDS;
     return 0;
@@ -400,11 +498,18 @@ int gm_apb_write(long long cycle, int address, int data, int strobe, int actual_
       epoch_config_t *next = &epochs[epoch_count];
       next->timeout = shadow.timeout & 0xFFFF;
       next->filter = shadow.filter;
+      next->uplink_map = uplinks_built > 1 ? shadow.uplink_map & 0xFFFF : 0;
       memcpy(next->cam, shadow.cam, sizeof next->cam);
       commit_pending_epoch = epoch_count;
       epoch_current = epoch_count;
       epoch_count++;
       shadow.cam_staged = 0;
+      /* An accept on the edge that completes the write belongs to the new epoch */
+      for (int i = accept_count - 1; i >= 0 && accepts[i].cycle >= cycle; i--) {
+        accepts[i].epoch = epoch_current;
+        accepts[i].deadline = accepts[i].cycle + next->timeout;
+        accepts[i].uplink = uplink_of(&accepts[i]);
+      }
     }
     uint32_t rw = value & CTRL_FIELDS;
     for (int c = 0; c < NUM_CHIPS; c++) {
@@ -458,14 +563,15 @@ int gm_apb_read(int address, int *value, int *error) {
   *value = 0;
   *error = 0;
   if (a & 3) { *error = 1; return 1; }
-  if (a == REG_ID) { *value = (int)ID_VALUE; return 1; }
+  if (a == REG_ID) { *value = (int)(uplinks_built > 1 ? ID_VALUE : ID_VALUE_ONE_UPLINK); return 1; }
+  if (a == REG_UPLINK_CTRL && uplinks_built > 1) { *value = (int)shadow.uplink_ctrl; return 1; }
   /* RECLAIM and ARMED clear by themselves, so these reads are exact only while they are clear */
   if (a == REG_CTRL) { *value = (int)shadow.ctrl_rw; return !(shadow.ctrl_rw & CTRL_RECLAIM); }
   if (a == REG_ECC_INJECT) { *value = (int)shadow.ecc_inject; return !(shadow.ecc_inject & ECC_INJECT_ARMED); }
   if (a == REG_STATUS || a == REG_OCCUPANCY || a == REG_ECC_ERROR_INFO || a == REG_PAGES_LOST) return 0;
   int index = config_index(a);
   if (index >= 0) { *value = (int)*config_slot(index); return 1; }
-  if (a >= 0x080 && a <= 0x0A0) return 0;
+  if (a >= 0x080 && a <= (uplinks_built > 1 ? COUNTERS_LAST : COUNTERS_LAST_ONE_UPLINK)) return 0;
   if (a >= 0x100 && a < 0x300) {
     int n = ((a - 0x100) & 0x7F) >> 2;
     if (n < NUM_CHIP_COUNTERS) return 0;
@@ -502,6 +608,7 @@ void gm_accept(long long cycle, int id, int bcid, int outstanding) {
   a->outstanding = outstanding;
   a->deadline = cycle + epochs[a->epoch].timeout;
   a->resolved = 0;
+  a->uplink = uplink_of(a);
 
   /* An accept before the header reaches the health unit shifts the history it is compared with */
   for (int c = 0; c < NUM_CHIPS; c++) {
@@ -1105,43 +1212,96 @@ static void account_lost_descriptor(const accept_t *a, int chip, const chip_pred
 /* The scoreboard hands over an event packet. We check which outcomes it
    shows per chip, then build the expected packet from the allowed outcome
    that is closest to it. Returns the expected length. */
+/* Triggers of an uplink that its events passed over were rejected, or discarded where the
+   uplink was disabled since */
+static void pass_over(int uplink, int end) {
+  char text[200];
+  for (int i = uplink_seen_next[uplink]; i < end; i++) {
+    accept_t *a = &accepts[i];
+    if (a->uplink != uplink || a->resolved) continue;
+    a->resolved = 1;
+    if (discard_possible(uplink, a->cycle)) {
+      a->status = ACCEPT_MISSED;
+      continue;
+    }
+    a->status = ACCEPT_REJECTED;
+    if (a->outstanding < TABLE_ENTRIES) {
+      snprintf(text, sizeof text, "L1 ID 0x%08x has no event on uplink %d, but at most %d entries were open at its accept",
+               a->id, uplink, a->outstanding);
+      model_error(text, NULL);
+    }
+  }
+  if (end > uplink_seen_next[uplink]) uplink_seen_next[uplink] = end;
+}
+
+/* Uplink that the model gives an accepted trigger, or -1 */
+int gm_uplink_of(int id) {
+  int index = accept_by_id((uint32_t)id);
+  return index < 0 ? -1 : accepts[index].uplink;
+}
+
+/* An event packet cut by a disable: the event is surely discarded */
+void gm_event_cut(int id, int uplink) {
+  int index = accept_by_id((uint32_t)id);
+  char text[160];
+  if (index < 0 || index < uplink_seen_next[uplink] || accepts[index].uplink != uplink || accepts[index].resolved) {
+    snprintf(text, sizeof text, "cut event packet of L1 ID 0x%08x on uplink %d is no open event of that uplink",
+             (uint32_t)id, uplink);
+    model_error(text, NULL);
+    return;
+  }
+  pass_over(uplink, index);
+  accepts[index].status = ACCEPT_DISCARDED;
+  accepts[index].resolved = 1;
+  uplink_seen_next[uplink] = index + 1;
+}
+
+/* Table entry of an accepted trigger: the accepts before it that were not rejected. With one
+   uplink the events arrive in order and are simply counted. */
+static int table_entry(int index) {
+  if (uplinks_built == 1) return (int)(events_taken % TABLE_ENTRIES);
+  int64_t before = 0;
+  for (int i = 0; i < index; i++) before += accepts[i].status != ACCEPT_REJECTED;
+  return (int)(before % TABLE_ENTRIES);
+}
+
 int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
-                    const svOpenArrayHandle expected_handle, long long cycle) {
+                    const svOpenArrayHandle expected_handle, long long cycle, int uplink) {
   uint32_t *actual = (uint32_t *)calloc(actual_length + 8, sizeof(uint32_t));
   for (int i = 0; i < actual_length; i++) actual[i] = *(uint32_t *)svGetArrElemPtr1(actual_handle, i);
   char text[256];
   uint32_t id = actual_length > 1 ? actual[1] : 0;
   int index = accept_by_id(id);
-  if (index < 0 || index < accept_seen_next) {
-    snprintf(text, sizeof text, "event L1 ID 0x%08x is no open accepted trigger (next expected 0x%08x)", id,
-             accept_seen_next < accept_count ? accepts[accept_seen_next].id : 0);
+  int next = uplink_seen_next[uplink];
+  while (next < accept_count && accepts[next].uplink != uplink) next++;
+  if (index < 0 || index < uplink_seen_next[uplink] || accepts[index].resolved) {
+    snprintf(text, sizeof text, "event L1 ID 0x%08x on uplink %d is no open accepted trigger (next expected 0x%08x)",
+             id, uplink, next < accept_count ? accepts[next].id : 0);
+    model_error(text, NULL);
+    free(actual);
+    return 0;
+  }
+  if (accepts[index].uplink != uplink) {
+    snprintf(text, sizeof text, "event L1 ID 0x%08x on uplink %d, its map names uplink %d", id, uplink,
+             accepts[index].uplink);
     model_error(text, NULL);
     free(actual);
     return 0;
   }
 
-  /* Triggers skipped on the uplink were rejected */
-  for (int i = accept_seen_next; i < index; i++) {
-    accepts[i].status = ACCEPT_REJECTED;
-    if (after_clear(accepts[i].cycle)) triggers_rejected++;
-    if (accepts[i].outstanding < TABLE_ENTRIES) {
-      snprintf(text, sizeof text, "L1 ID 0x%08x has no event, but at most %d entries were open at its accept",
-               accepts[i].id, accepts[i].outstanding);
-      model_error(text, NULL);
-    }
-  }
-  accept_seen_next = index + 1;
+  pass_over(uplink, index);
+  uplink_seen_next[uplink] = index + 1;
   accept_t *a = &accepts[index];
   a->status = ACCEPT_TAKEN;
   a->resolved = 1;
-  if (after_clear(a->cycle)) triggers_accepted++;
 
   uint32_t expected[16384];
   memset(expected, 0, sizeof expected);
   int length = 3;
   expected[1] = a->id;
   expected[2] = a->bcid;
-  int entry = (int)(events_taken++ % TABLE_ENTRIES);
+  int entry = ecc_double_count > 0 ? table_entry(index) : 0;
+  events_taken++;
   uint32_t corrupted = 0;
 
   /* Walk the actual packet's fragment headers alongside */
@@ -1229,8 +1389,8 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
   for (int i = 0; i < length; i++) *(uint32_t *)svGetArrElemPtr1(expected_handle, i) = expected[i];
   /* The testbench holds the uplink around a clear in traffic, so no packet straddles it */
   if (after_clear(cycle)) {
-    events_sent++;
-    event_words += length;
+    events_sent[uplink]++;
+    event_words[uplink] += length;
   }
   free(actual);
   return length;
@@ -1357,7 +1517,9 @@ void gm_reset_counters(void) {
   memset(lockloss_trailer_regions_low, 0, sizeof lockloss_trailer_regions_low);
   memset(lockloss_trailer_regions_high, 0, sizeof lockloss_trailer_regions_high);
   fragment_counter_start = fragment_count;
-  triggers_accepted = triggers_rejected = events_sent = event_words = 0;
+  accept_counter_start = accept_count;
+  memset(events_sent, 0, sizeof events_sent);
+  memset(event_words, 0, sizeof event_words);
 }
 
 /* COUNTER_CLEAR in traffic: the testbench holds the uplink and the timing
@@ -1367,7 +1529,8 @@ void gm_counter_clear_at(long long cycle) {
   memset(regions_kept, 0, sizeof regions_kept);
   memset(lockloss_trailer_regions_low, 0, sizeof lockloss_trailer_regions_low);
   memset(lockloss_trailer_regions_high, 0, sizeof lockloss_trailer_regions_high);
-  triggers_accepted = triggers_rejected = events_sent = event_words = 0;
+  memset(events_sent, 0, sizeof events_sent);
+  memset(event_words, 0, sizeof event_words);
   clear_cycle = cycle;
 }
 
@@ -1383,41 +1546,82 @@ void gm_expect_lockloss_trailer(int chip, long long low, long long high) {
 
 void gm_loose_counters(int chip) { loose_counters[chip] = 1; }
 
-/* Global counters, read once idle: accepted, rejected, events, uplink words */
-int gm_check_global_counters(int accepted, int rejected, int events, int words, int monitor_packets_words) {
+/* Global counters, read once idle. Per uplink: events sent, words sent, events discarded, and
+   the words of packets that the testbench saw other than whole events (monitoring packets and
+   cut packets). Every accepted trigger is an event sent or discarded on its uplink. */
+int gm_check_global_counters(int accepted, int rejected, const svOpenArrayHandle sent_handle,
+                             const svOpenArrayHandle words_handle, const svOpenArrayHandle discarded_handle,
+                             const svOpenArrayHandle other_words_handle) {
   int errors = 0;
-  char text[200];
-  /* Triggers still unseen at the end had no event */
-  int64_t open = accept_count - accept_seen_next;
-  if (open) {
-    snprintf(text, sizeof text, "%lld accepted triggers never reached the uplink (first L1 ID 0x%08x)",
-             (long long)open, accepts[accept_seen_next].id);
-    /* The block is idle, so such triggers must have been rejected or lost */
-    int64_t rejected_ok = 0;
-    for (int i = accept_seen_next; i < accept_count; i++) rejected_ok += accepts[i].outstanding >= TABLE_ENTRIES;
-    if (rejected_ok != open) {
+  char text[240];
+  int64_t sent[NUM_UPLINKS], words[NUM_UPLINKS], discarded[NUM_UPLINKS], other_words[NUM_UPLINKS];
+  for (int u = 0; u < NUM_UPLINKS; u++) {
+    sent[u] = *(uint32_t *)svGetArrElemPtr1(sent_handle, u);
+    words[u] = *(uint32_t *)svGetArrElemPtr1(words_handle, u);
+    discarded[u] = *(uint32_t *)svGetArrElemPtr1(discarded_handle, u);
+    other_words[u] = *(uint32_t *)svGetArrElemPtr1(other_words_handle, u);
+  }
+
+  /* Triggers still open at the end had no event: rejected, or discarded where possible. They
+     are classified here without being passed, so that a later check still sees their events. */
+  int64_t taken = 0, rejected_sure = 0, total = 0;
+  int64_t missed[NUM_UPLINKS] = {0}, discarded_sure[NUM_UPLINKS] = {0};
+  for (int i = accept_counter_start; i < accept_count; i++) {
+    accept_t *a = &accepts[i];
+    if (!after_clear(a->cycle)) continue;
+    total++;
+    int status = a->status;
+    if (!a->resolved) {
+      status = discard_possible(a->uplink, a->cycle) ? ACCEPT_MISSED : ACCEPT_REJECTED;
+      if (status == ACCEPT_REJECTED && a->outstanding < TABLE_ENTRIES) {
+        snprintf(text, sizeof text, "L1 ID 0x%08x never reached uplink %d, but at most %d entries were open at its accept",
+                 a->id, a->uplink, a->outstanding);
+        model_error(text, NULL);
+        errors++;
+      }
+    }
+    if (status == ACCEPT_TAKEN) taken++;
+    if (status == ACCEPT_REJECTED) rejected_sure++;
+    if (status == ACCEPT_MISSED) {
+      missed[a->uplink]++;
+      if (a->outstanding < TABLE_ENTRIES) discarded_sure[a->uplink]++;
+    }
+    if (status == ACCEPT_DISCARDED) {
+      missed[a->uplink]++;
+      discarded_sure[a->uplink]++;
+    }
+  }
+  int64_t discarded_all = 0;
+  for (int u = 0; u < NUM_UPLINKS; u++) {
+    discarded_all += discarded[u];
+    if (discarded[u] < discarded_sure[u] || discarded[u] > missed[u]) {
+      snprintf(text, sizeof text, "EVENTS_DISCARDED[%d] %lld, expected %lld to %lld", u, (long long)discarded[u],
+               (long long)discarded_sure[u], (long long)missed[u]);
+      model_error(text, NULL);
+      errors++;
+    }
+    if (sent[u] != events_sent[u]) {
+      snprintf(text, sizeof text, "EVENTS_SENT[%d] %lld, expected %lld", u, (long long)sent[u], (long long)events_sent[u]);
+      model_error(text, NULL);
+      errors++;
+    }
+    if (words[u] != ((event_words[u] + other_words[u]) & 0xFFFFFFFFLL)) {
+      snprintf(text, sizeof text, "UPLINK_WORDS[%d] %lld, expected %lld", u, (long long)words[u],
+               (long long)(event_words[u] + other_words[u]));
       model_error(text, NULL);
       errors++;
     }
   }
-  if ((int64_t)(uint32_t)accepted != triggers_accepted) {
-    snprintf(text, sizeof text, "TRIGGERS_ACCEPTED %u, expected %lld", (uint32_t)accepted, (long long)triggers_accepted);
+  if ((int64_t)(uint32_t)accepted != taken + discarded_all) {
+    snprintf(text, sizeof text, "TRIGGERS_ACCEPTED %u, expected %lld events sent and %lld discarded",
+             (uint32_t)accepted, (long long)taken, (long long)discarded_all);
     model_error(text, NULL);
     errors++;
   }
-  if ((uint32_t)rejected < triggers_rejected || (uint32_t)rejected > triggers_rejected + open) {
-    snprintf(text, sizeof text, "TRIGGERS_REJECTED %u, expected %lld", (uint32_t)rejected, (long long)triggers_rejected);
-    model_error(text, NULL);
-    errors++;
-  }
-  if ((int64_t)(uint32_t)events != events_sent) {
-    snprintf(text, sizeof text, "EVENTS_SENT %u, expected %lld", (uint32_t)events, (long long)events_sent);
-    model_error(text, NULL);
-    errors++;
-  }
-  if ((int64_t)(uint32_t)words != event_words + monitor_packets_words) {
-    snprintf(text, sizeof text, "UPLINK_WORDS %u, expected %lld", (uint32_t)words,
-             (long long)(event_words + monitor_packets_words));
+  if ((int64_t)(uint32_t)rejected != total - taken - discarded_all ||
+      (int64_t)(uint32_t)rejected < rejected_sure) {
+    snprintf(text, sizeof text, "TRIGGERS_REJECTED %u, expected %lld (%lld surely)", (uint32_t)rejected,
+             (long long)(total - taken - discarded_all), (long long)rejected_sure);
     model_error(text, NULL);
     errors++;
   }

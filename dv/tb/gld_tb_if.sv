@@ -10,9 +10,9 @@ interface gld_tb_if (
   logic [31:0]         l1a_id;
   logic [11:0]         l1a_bcid;
   logic                busy;
-  logic [31:0]         up_data;
-  logic                up_valid;
-  logic                up_ready;
+  logic [1:0][31:0]    up_data;
+  logic [1:0]          up_valid;
+  logic [1:0]          up_ready;
   logic                psel;
   logic                penable;
   logic                pwrite;

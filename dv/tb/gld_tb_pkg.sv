@@ -3,6 +3,10 @@ package gld_tb_pkg;
 
   // Reference model
   import "DPI-C" function void gm_reset(input longint cycle);
+  import "DPI-C" function void gm_uplinks(input int count);
+  import "DPI-C" function int gm_monitor_start(input int uplink, input longint cycle);
+  import "DPI-C" function void gm_event_cut(input int id, input int uplink);
+  import "DPI-C" function int gm_uplink_of(input int id);
   import "DPI-C" function void gm_strict_truncation(input int chip, input int strict);
   import "DPI-C" function int gm_errors();
   import "DPI-C" function int gm_apb_write(input longint cycle, input int address, input int data,
@@ -19,7 +23,8 @@ package gld_tb_pkg;
   import "DPI-C" function void gm_fragment_trailer(input int handle, input longint cycle,
                                                    input longint payload, input int lockloss);
   import "DPI-C" function int gm_expect_event(input int unsigned actual[], input int actual_length,
-                                              output int unsigned expected[], input longint cycle);
+                                              output int unsigned expected[], input longint cycle,
+                                              input int uplink);
   import "DPI-C" function int unsigned gm_crc32_words(input int unsigned words[], input int count);
   import "DPI-C" function int unsigned gm_crc32_bytes(input byte unsigned bytes[], input int count);
   import "DPI-C" function int gm_check_chip_counters(input int chip, input int unsigned values[]);
@@ -29,8 +34,9 @@ package gld_tb_pkg;
                                                           input longint high);
   import "DPI-C" function void gm_loose_counters(input int chip);
   import "DPI-C" function int gm_check_global_counters(input int accepted, input int rejected,
-                                                       input int events, input int words,
-                                                       input int monitor_words);
+                                                       input int unsigned sent[], input int unsigned words[],
+                                                       input int unsigned discarded[],
+                                                       input int unsigned other_words[]);
   import "DPI-C" function void gm_expect_quarantine(input int chip, input longint low,
                                                     input longint high);
   import "DPI-C" function void gm_expect_rejoin(input int chip, input longint low, input longint high,
@@ -56,6 +62,15 @@ package gld_tb_pkg;
 
   localparam int NumChips = 4;
   localparam int EventTime = 80;
+  localparam int NumUplinks = 2;
+
+  // The top with one uplink has no uplink registers and a six-word status packet
+`ifdef GLD_TB_ONE_UPLINK
+  localparam int UplinksBuilt = 1;
+`else
+  localparam int UplinksBuilt = 2;
+`endif
+  localparam int StatusLength = UplinksBuilt > 1 ? 7 : 6;
 
   // Register map
   localparam int RegId = 'h000;
@@ -71,9 +86,11 @@ package gld_tb_pkg;
   localparam int RegStatusPeriod = 'h028;
   localparam int RegHealth = 'h02C;
   localparam int RegLockLossLimit = 'h030;
+  localparam int RegUplinkMap = 'h034;
   localparam int RegEccInject = 'h040;
   localparam int RegEccErrorInfo = 'h044;
   localparam int RegPagesLost = 'h048;
+  localparam int RegUplinkCtrl = 'h04C;
   localparam int RegTriggersAccepted = 'h080;
   localparam int RegTriggersRejected = 'h084;
   localparam int RegEventsSent = 'h088;
@@ -83,6 +100,10 @@ package gld_tb_pkg;
   localparam int RegTmrCorrections = 'h098;
   localparam int RegEccCorrected = 'h09C;
   localparam int RegEccUncorrectable = 'h0A0;
+  localparam int RegEventsSent1 = 'h0A4;
+  localparam int RegUplinkWords1 = 'h0A8;
+  localparam int RegEventsDiscarded0 = 'h0AC;
+  localparam int RegEventsDiscarded1 = 'h0B0;
   localparam int RegChipCounters = 'h100;
   localparam int RegCam = 'h400;
   localparam int NumChipCounters = 19;
@@ -238,9 +259,11 @@ package gld_tb_pkg;
     } mark_t;
     mark_t marks[$];
     int    readbacks_sent;
+    // passed: the uplinks that have since sent a newer readback of this chip
     typedef struct {
       int unsigned address;
       int unsigned data;
+      bit [1:0]    passed;
     } readback_t;
     readback_t readback_queue[$];
     readback_t readback_sent[$];
@@ -372,6 +395,7 @@ package gld_tb_pkg;
       readback_t r;
       r.address = address & 'hFFFF;
       r.data = data;
+      r.passed = '0;
       readback_queue.push_back(r);
     endfunction
 
@@ -756,14 +780,16 @@ package gld_tb_pkg;
 
   class gld_serializer;
     virtual gld_tb_if vif;
+    int  uplink;
     int  mode = ReadyAlways;
     int  ready_percent = 70;
     int  stall_left;
     int  run_left;
     bit  hold;
 
-    function new(virtual gld_tb_if vif);
+    function new(virtual gld_tb_if vif, int uplink = 0);
       this.vif = vif;
+      this.uplink = uplink;
     endfunction
 
     function void drive();
@@ -783,7 +809,7 @@ package gld_tb_pkg;
         end
         default: ready = 1;
       endcase
-      vif.up_ready = ready && !hold;
+      vif.up_ready[uplink] = ready && !hold;
     endfunction
   endclass
 
@@ -886,9 +912,11 @@ package gld_tb_pkg;
     endtask
   endclass
 
-  // Uplink monitor and scoreboard
+  // Uplink monitor and scoreboard, one per uplink
   class gld_scoreboard;
     virtual gld_tb_if vif;
+    int uplink;
+    gld_scoreboard peers[NumUplinks];
     gld_chip chips[NumChips];
     int unsigned packet[$];
     int packet_length;
@@ -918,35 +946,75 @@ package gld_tb_pkg;
     longint corrupted_trailers;
     bit enabled = 1;
     bit trace_packets;
+    // A disable written on edge w lets words pass on w and w + 1, and up_valid is low from w + 2
+    longint disabled_from = -1;
+    bit cut_done;
+    longint cut_packets;
+    longint cut_words;
+    longint events_since_reset;
+    // Set once the monitoring class has moved, after which a readback may overtake one on the
+    // other uplink
+    static bit monitor_moved;
 
-    function new(virtual gld_tb_if vif);
+    function new(virtual gld_tb_if vif, int uplink = 0);
       this.vif = vif;
+      this.uplink = uplink;
+    endfunction
+
+    function void set_enabled(bit enable, longint cycle);
+      if (enable == enabled) return;
+      enabled = enable;
+      if (!enable) begin
+        disabled_from = cycle + 2;
+        cut_done = 0;
+      end
+    endfunction
+
+    // The packet under way when the disable acts is dropped whole by the block
+    function void cut_packet(longint cycle);
+      if (packet.size() == 0) return;
+      cut_packets++;
+      cut_words += packet.size();
+      if (trace_packets)
+        $display("uplink %0d: packet type %0d cut after %0d words at %0d", uplink, packet[0][31:28], packet.size(),
+                 cycle);
+      if (packet[0][31:28] == 4'd1 && packet.size() >= 2) gm_event_cut(int'(packet[1]), uplink);
+      packet.delete();
     endfunction
 
     function void sample(longint cycle, bit ports_working);
+      bit valid = vif.up_valid[uplink] === 1'b1;
+      bit ready = vif.up_ready[uplink] === 1'b1;
+      int unsigned data = vif.up_data[uplink];
       if (!ports_working) begin
-        if (vif.up_valid === 1'b1 && cycle > 0)
-          tb_error($sformatf("cycle %0d: up_valid high while in reset", cycle));
+        if (valid && cycle > 0)
+          tb_error($sformatf("cycle %0d: up_valid[%0d] high while in reset", cycle, uplink));
         last_valid = 0;
         return;
       end
-      if (vif.up_valid !== 1'b0 && vif.up_valid !== 1'b1)
-        tb_error($sformatf("cycle %0d: up_valid is unknown", cycle));
+      if (vif.up_valid[uplink] !== 1'b0 && vif.up_valid[uplink] !== 1'b1)
+        tb_error($sformatf("cycle %0d: up_valid[%0d] is unknown", cycle, uplink));
+      if (!enabled && cycle >= disabled_from) begin
+        if (!cut_done) cut_packet(cycle);
+        cut_done = 1;
+        if (valid) tb_error($sformatf("cycle %0d: up_valid[%0d] high on a disabled uplink", cycle, uplink));
+        last_valid = 0;
+        return;
+      end
       // A word offered and not taken holds
       if (last_valid && !last_ready) begin
-        if (vif.up_valid !== 1'b1) tb_error($sformatf("cycle %0d: up_valid dropped without a transfer", cycle));
-        else if (vif.up_data !== last_data)
-          tb_error($sformatf("cycle %0d: up_data changed from 0x%08h to 0x%08h without a transfer", cycle,
-                             last_data, vif.up_data));
+        if (!valid) tb_error($sformatf("cycle %0d: up_valid[%0d] dropped without a transfer", cycle, uplink));
+        else if (data !== last_data)
+          tb_error($sformatf("cycle %0d: up_data[%0d] changed from 0x%08h to 0x%08h without a transfer", cycle,
+                             uplink, last_data, data));
       end
-      if (vif.up_valid === 1'b1 && !(last_valid && !last_ready) && packet.size() == 0)
-        presented_cycle = cycle;
-      last_valid = vif.up_valid === 1'b1;
-      last_ready = vif.up_ready;
-      last_data = vif.up_data;
-      if (vif.up_valid === 1'b1 && vif.up_ready) begin
+      if (valid && !(last_valid && !last_ready) && packet.size() == 0) presented_cycle = cycle;
+      last_valid = valid;
+      last_ready = ready;
+      last_data = data;
+      if (valid && ready) begin
         transfer_cycles++;
-        word(vif.up_data, cycle);
+        word(data, cycle);
       end
     endfunction
 
@@ -979,7 +1047,7 @@ package gld_tb_pkg;
     int     log_type[$];
     int     log_length[$];
     longint log_done[$];
-    int unsigned status_fields[$][3];
+    int unsigned status_fields[$][4];
 
     function void finish_packet(longint cycle);
       int unsigned crc;
@@ -1001,10 +1069,11 @@ package gld_tb_pkg;
       log_length.push_back(length);
       log_done.push_back(cycle);
       if (trace_packets)
-        $display("packet type %0d length %0d offered %0d last word %0d", words[0][31:28], length, packet_first_cycle,
-                 cycle);
+        $display("uplink %0d: packet type %0d length %0d offered %0d last word %0d", uplink, words[0][31:28], length,
+                 packet_first_cycle, cycle);
       if (words[0][31:28] == 4'd1) event_previous_done[words[1]] = previous_packet_done;
       previous_packet_done = cycle;
+      if (words[0][31:28] != 4'd1) void'(gm_monitor_start(uplink, packet_first_cycle));
       case (words[0][31:28])
         4'd1: check_event(length, cycle);
         4'd2: check_readback(length, cycle);
@@ -1016,8 +1085,9 @@ package gld_tb_pkg;
     function void check_event(int length, longint cycle);
       int expected_length;
       int errors_before = error_count;
-      expected_length = gm_expect_event(words, length, expected, cycle);
+      expected_length = gm_expect_event(words, length, expected, cycle, uplink);
       events_seen++;
+      events_since_reset++;
       event_ids.push_back(words[1]);
       event_first_cycle[words[1]] = packet_first_cycle;
       event_done_cycle[words[1]] = cycle;
@@ -1029,8 +1099,8 @@ package gld_tb_pkg;
         return;
       end
       if (have_event && int'(words[1] - last_event_id) <= 0)
-        tb_error($sformatf("cycle %0d: event 0x%08h after 0x%08h, out of L1 ID order", cycle, words[1],
-                           last_event_id));
+        tb_error($sformatf("cycle %0d: event 0x%08h after 0x%08h on uplink %0d, out of L1 ID order", cycle, words[1],
+                           last_event_id, uplink));
       last_event_id = words[1];
       have_event = 1;
       for (int i = 0; i < (length > expected_length ? length : expected_length); i++) begin
@@ -1060,38 +1130,57 @@ package gld_tb_pkg;
         return;
       end
       if (words[1][31:18] != 0) tb_error($sformatf("cycle %0d: readback word 1 0x%08h", cycle, words[1]));
-      // Readbacks come in order; a full queue may have dropped some
-      while (chips[chip].readback_sent.size() > 0 &&
-             (chips[chip].readback_sent[0].address != words[1][15:0] ||
-              chips[chip].readback_sent[0].data != words[2])) begin
-        void'(chips[chip].readback_sent.pop_front());
-        readback_dropped[chip]++;
+      // Readbacks come in order on each uplink, and a full queue may have dropped some. An
+      // older one passed here can still come on the other uplink after a move of the class.
+      begin
+        int found = -1;
+        foreach (chips[chip].readback_sent[i]) begin
+          if (chips[chip].readback_sent[i].address == words[1][15:0] && chips[chip].readback_sent[i].data == words[2] &&
+              !chips[chip].readback_sent[i].passed[uplink]) begin
+            found = i;
+            break;
+          end
+        end
+        if (found < 0) begin
+          tb_error($sformatf("cycle %0d: readback chip %0d address 0x%04h data 0x%08h on uplink %0d was never sent or came twice",
+                             cycle, chip, words[1][15:0], words[2], uplink));
+          return;
+        end
+        for (int i = 0; i < found; i++) chips[chip].readback_sent[i].passed[uplink] = 1'b1;
+        chips[chip].readback_sent.delete(found);
+        while (chips[chip].readback_sent.size() > 0 &&
+               (chips[chip].readback_sent[0].passed == 2'b11 ||
+                (chips[chip].readback_sent[0].passed != 0 && !monitor_moved))) begin
+          void'(chips[chip].readback_sent.pop_front());
+          readback_dropped[chip]++;
+        end
       end
-      if (chips[chip].readback_sent.size() == 0)
-        tb_error($sformatf("cycle %0d: readback chip %0d address 0x%04h data 0x%08h was never sent", cycle,
-                           chip, words[1][15:0], words[2]));
-      else void'(chips[chip].readback_sent.pop_front());
     endfunction
 
     int readback_dropped[NumChips];
-    int unsigned last_status_events;
+    // Event counts of the last status packet, shared by the uplinks that carry them
+    static int unsigned last_status_events[NumUplinks];
 
     function void check_status(int length, longint cycle);
       monitor_packets++;
       monitor_words += length;
       status_packets++;
-      if (length != 6) begin
-        tb_error($sformatf("cycle %0d: status packet of %0d words", cycle, length));
+      if (length != StatusLength) begin
+        tb_error($sformatf("cycle %0d: status packet of %0d words on uplink %0d", cycle, length, uplink));
         return;
       end
-      if (words[3] > events_seen || words[3] < last_status_events)
-        tb_error($sformatf("cycle %0d: status packet says %0d events sent, %0d seen", cycle, words[3],
-                           events_seen));
+      for (int u = 0; u < UplinksBuilt; u++) begin
+        longint seen = peers[u] == null ? events_seen : peers[u].events_since_reset;
+        if (u == 0 && UplinksBuilt == 1) seen = events_seen;
+        if (words[3+u] > seen || words[3+u] < last_status_events[u])
+          tb_error($sformatf("cycle %0d: status packet says %0d events sent on uplink %0d, %0d seen", cycle,
+                             words[3+u], u, seen));
+        last_status_events[u] = words[3+u];
+      end
       status_first_cycle.push_back(packet_first_cycle);
-      status_fields.push_back('{words[1], words[2], words[3]});
+      status_fields.push_back('{words[1], words[2], words[3], UplinksBuilt > 1 ? words[4] : 0});
       if (words[2][9:0] > 512) tb_error($sformatf("cycle %0d: status used pages %0d", cycle, words[2][9:0]));
       if (words[2][22:16] > 64) tb_error($sformatf("cycle %0d: status open entries %0d", cycle, words[2][22:16]));
-      last_status_events = words[3];
     endfunction
 
     // Drop a packet cut by a reset
@@ -1099,6 +1188,10 @@ package gld_tb_pkg;
       packet.delete();
       last_valid = 0;
       have_event = 0;
+      events_since_reset = 0;
+      enabled = 1;
+      disabled_from = -1;
+      if (UplinksBuilt > 1) last_status_events = '{default: 0};
     endfunction
   endclass
 

@@ -430,8 +430,9 @@ task automatic test_reset_midtraffic();
   working_from = cycle + 1 + 2;
   gm_reset(cycle);
   accepts_since_reset = 0;
-  events_at_reset = board.events_seen;
-  board.reset();
+  events_at_reset = events_seen_all();
+  foreach (boards[u]) boards[u].reset();
+  uplink_ctrl = 32'h0000_0300;
   apb.queue.delete();
   apb.phase = 0;
   // APB access, L1 accept and link word on the first working edge
@@ -1055,7 +1056,7 @@ task automatic test_status_fields();
   while (board.status_first_cycle.size() == count) wait_cycles(1);
   serializer.hold = 1;
   trig.directed.push_back(cycle + 2);
-  while (vif.up_valid !== 1'b1) wait_cycles(1);
+  while (vif.up_valid[0] !== 1'b1) wait_cycles(1);
   hold_start = cycle;
   first_status = board.status_first_cycle.size();
   wait_cycles(3 * period);
@@ -1086,7 +1087,7 @@ task automatic test_readback_flood();
   // Queues of four: nothing can start while an event word waits
   serializer.hold = 1;
   trig.directed.push_back(cycle + 2);
-  while (vif.up_valid !== 1'b1) wait_cycles(1);
+  while (vif.up_valid[0] !== 1'b1) wait_cycles(1);
   for (int k = 0; k < 12; k++) chips[2].queue_readback('h200 + k, 'h5000_0000 + k);
   for (int c = 0; c < NumChips; c++)
     if (c != 2) for (int k = 0; k < 3; k++) chips[c].queue_readback('h300 + k, 'h6000_0000 + 16 * c + k);
@@ -1490,8 +1491,8 @@ task automatic upset_output_stage();
     wait_cycles(uniform(100, 400));
     serializer.hold = 1;
     start = cycle;
-    while (!(vif.up_valid === 1'b1 && vif.up_ready === 1'b0) && cycle - start < 4000) wait_cycles(1);
-    if (vif.up_valid !== 1'b1) begin
+    while (!(vif.up_valid[0] === 1'b1 && vif.up_ready[0] === 1'b0) && cycle - start < 4000) wait_cycles(1);
+    if (vif.up_valid[0] !== 1'b1) begin
       serializer.hold = 0;
       continue;
     end
@@ -1501,7 +1502,7 @@ task automatic upset_output_stage();
       upset_by_path(upset_output_cases[k].pattern, (round + k) % 3, -1, flipped);
       wait_cycles(2);
     end
-    if (!(vif.up_valid === 1'b1 && vif.up_ready === 1'b0)) tb_error("output stage: the held word went away");
+    if (!(vif.up_valid[0] === 1'b1 && vif.up_ready[0] === 1'b0)) tb_error("output stage: the held word went away");
     else rounds++;
     serializer.hold = 0;
   end

@@ -10,6 +10,15 @@ module tb;
 
   gld_tb_if vif (.clk(clk));
 
+`ifdef GLD_TB_ONE_UPLINK
+  // The top with one uplink drives the low slices, and uplink 1 stays idle
+  logic [31:0] up_data_single;
+  logic        up_valid_single;
+
+  assign vif.up_data = {32'h0, up_data_single};
+  assign vif.up_valid = {1'b0, up_valid_single};
+`endif
+
   gld_top dut (
     .clk       (clk),
     .rst_n     (vif.rst_n),
@@ -20,9 +29,15 @@ module tb;
     .l1a_id    (vif.l1a_id),
     .l1a_bcid  (vif.l1a_bcid),
     .busy      (vif.busy),
+`ifdef GLD_TB_ONE_UPLINK
+    .up_data   (up_data_single),
+    .up_valid  (up_valid_single),
+    .up_ready  (vif.up_ready[0]),
+`else
     .up_data   (vif.up_data),
     .up_valid  (vif.up_valid),
     .up_ready  (vif.up_ready),
+`endif
     .psel      (vif.psel),
     .penable   (vif.penable),
     .pwrite    (vif.pwrite),
@@ -37,9 +52,13 @@ module tb;
   // Environment
   gld_chip       chips[NumChips];
   gld_trigger    trig;
-  gld_serializer serializer;
+  gld_serializer serializers[NumUplinks];
   gld_apb        apb;
+  gld_scoreboard boards[NumUplinks];
+  // Uplink 0, which carries everything with the reset map
+  gld_serializer serializer;
   gld_scoreboard board;
+  int unsigned   uplink_ctrl = 32'h0000_0300;
   gld_upset_injector upsets;
 
   longint cycle;
@@ -77,14 +96,36 @@ module tb;
   gld_tb_cover cover_unit ();
 
   function automatic void sample_cover();
-    while (board.cover_flags.size() > 0) begin
-      bit [6:0] entry = board.cover_flags.pop_front();
-      cover_unit.sample_event(entry[6:5], entry[4:0]);
+    foreach (boards[u]) begin
+      while (boards[u].cover_flags.size() > 0) begin
+        bit [6:0] entry = boards[u].cover_flags.pop_front();
+        cover_unit.sample_event(entry[6:5], entry[4:0]);
+      end
+      while (boards[u].cover_types.size() > 0) begin
+        cover_unit.sample_packet(boards[u].cover_types.pop_front());
+      end
     end
-    while (board.cover_types.size() > 0) begin
-      cover_unit.sample_packet(board.cover_types.pop_front());
-    end
-    cover_unit.sample_ports(vif.up_valid === 1'b1 && !vif.up_ready, vif.busy === 1'b1 && ports_working());
+    cover_unit.sample_ports(vif.up_valid[0] === 1'b1 && !vif.up_ready[0], vif.busy === 1'b1 && ports_working());
+  endfunction
+
+  function automatic longint events_seen_all();
+    longint total = 0;
+    foreach (boards[u]) total += boards[u].events_seen;
+    return total;
+  endfunction
+
+  // UPLINK_CTRL written on this edge: enables act on the scoreboards, and a move of the
+  // monitoring class lets readbacks overtake each other across the uplinks
+  function automatic void uplink_ctrl_sample(longint cycle);
+    int unsigned value;
+    if (UplinksBuilt == 1 || apb.phase != 2 || vif.pready !== 1'b1 || vif.pslverr === 1'b1) return;
+    if (!apb.current.write || apb.current.address != RegUplinkCtrl) return;
+    value = uplink_ctrl;
+    for (int b = 0; b < 4; b++) if (apb.current.strobe[b]) value[8*b+:8] = apb.current.data[8*b+:8];
+    value &= 32'h0000_0301;
+    if (value[0] != uplink_ctrl[0]) gld_scoreboard::monitor_moved = 1;
+    foreach (boards[u]) boards[u].set_enabled(value[8+u], cycle);
+    uplink_ctrl = value;
   endfunction
 
   // Cycle loop: drive for the coming edge, then sample just before it
@@ -101,7 +142,7 @@ module tb;
       int unsigned bcid = vif.l1a_bcid;
       trig.fired(cycle);
       if (ports_working()) begin
-        gm_accept(cycle, id, bcid, int'(accepts_since_reset - (board.events_seen - events_at_reset)));
+        gm_accept(cycle, id, bcid, int'(accepts_since_reset - (events_seen_all() - events_at_reset)));
         accepts_since_reset++;
         accept_ids.push_back(id);
         accept_cycles[id] = cycle;
@@ -109,7 +150,7 @@ module tb;
       foreach (chips[c]) void'(chips[c].accept(id, bcid, cycle));
     end
     foreach (chips[c]) chips[c].drive(cycle, !ports_working());
-    serializer.drive();
+    foreach (serializers[u]) serializers[u].drive();
     apb.drive(ports_working(), cycle);
   endfunction
 
@@ -118,8 +159,9 @@ module tb;
 `ifdef GLD_TB_ECC
     ecc_poll();
 `endif
-    board.sample(cycle, working);
+    foreach (boards[u]) boards[u].sample(cycle, working);
     sample_cover();
+    uplink_ctrl_sample(cycle);
     if (apb.phase == 2 && vif.pready === 1'b1 && is_counter_clear(apb.current)) upsets.counter_cleared(cycle);
     apb.sample(cycle);
     trig.sample_busy(vif.busy === 1'b1);
@@ -191,9 +233,9 @@ module tb;
       upset_reset_seen = upset_mode() == ModeReset;
       upsets.check_repairs(flip_edge);
       // The sweep flips only while an accepted event is still to be sent
-      if (upsets.sweep && accepts_since_reset <= board.events_seen - events_at_reset) continue;
+      if (upsets.sweep && accepts_since_reset <= events_seen_all() - events_at_reset) continue;
       if (upsets.plan(flip_edge, upset_mode()) > 0) begin
-        if (accepts_since_reset > board.events_seen - events_at_reset) upset_plans_in_flight++;
+        if (accepts_since_reset > events_seen_all() - events_at_reset) upset_plans_in_flight++;
         #(real'(uniform(30, 1130)) / 100.0);
         upsets.apply_planned(flip_edge, upset_mode());
       end
@@ -288,7 +330,7 @@ module tb;
     vif.l1a_valid = 1'b0;
     vif.l1a_id = '0;
     vif.l1a_bcid = '0;
-    vif.up_ready = 1'b0;
+    vif.up_ready = '0;
     vif.psel = 1'b0;
     vif.penable = 1'b0;
     vif.pwrite = 1'b0;
@@ -328,8 +370,9 @@ module tb;
     working_from = cycle + 1 + 2;
     gm_reset(cycle);
     accepts_since_reset = 0;
-    events_at_reset = board.events_seen;
-    board.reset();
+    events_at_reset = events_seen_all();
+    foreach (boards[u]) boards[u].reset();
+    uplink_ctrl = 32'h0000_0300;
     apb.queue.delete();
     apb.phase = 0;
     while (cycle < working_from) @(posedge clk);
@@ -369,13 +412,17 @@ module tb;
     while ((trig.remaining > 0 || trig.directed.size() > 0) && cycle - start < 20 * limit) wait_cycles(10);
     start = cycle;
     while (!chips_idle() && cycle - start < limit) wait_cycles(10);
-    serializer.mode = ReadyAlways;
-    serializer.hold = 0;
+    foreach (serializers[u]) begin
+      serializers[u].mode = ReadyAlways;
+      serializers[u].hold = 0;
+    end
     wait_cycles(32);
     start = cycle;
     forever begin
+      bit uplinks_idle = 1;
+      foreach (boards[u]) if (boards[u].packet.size() != 0 || vif.up_valid[u] === 1'b1) uplinks_idle = 0;
       reg_read(RegOccupancy, occupancy);
-      if (occupancy == 0 && board.packet.size() == 0 && vif.up_valid !== 1'b1) break;
+      if (occupancy == 0 && uplinks_idle) break;
       if (cycle - start > limit) begin
         tb_error($sformatf("block did not drain: OCCUPANCY 0x%08h after %0d cycles", occupancy, limit));
         break;
@@ -389,7 +436,8 @@ module tb;
   task automatic check_counters();
     int unsigned value;
     int unsigned values[NumChipCounters];
-    int unsigned accepted, rejected, events, words, monitor;
+    int unsigned accepted, rejected, monitor;
+    int unsigned sent[NumUplinks], words[NumUplinks], discarded[NumUplinks], other_words[NumUplinks];
     for (int c = 0; c < NumChips; c++) begin
       for (int n = 0; n < NumChipCounters; n++) begin
         reg_read(RegChipCounters + 'h80 * c + 4 * n, value);
@@ -400,15 +448,28 @@ module tb;
     end
     reg_read(RegTriggersAccepted, accepted);
     reg_read(RegTriggersRejected, rejected);
-    reg_read(RegEventsSent, events);
-    reg_read(RegUplinkWords, words);
+    reg_read(RegEventsSent, sent[0]);
+    reg_read(RegUplinkWords, words[0]);
     reg_read(RegMonitorPackets, monitor);
-    if (monitor != board.monitor_packets)
-      tb_error($sformatf("MONITOR_PACKETS %0d, seen %0d", monitor, board.monitor_packets));
-    if (gm_check_global_counters(accepted, rejected, events, words, int'(board.monitor_words)) != 0)
+    sent[1] = 0;
+    words[1] = 0;
+    discarded = '{default: 0};
+    if (UplinksBuilt > 1) begin
+      reg_read(RegEventsSent1, sent[1]);
+      reg_read(RegUplinkWords1, words[1]);
+      reg_read(RegEventsDiscarded0, discarded[0]);
+      reg_read(RegEventsDiscarded1, discarded[1]);
+    end
+    foreach (boards[u]) other_words[u] = int'(boards[u].monitor_words + boards[u].cut_words);
+    if (monitor != monitor_packets_all())
+      tb_error($sformatf("MONITOR_PACKETS %0d, seen %0d", monitor, monitor_packets_all()));
+    if (gm_check_global_counters(accepted, rejected, sent, words, discarded, other_words) != 0)
       tb_error("global counters disagree");
-    $display("triggers accepted %0d rejected %0d, events %0d, uplink words %0d", accepted, rejected, events,
-             words);
+    $display("triggers accepted %0d rejected %0d, events %0d, uplink words %0d", accepted, rejected, sent[0],
+             words[0]);
+    if (UplinksBuilt > 1)
+      $display("uplink 1: events %0d, words %0d; discarded on uplinks 0 and 1: %0d %0d", sent[1], words[1],
+               discarded[0], discarded[1]);
     reg_read(RegStatus, value);
     for (int c = 0; c < NumChips; c++)
       if (expect_health_normal[c] && value[16+2*c+:2] != 0)
@@ -445,18 +506,40 @@ module tb;
     if (gm_ecc_doubles_unseen() != 0) tb_error($sformatf("%s: double errors that no event showed", where));
   endtask
 
+  function automatic longint monitor_packets_all();
+    longint total = 0;
+    foreach (boards[u]) total += boards[u].monitor_packets;
+    return total;
+  endfunction
+
   // Latency from the last trailer to the first uplink word, with the uplink
-  // idle. A word appears on the first edge that can take it.
+  // idle. A word appears on the first edge that can take it. The release
+  // pointer may also take up to 16 cycles after the previous event's first
+  // word plus one cycle per entry between the two, and the later bound holds.
+  int latency_max_uplink[NumUplinks] = '{default: -1};
+  int latency_count_uplink[NumUplinks];
+  int latency_over_uplink[NumUplinks];
+
   function automatic void latency_figures();
-    foreach (board.event_ids[i]) begin
-      int unsigned id = board.event_ids[i];
-      longint first = board.event_first_cycle[id];
-      longint previous_done = board.event_previous_done.exists(id) ? board.event_previous_done[id] : 0;
-      if (!last_trailer.exists(id) || !board.event_all_present[id] || trailer_count[id] != NumChips) continue;
-      // Idle uplink: the previous event left before this trailer
-      if (previous_done >= last_trailer[id]) continue;
-      if (first - last_trailer[id] > latency_max) latency_max = int'(first - last_trailer[id]);
-      latency_count++;
+    foreach (boards[u]) begin
+      gld_scoreboard b = boards[u];
+      foreach (b.event_ids[i]) begin
+        int unsigned id = b.event_ids[i];
+        longint first = b.event_first_cycle[id];
+        longint previous_done = b.event_previous_done.exists(id) ? b.event_previous_done[id] : 0;
+        longint bound;
+        if (!last_trailer.exists(id) || !b.event_all_present[id] || trailer_count[id] != NumChips) continue;
+        // Idle uplink: the previous event left before this trailer
+        if (previous_done >= last_trailer[id]) continue;
+        bound = last_trailer[id] + 32;
+        if (i > 0 && b.event_first_cycle[b.event_ids[i-1]] + (id - b.event_ids[i-1] - 1) + 16 > bound)
+          bound = b.event_first_cycle[b.event_ids[i-1]] + (id - b.event_ids[i-1] - 1) + 16;
+        if (first - last_trailer[id] > latency_max) latency_max = int'(first - last_trailer[id]);
+        if (first - last_trailer[id] > latency_max_uplink[u]) latency_max_uplink[u] = int'(first - last_trailer[id]);
+        if (first > bound) latency_over_uplink[u]++;
+        latency_count++;
+        latency_count_uplink[u]++;
+      end
     end
   endfunction
 
@@ -470,12 +553,22 @@ module tb;
       latency_figures();
       if (latency_count > 0) begin
         $display("FIGURE latency_max_cycles=%0d events=%0d", latency_max, latency_count);
-        if (latency_max > 32) tb_error($sformatf("trailer-to-uplink latency %0d above 32 cycles", latency_max));
+        if (UplinksBuilt == 1 && latency_max > 32)
+          tb_error($sformatf("trailer-to-uplink latency %0d above 32 cycles", latency_max));
       end
+      if (UplinksBuilt > 1)
+        foreach (boards[u]) begin
+          if (latency_count_uplink[u] > 0)
+            $display("FIGURE latency_max_cycles_uplink%0d=%0d events=%0d over_bound=%0d", u, latency_max_uplink[u],
+                     latency_count_uplink[u], latency_over_uplink[u]);
+          if (latency_over_uplink[u] > 0)
+            tb_error($sformatf("uplink %0d: %0d events later than 32 cycles after their last trailer and the release bound",
+                               u, latency_over_uplink[u]));
+        end
     end
     report();
     $display("test %s (seed plusarg %0d): %0d cycles, %0d accepts, %0d events, %0d monitoring packets",
-             test_name, seed, cycle, trig.accepts_sent, board.events_seen, board.monitor_packets);
+             test_name, seed, cycle, trig.accepts_sent, events_seen_all(), monitor_packets_all());
     if (error_count == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -505,9 +598,13 @@ module tb;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     for (int c = 0; c < NumChips; c++) chips[c] = new(vif, c);
     trig = new(vif);
-    serializer = new(vif);
+    foreach (serializers[u]) serializers[u] = new(vif, u);
+    serializer = serializers[0];
     apb = new(vif);
-    board = new(vif);
+    foreach (boards[u]) boards[u] = new(vif, u);
+    foreach (boards[u]) boards[u].peers = boards;
+    board = boards[0];
+    gm_uplinks(UplinksBuilt);
     // The injector is built in every test, so it must not draw from this thread's generator,
     // which would shift the stimulus of the tests that run no upsets
     begin
@@ -515,8 +612,10 @@ module tb;
       upsets = new();
       process::self().set_randstate(generator_state);
     end
-    board.trace_packets = $test$plusargs("trace_packets");
-    foreach (chips[c]) board.chips[c] = chips[c];
+    foreach (boards[u]) begin
+      boards[u].trace_packets = $test$plusargs("trace_packets");
+      foreach (chips[c]) boards[u].chips[c] = chips[c];
+    end
     gm_reset(0);
     fork
       cycle_loop();
