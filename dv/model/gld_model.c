@@ -173,6 +173,7 @@ typedef struct {
 static accept_t *accepts;
 static int accept_count;
 static int accept_counter_start;
+static int resolved_prefix;
 
 /* Uplinks: the first accept of each uplink not yet passed by its events */
 static int uplinks_built = 1;
@@ -271,6 +272,8 @@ static int64_t events_taken;
 static int strict_truncation[NUM_CHIPS];
 static cycle_t reset_cycle;
 static int64_t events_sent[NUM_UPLINKS], event_words[NUM_UPLINKS];
+/* Events sent since reset and the counts of the last status packet, which no clear touches */
+static int64_t events_since_reset[NUM_UPLINKS], status_events[NUM_UPLINKS];
 
 static void model_error(const char *format, const char *detail) {
   errors_total++;
@@ -322,12 +325,15 @@ void gm_reset(long long cycle) {
   clear_cycle = -1;
   accept_count = 0;
   accept_counter_start = 0;
+  resolved_prefix = 0;
   memset(uplink_seen_next, 0, sizeof uplink_seen_next);
   uplink_change_count = 0;
   fragment_counter_start = 0;
   reset_cycle = cycle;
   memset(events_sent, 0, sizeof events_sent);
   memset(event_words, 0, sizeof event_words);
+  memset(events_since_reset, 0, sizeof events_since_reset);
+  memset(status_events, 0, sizeof status_events);
   ecc_double_count = 0;
   events_taken = 0;
 }
@@ -594,7 +600,19 @@ void gm_ecc_self_cleared(int ctrl, int inject) {
 
 /* Trigger side */
 
+/* With two uplinks an event can leave while an older entry of the other uplink keeps its slot,
+   so the events seen no longer bound the freed slots. Only the oldest accepts whose fates are
+   all known are surely freed, and the rest may hold entries unless they were rejected. */
+
+static int entries_bound(void) {
+  while (resolved_prefix < accept_count && accepts[resolved_prefix].resolved) resolved_prefix++;
+  int bound = 0;
+  for (int i = resolved_prefix; i < accept_count; i++) bound += accepts[i].status != ACCEPT_REJECTED;
+  return bound;
+}
+
 void gm_accept(long long cycle, int id, int bcid, int outstanding) {
+  if (uplinks_built > 1) outstanding = entries_bound();
   if (accept_count >= MAX_ACCEPTS) {
     model_error("too many accepts", NULL);
     return;
@@ -1392,8 +1410,27 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
     events_sent[uplink]++;
     event_words[uplink] += length;
   }
+  events_since_reset[uplink]++;
   free(actual);
   return length;
+}
+
+/* Event counts of a status packet, words 3 and 4: they hold the values of the cycle in which the
+   packet became due, so they are at most the events seen by its last word and never fall */
+int gm_status_events(int uplink_count, const svOpenArrayHandle counts_handle, long long cycle) {
+  int errors = 0;
+  for (int u = 0; u < uplink_count && u < NUM_UPLINKS; u++) {
+    int64_t count = *(uint32_t *)svGetArrElemPtr1(counts_handle, u);
+    if (count > events_since_reset[u] || count < status_events[u]) {
+      char text[200];
+      snprintf(text, sizeof text, "cycle %lld: status packet says %lld events sent on uplink %d, %lld sent since reset, %lld in the last status packet",
+               cycle, (long long)count, u, (long long)events_since_reset[u], (long long)status_events[u]);
+      model_error(text, NULL);
+      errors++;
+    }
+    status_events[u] = count;
+  }
+  return errors;
 }
 
 /* Ending: fragments that were never bound, and counter checks */

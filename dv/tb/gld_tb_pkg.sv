@@ -7,6 +7,8 @@ package gld_tb_pkg;
   import "DPI-C" function int gm_monitor_start(input int uplink, input longint cycle);
   import "DPI-C" function void gm_event_cut(input int id, input int uplink);
   import "DPI-C" function int gm_uplink_of(input int id);
+  import "DPI-C" function int gm_status_events(input int uplink_count, input int unsigned counts[],
+                                               input longint cycle);
   import "DPI-C" function void gm_strict_truncation(input int chip, input int strict);
   import "DPI-C" function int gm_errors();
   import "DPI-C" function int gm_apb_write(input longint cycle, input int address, input int data,
@@ -916,7 +918,6 @@ package gld_tb_pkg;
   class gld_scoreboard;
     virtual gld_tb_if vif;
     int uplink;
-    gld_scoreboard peers[NumUplinks];
     gld_chip chips[NumChips];
     int unsigned packet[$];
     int packet_length;
@@ -951,7 +952,6 @@ package gld_tb_pkg;
     bit cut_done;
     longint cut_packets;
     longint cut_words;
-    longint events_since_reset;
     // Set once the monitoring class has moved, after which a readback may overtake one on the
     // other uplink
     static bit monitor_moved;
@@ -1087,7 +1087,6 @@ package gld_tb_pkg;
       int errors_before = error_count;
       expected_length = gm_expect_event(words, length, expected, cycle, uplink);
       events_seen++;
-      events_since_reset++;
       event_ids.push_back(words[1]);
       event_first_cycle[words[1]] = packet_first_cycle;
       event_done_cycle[words[1]] = cycle;
@@ -1158,7 +1157,7 @@ package gld_tb_pkg;
     endfunction
 
     int readback_dropped[NumChips];
-    // Event counts of the last status packet, shared by the uplinks that carry them
+    // Event count of the last status packet with one uplink
     static int unsigned last_status_events[NumUplinks];
 
     function void check_status(int length, longint cycle);
@@ -1169,13 +1168,14 @@ package gld_tb_pkg;
         tb_error($sformatf("cycle %0d: status packet of %0d words on uplink %0d", cycle, length, uplink));
         return;
       end
-      for (int u = 0; u < UplinksBuilt; u++) begin
-        longint seen = peers[u] == null ? events_seen : peers[u].events_since_reset;
-        if (u == 0 && UplinksBuilt == 1) seen = events_seen;
-        if (words[3+u] > seen || words[3+u] < last_status_events[u])
-          tb_error($sformatf("cycle %0d: status packet says %0d events sent on uplink %0d, %0d seen", cycle,
-                             words[3+u], u, seen));
-        last_status_events[u] = words[3+u];
+      if (UplinksBuilt == 1) begin
+        if (words[3] > events_seen || words[3] < last_status_events[0])
+          tb_error($sformatf("cycle %0d: status packet says %0d events sent, %0d seen", cycle, words[3],
+                             events_seen));
+        last_status_events[0] = words[3];
+      end else begin
+        int unsigned counts[NumUplinks] = '{words[3], words[4]};
+        void'(gm_status_events(NumUplinks, counts, cycle));
       end
       status_first_cycle.push_back(packet_first_cycle);
       status_fields.push_back('{words[1], words[2], words[3], UplinksBuilt > 1 ? words[4] : 0});
@@ -1188,10 +1188,8 @@ package gld_tb_pkg;
       packet.delete();
       last_valid = 0;
       have_event = 0;
-      events_since_reset = 0;
       enabled = 1;
       disabled_from = -1;
-      if (UplinksBuilt > 1) last_status_events = '{default: 0};
     endfunction
   endclass
 

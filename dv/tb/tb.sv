@@ -598,11 +598,19 @@ module tb;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     for (int c = 0; c < NumChips; c++) chips[c] = new(vif, c);
     trig = new(vif);
-    foreach (serializers[u]) serializers[u] = new(vif, u);
-    serializer = serializers[0];
+    serializers[0] = new(vif, 0);
     apb = new(vif);
-    foreach (boards[u]) boards[u] = new(vif, u);
-    foreach (boards[u]) boards[u].peers = boards;
+    boards[0] = new(vif, 0);
+    // Uplink 1's models are built without drawing from this thread's generator, so that the
+    // stimulus of every test with one uplink stays as it was
+    begin
+      string uplink1_state;
+      uplink1_state = process::self().get_randstate();
+      serializers[1] = new(vif, 1);
+      boards[1] = new(vif, 1);
+      process::self().set_randstate(uplink1_state);
+    end
+    serializer = serializers[0];
     board = boards[0];
     gm_uplinks(UplinksBuilt);
     // The injector is built in every test, so it must not draw from this thread's generator,
