@@ -2121,6 +2121,19 @@ task automatic run_test(string name);
       upset_test = 1;
       test_upset_directed();
     end
+    "up2_registers": test_up2_registers();
+    "up2_random_even": test_up2_random_even();
+    "up2_all_uplink1": test_up2_all_uplink1();
+    "up2_map_changes": test_up2_map_changes();
+    "up2_tag_wrap": test_up2_tag_wrap();
+    "up2_silent_chip": test_up2_silent_chip();
+    "up2_released_late": test_up2_released_late();
+    "up2_reset_midtraffic": test_up2_reset_midtraffic();
+    "up2_stall_disable": test_up2_stall_disable();
+    "up2_stall_reject": test_up2_stall_reject();
+    "up2_monitor_move": test_up2_monitor_move();
+    "up2_latency": test_up2_latency();
+    "up2_babble": test_up2_babble();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -586,6 +586,7 @@ module tb;
   endtask
 
   `include "gld_tb_tests.svh"
+  `include "gld_tb_up2.svh"
 `ifdef GLD_TB_ECC
   `include "gld_tb_ecc.svh"
 `endif
