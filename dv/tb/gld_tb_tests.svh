@@ -2130,6 +2130,7 @@ task automatic run_test(string name);
     "up2_released_late": test_up2_released_late();
     "up2_reset_midtraffic": test_up2_reset_midtraffic();
     "up2_stall_disable": test_up2_stall_disable();
+    "up2_disable_midpacket": test_up2_disable_midpacket();
     "up2_stall_reject": test_up2_stall_reject();
     "up2_monitor_move": test_up2_monitor_move();
     "up2_latency": test_up2_latency();

@@ -375,6 +375,38 @@ task automatic test_up2_stall_disable();
   if (value != 0) tb_error($sformatf("PAGES_LOST %0d", value));
 endtask
 
+// Uplink 1 disabled several times while an event packet is under way on it, and enabled
+// again. The cut packet is dropped and counted, and uplink 1 starts again with a whole packet.
+task automatic test_up2_disable_midpacket();
+  int unsigned discarded[NumUplinks];
+  longint start;
+  int cuts = 0;
+  bring_up();
+  set_map(32'hAAAA);
+  uplinks_random(60, 50);
+  trig.start(900);
+  for (int k = 0; k < 6; k++) begin
+    wait_cycles(uniform(3000, 8000));
+    start = cycle;
+    while (!(boards[1].packet.size() >= 2 && boards[1].packet[0][31:28] == 4'd1) && cycle - start < 20000) begin
+      @(posedge clk);
+      #6;
+    end
+    set_uplink_ctrl(32'h0000_0100);
+    wait_cycles(uniform(3, 600));
+    set_uplink_ctrl(32'h0000_0300);
+  end
+  while (trig.remaining > 0) wait_cycles(10);
+  drain();
+  foreach (boards[u]) cuts += boards[u].cut_packets;
+  read_discarded(discarded);
+  $display("FIGURE up2_disable_midpacket_cut_packets=%0d discarded=%0d", cuts, discarded[1]);
+  if (boards[1].cut_packets == 0) tb_error("no packet was under way on uplink 1 at a disable");
+  if (discarded[0] != 0) tb_error($sformatf("EVENTS_DISCARDED[0] %0d with uplink 0 always enabled", discarded[0]));
+  check_counters();
+  expect_events_on(2'b11, "disable in a packet");
+endtask
+
 // Review case U2: 300 rejected triggers with both uplinks mapped and stalled. Each uplink's
 // backlog then drains with payload on at least 95% of its cycles, and every chip binds again
 // on the next accepted trigger.
