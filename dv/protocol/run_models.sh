@@ -5,7 +5,16 @@ set -u
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 build="$root/build/protocol"
 time_limit=300
-models="gld_events gld_bind_pipeline"
+
+# Each run is a model and the constants it overrides. The models as written
+# check two uplinks. The single-uplink runs keep the reset map and take no uplink
+# action, and add the chip faults (cycle model) or a third trigger (message model).
+runs=(
+  "gld_events"
+  "gld_events_single gld_events TRIGGERS=3 SPECIALS=1 UPLINK_ACTIONS=0"
+  "gld_bind_pipeline"
+  "gld_bind_pipeline_single gld_bind_pipeline FAULTS=1 UPLINK_ACTIONS=0"
+)
 
 for tool in rumur cc timeout; do
   if ! command -v "$tool" >/dev/null 2>&1; then
@@ -17,20 +26,36 @@ done
 mkdir -p "$build"
 status=0
 
-for model in $models; do
-  source_file="$root/dv/protocol/$model.m"
-  verifier="$build/$model"
-  log="$build/$model.log"
+for run in "${runs[@]}"; do
+  read -r name model overrides <<<"$run"
+  model=${model:-$name}
+  source_file="$build/$name.m"
+  verifier="$build/$name"
+  log="$build/$name.log"
+  : >"$log"
+
+  # constants of this run
+  cp "$root/dv/protocol/$model.m" "$source_file"
+  for setting in ${overrides:-}; do
+    constant=${setting%%=*}
+    value=${setting#*=}
+    if ! grep -Eq "^  $constant: [0-9]+;" "$source_file"; then
+      echo "$name: FAIL, constant $constant not found in $model.m"
+      status=1
+      continue 2
+    fi
+    sed -Ei "s/^  $constant: [0-9]+;/  $constant: $value;/" "$source_file"
+  done
 
   # generate and compile
   if ! rumur --quiet --deadlock-detection stuck --set-capacity 1073741824 --pack-state off \
-      --output "$verifier.c" "$source_file" >"$log" 2>&1; then
-    echo "$model: FAIL, rumur could not generate the verifier (see $log)"
+      --output "$verifier.c" "$source_file" >>"$log" 2>&1; then
+    echo "$name: FAIL, rumur could not generate the verifier (see $log)"
     status=1
     continue
   fi
   if ! cc -O2 -mcx16 -pthread -o "$verifier" "$verifier.c" >>"$log" 2>&1; then
-    echo "$model: FAIL, the verifier did not compile (see $log)"
+    echo "$name: FAIL, the verifier did not compile (see $log)"
     status=1
     continue
   fi
@@ -43,14 +68,14 @@ for model in $models; do
 
   states=$(grep -Eo '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' "$log" | tail -n 1 | awk '{print $1}')
   if [ "$result" -eq 124 ]; then
-    echo "$model: FAIL, not finished within $time_limit s (see $log)"
+    echo "$name: FAIL, not finished within $time_limit s (see $log)"
     status=1
   elif [ "$result" -ne 0 ] || ! grep -q 'No error found' "$log" || [ -z "$states" ]; then
     reason=$(grep -A2 'error trace for the error' "$log" | sed -n 3p | sed 's/^[[:space:]]*//')
-    echo "$model: FAIL, ${reason:-verifier exit status $result} (see $log)"
+    echo "$name: FAIL, ${reason:-verifier exit status $result} (see $log)"
     status=1
   else
-    echo "$model: pass, $states states in $elapsed s"
+    echo "$name: pass, $states states in $elapsed s"
   fi
 done
 
