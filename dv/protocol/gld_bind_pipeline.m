@@ -1190,6 +1190,8 @@ end;
 --   ready: up_ready of each uplink, as a bit mask
 --   action: software flips ENABLE of uplink 0 or 1, commits the other map
 --     (2), or does nothing (3)
+-- To keep the search small, a serializer holds up_ready low and software acts
+-- only in cycles without a trigger, header, deadline or forced quarantine.
 ruleset trigger: 0..2; sender: chip_or_none_t; regions: region_t; repeat: boolean;
         deadline: boolean; force: boolean; ready_mask: 0..3; action: 0..UPLINKS+1 do
   rule "clock"
@@ -1208,6 +1210,7 @@ ruleset trigger: 0..2; sender: chip_or_none_t; regions: region_t; repeat: boolea
     & (!deadline | next_deadline() < d.fill)
     & (!force | d.faults < FAULTS & d.health[FAULTY_CHIP] = NORMAL)
     & !(trigger = 2 & (repeat | force)) & !(repeat & force)
+    & (ready_mask = 3 & action > UPLINKS | trigger = 0 & sender = CHIPS & !deadline & !force)
   ==>
   var ready: array [uplink_t] of boolean;
   begin
