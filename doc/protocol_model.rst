@@ -219,8 +219,8 @@ model have room for a third trigger, which fills the ring and reuses a slot.
    * - ``gld_bind_pipeline``
      - 2
      - backpressure, one software action, no chip fault
-     - more than 1,660,000, not finished
-     - more than 1,800 s
+     - 2,061,821
+     - 2,479 s
    * - ``gld_bind_pipeline_single``
      - 2
      - one chip fault
@@ -382,7 +382,8 @@ of its two-uplink run. The last column gives the states explored until the check
      - Caught by
      - States
    * - M1
-     - the release pointer takes an entry's uplink from the running epoch's map instead of the uplink stored in the entry
+     - the release pointer takes an entry's uplink from the running epoch's map instead of the
+       uplink stored in the entry
      - event on the wrong uplink (after a commit in traffic)
      - 3,736
    * - M2
@@ -390,7 +391,8 @@ of its two-uplink run. The last column gives the states explored until the check
      - one event per accepted trigger
      - 378,262
    * - M3
-     - the release pointer stops at the oldest complete entry of its uplink, not the oldest unreleased one
+     - the release pointer stops at the oldest complete entry of its uplink, not the oldest
+       unreleased one
      - event out of L1 ID order on its uplink
      - 168,105
    * - M4
@@ -418,8 +420,10 @@ of its two-uplink run. The last column gives the states explored until the check
      - commit pending while an event of the old epoch is left
      - 560,267
    * - M10
-     - the monitoring source gives up a readback only when its packet ends, and the copy has no progress check, which such a readback defeats
-     - readback sent twice (uplink 0 stalls inside a readback, monitoring moves to uplink 1, which sends the same readback)
+     - the monitoring source gives up a readback only when its packet ends. The copy has no
+       progress check, because a readback that is not given up lowers no measure
+     - readback sent twice (uplink 0 stalls inside a readback, monitoring moves to uplink 1,
+       which sends the same readback)
      - 2,347,547
    * - M11
      - a disabled uplink does not take its entries
@@ -430,20 +434,24 @@ of its two-uplink run. The last column gives the states explored until the check
      - epoch bank changed under its event
      - 1,702
    * - M13
-     - rule 1 tests the quarantined state also in a released entry, as the specification's rule table reads
+     - rule 1 tests the quarantined state also in a released entry, as the specification's rule
+       table reads
      - header for a released entry not late (counterexample 3)
      - 241,993
    * - C1
      - an entry is released when its scheduler takes it, before the descriptor reads
-     - descriptor read after its slot is reused
+     - descriptor read after its slot is reused (the entry is already released when its
+       descriptors are read)
      - 122
    * - C2
      - the release pointer stops at an entry of the other uplink
-     - block does not drain without input (uplink 1's complete event waits behind uplink 0's open entry)
+     - block does not drain without input (uplink 1's complete event waits behind uplink 0's
+       open entry)
      - 29
    * - C5
      - ``COMMIT_PENDING`` ignores uplink 1's scheduler and output stage
-     - not finished within 1,200 s (no error found in the states it explored)
+     - not caught. The run was stopped at its limit of 1,200 s with no error found, compiled
+       without optimization under load. M9 shows the check failing in the message model
      - not finished
 
 Rules the specification must state
