@@ -224,8 +224,8 @@ model have room for a third trigger, which fills the ring and reuses a slot.
    * - ``gld_bind_pipeline_single``
      - 2
      - one chip fault
-     - not finished
-     - 
+     - 1,269,077
+     - 1,049 s
 
 The figures come from the verifiers that ``run_models.sh`` builds (the same rumur options,
 compiled with ``-O2 -mcx16``), run on six cores of the shared eight-core machine at a load
@@ -448,6 +448,10 @@ of its two-uplink run. The last column gives the states explored until the check
      - block does not drain without input (uplink 1's complete event waits behind uplink 0's
        open entry)
      - 29
+   * - C3
+     - the ring head is freed once its uplink is disabled, released or not
+     - slot freed under a release pointer
+     - 17
    * - C5
      - ``COMMIT_PENDING`` ignores uplink 1's scheduler and output stage
      - not caught. The run was stopped at its limit of 1,200 s with no error found, compiled
