@@ -229,11 +229,11 @@ model have room for a third trigger, which fills the ring and reuses a slot.
 
 The figures come from the verifiers that ``run_models.sh`` builds (the same rumur options,
 compiled with ``-O2 -mcx16``), run on six cores of the shared eight-core machine at a load
-average between 50 and 65 and without the 300 s limit. At that load the message model
-explored 5,000 to 6,000 states a second, against 115,000 a second for the single-uplink
-message model before the extension (6,006,202 states in 52 s), so ``make model`` itself,
-with its limit of 300 s a run, was not run to the end on that machine. We have no figures
-from a quiet machine yet.
+average between 30 and 65 and without the 300 s limit. At that load the message model
+explored 5,000 to 6,000 states a second and the cycle model about 1,000, against 115,000 a
+second for the single-uplink message model before the extension (6,006,202 states in 52 s).
+``make model`` itself, with its limit of 300 s a run, was therefore not run to the end on
+that machine, and we have no figures from a quiet machine yet.
 
 What the models leave out
 -------------------------
