@@ -452,11 +452,20 @@ of its two-uplink run. The last column gives the states explored until the check
      - the ring head is freed once its uplink is disabled, released or not
      - slot freed under a release pointer
      - 17
+   * - C4
+     - clearing ``ENABLE`` counts the packet under way discarded but leaves it in the output
+       stage
+     - block does not drain without input (the disabled output stage never empties)
+     - 32,028
    * - C5
      - ``COMMIT_PENDING`` ignores uplink 1's scheduler and output stage
      - not caught. The run was stopped at its limit of 1,200 s with no error found, compiled
        without optimization under load. M9 shows the check failing in the message model
      - not finished
+   * - C6
+     - a walked event goes to the other uplink's output stage
+     - event on the wrong uplink
+     - 159
 
 Rules the specification must state
 ----------------------------------
