@@ -473,7 +473,7 @@ The header is then classified by the first rule that applies:
      - Outcome
      - Counter
    * - 1
-     - the chip is quarantined, or the entry holds it quarantined
+     - the chip is quarantined, or the entry is not released and holds it quarantined
      - dropped while quarantined
      - ``FRAGMENTS_QUARANTINED``
    * - 2
@@ -514,7 +514,7 @@ dropped while quarantined. A header whose entry is released while it is being ma
 
 A fragment for a released entry is late exactly as if the entry had been freed. Whether the
 slot is still held because an older entry waits for the other uplink does not change the
-outcome. For example, with the map at ``0xAAAA``, entry 1001 released on uplink 1 and entry
+outcome, which is why rule 1 looks at the quarantine marks of unreleased entries only. For example, with the map at ``0xAAAA``, entry 1001 released on uplink 1 and entry
 1000 still waiting on a stalled uplink 0, a header for 1001 is late, and one for 1000 from a
 chip that 1000 still waits for is bound.
 

@@ -1,5 +1,3 @@
-// The top still has one uplink; this define goes once it has two
-+define+GLD_TB_ONE_UPLINK
 -f dv/gld_top_sim.f
 +incdir+dv/tb
 dv/tb/gld_tb_if.sv
