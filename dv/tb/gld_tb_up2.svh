@@ -165,16 +165,17 @@ task automatic test_up2_silent_chip();
     if (growth > EventTime)
       tb_error($sformatf("uplink %0d: event latency grew by %0d cycles, more than one event time", u, growth));
   end
-  // Phase 2: the last four triggers, two on each uplink, close at their deadlines
+  // Phase 2: the last three triggers close at their deadlines, on both uplinks since the map
+  // alternates. A fourth timeout would reach HEALTH.ERRORS and quarantine the chip.
   expect_health_normal = 4'b0111;
   chips[3].silent = 1;
-  run_triggers(4);
+  run_triggers(3);
   drain();
   foreach (boards[u]) begin
     gld_scoreboard b = boards[u];
     foreach (b.event_ids[i]) begin
       int unsigned id = b.event_ids[i];
-      if (i > 0 && id >= trig.next_id - 4 && accept_cycles.exists(id)) begin
+      if (i > 0 && id >= trig.next_id - 3 && accept_cycles.exists(id)) begin
         longint deadline = accept_cycles[id] + timeout_cycles;
         int late = int'(b.event_first_cycle[id] - 1 - deadline);
         if (b.event_done_cycle[b.event_ids[i-1]] < deadline && late > close_max[u]) close_max[u] = late;
