@@ -329,5 +329,67 @@ decoder's depth held. These cases changed the design.
      - ``gld_top_ecc_release_race`` (chains ending back to back with pages lost, then 300
        triggers with ``PAGES_LOST`` zero on every read), ``gld_top_ecc_random_start``, the
        bounded ``page_alloc_8_lost`` proof (depth 15, release path and rebuild), and the
-       idle check of ``PAGES_LOST`` at the end of every top-level test. With one reader, two
-       chains cannot end on the same edge, so that exact case has no test.
+       idle check of ``PAGES_LOST`` at the end of every top-level test. With two readers, the
+       buffer test ``gld_frag_buffer_chain_pair`` sweeps two chains onto adjacent edges and
+       both last pages into the release path at once, with and without pages lost.
+
+Second uplink
+-------------
+
+The second uplink was worked through with two-uplink traffic, one uplink stalled, map and
+monitoring changes, late fragments for released entries and the budgets. The share of the
+buffer port (0.985 of the cycles against slots of one in eight and one in four), the read
+ports of the descriptors and the link table, the 32-cycle latency and the silent-chip close at
+each release pointer held. These cases changed the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - With the map reset to ``0xAAAA``, a module whose ``up_ready[1]`` is held low fills the
+       ring with entries waiting for uplink 1. Every trigger is then rejected, uplink 0 goes
+       idle, and a map commit waits for an allocation that never comes, so only ``rst_n``
+       recovers.
+     - serious
+     - The map resets to ``0x0000`` (one uplink). ``UPLINK_CTRL.ENABLE`` has a bit per uplink
+       and acts at once. A disabled uplink drains its events in order, frees their pages and
+       counts them in its ``EVENTS_DISCARDED``.
+     - ``gld_top_up2_stall_disable`` (``up_ready[1]`` low with the map at ``0xAAAA`` until
+       ``busy`` and rejected triggers, then uplink 1 disabled, with the pending commit taken,
+       uplink 0 carrying on, every discard counted and 512 free pages at the end),
+       ``gld_top_up2_disable_midpacket``, ``gld_uplink_enable``
+   * - U2
+     - After 300 rejected triggers, extending a fragment's tag against the chip's last bound L1
+       ID gives an L1 ID older than the head, and every chip's fragments go late.
+     - serious in the plan, none in the design
+     - The specification already extends tags against the newest accept received, rejected
+       ones included.
+     - ``gld_top_up2_stall_reject`` (300 rejected triggers with both uplinks mapped, then every
+       chip bound on the next accepted trigger)
+   * - U3
+     - The share credit holds a chip to 16.5 words per event time. With both uplinks in use
+       that cuts a third of each chip's regions while neither uplink is half full, and no single
+       rate suits both the single and the even map.
+     - minor
+     - ``CREDIT.RATE`` sits in the epoch configuration with the map, so software sets both in
+       one commit, and the specification gives the rate for each map.
+     - ``gld_top_up2_babble_long`` in ``make targets`` (100,000 triggers, even map, twice the
+       reset rate) beside ``gld_top_babble_long``, and ``gld_top_up2_babble_short``
+   * - U4
+     - A change of the monitoring uplink while uplink 0 is inside a readback packet lets
+       uplink 1 send the chip's next readback first, and a per-word pop can split or repeat a
+       packet. Waiting for uplink 0's packet end instead holds monitoring behind a stalled
+       uplink.
+     - medium
+     - Monitoring has one owner, and a source gives up a packet only when the packet starts.
+       The next packet goes to the new uplink at once and the old uplink finishes only the
+       packet it started. Readbacks around a change may arrive in either order across the
+       uplinks.
+     - ``gld_top_up2_monitor_move`` (a change of ``MONITOR`` inside a readback packet with
+       ``up_ready[0]`` low, every readback arriving once and whole), ``gld_uplink_handover``
