@@ -697,11 +697,12 @@ task automatic test_ecc_double_descriptor();
   set_quota(128);
   serializer.hold = 1;
   // Chip 1 stores small fragments, whose descriptors the scheduler fetches
-  // ahead of the held uplink, and a 16-page one behind them, entry 4 after
-  // reset
+  // ahead of the held uplink, and a 16-page one behind them, entry 8 after
+  // reset. The scheduler holds up to four events, so eight keep the big
+  // one's descriptor unread.
   ecc_overwrite_allowed = 1;
   only_chip(1, 4, 2);
-  run_triggers(4);
+  run_triggers(8);
   only_chip(1, 140, 8);
   run_triggers(1);
   while (!chips_idle()) wait_cycles(10);
@@ -710,7 +711,7 @@ task automatic test_ecc_double_descriptor();
     int address[$] = '{NumChips * int'((accepts_since_reset - 1) % 64) + 1};
     ecc_double_first_unread(EccDescriptor, address);
   end
-  for (int sent = 0; sent < 5 && ecc_doubles_read[EccDescriptor] == 0; sent++) ecc_send_events(1);
+  for (int sent = 0; sent < 9 && ecc_doubles_read[EccDescriptor] == 0; sent++) ecc_send_events(1);
   wait_cycles(50);
   reg_read(RegStatus, status);
   reg_read(RegPagesLost, lost);
