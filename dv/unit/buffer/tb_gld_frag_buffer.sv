@@ -11,6 +11,15 @@ module tb_gld_frag_buffer;
   localparam int unsigned FirstWordLatency = 6;
   localparam int unsigned NoZeroFill = 1 << 30;
 
+  // Truncation bounds of the specification: a lone closing writer with the buffer port full,
+  // built up as the specification derives it, and one that is granted every write it asks for
+  localparam int unsigned FrameSlots = 8;
+  localparam int unsigned HeldWords = 3;
+  localparam int unsigned FirstOwnSlot = 6;
+  localparam int unsigned DoneStages = 2;
+  localparam int unsigned TruncateBound = FirstOwnSlot + (HeldWords - 1) * FrameSlots + DoneStages;
+  localparam int unsigned GrantedBound = 5;
+
   // SRAM model arrays, for flips by the testbench
 `define GLD_DATA_SLICE(s) u_dut.u_storage.gen_2048x128.gen_slice[s].u_macro.u_core.storage
 `define GLD_CHECK_ARRAY u_dut.u_check.gen_2048x16.u_macro.u_core.storage
@@ -40,6 +49,8 @@ module tb_gld_frag_buffer;
     int truncate_delay;
     longint header_cycle;
     longint open_cycle;
+    longint order_cycle;
+    longint read_from;
     longint close_cycle;
     close_kind_e close_kind;
     int accepted;
@@ -174,7 +185,6 @@ module tb_gld_frag_buffer;
   int reset_period;
   int read_ready_percent;
   int second_ready_percent;
-  bit strict_truncate;
   int fast_desc_percent;
   int gap_max;
   int sync_percent;
@@ -213,6 +223,7 @@ module tb_gld_frag_buffer;
   bit count_pending[Chips];
   longint credit[Chips];
   int chip_pages[Chips];
+  longint page_returned[Pages];
 
   // Totals
   longint records_taken[Chips];
@@ -233,9 +244,11 @@ module tb_gld_frag_buffer;
   longint four_trailer_cycles = 0;
   longint fast_desc_reads = 0;
   int max_truncate_latency = 0;
-  int max_lone_truncate_latency = 0;
-  bit lone_truncate[Chips];
-  longint last_close[Chips];
+  int max_truncate_alone = 0;
+  int max_truncate_granted = 0;
+  int done_wait[Chips];
+  bit write_refused[Chips];
+  int last_truncate_latency[Chips];
 
   // Error correction: what the flips must give, and what the buffer reported
   typedef struct {
@@ -295,6 +308,10 @@ module tb_gld_frag_buffer;
   int directed_records[Chips];
   int directed_trailer_gap[Chips];
   Frag directed_frag[Chips];
+
+  // Streams of directed fragments, and records of a fixed hit count, while above zero
+  int stream_records[Chips] = '{default: 0};
+  int record_hits[Chips] = '{default: 0};
 
   // Scheduler drive
   logic sched_desc_valid;
@@ -396,6 +413,7 @@ module tb_gld_frag_buffer;
       logic [HitMapW-1:0] hit_map;
       logic [HitMapW*TotW-1:0] tot = '0;
       int hits = $urandom_range(1, HitMapW);
+      if (record_hits[c] > 0) hits = record_hits[c];
       hit_map = '0;
       while ($countones(hit_map) < hits) hit_map[$urandom_range(HitMapW-1)] = 1'b1;
       for (int pixel = 0; pixel < HitMapW; pixel++) begin
@@ -445,7 +463,6 @@ module tb_gld_frag_buffer;
   function automatic void close_frag(Frag f, close_kind_e kind);
     f.close_kind = kind;
     f.close_cycle = cycle;
-    last_close[f.chip] = cycle;
     case (kind)
       // Where the model's cut is not exact, the descriptor tells whether a record was cut
       CloseTrailer: begin
@@ -499,18 +516,20 @@ module tb_gld_frag_buffer;
           f.open_cycle = cycle;
         end
 
-        // A truncation order has priority over any token
+        // A truncation order has priority over any token. The writer ignores it in its first
+        // cycle, but the bound still counts from there.
+        if (f != null && writer_truncate[c] && f.open_cycle != 0 && f.order_cycle == 0) begin
+          f.order_cycle = cycle;
+        end
         if (f != null && writer_truncate[c] && f.open_cycle != 0 && cycle > f.open_cycle) begin
           if (handshake) begin
             $error("chip %0d: token taken while truncation closes the fragment", c);
             errors++;
           end
           close_frag(f, CloseTruncate);
-          trunc_cycle[c]   = cycle;
-          lone_truncate[c] = 1'b1;
-          for (int other = 0; other < Chips; other++) begin
-            if (other != c && cycle - last_close[other] < 8) lone_truncate[c] = 1'b0;
-          end
+          trunc_cycle[c] = f.order_cycle;
+          done_wait[c] = 0;
+          write_refused[c] = u_dut.buf_write_valid[c] && !u_dut.buf_write_ready[c];
           f = null;
         end
 
@@ -599,16 +618,26 @@ module tb_gld_frag_buffer;
           $error("chip %0d entry %0d: done while the fragment is still open", c, f.entry);
           errors++;
         end
+        // Each cycle that the done request waits behind another writer's comes on top
         if (f.close_kind == CloseTruncate) begin
           automatic int latency = int'(cycle - trunc_cycle[c]);
+          last_truncate_latency[c] = latency;
           if (latency > max_truncate_latency) max_truncate_latency = latency;
-
-          // A writer that closes while this one flushes competes for the port too
-          for (int other = 0; other < Chips; other++) begin
-            if (other != c && last_close[other] > trunc_cycle[c]) lone_truncate[c] = 1'b0;
+          if (latency - done_wait[c] > max_truncate_alone) begin
+            max_truncate_alone = latency - done_wait[c];
           end
-          if (lone_truncate[c] && latency > max_lone_truncate_latency) begin
-            max_lone_truncate_latency = latency;
+          if (latency - done_wait[c] > int'(TruncateBound) || done_wait[c] > int'(Chips) - 1) begin
+            $error("chip %0d entry %0d: %0d cycles from truncation to done, %0d of them behind other done requests, bound %0d",
+                   c, f.entry, latency, done_wait[c], TruncateBound);
+            errors++;
+          end
+          if (!write_refused[c] && done_wait[c] == 0) begin
+            if (latency > max_truncate_granted) max_truncate_granted = latency;
+            if (latency > int'(GrantedBound)) begin
+              $error("chip %0d entry %0d: %0d cycles from truncation to done with every write granted, bound %0d",
+                     c, f.entry, latency, GrantedBound);
+              errors++;
+            end
           end
         end
         if (trunc_request[c] && trunc_entry[c] == EntryW'(f.entry)) trunc_request[c] = 1'b0;
@@ -721,8 +750,10 @@ module tb_gld_frag_buffer;
           errors++;
         end
       end
+      // A reader frees each page after its last word, so the head page of a long fragment can
+      // head a new one while the rest is still being read
       foreach (reading[i]) begin
-        if (reading[i].head == f.head) begin
+        if (reading[i].head == f.head && page_returned[f.head] <= reading[i].read_from) begin
           $error("frag %0d: head page %0d is still being read", f.id, f.head);
           errors++;
         end
@@ -838,6 +869,7 @@ module tb_gld_frag_buffer;
         end
         if (command_taken[u]) begin
           automatic Frag f = command_frag[u];
+          f.read_from = cycle;
           reader_frags[u]++;
           if (f.ecc_touched) reader_flipped[u]++;
           for (int w = 0; w < f.words; w++) begin
@@ -924,6 +956,8 @@ module tb_gld_frag_buffer;
         end else begin
           writer_wait[c] = 0;
         end
+        if (u_dut.done_request_valid[c] && !u_dut.done_request_ready[c]) done_wait[c]++;
+        if (u_dut.buf_write_valid[c] && !u_dut.buf_write_ready[c]) write_refused[c] = 1'b1;
       end
     end
   end
@@ -971,6 +1005,7 @@ module tb_gld_frag_buffer;
           errors++;
         end
         page_out[page] = 1'b0;
+        page_returned[page] = cycle;
       end
       if (u_dut.page_grant != '0) begin
         automatic int page = int'(u_dut.page_granted);
@@ -1206,6 +1241,13 @@ module tb_gld_frag_buffer;
   always @(posedge clk) begin
     for (int c = 0; c < Chips; c++) begin
       if (token_valid[c] && token_ready[c] && token[c].kind == TokenHeader) sent_counter[c]++;
+    end
+  end
+
+  // A streaming chip gets its next fragment as soon as the driver has taken the last one
+  always @(negedge clk) begin
+    for (int c = 0; c < Chips; c++) begin
+      if (stream_records[c] > 0 && directed_records[c] < 0) directed_records[c] = stream_records[c];
     end
   end
 
@@ -1849,6 +1891,103 @@ module tb_gld_frag_buffer;
     end
   endtask
 
+  // Lone truncations against a full buffer port. Both readers read a backlog at full rate and
+  // the other writers stream long fragments, so that every owner asks for its own slot. The
+  // target writer takes records of eight hits and is cut at every phase of the frame and after
+  // every delay up to SweepDelays.
+  localparam int unsigned SweepDelays = 14;
+  localparam int unsigned SweepRecords = 24;
+  localparam int unsigned StreamRecords = 200;
+  localparam int unsigned BacklogPages = 300;
+
+  // A reader between two pages can leave a slot unused, which a trial then gains. Each writer's
+  // sweep must therefore come within a cycle of the bound, and the four together must reach it.
+  localparam int unsigned SweepSlack = 1;
+  int sweep_at_bound = 0;
+
+  task automatic directed_truncate_sweep(int target);
+    int worst = 0;
+    int worst_phase = -1;
+    int worst_delay = -1;
+    int trials = 0;
+    int at_bound = 0;
+
+    // Backlog from the other writers, written with the reads held, once the target is idle
+    hold_reads = 1'b1;
+    while (writer_active[target] || token_valid[target] || directed_records[target] >= 0) begin
+      @(negedge clk);
+    end
+    for (int c = 0; c < Chips; c++) begin
+      if (c != target) stream_records[c] = StreamRecords;
+    end
+    wait (int'(used_pages) >= BacklogPages);
+    directed_frag[target] = null;
+
+    reader_ready_percent[0] = 100;
+    reader_ready_percent[1] = 100;
+    hold_reads = 1'b0;
+    repeat (200) @(negedge clk);
+
+    record_hits[target] = HitMapW;
+    for (int phase = 0; phase < FrameSlots; phase++) begin
+      for (int delay = 1; delay <= SweepDelays; delay++) begin
+        Frag f;
+        int quiet = 0;
+        int alone;
+
+        // Header on a fixed slot of the frame, truncation order a fixed delay after it
+        @(negedge clk);
+        while (u_dut.u_arbiter.slot != 3'(phase)) @(negedge clk);
+        #1ns directed_records[target] = SweepRecords;
+        wait (directed_frag[target] != null);
+        f = directed_frag[target];
+        directed_frag[target] = null;
+        @(negedge clk);
+        while (f.header_cycle == 0 || cycle < f.header_cycle + delay) @(negedge clk);
+        trunc_entry[target]   = EntryW'(f.entry);
+        trunc_request[target] = 1'b1;
+        wait (f.done_seen);
+        while (quiet < 2) begin
+          @(negedge clk);
+          quiet = token_valid[target] ? 0 : quiet + 1;
+        end
+
+        if (f.close_kind != CloseTruncate) begin
+          $error("truncation sweep, phase %0d, delay %0d: fragment closed by %s", phase, delay,
+                 f.close_kind.name());
+          errors++;
+          continue;
+        end
+        trials++;
+        alone = last_truncate_latency[target] - done_wait[target];
+        if (alone == int'(TruncateBound)) at_bound++;
+        if (alone > worst) begin
+          worst = alone;
+          worst_phase = phase;
+          worst_delay = delay;
+        end
+      end
+    end
+
+    record_hits[target] = 0;
+    @(negedge clk);
+    #1ns;
+    for (int c = 0; c < Chips; c++) begin
+      stream_records[c] = 0;
+      directed_records[c] = -1;
+    end
+    reader_ready_percent[0] = read_ready_percent;
+    reader_ready_percent[1] = second_ready_percent;
+    $display("truncation sweep on writer %0d: %0d trials, worst %0d cycles (phase %0d, delay %0d), %0d at the bound of %0d",
+             target, trials, worst, worst_phase, worst_delay, at_bound, TruncateBound);
+    sweep_at_bound += at_bound;
+    if (worst < int'(TruncateBound) - int'(SweepSlack)) begin
+      $error("truncation sweep: worst %0d cycles, more than %0d below the bound of %0d", worst,
+             SweepSlack, TruncateBound);
+      errors++;
+    end
+  endtask
+
   task automatic check_ecc(string when);
     if (seen_corrected != expected_corrected || seen_uncorrectable != expected_uncorrectable) begin
       $error("%s: %0d codewords corrected and %0d uncorrectable, expected %0d and %0d", when,
@@ -2079,6 +2218,18 @@ module tb_gld_frag_buffer;
         inject_enabled = 1'b1;
         inject_stop_percent = 70;
         fast_desc_percent = 20;
+      end
+      // Lone truncations with the buffer port full, then traffic on both readers
+      "truncate_bound": begin
+        active_readers = 2;
+        cfg.guarantee_pages = 9'd128;
+        cfg.credit_depth = 16'hFFFF;
+        cfg.credit_rate = 12'hFFF;
+        truncate_percent = 15;
+        read_ready_percent = 50;
+        second_ready_percent = 35;
+        live_limit = 24;
+        max_records = 40;
       end
       // Two chains ending on one edge, with pages lost and with none, then traffic on both
       "chain_pair": begin
@@ -2329,7 +2480,6 @@ module tb_gld_frag_buffer;
     apply_mode();
     void'($value$plusargs("read_ready_percent=%d", read_ready_percent));
     void'($value$plusargs("second_ready_percent=%d", second_ready_percent));
-    strict_truncate = $test$plusargs("strict_truncate");
     reader_ready_percent[0] = read_ready_percent;
     reader_ready_percent[1] = second_ready_percent;
     foreach (command_pick[u]) command_pick[u] = null;
@@ -2414,6 +2564,17 @@ module tb_gld_frag_buffer;
       stop_traffic = 1'b0;
     end
 
+    if (mode == "truncate_bound") begin
+      stop_traffic = 1'b1;
+      repeat (20) @(negedge clk);
+      for (int target = 0; target < Chips; target++) directed_truncate_sweep(target);
+      if (sweep_at_bound == 0) begin
+        $error("truncation sweep: no trial reached the bound of %0d", TruncateBound);
+        errors++;
+      end
+      stop_traffic = 1'b0;
+    end
+
     if (mode == "chain_pair") begin
       stop_traffic = 1'b1;
       pair_hits = '{0, 0};
@@ -2483,8 +2644,9 @@ module tb_gld_frag_buffer;
     $display("%0d pages lost, %0d rebuilds, guarantee at risk in %0d cycles", seen_lost,
              seen_rebuilds, at_risk_cycles);
     $display("%0d page grants, each checked against the pages out", pages_granted);
-    $display("truncation to done: %0d cycles at most, %0d for a lone writer", max_truncate_latency,
-             max_lone_truncate_latency);
+    $display("truncation to done: %0d cycles at most, %0d without the waits for the done port (bound %0d), %0d with every write granted (bound %0d)",
+             max_truncate_latency, max_truncate_alone, TruncateBound, max_truncate_granted,
+             GrantedBound);
     for (int c = 0; c < Chips; c++) begin
       $display("chip %0d: %0d records taken, %0d kept, %0d truncated, %0d fragments truncated", c,
                records_taken[c], records_kept[c], seen_regions_truncated[c],
@@ -2546,18 +2708,6 @@ module tb_gld_frag_buffer;
       $error("fragments with flips: %0d on reader 0 and %0d on reader 1", reader_flipped[0],
              reader_flipped[1]);
       errors++;
-    end
-    // The buffer port frame can hold a closing writer behind the readers' own slots, so the
-    // specification's 5 cycles are missed now and then. Only the strict run fails on it, and it
-    // is listed as a known failure until the specification settles the figure.
-    if (max_lone_truncate_latency > 5) begin
-      if (strict_truncate) begin
-        $error("a lone writer took %0d cycles from truncation to done", max_lone_truncate_latency);
-        errors++;
-      end else begin
-        $display("KNOWN ISSUE: a lone writer took %0d cycles from truncation to done, above 5",
-                 max_lone_truncate_latency);
-      end
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
