@@ -387,6 +387,13 @@ round robin. This meets the guarantee of the specification (one access in every 
 for a writer and one in four for a reader) however the spare slots are given away, so the
 arbiter's designer may change the order of the spare slots but not the owned ones.
 
+The arbiter as built gives a spare slot to an urgent writer first, by round robin among the
+urgent writers, then to a reader, then to the writers by round robin. A closing writer is
+urgent, so it takes the spare slots first, and while it is granted every write it asks for it is
+done within 5 cycles, as with a single reader. With every owner asking it has only its own slot,
+and a lone truncation can take up to 24 cycles (specification, section Truncation of a bound
+fragment).
+
 Link table read port and page release path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -533,12 +533,33 @@ Truncation of a bound fragment
 
 Only the chip's writer moves a bound chip to done. When the deadline passes or the chip is
 quarantined while its fragment is bound, the writer is told to stop. It keeps the records it
-has stored, counts the rest of the fragment in ``REGIONS_TRUNCATED``, marks the fragment
-truncated and finishes within 5 cycles when no other writer is closing a fragment at the same
-time. A closing writer is urgent at the buffer port, as is one whose write queue is full.
-Urgent writes go ahead of the reader and of other writes, by turns among the urgent writers, so
-each word the writer still holds can wait up to 3 cycles more while others are urgent too. The
-event then closes as usual with this chip present and truncated.
+has stored, counts the rest of the fragment in ``REGIONS_TRUNCATED`` and marks the fragment
+truncated. It then writes the words it still holds to the buffer and reports done, and the event
+closes as usual with this chip present and truncated. The time to done is counted from the
+first cycle of the order to the cycle in which the done reaches the table.
+
+A closing writer is urgent at the buffer port, as is one whose write queue is full. Urgent
+writers take the slots that their owners leave unused ahead of the readers and the other
+writers, by turns among themselves. A writer that is the only one closing and is granted every
+write it asks for is done within 5 cycles. This is the usual case while the readers and the
+other writers leave slots unused.
+
+When both readers and the other writers ask for every slot of their own, the closing writer has
+only its own access once in every eight cycles (see Buffer port). In the worst case it holds
+three words when told to stop: one in its write queue, one leaving its pack stage, and the
+partial word. The partial word is flushed only once the two-word queue has room again. The
+writer's own slot can first come 6 cycles after the order and then again 8 and 16 cycles later,
+and the done reaches the table 2 cycles after the last write. A lone closing writer is therefore
+done within 24 cycles (6 + 2 x 8 + 2). It cannot hold three words with its own slot 7 cycles
+away. Its previous slot then came in the cycle before the order, the writer takes a record
+only while its queue has room, and a record of at most 55 bits never completes two 128-bit
+words in consecutive cycles.
+
+Other closing writers do not lengthen the worst case, because each writer keeps its own slot.
+They share the spare slots, which can make the usual case slower, up to that bound. Done
+requests are taken one per cycle by turns, and each other writer whose done request is taken
+first adds one cycle. A second closing writer therefore gives at most 25 cycles, and four
+writers closing together give at most 27.
 
 Event flags
 ~~~~~~~~~~~

@@ -66,9 +66,10 @@ granted its spare page, and the rejoin after a resync takes only headers from af
 request. The error correction raised the ID register's version to 2 and added the
 corrupted-fragment bits 19:16 to the first trailer word of every packet. A corrupted
 descriptor and a corrupted chain of one chip found on the same edge count as two fragments in
-`FRAGMENTS_CORRUPTED` (they counted as one before `e6cab94`), and the specification now says that
-a truncated writer finishes within 5 cycles only while no other writer is urgent at the buffer
-port, each word it still holds waiting up to 3 cycles more otherwise. The figures below were
+`FRAGMENTS_CORRUPTED` (they counted as one before `e6cab94`), and the specification now gives
+a truncated writer 5 cycles to done only while it is granted every write it asks for, and up to
+24 cycles when both readers and the other writers claim their own slots of the buffer port, plus
+one cycle for each other writer's done request taken first. The figures below were
 measured on the present design (the commit is named with each figure in the verification and implementation
 documents), beside those of release 1.0 where they differ, and the known issues below stand
 for it.
@@ -161,9 +162,10 @@ The verification and implementation documents give the details and say what was 
   fragments on one edge instead, and the bounded page allocator proof (depth 15) covers the
   release path and the rebuild. `PAGES_LOST` is checked during traffic only in two tests, and
   at idle at the end of every other top-level test.
-- The buffer test checks a truncated writer's 5 cycles only where no other writer closes near
-  it. With other writers urgent, only the arbiter's assertion of 3 cycles a word and a
-  200-cycle bound in one directed test are checked.
+- The 24-cycle truncation bound is derived by hand from the RTL and checked in simulation only.
+  The buffer test checks every truncation against it, and against the 5 cycles where every
+  write was granted. `make test T=gld_frag_buffer_truncate_bound` sweeps each writer over the
+  frame phases with the port full and reaches 24 cycles, but no formal proof covers the bound.
 - The page allocator's 8-page proof slowed from about 30 s to about 1,200 s under load once the
   allocator took its idle condition from registers only, and the lost-page proof from about
   90 s to 590 s. Both pass.
