@@ -1988,6 +1988,58 @@ module tb_gld_frag_buffer;
     end
   endtask
 
+  // All four writers cut on one edge, so that their done requests meet
+  task automatic directed_truncate_together();
+    int most_waited = 0;
+    int worst = 0;
+    while (writer_active != '0 || token_valid != '0) @(negedge clk);
+    for (int c = 0; c < Chips; c++) begin
+      directed_frag[c] = null;
+      record_hits[c] = HitMapW;
+    end
+    for (int delay = 1; delay <= SweepDelays; delay++) begin
+      Frag group[Chips];
+      int quiet = 0;
+      @(negedge clk);
+      #1ns;
+      for (int c = 0; c < Chips; c++) directed_records[c] = SweepRecords;
+      for (int c = 0; c < Chips; c++) begin
+        wait (directed_frag[c] != null);
+        group[c] = directed_frag[c];
+        directed_frag[c] = null;
+      end
+      @(negedge clk);
+      while (group[0].header_cycle == 0 || cycle < group[0].header_cycle + delay) @(negedge clk);
+      for (int c = 0; c < Chips; c++) begin
+        trunc_entry[c]   = EntryW'(group[c].entry);
+        trunc_request[c] = 1'b1;
+      end
+      for (int c = 0; c < Chips; c++) wait (group[c].done_seen);
+      while (quiet < 2) begin
+        @(negedge clk);
+        quiet = (token_valid != '0) ? 0 : quiet + 1;
+      end
+      for (int c = 0; c < Chips; c++) begin
+        if (group[c].close_kind != CloseTruncate) begin
+          $error("truncation together, delay %0d: chip %0d closed by %s", delay, c,
+                 group[c].close_kind.name());
+          errors++;
+        end else begin
+          if (done_wait[c] > most_waited) most_waited = done_wait[c];
+          if (last_truncate_latency[c] > worst) worst = last_truncate_latency[c];
+        end
+      end
+    end
+    for (int c = 0; c < Chips; c++) record_hits[c] = 0;
+    $display("truncation together: worst %0d cycles, a done request waited %0d cycles at most",
+             worst, most_waited);
+    if (most_waited != Chips - 1) begin
+      $error("truncation together: done requests waited %0d cycles at most, expected %0d",
+             most_waited, Chips - 1);
+      errors++;
+    end
+  endtask
+
   task automatic check_ecc(string when);
     if (seen_corrected != expected_corrected || seen_uncorrectable != expected_uncorrectable) begin
       $error("%s: %0d codewords corrected and %0d uncorrectable, expected %0d and %0d", when,
@@ -2568,6 +2620,7 @@ module tb_gld_frag_buffer;
       stop_traffic = 1'b1;
       repeat (20) @(negedge clk);
       for (int target = 0; target < Chips; target++) directed_truncate_sweep(target);
+      directed_truncate_together();
       if (sweep_at_bound == 0) begin
         $error("truncation sweep: no trial reached the bound of %0d", TruncateBound);
         errors++;
