@@ -3,7 +3,8 @@
 Gilding-EVB is a four-chip pixel data aggregator and event builder for a 130 nm
 data-concentrator ASIC (IHP SG13G2, one 80 MHz clock). It takes four 1.28 Gb/s chip links,
 matches each chip's fragments to the L1 accepts of the timing system, and sends whole events in
-L1 ID order on one 2.56 Gb/s uplink. A chip that misbehaves loses only its data. Each chip has
+L1 ID order on two 2.56 Gb/s uplinks, balanced by the low bits of the L1 ID (out of reset every
+event goes to uplink 0). A chip that misbehaves loses only its data. Each chip has
 a buffer guarantee and a state in each event, and a health state lets the event builder stop
 waiting for it.
 
@@ -39,6 +40,15 @@ waiting for it.
   event boundary.
 - An uplink scheduler that formats events and monitoring packets with a CRC-32 trailer and
   shares the uplink 15 to 1 by deficit round robin.
+- Two uplinks (`up_data`, `up_valid`, `up_ready` over `NumUplinks = 2`), each with its own
+  backpressure, release pointer, job queue of four events, buffer reader and formatter.
+  `UPLINK_MAP` names the uplink of each event from the four lowest bits of its L1 ID and is
+  applied per configuration epoch, with the reset value 0x0000 sending everything to uplink 0.
+  Each uplink keeps L1 ID order, and a stalled uplink holds only its own events.
+  `UPLINK_CTRL.ENABLE` turns an uplink off at once, and its events are then drained and counted
+  in `EVENTS_DISCARDED`. `UPLINK_CTRL.MONITOR` moves the monitoring class between the uplinks
+  without splitting or repeating a packet. The buffer SRAM port gives each reader one access in
+  every four cycles and each writer one in every eight.
 - APB4 registers with shadowed configuration applied per event, and per-chip and global
   counters. The C register header is `sw/gld_regs.h`.
 - Upset protection: the event table, every state machine, the pointers, counts and credits,
@@ -157,11 +167,9 @@ The verification and implementation documents give the details and say what was 
   there can spoil one read. The error correction does not cover three or more flips in one
   codeword, the flop arrays, or faults of a macro's address decoder (specification, section
   Error correction).
-- With one reader, two chains cannot end on one edge, so the review case of two chains ending
-  together while pages are lost has no test of its own. `gld_top_ecc_release_race` closes four
-  fragments on one edge instead, and the bounded page allocator proof (depth 15) covers the
-  release path and the rebuild. `PAGES_LOST` is checked during traffic only in two tests, and
-  at idle at the end of every other top-level test.
+- `PAGES_LOST` is checked during traffic only in two top-level tests, and at idle at the end of
+  every other top-level test. Two chains ending on adjacent edges with pages lost are tested in
+  the buffer unit (`gld_frag_buffer_chain_pair`), not at the top level.
 - The 24-cycle truncation bound is derived by hand from the RTL and checked in simulation only.
   The buffer test checks every truncation against it, and against the 5 cycles where every
   write was granted. `make test T=gld_frag_buffer_truncate_bound` sweeps each writer over the
