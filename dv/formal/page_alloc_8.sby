@@ -1,9 +1,12 @@
+# Induction over 3 steps, since 2 steps fail. Yices took from under one minute to twenty on the
+# induction step depending only on how the frontend ordered the same netlist, and Bitwuzla
+# proves it in seconds.
 [options]
 mode prove
 depth 3
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 # SYNTHESIS leaves out the RTL's own assertions, which the frontend does not read

@@ -3,7 +3,7 @@ mode bmc
 depth 15
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 # SYNTHESIS leaves out the RTL's own assertions, which the frontend does not read
