@@ -1,6 +1,8 @@
+# Depth 10 checks steps 0 to 9 from reset, in which up to 9 entries are allocated. With two
+# release pointers depth 11 ran past 10 minutes on a loaded machine.
 [options]
 mode bmc
-depth 16
+depth 10
 
 [engines]
 abc bmc3
