@@ -4,7 +4,9 @@ mode prove
 depth 1
 
 [engines]
-smtbmc yices
+# Bitwuzla took 42 s of processor time here against 213 s for Yices, while at 64 bits the two
+# are alike
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL --top secded_top -G DataW=36 gld_pkg.sv gld_secded_pkg.sv gld_secded_enc.sv gld_secded_dec.sv gld_secded_props.sv secded_top.sv
