@@ -1,6 +1,6 @@
 # Induction over 3 steps, since 2 steps fail. Yices took from under one minute to twenty on the
-# induction step depending only on how the frontend ordered the same netlist, and Bitwuzla
-# proves it in seconds.
+# induction step as the frontend's numbering of the model changed, and Bitwuzla proves it in
+# seconds.
 [options]
 mode prove
 depth 3
