@@ -817,35 +817,69 @@ chip 1's ``FRAGMENTS_CORRUPTED``.
 Formal proofs
 ~~~~~~~~~~~~~
 
-``make formal`` (``JOBS=4``) ran all 19 proofs on ``a55dd0e``, and all passed. The wall time
-was 1518 s with four proofs at a time, on 8 cores shared with other runs (load average between
-12 and 35), so the times are longer than on an idle machine. The proofs are described in the
-Formal proofs README. In ``bash .ci/run`` on ``4cbfa6b`` all 19 passed again in 1,171 s with
-eight jobs, where ``page_alloc_8`` took 1,157 s and ``page_alloc_8_lost`` 425 s.
+``make formal`` (``JOBS=4``) ran all 19 proofs on ``a55dd0e``, and all passed in 1518 s of wall
+time with four proofs at a time, on 8 cores shared with other runs (load average between 12 and
+35). In ``bash .ci/run`` on ``4cbfa6b`` all 19 passed again in 1,171 s with eight jobs, where
+``page_alloc_8`` took 1,157 s and ``page_alloc_8_lost`` 425 s. With the second release pointer
+the full-size ``event_order`` took 5,162 s at depth 16 in the last CI run.
 
-==============================  ========================  ========
-Proof (``make formal``)         Kind                      Time
-==============================  ========================  ========
-``fifo_depth3``                 unbounded                 5 s
-``fifo_depth4``                 unbounded                 11 s
-``fifo_depth12``                unbounded                 318 s
-``event_order_entries4``        unbounded                 222 s
-``event_deadline_entries4``     unbounded, k-induction    79 s
-``event_wrap_entries4``         cover, depth 20           43 s
-``event_order``                 bounded, depth 16         496 s
-``event_deadline``              bounded, depth 16         976 s
-``page_alloc_8``                unbounded, k-induction    1189 s
-``page_alloc_8_cover``          cover, depth 20           38 s
-``page_alloc``                  bounded, depth 12         90 s
-``page_alloc_8_lost``           bounded, depth 15         589 s
-``page_alloc_8_lost_cover``     cover, depth 24           16 s
-``tmr_reg``                     unbounded                 5 s
-``tmr_reg_cover``               cover, depth 6            4 s
-``secded_64``                   unbounded                 169 s
-``secded_36``                   unbounded                 366 s
-``secded_11``                   unbounded                 49 s
-``secded_9``                    unbounded                 4 s
-==============================  ========================  ========
+``make formal`` must finish within 20 minutes of wall time with three jobs on an idle machine,
+and every proof must pass. We changed the engines and one depth for that, and left every
+property and harness constraint as it was, apart from the new properties of the event table
+(Formal proofs README, section Two uplinks).
+
+==============================  =====================  ==============================
+Proof                           Before                 Now
+==============================  =====================  ==============================
+``page_alloc_8``                smtbmc, Yices          smtbmc, Bitwuzla
+``page_alloc_8_lost``           ABC ``bmc3``           smtbmc, Bitwuzla
+``secded_36``                   smtbmc, Yices          smtbmc, Bitwuzla
+``event_order``                 depth 16               depth 10
+==============================  =====================  ==============================
+
+Each choice came from runs of the proof alone with ``sby``, three at a time on 8 cores loaded by
+other work (load average 55 to 77), where the processor time says more than the wall time.
+``page_alloc_8`` took 15 s of processor time with Bitwuzla, ``page_alloc_8_lost`` 51 s, and
+``secded_36`` 42 s against 213 s with Yices. At 64 bits the two solvers were alike (158 s with
+Yices and 165 s with Bitwuzla), so ``secded_64`` stays with Yices. Bitwuzla was slower than
+ABC's ``bmc3`` on the full-size ``event_deadline``. ABC's ``scorr`` ahead of ``bmc3`` took about
+4 minutes on ``event_order`` and left its steps no faster. PDR on the 8-page allocator had
+proved 4 of its 13 assertions after 4 minutes, and after 8 minutes with ``scorr``. ``scorr``
+ahead of PDR gave ``fifo_depth12`` no gain (94 s of processor time against 100 s). The full-size
+``event_order`` reached depth 10 in about 6 minutes and had not finished depth 11 after 10
+minutes, so it is bounded at 10, where it allocates up to 9 entries.
+
+The results of ``make formal JOBS=3`` on ``9b9f361`` are below. The machine was shared
+with other runs (load average 73 to 90), so the times are longer than on an idle machine.
+
+===========================  ===================  ====================================  ===================  =====
+Proof (``make formal``)      Size                 Kind                                  Engine               Time
+===========================  ===================  ====================================  ===================  =====
+``fifo_depth4``              4 slots              unbounded                             ABC PDR              6 s
+``fifo_depth3``              3 slots              unbounded                             ABC PDR              6 s
+``fifo_depth12``             12 slots             unbounded                             ABC PDR              240 s
+``event_order_entries4``     4 entries            unbounded                             ABC scorr, then PDR  272 s
+``event_deadline_entries4``  4 entries            unbounded, k-induction over 12 steps  Bitwuzla             98 s
+``event_wrap_entries4``      4 entries            cover, depth 20                       Yices                88 s
+``event_order``              64 entries           bounded, depth 10                     ABC BMC3             617 s
+``event_deadline``           64 entries           bounded, depth 16                     ABC BMC3             704 s
+``page_alloc_8``             8 pages              unbounded, k-induction over 3 steps   Bitwuzla             55 s
+``page_alloc_8_cover``       8 pages              cover, depth 20                       Yices                23 s
+``page_alloc``               512 pages            bounded, depth 12                     Yices                64 s
+``page_alloc_8_lost``        8 pages, lost pages  bounded, depth 15                     Bitwuzla             199 s
+``page_alloc_8_lost_cover``  8 pages, lost pages  cover, depth 24                       Yices                11 s
+``tmr_reg``                  4-bit type, upsets   unbounded                             ABC PDR              3 s
+``tmr_reg_cover``            4-bit type, upsets   cover, depth 6                        Yices                4 s
+``secded_64``                64 data bits         unbounded                             Yices                229 s
+``secded_36``                36 data bits         unbounded                             Bitwuzla             118 s
+``secded_11``                11 data bits         unbounded                             Yices                34 s
+``secded_9``                 9 data bits          unbounded                             Yices                6 s
+===========================  ===================  ====================================  ===================  =====
+
+All 19 passed in 997 s of wall time. Together they used 959 s of processor time, of which
+``event_deadline`` took 228 s and ``event_order`` 200 s, so three jobs on an idle machine should
+need well under the 20 minutes. That is an estimate from the processor times, since we had no
+idle machine to measure on.
 
 The page allocator's proofs had not run since the quota count change, and both took far
 longer than in earlier runs. ``page_alloc_8`` spent all but a second of its 1189 s in the
@@ -867,11 +901,14 @@ Commit       Allocator change                                        ``page_allo
 ===========  ======================================================  ====================
 
 The keep attributes are not the cause, since the proof was as slow on ``c2e621e``, and alone
-it took 541 s on ``a55dd0e`` against 1189 s beside three other proofs. The time
-came with ``f19f579``, where the allocator's idle condition no longer looks at the spare
-returns, the chains being stored and the chains being stranded. Our reading, not checked, is
-that the induction must now find for itself that these are clear whenever the registers say
-idle. The proof still passes, but at 9 to 20 minutes it is far above the other proofs.
+it took 541 s on ``a55dd0e`` against 1189 s beside three other proofs. Nor is the idle condition
+of ``f19f579``, although the time came with it. The 8-page harness ties ``reader_idle`` low, so
+``idle`` is constant false in the proof before and after the change. We built the proof's model
+from ``000b346`` and from ``f19f579`` and found the same cells by type and count after the
+frontend's optimization, numbered in another order. Yices took 52 s on one and 594 s on the
+other in the runs above. We read this as its time on the induction step depending on how one
+netlist is numbered, although the two models were compared by their cells and not proved
+equivalent. Bitwuzla proves the present model in seconds.
 
 The corrupted-fragment count
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -93,9 +93,9 @@ shell that started it had inherited the mask of cores 2 to 7. We widened the mas
 running steps to all eight cores as ``make coverage`` began, which kept the six jobs it had
 taken (1,262 s). ``make mutants-ci`` took 497 s with eight jobs, and ``make formal`` beside it
 1,171 s, of which the 8-page allocator proof took 1,157 s and ran alone for the last 11 minutes.
-Both figures were the second attempt at these times. The proof's slowdown since the allocator
-took its idle condition from registers alone (implementation document, section Formal proofs)
-now sets the end of CI on a machine with many cores.
+Both figures were the second attempt at these times. The proof's slowdown with Yices set the
+end of CI on a machine with many cores. It now runs with Bitwuzla and takes seconds
+(implementation document, section Formal proofs).
 
 Coverage
 --------
@@ -387,7 +387,7 @@ README (``dv/formal``). Each property is also a concurrent assertion in simulati
 ``*_sva`` tests of the test list run the unit and top-level testbenches with the checkers bound
 in.
 
-.. list-table:: Results of ``make formal JOBS=2`` on commit ``d0f440d``, with the protected registers
+.. list-table:: Results of ``make formal JOBS=3`` on commit ``9b9f361``
    :header-rows: 1
    :widths: 22 16 13 21 12 8 8
 
@@ -404,105 +404,140 @@ in.
      - unbounded
      - ABC PDR
      - pass
-     - 4 s
+     - 6 s
    * - ``fifo_depth3``
      - ``gld_fifo``
      - 3 slots
      - unbounded
      - ABC PDR
      - pass
-     - 3 s
+     - 6 s
    * - ``fifo_depth12``
      - ``gld_fifo``
      - 12 slots
      - unbounded
      - ABC PDR
      - pass
-     - 270 s
+     - 240 s
    * - ``event_order_entries4``
      - ``gld_event_table``
      - 4 entries
      - unbounded
      - ABC scorr, then PDR
      - pass
-     - 37 s
+     - 272 s
    * - ``event_deadline_entries4``
      - ``gld_event_table``
      - 4 entries
      - unbounded, k-induction over 12 steps
      - Bitwuzla
      - pass
-     - 28 s
+     - 98 s
    * - ``event_wrap_entries4``
      - ``gld_event_table``
      - 4 entries
-     - cover, depth 20 (reached at steps 13 to 16)
+     - cover, depth 20 (reached at steps 12 to 15)
      - Yices
      - pass
-     - 8 s
+     - 88 s
    * - ``event_order``
      - ``gld_event_table``
      - 64 entries
-     - bounded, depth 16
+     - bounded, depth 10
      - ABC BMC3
      - pass
-     - 106 s
+     - 617 s
    * - ``event_deadline``
      - ``gld_event_table``
      - 64 entries
      - bounded, depth 16
      - ABC BMC3
      - pass
-     - 230 s
+     - 704 s
    * - ``page_alloc_8``
      - ``gld_page_alloc``
      - 8 pages
      - unbounded, k-induction over 3 steps
-     - Yices
+     - Bitwuzla
      - pass
-     - 31 s
+     - 55 s
    * - ``page_alloc_8_cover``
      - ``gld_page_alloc``
      - 8 pages
-     - cover, depth 20 (reached at step 18)
+     - cover, depth 20 (reached at step 19)
      - Yices
      - pass
-     - 3 s
+     - 23 s
    * - ``page_alloc``
      - ``gld_page_alloc``
      - 512 pages
      - bounded, depth 12
      - Yices
      - pass
-     - 21 s
+     - 64 s
+   * - ``page_alloc_8_lost``
+     - ``gld_page_alloc``
+     - 8 pages, lost pages
+     - bounded, depth 15
+     - Bitwuzla
+     - pass
+     - 199 s
+   * - ``page_alloc_8_lost_cover``
+     - ``gld_page_alloc``
+     - 8 pages, lost pages
+     - cover, depth 24 (reached at steps 6 and 7)
+     - Yices
+     - pass
+     - 11 s
    * - ``tmr_reg``
      - ``gld_tmr_reg``
      - 4-bit type, upsets
      - unbounded
      - ABC PDR
      - pass
-     - 1 s
+     - 3 s
    * - ``tmr_reg_cover``
      - ``gld_tmr_reg``
      - 4-bit type, upsets
      - cover, depth 6 (reached at steps 3 and 4)
      - Yices
      - pass
-     - 2 s
+     - 4 s
+   * - ``secded_64``
+     - ``gld_secded_enc`` and ``gld_secded_dec``
+     - 64 data bits
+     - unbounded
+     - Yices
+     - pass
+     - 229 s
+   * - ``secded_36``
+     - ``gld_secded_enc`` and ``gld_secded_dec``
+     - 36 data bits
+     - unbounded
+     - Bitwuzla
+     - pass
+     - 118 s
+   * - ``secded_11``
+     - ``gld_secded_enc`` and ``gld_secded_dec``
+     - 11 data bits
+     - unbounded
+     - Yices
+     - pass
+     - 34 s
+   * - ``secded_9``
+     - ``gld_secded_enc`` and ``gld_secded_dec``
+     - 9 data bits
+     - unbounded
+     - Yices
+     - pass
+     - 6 s
 
-``make formal`` took 449 s of wall time with two proofs at a time, on 8 cores loaded by other
-jobs (load average about 10), so the times are longer than on an idle machine. Each proof of the
-event table, the FIFO and the page allocator reads ``gld_tmr_reg`` unchanged and passes with no
-assumption on the copies. On commit ``59a0281``, before the protection, the same 11 proofs
-took 402 s on 8 cores. The upset model of ``tmr_reg`` is described in the Formal
-proofs README.
-
-The SECDED codec proofs (``secded_64``, ``secded_36``, ``secded_11`` and ``secded_9``, one for
-each data width in use) were added after that run and have not been part of a whole ``make
-formal`` run yet. We ran them with ``dv/formal/run.sh`` on a copy of the folder that held only
-these four, two at a time on a machine with a load average of about 25. All four passed, the
-64-bit and 36-bit proofs in 164 s and 170 s and the 11-bit and 9-bit ones in 10 s and 4 s. Run
-alone with SymbiYosys before that, the 64-bit proof took 35 s.
+``make formal`` took 997 s of wall time with three proofs at a time, on 8 cores loaded by
+other jobs (load average 73 to 90), so the times are longer than on an idle machine. It must
+finish within 20 minutes with three jobs on an idle machine. Each proof of the event table, the
+FIFO and the page allocator reads ``gld_tmr_reg`` unchanged and passes with no assumption on the
+copies. The upset model of ``tmr_reg`` is described in the Formal proofs README, and the engine
+and depth choices in the implementation document (section Formal proofs).
 
 Known issues
 ------------
@@ -515,9 +550,9 @@ Known issues
 * A coverage build needs the forced include ``dv/coverage_forward.h``, because the classes that
   Verilator generates for the testbench package name the interface class before it is declared.
 * The event table and page allocator are proved unbounded at 4 entries and 8 pages. At full
-  size their proofs are bounded (depths 16 and 12) and reach neither a ring wrap nor a reused
-  page. That the small sizes stand for the full ones is argued, not proved (Formal proofs
-  README, section Limits).
+  size their proofs are bounded (depth 10 for the table's order, 16 for its deadline and 12 for
+  the allocator) and reach neither a ring wrap nor a reused page. That the small sizes stand
+  for the full ones is argued, not proved (Formal proofs README, section Limits).
 * Upsets are proved only on a single ``gld_tmr_reg`` with a 4-bit type, as flips of the flops.
   The proofs of the units run without upsets, so the units' handling of an upset, their
   ``tmr_mismatch`` outputs and the ``TMR_CORRECTIONS`` count are checked in simulation only.
