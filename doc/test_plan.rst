@@ -543,6 +543,71 @@ with a double error so that its corrupt response lands on the edge on which the 
 chain of the same chip with a double error, and fails unless the two meet and the chip's count
 rises by two on that edge.
 
+Two uplinks
+~~~~~~~~~~~
+
+The testbench has a serializer model on each uplink, each with its own random backpressure, and
+a scoreboard per uplink. The reference model gives each accept its uplink from its L1 ID and
+the ``UPLINK_MAP`` of its epoch, and checks each uplink's events in L1 ID order. Events and
+triggers that a disabled uplink passes over are counted as rejected or discarded, and the
+fragments of a discarded event were bound and their regions count as kept. At the reset map
+every event goes to uplink 0, so every test above runs unchanged with ``up_ready[1]`` random
+and uplink 1 idle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Test
+     - Stimulus
+     - Covers
+   * - ``up2_registers``
+     - ``UPLINK_MAP``, ``UPLINK_CTRL``, the per-uplink counters and the ID version
+     - register rules
+   * - ``up2_random_even``
+     - random traffic with the map at ``0xAAAA``, independent random ``up_ready`` on each uplink
+     - order per uplink, balance
+   * - ``up2_all_uplink1``
+     - map ``0xFFFF``, every event on uplink 1 and status packets on uplink 0
+     - one uplink idle, monitoring apart from events
+   * - ``up2_map_changes``
+     - maps changed by commits while accepts keep coming, an accept on the commit edge included
+     - map epoch
+   * - ``up2_tag_wrap``
+     - 64 entries allocated across both uplinks, 32-bit L1 ID wrap
+     - release pointers passing each other's entries
+   * - ``up2_silent_chip``
+     - chip 3 silent for single triggers on each uplink, then for the last three
+     - target (c) per uplink
+   * - ``up2_released_late``
+     - the example of the specification: entry 1001 released on uplink 1 while 1000 waits for
+       chip 3 on uplink 0, then a second header for 1001 and chip 3's header for 1000
+     - matching of released entries
+   * - ``up2_reset_midtraffic``
+     - reset with both uplinks busy, then every port on the first edge after it
+     - reset, first edge
+   * - ``up2_latency``
+     - single events on each uplink with that uplink idle
+     - target (a) per uplink
+   * - ``up2_disable_midpacket``
+     - uplink 1 disabled several times inside an event packet and enabled again
+     - cut packets, discards, restart at a packet
+   * - ``up2_babble``
+     - chip 0 babbling with the even map and twice the reset credit rate, 2,000 triggers
+       (``gld_top_up2_babble_short``) and 100,000 (``gld_top_up2_babble_long`` in
+       ``dv/tests_long.txt``)
+     - target (d), U3
+   * - ``up2_stall_disable``
+     - ``up_ready[1]`` low with the map at ``0xAAAA`` until ``busy`` and rejected triggers and
+       a pending commit, then uplink 1 disabled
+     - U1
+   * - ``up2_stall_reject``
+     - 300 rejected triggers with both uplinks mapped and stalled, then the backlogs drain
+     - U2, target (b) per uplink
+   * - ``up2_monitor_move``
+     - ``MONITOR`` moved to uplink 1 inside a readback packet that uplink 0 holds
+     - U4
+
 Review findings
 ~~~~~~~~~~~~~~~
 
@@ -575,6 +640,14 @@ Review findings
      - ``babble_short``, ``babble_long``
    * - R10
      - ``skip_trigger``
+   * - U1
+     - ``up2_stall_disable``, ``up2_disable_midpacket``
+   * - U2
+     - ``up2_stall_reject``
+   * - U3
+     - ``up2_babble`` (short and long)
+   * - U4
+     - ``up2_monitor_move``
 
 Weak spots
 ~~~~~~~~~~
