@@ -7,8 +7,9 @@ module regs_counters_global
     input  logic                                          rst_n,
     input  gld_global_counts_t                            global_counts,
     input  logic               [1:0][2:0]                 ecc_counts,
+    input  gld_uplink_counts_t [NumUplinks-1:0]           uplink_counts,
     input  logic                                          clear,
-    output logic               [GlobalCounters+1:0][CounterW-1:0] global_value,
+    output logic [GlobalCounters+2+3*NumUplinks-1:0][CounterW-1:0] global_value,
     output logic                                          tmr_upset
 );
 
@@ -25,6 +26,7 @@ module regs_counters_global
       .chip_counts  ('0),
       .global_counts(global_counts),
       .ecc_counts   (ecc_counts),
+      .uplink_counts(uplink_counts),
       .clear        (clear),
       .chip_value   (chip_value),
       .global_value (global_value),
