@@ -24,7 +24,8 @@ for id in "$@"; do
   copy=build/mutants/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r rtl dv tools Makefile "$copy"/
+  # The register test reads the software header, so sw/ goes along
+  cp -r rtl dv tools sw Makefile "$copy"/
 
   # Apply the row to the copy, never to the tree. A row whose line is gone
   # leaves the table.
