@@ -983,6 +983,154 @@ M035 back on its line the table holds 37 killed rows, six proved equivalent (M03
 M047, M051, M057) and two waived. M035's run and proof were repeated alone (``dv/mutants/run.sh``
 and ``dv/mutants/prove.sh``) after the change.
 
+M059 to M070 were drawn over the lines that the second uplink adds
+(``dv/mutants/draw.sh 12 d524b1a``), six from control logic and six from the datapath, and
+committed with their tests in ``21ba473`` before any of them was run. Each row was then run
+alone with ``dv/mutants/run.sh``, three rows at a time. Eleven were killed by their first test.
+M063 survived and is proved equivalent (see Equivalent mutants below).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 6 22 24 24 14 10
+
+   * - ID
+     - Unit
+     - Line
+     - Old text
+     - New text
+     - Catching test
+     - Result
+   * - M059
+     - uplink
+     - uplink/gld_uplink_sched.sv:561
+     - ``uplink_counts[u].event_sent = event_sent;``
+     - ``uplink_counts[u + 1].event_sent = event_sent;``
+     - gld_uplink_dual
+     - killed
+   * - M060
+     - uplink
+     - uplink/gld_uplink_sched.sv:576
+     - ``events_counted <= '0;``
+     - ``events_counted <= events_counted;``
+     - gld_uplink_monitor
+     - killed
+   * - M061
+     - event
+     - event/gld_event_table.sv:543
+     - ``if (allocate && !free) begin``
+     - ``if (allocate && free) begin``
+     - gld_event_alloc
+     - killed
+   * - M062
+     - uplink
+     - uplink/gld_uplink_sched.sv:563
+     - ``uplink_counts[u].uplink_word = uplink_word;``
+     - ``uplink_counts[u + 1].uplink_word = uplink_word;``
+     - gld_uplink_dual
+     - killed
+   * - M063
+     - regs
+     - regs/gld_regs_counters.sv:123
+     - ``uplink < NumUplinks``
+     - ``uplink <= NumUplinks``
+     - gld_regs_uplink
+     - proved equivalent
+   * - M064
+     - event
+     - event/gld_event_table.sv:703
+     - ``release_event[u].epoch = release_epoch;``
+     - ``release_event[u + 1].epoch = release_epoch;``
+     - gld_event_random_uplinks
+     - killed
+   * - M065
+     - buffer
+     - buffer/gld_buf_arbiter.sv:146
+     - ``assign ram_enable = reader_wins || writer_wins;``
+     - ``assign ram_enable = reader_wins && writer_wins;``
+     - gld_frag_buffer_dual
+     - killed
+   * - M066
+     - regs
+     - regs/gld_regs.sv:295
+     - ``|| is_uplink_ctrl;``
+     - ``&& is_uplink_ctrl;``
+     - gld_regs_uplink
+     - killed
+   * - M067
+     - uplink
+     - uplink/gld_uplink_formatter.sv:119
+     - ``assign drop_word = !enable || (active && dropping);``
+     - ``assign drop_word = enable || (active && dropping);``
+     - gld_uplink_enable
+     - killed
+   * - M068
+     - buffer
+     - buffer/gld_frag_buffer.sv:406
+     - ``uplink < NumUplinks``
+     - ``uplink <= NumUplinks``
+     - gld_frag_buffer_dual
+     - killed
+   * - M069
+     - buffer
+     - buffer/gld_frag_buffer.sv:421
+     - ``.link_read_grant   (link_read_grant[uplink]),``
+     - ``.link_read_grant   (link_read_grant[uplink + 1]),``
+     - gld_frag_buffer_dual
+     - killed
+   * - M070
+     - uplink
+     - uplink/gld_uplink_sched.sv:199
+     - ``command_claim < (CommandCountW + 1)'(CommandDepth)``
+     - ``command_claim < (CommandCountW - 1)'(CommandDepth)``
+     - gld_uplink_random
+     - killed
+
+The kills of M060, M064, M065, M068 and M069 come from assertions in the RTL, the others from
+the testbench checks, and M070 from the watchdog of ``gld_uplink_random``, since the truncated
+depth leaves no room for a command and no event goes out. M063 widens the loop over the word
+and event counts of the uplinks after the first by one pass. The extra pass writes the steps of
+the two ``EVENTS_DISCARDED`` counters, and the discard loop below it writes those steps again
+on the same edge, so the last write stands. ``gld_regs_uplink``, ``gld_regs_unit``,
+``gld_top_registers`` and ``gld_top_up2_registers`` all missed it, as no test can see it.
+
+Before the draw, every row was applied to a copy of the merged design and its line compared
+with the line it had on ``d524b1a``. Seventeen rows had only moved and now carry their new line
+numbers, and the other 23 had not moved. Five needed more than the search of ``run.sh``:
+
+* M025 had moved 59 lines down when the buffer port arbiter took its frame of eight slots, and
+  M036 52 lines down. Both now point at their old text on its new line.
+* M035 would again have gone to the nearer of the two ``packet_next.active = 1'b0;`` lines, and
+  now points at the default arm on line 372.
+* M044 faulted the load of the length sum register, which now stands once per uplink in the
+  scheduler's generate block. The nearest ``.load    (1'b1),`` to its old line is the load of
+  the request state register, so the row now points at line 340 of the length sum register.
+* M050 dropped the inversion of the release term of the strand condition. That term no longer
+  compares the owner of the released page and waits for the release path to be empty, so the
+  row now drops the inversion of ``!release_valid`` on line 615.
+
+The proof harness of the global counters (``dv/mutants/regs_counters_global.sv``) now drives
+the counts of both uplinks and reads all 15 global counters.
+
+The first run of the new rows counted M063 as killed. That kill was false, because the register
+test now reads the software header (``sw/gld_regs.h``), and the copies held only ``rtl``,
+``dv``, ``tools`` and the Makefile, so every register test failed on the missing header. The
+copies now take ``sw`` as well. M036, M063 and M066 were run again alone, and the other
+register rows ran in the CI run below. To check that the copies are complete, all 27 catching
+tests (73 seeds) were run on an unmutated copy made the same way, and every seed passed.
+
+``MUTANT_JOBS=3 taskset -c 2-7 make mutants-ci`` on commit ``ec9ac1a`` ran all 57 rows and
+failed. It reported 48 rows killed, four proved equivalent (M043, M047, M051, M063) and two
+waived (M027, M033). The proofs of M035, M039 and M057 ran past their limit of 900 s, so these
+three rows survived their tests with no proof passed in the run, and the step counts them as
+neither killed nor accepted. The run took 2,981 s of wall clock, of which the proofs took
+1,717 s beside the mutant runs. Note that with ``MUTANT_JOBS=3`` the script runs up to three
+proofs beside three mutant jobs, and other jobs were loading the machine, whose load average
+stood between 34 and 47 when the run ended. The three proofs were then repeated alone with
+``dv/mutants/prove.sh`` on the same commit, three at a time, and all of them passed within
+292 s. The table therefore holds 48 killed rows, seven proved equivalent (M035, M039, M043, M047,
+M051, M057, M063) and two waived, but ``make mutants-ci`` has not yet passed on it in a single
+run.
+
 These rows have left the table because their lines are gone:
 
 * M001 to M005, M010, M011 and M013 faulted asynchronous reset assignments. Their registers
@@ -1051,6 +1199,11 @@ run given under Mutation results the proofs took 124 s of the 329 s of wall cloc
 a proof can fail, we ran the killed row M041 through the same script with a proof line of its
 own, and eqy reported the two designs not equivalent.
 
+M063 is proved on the same harness as M047. To see that this proof can fail, we ran a copy of
+the tree in which the row starts the loop at the first uplink instead, which overwrites the
+steps of the two ECC counters. That copy is a deliberate test bug, and eqy reported it not
+equivalent.
+
 .. list-table::
    :header-rows: 1
 
@@ -1073,6 +1226,11 @@ own, and eqy reported the two designs not equivalent.
      - The extra element of ``copy_word`` is neither driven nor read. Because the mutant
        changes the shape of ``copy_word``, that net is left out of the name match, and the
        ports and registers are still compared.
+     - unbounded, k-induction depth 2
+   * - M063
+     - regs_counters_global (the event counters with the chip counters unread)
+     - The extra loop pass writes the steps of the two ``EVENTS_DISCARDED`` counters, which the
+       discard loop writes again later in the same block.
      - unbounded, k-induction depth 2
 
 Waivers
