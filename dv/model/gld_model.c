@@ -168,6 +168,7 @@ typedef struct {
   cycle_t deadline;
   int resolved;
   int uplink;
+  int discard_counted;
 } accept_t;
 
 static accept_t *accepts;
@@ -216,6 +217,7 @@ typedef struct {
   int crc_error;
   int incomplete;
   int decided;
+  int maybe_bound;
   int closed_early;
 } fragment_t;
 
@@ -626,6 +628,7 @@ void gm_accept(long long cycle, int id, int bcid, int outstanding) {
   a->outstanding = outstanding;
   a->deadline = cycle + epochs[a->epoch].timeout;
   a->resolved = 0;
+  a->discard_counted = 0;
   a->uplink = uplink_of(a);
 
   /* An accept before the header reaches the health unit shifts the history it is compared with */
@@ -1209,9 +1212,9 @@ static int apply_payload_doubles(uint32_t *payload, int words, cycle_t cycle) {
   return corrupted;
 }
 
-/* Counters of a fragment whose descriptor failed: only its received regions are known, since
-   its record count never reaches the uplink */
-static void account_lost_descriptor(const accept_t *a, int chip, const chip_prediction_t *p) {
+/* Counters of a bound fragment whose records never reach the uplink, because its descriptor
+   failed or its event was discarded: only its received regions are known */
+static void account_unseen_fragment(const accept_t *a, int chip, const chip_prediction_t *p) {
   fragment_t *f = &fragments[p->fragment];
   cycle_t first = f->header_cycle;
   cycle_t last = (f->trailer_cycle >= 0 ? f->trailer_cycle : a->deadline) + TRAILER_SETTLE;
@@ -1227,6 +1230,38 @@ static void account_lost_descriptor(const accept_t *a, int chip, const chip_pred
   f->decided = 1;
 }
 
+/* A trigger whose event was discarded, or may have been. Where it had an entry its chips bound
+   their fragments as usual, and the kept regions of a discarded event count as kept. Where it
+   may have been rejected instead, each fragment may also have been dropped as unmatched, which
+   the ending counts for every fragment that no event decided. */
+static void account_discarded(int index, int surely_entry) {
+  accept_t *a = &accepts[index];
+  if (a->discard_counted) return;
+  a->discard_counted = 1;
+  for (int chip = 0; chip < NUM_CHIPS; chip++) {
+    chip_prediction_t p;
+    predict_chip(index, chip, &p);
+    int bound = (p.allowed & (OUT_BOUND | OUT_BOUND_TRUNCATED)) && p.survivors;
+    int bound_surely = bound && surely_entry && !(p.allowed & (OUT_MISSING | OUT_QUARANTINED));
+    if (bound_surely) {
+      account_unseen_fragment(a, chip, &p);
+    } else if (bound) {
+      fragment_t *f = &fragments[p.fragment];
+      cycle_t first = f->header_cycle;
+      cycle_t last = (f->trailer_cycle >= 0 ? f->trailer_cycle : a->deadline) + TRAILER_SETTLE;
+      count_span(chip, C_REGIONS_TRUNCATED, 0, p.survivor_count + p.cap_truncated, first, last);
+      count_span(chip, C_FRAGMENTS_TRUNCATED, 0, 1, first, last);
+      if (after_clear(last)) regions_kept[chip].high += p.survivor_count;
+      f->maybe_bound = 1;
+    }
+    if (p.allowed & OUT_MISSING) {
+      int timeout_surely = surely_entry && p.allowed == OUT_MISSING && p.timeout_certain;
+      count_span(chip, C_TIMEOUTS, timeout_surely, 1, a->deadline - 1, a->deadline + 4);
+    }
+    free(p.survivors);
+  }
+}
+
 /* The scoreboard hands over an event packet. We check which outcomes it
    shows per chip, then build the expected packet from the allowed outcome
    that is closest to it. Returns the expected length. */
@@ -1240,6 +1275,7 @@ static void pass_over(int uplink, int end) {
     a->resolved = 1;
     if (discard_possible(uplink, a->cycle)) {
       a->status = ACCEPT_MISSED;
+      account_discarded(i, a->outstanding < TABLE_ENTRIES);
       continue;
     }
     a->status = ACCEPT_REJECTED;
@@ -1271,6 +1307,7 @@ void gm_event_cut(int id, int uplink) {
   pass_over(uplink, index);
   accepts[index].status = ACCEPT_DISCARDED;
   accepts[index].resolved = 1;
+  account_discarded(index, 1);
   uplink_seen_next[uplink] = index + 1;
 }
 
@@ -1368,7 +1405,7 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
       lost_descriptor->used = 1;
       corrupted |= 1u << chip;
       if (p.allowed & (OUT_BOUND | OUT_BOUND_TRUNCATED) && p.survivors) {
-        account_lost_descriptor(a, chip, &p);
+        account_unseen_fragment(a, chip, &p);
       } else {
         snprintf(text, sizeof text, "L1 ID 0x%08x: descriptor of entry %d chip %d read with a double error, but the chip cannot be done",
                  a->id, entry, chip);
@@ -1466,7 +1503,7 @@ static void settle_fragments(range_t counters[NUM_CHIPS][NUM_CHIP_COUNTERS], ran
     if (f->crc_error) { c[C_CRC_ERRORS].low += surely; c[C_CRC_ERRORS].high++; }
     if (f->decided) continue;
     if (f->lockloss != LOCKLOSS_NONE) { c[C_FRAGMENTS_TRUNCATED].low += surely; c[C_FRAGMENTS_TRUNCATED].high++; }
-    dropped_fragments[chip].low += surely;
+    dropped_fragments[chip].low += surely && !f->maybe_bound;
     dropped_fragments[chip].high++;
     /* Not bound: every received record is dropped, or masked first */
     int64_t n = f->record_count;
@@ -1487,6 +1524,12 @@ int gm_check_chip_counters(int chip, const svOpenArrayHandle values_handle) {
   for (int i = 0; i < NUM_CHIP_COUNTERS; i++) seen[i] = *(uint32_t *)svGetArrElemPtr1(values_handle, i);
   static range_t counters[NUM_CHIPS][NUM_CHIP_COUNTERS];
   range_t received[NUM_CHIPS];
+
+  /* Triggers still open at the end may have been discarded */
+  for (int i = accept_counter_start; i < accept_count; i++) {
+    accept_t *a = &accepts[i];
+    if (!a->resolved && discard_possible(a->uplink, a->cycle)) account_discarded(i, a->outstanding < TABLE_ENTRIES);
+  }
   memset(received, 0, sizeof received);
   memcpy(counters, chip_counter, sizeof counters);
   memset(dropped_fragments, 0, sizeof dropped_fragments);
