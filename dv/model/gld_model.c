@@ -1091,11 +1091,14 @@ typedef struct {
   cycle_t read_cycle;
   int used;
   int acted;
+  int uplink;
 } ecc_double_t;
 
 /* A link entry is decoded only where its chain goes on, so a link entry read with a single
-   error is followed like a double one, to learn whether it counts */
-enum { DOUBLE_BUFFER, DOUBLE_LINK, DOUBLE_DESCRIPTOR, SINGLE_LINK };
+   error is followed like a double one, to learn whether it counts. Single errors in buffer
+   words and descriptors are followed only where the testbench asks, to learn which uplink's
+   event took them. */
+enum { DOUBLE_BUFFER, DOUBLE_LINK, DOUBLE_DESCRIPTOR, SINGLE_LINK, SINGLE_BUFFER, SINGLE_DESCRIPTOR };
 
 static ecc_double_t ecc_doubles[MAX_DOUBLES];
 
@@ -1108,6 +1111,7 @@ static ecc_double_t *new_double(int kind, long long cycle) {
   memset(e, 0, sizeof *e);
   e->kind = kind;
   e->read_cycle = cycle;
+  e->uplink = -1;
   return e;
 }
 
@@ -1146,6 +1150,28 @@ void gm_ecc_descriptor_double(int entry, int chip, long long cycle) {
   e->chip = chip;
 }
 
+/* A buffer word with a corrected error was read, value as for a double error */
+void gm_ecc_buffer_single(const svOpenArrayHandle value, long long cycle) {
+  ecc_double_t *e = new_double(SINGLE_BUFFER, cycle);
+  if (!e) return;
+  for (int l = 0; l < 4; l++) e->value[l] = *(uint32_t *)svGetArrElemPtr1(value, l);
+}
+
+void gm_ecc_descriptor_single(int entry, int chip, long long cycle) {
+  ecc_double_t *e = new_double(SINGLE_DESCRIPTOR, cycle);
+  if (!e) return;
+  e->entry = entry;
+  e->chip = chip;
+}
+
+/* Followed errors of one kind (-1 for all) that an event on the uplink showed */
+int gm_ecc_flips_shown(int uplink, int kind) {
+  int shown = 0;
+  for (int i = 0; i < ecc_double_count; i++)
+    shown += ecc_doubles[i].used && ecc_doubles[i].uplink == uplink && (kind < 0 || ecc_doubles[i].kind == kind);
+  return shown;
+}
+
 /* Double errors that no event has shown yet */
 int gm_ecc_doubles_unseen(void) {
   int unseen = 0;
@@ -1160,6 +1186,13 @@ int gm_ecc_doubles_unseen(void) {
       model_error(text, NULL);
       continue;
     }
+    if (e->kind == SINGLE_BUFFER || e->kind == SINGLE_DESCRIPTOR) {
+      snprintf(text, sizeof text, "%s read at cycle %lld with a single error (entry %d chip %d, word 0x%08x) shown by no event",
+               e->kind == SINGLE_BUFFER ? "buffer word" : "descriptor", (long long)e->read_cycle, e->entry, e->chip,
+               e->value[0]);
+      model_error(text, NULL);
+      continue;
+    }
     snprintf(text, sizeof text, "double error of kind %d read at cycle %lld (entry %d chip %d, word 0x%08x) shown by no event",
              e->kind, (long long)e->read_cycle, e->entry, e->chip, e->value[0]);
     model_error(text, NULL);
@@ -1167,26 +1200,28 @@ int gm_ecc_doubles_unseen(void) {
   return unseen;
 }
 
-static ecc_double_t *descriptor_double(int entry, int chip) {
+static ecc_double_t *descriptor_flip(int kind, int entry, int chip, cycle_t cycle) {
   for (int i = 0; i < ecc_double_count; i++) {
     ecc_double_t *e = &ecc_doubles[i];
-    if (!e->used && e->kind == DOUBLE_DESCRIPTOR && e->entry == entry && e->chip == chip) return e;
+    if (!e->used && e->kind == kind && e->entry == entry && e->chip == chip && e->read_cycle <= cycle) return e;
   }
   return NULL;
 }
 
 /* Applies the double errors read so far to a fragment's payload, returns whether any did */
-static int apply_payload_doubles(uint32_t *payload, int words, cycle_t cycle) {
+static int apply_payload_doubles(uint32_t *payload, int words, cycle_t cycle, int uplink) {
   int corrupted = 0;
   for (int i = 0; i < ecc_double_count; i++) {
     ecc_double_t *e = &ecc_doubles[i];
-    if (e->used || e->kind != DOUBLE_BUFFER || e->read_cycle > cycle) continue;
+    if (e->used || (e->kind != DOUBLE_BUFFER && e->kind != SINGLE_BUFFER) || e->read_cycle > cycle) continue;
     for (int g = 0; 4 * g < words; g++) {
       int lanes = words - 4 * g < 4 ? words - 4 * g : 4, same = 1;
       for (int l = 0; l < lanes; l++) same &= payload[4 * g + l] == e->value[l];
       if (!same) continue;
-      for (int l = 0; l < lanes; l++) payload[4 * g + l] ^= e->mask[l];
       e->used = 1;
+      e->uplink = uplink;
+      if (e->kind == SINGLE_BUFFER) break;
+      for (int l = 0; l < lanes; l++) payload[4 * g + l] ^= e->mask[l];
       corrupted = 1;
       break;
     }
@@ -1201,6 +1236,7 @@ static int apply_payload_doubles(uint32_t *payload, int words, cycle_t cycle) {
       for (int l = 0; l < 4 && 16 * page + l < words; l++) same &= payload[16 * page + l] == e->value[l];
       if (!same) continue;
       e->used = 1;
+      e->uplink = uplink;
       e->acted = 16 * (page + 1) < words;
       if (e->acted && e->kind == DOUBLE_LINK) {
         for (int w = 16 * (page + 1); w < words; w++) payload[w] = 0;
@@ -1399,10 +1435,21 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
     uint32_t payload[8192];
     memset(payload, 0, sizeof payload);
     int words = 0;
-    ecc_double_t *lost_descriptor = descriptor_double(entry, chip);
+    ecc_double_t *corrected_descriptor = descriptor_flip(SINGLE_DESCRIPTOR, entry, chip, cycle);
+    if (corrected_descriptor) {
+      corrected_descriptor->used = 1;
+      corrected_descriptor->uplink = uplink;
+      if (!(outcome & (OUT_BOUND | OUT_BOUND_TRUNCATED))) {
+        snprintf(text, sizeof text, "L1 ID 0x%08x: descriptor of entry %d chip %d was read, but the chip is not done",
+                 a->id, entry, chip);
+        model_error(text, NULL);
+      }
+    }
+    ecc_double_t *lost_descriptor = descriptor_flip(DOUBLE_DESCRIPTOR, entry, chip, cycle);
     if (lost_descriptor) {
       /* A descriptor is written only when its chip is done */
       lost_descriptor->used = 1;
+      lost_descriptor->uplink = uplink;
       corrupted |= 1u << chip;
       if (p.allowed & (OUT_BOUND | OUT_BOUND_TRUNCATED) && p.survivors) {
         account_unseen_fragment(a, chip, &p);
@@ -1423,7 +1470,7 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
       int cut = kept < p.survivor_count || p.cap_truncated || p.lockloss_truncated || outcome == OUT_BOUND_TRUNCATED;
       flags = 1 | (cut ? 4 : 0) | (p.crc_error ? 8 : 0);
       words = encode_records(p.survivors, kept, payload);
-      if (apply_payload_doubles(payload, words, cycle)) corrupted |= 1u << chip;
+      if (apply_payload_doubles(payload, words, cycle, uplink)) corrupted |= 1u << chip;
     } else if (outcome == OUT_QUARANTINED) {
       flags = 2 | 16;
     } else {

@@ -76,6 +76,16 @@ int     ecc_doubles_read[EccTargets];
 int     ecc_overwritten;
 bit     ecc_overwrite_allowed;
 
+// Also hand corrected buffer words and descriptors to the model, which tells
+// which uplink's event took each of them
+bit     ecc_follow_singles;
+
+// Kinds of the model's followed errors, as numbered in the model
+localparam int FollowedDoubleBuffer = 0;
+localparam int FollowedDoubleDescriptor = 2;
+localparam int FollowedSingleBuffer = 4;
+localparam int FollowedSingleDescriptor = 5;
+
 // Words as the uplink takes them, lane l is bits 32l+31:32l
 function automatic logic [127:0] buffer_peek(int address);
   return {`GLD_ECC_DATA1.peek(11'(address)), `GLD_ECC_DATA0.peek(11'(address))};
@@ -277,6 +287,10 @@ function automatic void ecc_read(ecc_flip_t f);
     end
   end
   ecc_flips_read[f.target]++;
+  if (doubles == 0 && ecc_follow_singles) begin
+    if (f.target == EccBuffer) gm_ecc_buffer_single(f.stored, cycle);
+    if (f.target == EccDescriptor) gm_ecc_descriptor_single(f.address / NumChips, f.address % NumChips, cycle);
+  end
   if (doubles == 0) return;
   ecc_doubles_read[f.target]++;
   ecc_uncorrectable_base += doubles;
@@ -941,3 +955,71 @@ task automatic test_ecc_quarantine();
   if (ecc_doubles_read[EccBuffer] != 3) tb_error($sformatf("%0d of 3 double errors were read", ecc_doubles_read[EccBuffer]));
 endtask
 
+
+// Single and double flips in buffer words and descriptors, `double_percent`
+// of them double, with a flip due about every `every` cycles
+task automatic ecc_mixed_loop(int every, int double_percent, int across_percent, bit buffer = 1, bit descriptor = 1);
+  forever begin
+    int target, count;
+    bit across;
+    repeat (uniform(every / 2, every + every / 2)) @(posedge clk);
+    if (!ecc_random_on) continue;
+    ecc_wait_flip_point();
+    if (!ports_working()) continue;
+    target = $urandom_range(1) ? EccBuffer : EccDescriptor;
+    if (!buffer) target = EccDescriptor;
+    if (!descriptor) target = EccBuffer;
+    count = $urandom_range(99) < double_percent ? 2 : 1;
+    across = target == EccBuffer && count == 1 && $urandom_range(99) < across_percent;
+    void'(ecc_flip_random(target, count, across));
+  end
+endtask
+
+// Flips in the buffer words and descriptors of events on both uplinks, with
+// the even map and each uplink under its own backpressure. The model follows
+// every flip read to the event that shows it, which gives its uplink.
+task automatic test_ecc_up2_random();
+  int every = 120, double_percent = 30, across = 15, triggers = 1200;
+  int unsigned map = 32'hAAAA;
+  int buffer = 1, descriptor = 1;
+  int shown[NumUplinks][4];
+  int kinds[4] = '{FollowedSingleBuffer, FollowedDoubleBuffer, FollowedSingleDescriptor, FollowedDoubleDescriptor};
+  string kind_names[4] = '{"corrected buffer words", "double errors in buffer words", "corrected descriptors",
+                           "double errors in descriptors"};
+  void'($value$plusargs("ecc_every=%d", every));
+  void'($value$plusargs("ecc_double_percent=%d", double_percent));
+  void'($value$plusargs("triggers=%d", triggers));
+  void'($value$plusargs("ecc_map=%h", map));
+  void'($value$plusargs("ecc_buffer=%d", buffer));
+  void'($value$plusargs("ecc_descriptor=%d", descriptor));
+  bring_up();
+  set_map(map);
+  uplinks_random(60, 45);
+  chips[3].mean_regions = 10.0;
+  // A lost descriptor leaves its fragment's flipped buffer words unread
+  ecc_overwrite_allowed = 1;
+  ecc_follow_singles = 1;
+  trig.start(triggers);
+  ecc_random_on = 1;
+  fork
+    ecc_mixed_loop(every, double_percent, across, buffer != 0, descriptor != 0);
+  join_none
+  while (trig.remaining > 0) wait_cycles(10);
+  ecc_random_on = 0;
+  ecc_end();
+  expect_events_on({map != 0, map != 32'hFFFF}, "flips in buffer words and descriptors");
+  foreach (shown[u]) begin
+    int total = 0;
+    foreach (kinds[k]) begin
+      shown[u][k] = gm_ecc_flips_shown(u, kinds[k]);
+      total += shown[u][k];
+    end
+    $display("ecc: uplink %0d events took %0d flips: %0d %s, %0d %s, %0d %s, %0d %s", u, total, shown[u][0],
+             kind_names[0], shown[u][1], kind_names[1], shown[u][2], kind_names[2], shown[u][3], kind_names[3]);
+    if (total == 0 && (u == 1 ? map != 0 : map != 32'hFFFF))
+      tb_error($sformatf("no flip was read for an event of uplink %0d", u));
+  end
+  foreach (kinds[k])
+    if (shown[0][k] + shown[1][k] == 0 && (k < 2 ? buffer : descriptor) != 0)
+      tb_error($sformatf("no %s reached an event", kind_names[k]));
+endtask

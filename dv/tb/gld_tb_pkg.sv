@@ -59,6 +59,9 @@ package gld_tb_pkg;
                                                input longint cycle);
   import "DPI-C" function int gm_ecc_link_outcome(input int id);
   import "DPI-C" function void gm_ecc_descriptor_double(input int entry, input int chip, input longint cycle);
+  import "DPI-C" function void gm_ecc_buffer_single(input int unsigned value[], input longint cycle);
+  import "DPI-C" function void gm_ecc_descriptor_single(input int entry, input int chip, input longint cycle);
+  import "DPI-C" function int gm_ecc_flips_shown(input int uplink, input int kind);
   import "DPI-C" function int gm_ecc_doubles_unseen();
   import "DPI-C" function void gm_ecc_self_cleared(input int ctrl, input int inject);
 

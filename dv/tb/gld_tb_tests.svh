@@ -2086,6 +2086,7 @@ task automatic run_test(string name);
     "ecc_random_start": test_ecc_random_start();
 `ifdef GLD_TB_ECC
     "ecc_random": test_ecc_random();
+    "ecc_up2_random": test_ecc_up2_random();
     "ecc_inject": test_ecc_inject();
     "ecc_double_buffer": test_ecc_double_buffer();
     "ecc_double_link": test_ecc_double_link();
