@@ -1616,17 +1616,57 @@ task automatic test_upset_reset();
 endtask
 
 // Every protected register and reset chain flipped once in random traffic.
-// Triggers keep coming until the sweep has flipped its last target.
+// Triggers keep coming until the sweep has flipped its last target. With
+// +upset_even_map the events alternate between the uplinks, each under its
+// own backpressure, and the second uplink's state is flipped only while that
+// uplink sends.
 task automatic test_upset_sweep();
+  bit even_map = $test$plusargs("upset_even_map");
   upsets.sweep = 1;
   bring_up();
-  serializer.mode = ReadyRandom;
-  serializer.ready_percent = 60;
+  if (even_map) begin
+    upset_mark_second_uplink();
+    set_map(32'hAAAA);
+    uplinks_random(60, 45);
+  end else begin
+    serializer.mode = ReadyRandom;
+    serializer.ready_percent = 60;
+  end
   trig.start(1000000);
   while (!upsets.sweep_done()) wait_cycles(10);
   trig.remaining = 0;
   drain();
   check_counters();
+  if (even_map) expect_events_on(2'b11, "upset sweep with the even map");
+endtask
+
+// The state of the second uplink: its scheduler, job queue, formatter and
+// output stage, its reader in the fragment buffer and its release pointer
+string upset_second_uplink_patterns[$] = '{
+  "tb.dut.u_uplink_sched.g_uplink[1].*",
+  "tb.dut.u_frag_buffer.gen_reader[1].*",
+  "tb.dut.u_event_core.u_table.g_pointer[1].*"
+};
+
+function automatic void upset_mark_second_uplink();
+  int marked = upsets.mark_second_uplink(upset_second_uplink_patterns);
+  upset_second_uplink = 1;
+  $display("upset: %0d targets of the second uplink", marked);
+  if (marked == 0) tb_error("no protected register of the second uplink matches its patterns");
+endfunction
+
+// Random upsets in random traffic with the even map
+task automatic test_upset_up2_random();
+  int triggers = 1500;
+  void'($value$plusargs("triggers=%d", triggers));
+  bring_up();
+  upset_mark_second_uplink();
+  set_map(32'hAAAA);
+  uplinks_random(60, 45);
+  run_triggers(triggers);
+  drain();
+  check_counters();
+  expect_events_on(2'b11, "random upsets with the even map");
 endtask
 
 // Chip 1 released with the last word of one of its headers 6 to 0 edges before the
@@ -2121,6 +2161,10 @@ task automatic run_test(string name);
     "upset_directed": begin
       upset_test = 1;
       test_upset_directed();
+    end
+    "upset_up2_random": begin
+      upset_test = 1;
+      test_upset_up2_random();
     end
     "up2_registers": test_up2_registers();
     "up2_random_even": test_up2_random_even();

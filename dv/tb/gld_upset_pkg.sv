@@ -157,6 +157,13 @@ package gld_upset_pkg;
     int     sweep_order[$];
     longint sweep_last_edge = -1000;
 
+    // Targets of the second uplink's state, which are in use only while the
+    // testbench says so. The sweep flips them only then, and every flip of
+    // one in use is counted.
+    bit     second_uplink[];
+    bit     second_uplink_busy;
+    int     hits_in_use[];
+
     function new();
       void'($value$plusargs("upset_every=%d", every));
       void'($value$plusargs("upset_pairs=%d", pair_percent));
@@ -174,6 +181,8 @@ package gld_upset_pkg;
     // The registry is filled at time zero by the bound access modules
     function bit start();
       hits = new[upset_targets.size()];
+      hits_in_use = new[upset_targets.size()];
+      second_uplink = new[upset_targets.size()];
       busy_until = new[upset_targets.size()];
       cumulative = new[upset_targets.size()];
       total_bits = 0;
@@ -242,16 +251,50 @@ package gld_upset_pkg;
 
     function int plan_sweep(longint clock_edge, int mode);
       upset_t u;
+      int place = 0;
       if (mode != ModeWorking || sweep_order.size() == 0) return 0;
       if (clock_edge - sweep_last_edge < SweepSpacing || $urandom_range(every - 1) != 0) return 0;
-      u.target = upset_targets[sweep_order[0]];
+      // A target of the second uplink waits for that uplink to be busy, and
+      // the next other target goes first
+      if (!second_uplink_busy)
+        while (place < sweep_order.size() && second_uplink[sweep_order[place]]) place++;
+      if (place == sweep_order.size()) return 0;
+      u.target = upset_targets[sweep_order[place]];
       if (busy_until[u.target.index] > clock_edge) return 0;
       u.bit_index = $urandom_range(u.target.width - 1);
       u.copy = $urandom_range(2);
       planned.push_back(u);
-      void'(sweep_order.pop_front());
+      sweep_order.delete(place);
       sweep_last_edge = clock_edge;
       return 1;
+    endfunction
+
+    // Marks the targets whose path matches one of the patterns as the second
+    // uplink's state and returns how many there are
+    function int mark_second_uplink(string patterns[$]);
+      int marked = 0;
+      foreach (upset_targets[i]) begin
+        foreach (patterns[k]) if (glob_match(patterns[k], upset_targets[i].path)) second_uplink[i] = 1;
+        marked += second_uplink[i];
+      end
+      return marked;
+    endfunction
+
+    // Flips of the second uplink's state, and a failure where a target of it
+    // was never flipped in use when `required` is set
+    function void second_uplink_report(bit required);
+      int marked = 0, in_use = 0;
+      longint flips = 0, flips_in_use = 0;
+      foreach (upset_targets[i]) begin
+        if (!second_uplink[i]) continue;
+        marked++;
+        flips += hits[i];
+        flips_in_use += hits_in_use[i];
+        if (hits_in_use[i] > 0) in_use++;
+        else if (required) error($sformatf("%s of the second uplink was never flipped in use", upset_targets[i].path));
+      end
+      $display("upset: second uplink: %0d targets, %0d flipped in use; %0d flips, %0d of them in use", marked, in_use,
+               flips, flips_in_use);
     endfunction
 
     function bit sweep_done();
@@ -289,6 +332,7 @@ package gld_upset_pkg;
       repair_due.push_back(clock_edge + u.target.repair_edges(u.bit_index));
       repair_pending.push_back(u);
       hits[index]++;
+      if (second_uplink[index] && second_uplink_busy && mode == ModeWorking) hits_in_use[index]++;
       injected++;
       if (mode == ModeWorking) begin
         mismatch_cycles[flag_edge] = 1;

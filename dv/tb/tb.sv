@@ -82,6 +82,7 @@ module tb;
   bit     measure_latency = 1;
   int     unsigned expect_health_normal = 4'hF;
   bit     upset_test;
+  bit     upset_second_uplink;
   bit     upset_started;
   bit     upset_reset_seen;
   int     upset_plans_in_flight;
@@ -232,6 +233,7 @@ module tb;
       if (upset_mode() == ModeReset && !upset_reset_seen) upsets.reset_asserted(flip_edge);
       upset_reset_seen = upset_mode() == ModeReset;
       upsets.check_repairs(flip_edge);
+      upsets.second_uplink_busy = vif.up_valid[NumUplinks-1] === 1'b1;
       // The sweep flips only while an accepted event is still to be sent
       if (upsets.sweep && accepts_since_reset <= events_seen_all() - events_at_reset) continue;
       if (upsets.plan(flip_edge, upset_mode()) > 0) begin
@@ -287,6 +289,7 @@ module tb;
                upsets.injected);
       if (upset_plans_in_flight != upsets.injected) tb_error("a sweep flip landed with no event in flight");
     end
+    if (upset_second_uplink) upsets.second_uplink_report(upsets.sweep);
     if (upsets.injected == 0) tb_error("upset test injected nothing");
   endtask
 
