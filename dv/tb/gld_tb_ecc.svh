@@ -955,7 +955,6 @@ task automatic test_ecc_quarantine();
   if (ecc_doubles_read[EccBuffer] != 3) tb_error($sformatf("%0d of 3 double errors were read", ecc_doubles_read[EccBuffer]));
 endtask
 
-
 // Single and double flips in buffer words and descriptors, `double_percent`
 // of them double, with a flip due about every `every` cycles
 task automatic ecc_mixed_loop(int every, int double_percent, int across_percent, bit buffer = 1, bit descriptor = 1);
