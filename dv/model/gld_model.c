@@ -168,6 +168,7 @@ typedef struct {
   cycle_t deadline;
   int resolved;
   int uplink;
+  int discard_counted;
 } accept_t;
 
 static accept_t *accepts;
@@ -216,6 +217,7 @@ typedef struct {
   int crc_error;
   int incomplete;
   int decided;
+  int maybe_bound;
   int closed_early;
 } fragment_t;
 
@@ -626,6 +628,7 @@ void gm_accept(long long cycle, int id, int bcid, int outstanding) {
   a->outstanding = outstanding;
   a->deadline = cycle + epochs[a->epoch].timeout;
   a->resolved = 0;
+  a->discard_counted = 0;
   a->uplink = uplink_of(a);
 
   /* An accept before the header reaches the health unit shifts the history it is compared with */
@@ -1088,11 +1091,14 @@ typedef struct {
   cycle_t read_cycle;
   int used;
   int acted;
+  int uplink;
 } ecc_double_t;
 
 /* A link entry is decoded only where its chain goes on, so a link entry read with a single
-   error is followed like a double one, to learn whether it counts */
-enum { DOUBLE_BUFFER, DOUBLE_LINK, DOUBLE_DESCRIPTOR, SINGLE_LINK };
+   error is followed like a double one, to learn whether it counts. Single errors in buffer
+   words and descriptors are followed only where the testbench asks, to learn which uplink's
+   event took them. */
+enum { DOUBLE_BUFFER, DOUBLE_LINK, DOUBLE_DESCRIPTOR, SINGLE_LINK, SINGLE_BUFFER, SINGLE_DESCRIPTOR };
 
 static ecc_double_t ecc_doubles[MAX_DOUBLES];
 
@@ -1105,6 +1111,7 @@ static ecc_double_t *new_double(int kind, long long cycle) {
   memset(e, 0, sizeof *e);
   e->kind = kind;
   e->read_cycle = cycle;
+  e->uplink = -1;
   return e;
 }
 
@@ -1143,6 +1150,28 @@ void gm_ecc_descriptor_double(int entry, int chip, long long cycle) {
   e->chip = chip;
 }
 
+/* A buffer word with a corrected error was read, value as for a double error */
+void gm_ecc_buffer_single(const svOpenArrayHandle value, long long cycle) {
+  ecc_double_t *e = new_double(SINGLE_BUFFER, cycle);
+  if (!e) return;
+  for (int l = 0; l < 4; l++) e->value[l] = *(uint32_t *)svGetArrElemPtr1(value, l);
+}
+
+void gm_ecc_descriptor_single(int entry, int chip, long long cycle) {
+  ecc_double_t *e = new_double(SINGLE_DESCRIPTOR, cycle);
+  if (!e) return;
+  e->entry = entry;
+  e->chip = chip;
+}
+
+/* Followed errors of one kind (-1 for all) that an event on the uplink showed */
+int gm_ecc_flips_shown(int uplink, int kind) {
+  int shown = 0;
+  for (int i = 0; i < ecc_double_count; i++)
+    shown += ecc_doubles[i].used && ecc_doubles[i].uplink == uplink && (kind < 0 || ecc_doubles[i].kind == kind);
+  return shown;
+}
+
 /* Double errors that no event has shown yet */
 int gm_ecc_doubles_unseen(void) {
   int unseen = 0;
@@ -1157,6 +1186,13 @@ int gm_ecc_doubles_unseen(void) {
       model_error(text, NULL);
       continue;
     }
+    if (e->kind == SINGLE_BUFFER || e->kind == SINGLE_DESCRIPTOR) {
+      snprintf(text, sizeof text, "%s read at cycle %lld with a single error (entry %d chip %d, word 0x%08x) shown by no event",
+               e->kind == SINGLE_BUFFER ? "buffer word" : "descriptor", (long long)e->read_cycle, e->entry, e->chip,
+               e->value[0]);
+      model_error(text, NULL);
+      continue;
+    }
     snprintf(text, sizeof text, "double error of kind %d read at cycle %lld (entry %d chip %d, word 0x%08x) shown by no event",
              e->kind, (long long)e->read_cycle, e->entry, e->chip, e->value[0]);
     model_error(text, NULL);
@@ -1164,26 +1200,28 @@ int gm_ecc_doubles_unseen(void) {
   return unseen;
 }
 
-static ecc_double_t *descriptor_double(int entry, int chip) {
+static ecc_double_t *descriptor_flip(int kind, int entry, int chip, cycle_t cycle) {
   for (int i = 0; i < ecc_double_count; i++) {
     ecc_double_t *e = &ecc_doubles[i];
-    if (!e->used && e->kind == DOUBLE_DESCRIPTOR && e->entry == entry && e->chip == chip) return e;
+    if (!e->used && e->kind == kind && e->entry == entry && e->chip == chip && e->read_cycle <= cycle) return e;
   }
   return NULL;
 }
 
 /* Applies the double errors read so far to a fragment's payload, returns whether any did */
-static int apply_payload_doubles(uint32_t *payload, int words, cycle_t cycle) {
+static int apply_payload_doubles(uint32_t *payload, int words, cycle_t cycle, int uplink) {
   int corrupted = 0;
   for (int i = 0; i < ecc_double_count; i++) {
     ecc_double_t *e = &ecc_doubles[i];
-    if (e->used || e->kind != DOUBLE_BUFFER || e->read_cycle > cycle) continue;
+    if (e->used || (e->kind != DOUBLE_BUFFER && e->kind != SINGLE_BUFFER) || e->read_cycle > cycle) continue;
     for (int g = 0; 4 * g < words; g++) {
       int lanes = words - 4 * g < 4 ? words - 4 * g : 4, same = 1;
       for (int l = 0; l < lanes; l++) same &= payload[4 * g + l] == e->value[l];
       if (!same) continue;
-      for (int l = 0; l < lanes; l++) payload[4 * g + l] ^= e->mask[l];
       e->used = 1;
+      e->uplink = uplink;
+      if (e->kind == SINGLE_BUFFER) break;
+      for (int l = 0; l < lanes; l++) payload[4 * g + l] ^= e->mask[l];
       corrupted = 1;
       break;
     }
@@ -1198,6 +1236,7 @@ static int apply_payload_doubles(uint32_t *payload, int words, cycle_t cycle) {
       for (int l = 0; l < 4 && 16 * page + l < words; l++) same &= payload[16 * page + l] == e->value[l];
       if (!same) continue;
       e->used = 1;
+      e->uplink = uplink;
       e->acted = 16 * (page + 1) < words;
       if (e->acted && e->kind == DOUBLE_LINK) {
         for (int w = 16 * (page + 1); w < words; w++) payload[w] = 0;
@@ -1209,9 +1248,9 @@ static int apply_payload_doubles(uint32_t *payload, int words, cycle_t cycle) {
   return corrupted;
 }
 
-/* Counters of a fragment whose descriptor failed: only its received regions are known, since
-   its record count never reaches the uplink */
-static void account_lost_descriptor(const accept_t *a, int chip, const chip_prediction_t *p) {
+/* Counters of a bound fragment whose records never reach the uplink, because its descriptor
+   failed or its event was discarded: only its received regions are known */
+static void account_unseen_fragment(const accept_t *a, int chip, const chip_prediction_t *p) {
   fragment_t *f = &fragments[p->fragment];
   cycle_t first = f->header_cycle;
   cycle_t last = (f->trailer_cycle >= 0 ? f->trailer_cycle : a->deadline) + TRAILER_SETTLE;
@@ -1227,6 +1266,38 @@ static void account_lost_descriptor(const accept_t *a, int chip, const chip_pred
   f->decided = 1;
 }
 
+/* A trigger whose event was discarded, or may have been. Where it had an entry its chips bound
+   their fragments as usual, and the kept regions of a discarded event count as kept. Where it
+   may have been rejected instead, each fragment may also have been dropped as unmatched, which
+   the ending counts for every fragment that no event decided. */
+static void account_discarded(int index, int surely_entry) {
+  accept_t *a = &accepts[index];
+  if (a->discard_counted) return;
+  a->discard_counted = 1;
+  for (int chip = 0; chip < NUM_CHIPS; chip++) {
+    chip_prediction_t p;
+    predict_chip(index, chip, &p);
+    int bound = (p.allowed & (OUT_BOUND | OUT_BOUND_TRUNCATED)) && p.survivors;
+    int bound_surely = bound && surely_entry && !(p.allowed & (OUT_MISSING | OUT_QUARANTINED));
+    if (bound_surely) {
+      account_unseen_fragment(a, chip, &p);
+    } else if (bound) {
+      fragment_t *f = &fragments[p.fragment];
+      cycle_t first = f->header_cycle;
+      cycle_t last = (f->trailer_cycle >= 0 ? f->trailer_cycle : a->deadline) + TRAILER_SETTLE;
+      count_span(chip, C_REGIONS_TRUNCATED, 0, p.survivor_count + p.cap_truncated, first, last);
+      count_span(chip, C_FRAGMENTS_TRUNCATED, 0, 1, first, last);
+      if (after_clear(last)) regions_kept[chip].high += p.survivor_count;
+      f->maybe_bound = 1;
+    }
+    if (p.allowed & OUT_MISSING) {
+      int timeout_surely = surely_entry && p.allowed == OUT_MISSING && p.timeout_certain;
+      count_span(chip, C_TIMEOUTS, timeout_surely, 1, a->deadline - 1, a->deadline + 4);
+    }
+    free(p.survivors);
+  }
+}
+
 /* The scoreboard hands over an event packet. We check which outcomes it
    shows per chip, then build the expected packet from the allowed outcome
    that is closest to it. Returns the expected length. */
@@ -1240,6 +1311,7 @@ static void pass_over(int uplink, int end) {
     a->resolved = 1;
     if (discard_possible(uplink, a->cycle)) {
       a->status = ACCEPT_MISSED;
+      account_discarded(i, a->outstanding < TABLE_ENTRIES);
       continue;
     }
     a->status = ACCEPT_REJECTED;
@@ -1271,6 +1343,7 @@ void gm_event_cut(int id, int uplink) {
   pass_over(uplink, index);
   accepts[index].status = ACCEPT_DISCARDED;
   accepts[index].resolved = 1;
+  account_discarded(index, 1);
   uplink_seen_next[uplink] = index + 1;
 }
 
@@ -1362,13 +1435,24 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
     uint32_t payload[8192];
     memset(payload, 0, sizeof payload);
     int words = 0;
-    ecc_double_t *lost_descriptor = descriptor_double(entry, chip);
+    ecc_double_t *corrected_descriptor = descriptor_flip(SINGLE_DESCRIPTOR, entry, chip, cycle);
+    if (corrected_descriptor) {
+      corrected_descriptor->used = 1;
+      corrected_descriptor->uplink = uplink;
+      if (!(outcome & (OUT_BOUND | OUT_BOUND_TRUNCATED))) {
+        snprintf(text, sizeof text, "L1 ID 0x%08x: descriptor of entry %d chip %d was read, but the chip is not done",
+                 a->id, entry, chip);
+        model_error(text, NULL);
+      }
+    }
+    ecc_double_t *lost_descriptor = descriptor_flip(DOUBLE_DESCRIPTOR, entry, chip, cycle);
     if (lost_descriptor) {
       /* A descriptor is written only when its chip is done */
       lost_descriptor->used = 1;
+      lost_descriptor->uplink = uplink;
       corrupted |= 1u << chip;
       if (p.allowed & (OUT_BOUND | OUT_BOUND_TRUNCATED) && p.survivors) {
-        account_lost_descriptor(a, chip, &p);
+        account_unseen_fragment(a, chip, &p);
       } else {
         snprintf(text, sizeof text, "L1 ID 0x%08x: descriptor of entry %d chip %d read with a double error, but the chip cannot be done",
                  a->id, entry, chip);
@@ -1386,7 +1470,7 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
       int cut = kept < p.survivor_count || p.cap_truncated || p.lockloss_truncated || outcome == OUT_BOUND_TRUNCATED;
       flags = 1 | (cut ? 4 : 0) | (p.crc_error ? 8 : 0);
       words = encode_records(p.survivors, kept, payload);
-      if (apply_payload_doubles(payload, words, cycle)) corrupted |= 1u << chip;
+      if (apply_payload_doubles(payload, words, cycle, uplink)) corrupted |= 1u << chip;
     } else if (outcome == OUT_QUARANTINED) {
       flags = 2 | 16;
     } else {
@@ -1466,7 +1550,7 @@ static void settle_fragments(range_t counters[NUM_CHIPS][NUM_CHIP_COUNTERS], ran
     if (f->crc_error) { c[C_CRC_ERRORS].low += surely; c[C_CRC_ERRORS].high++; }
     if (f->decided) continue;
     if (f->lockloss != LOCKLOSS_NONE) { c[C_FRAGMENTS_TRUNCATED].low += surely; c[C_FRAGMENTS_TRUNCATED].high++; }
-    dropped_fragments[chip].low += surely;
+    dropped_fragments[chip].low += surely && !f->maybe_bound;
     dropped_fragments[chip].high++;
     /* Not bound: every received record is dropped, or masked first */
     int64_t n = f->record_count;
@@ -1487,6 +1571,12 @@ int gm_check_chip_counters(int chip, const svOpenArrayHandle values_handle) {
   for (int i = 0; i < NUM_CHIP_COUNTERS; i++) seen[i] = *(uint32_t *)svGetArrElemPtr1(values_handle, i);
   static range_t counters[NUM_CHIPS][NUM_CHIP_COUNTERS];
   range_t received[NUM_CHIPS];
+
+  /* Triggers still open at the end may have been discarded */
+  for (int i = accept_counter_start; i < accept_count; i++) {
+    accept_t *a = &accepts[i];
+    if (!a->resolved && discard_possible(a->uplink, a->cycle)) account_discarded(i, a->outstanding < TABLE_ENTRIES);
+  }
   memset(received, 0, sizeof received);
   memcpy(counters, chip_counter, sizeof counters);
   memset(dropped_fragments, 0, sizeof dropped_fragments);
