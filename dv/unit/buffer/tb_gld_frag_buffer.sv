@@ -1763,6 +1763,12 @@ module tb_gld_frag_buffer;
     pair_last_before = '{0, 0};
     pair_max_lost = 0;
 
+    // Clear the handles and test each one in the waits below. Under Verilator these arrays
+    // outlive the call, and a wait condition is evaluated on every time step, also before the
+    // call has filled them, which stopped the run on a null handle.
+    pair = '{null, null};
+    empty = '{null, null};
+
     // Chain to strand, its descriptor flipped twice
     if (with_loss) begin
       int address;
@@ -1798,11 +1804,11 @@ module tb_gld_frag_buffer;
       pair[u] = directed_frag[u];
       directed_frag[u] = null;
     end
-    wait (pair[0].done_seen && pair[1].done_seen);
+    wait (pair[0] != null && pair[1] != null && pair[0].done_seen && pair[1].done_seen);
     for (int u = 0; u < Readers; u++) begin
       @(negedge clk);
       desc_pick = pair[u];
-      wait (pair[u].desc_checked);
+      wait (pair[u] != null && pair[u].desc_checked);
     end
     if (with_loss) begin
       @(negedge clk);
@@ -2000,6 +2006,7 @@ module tb_gld_frag_buffer;
     for (int delay = 1; delay <= SweepDelays; delay++) begin
       Frag group[Chips];
       int quiet = 0;
+      group = '{default: null};
       @(negedge clk);
       #1ns;
       for (int c = 0; c < Chips; c++) directed_records[c] = SweepRecords;
@@ -2014,7 +2021,7 @@ module tb_gld_frag_buffer;
         trunc_entry[c]   = EntryW'(group[c].entry);
         trunc_request[c] = 1'b1;
       end
-      for (int c = 0; c < Chips; c++) wait (group[c].done_seen);
+      for (int c = 0; c < Chips; c++) wait (group[c] != null && group[c].done_seen);
       while (quiet < 2) begin
         @(negedge clk);
         quiet = (token_valid != '0) ? 0 : quiet + 1;
