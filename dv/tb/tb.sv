@@ -102,8 +102,9 @@ module tb;
         cover_unit.sample_event(entry[6:5], entry[4:0]);
       end
       while (boards[u].cover_types.size() > 0) begin
-        cover_unit.sample_packet(boards[u].cover_types.pop_front());
+        cover_unit.sample_packet(u, boards[u].cover_types.pop_front());
       end
+      cover_unit.sample_drops(u, dut.uplink_counts[u].event_discarded === 1'b1, boards[u].cut_packets);
     end
     cover_unit.sample_ports(vif.up_valid[0] === 1'b1 && !vif.up_ready[0], vif.busy === 1'b1 && ports_working());
   endfunction
@@ -124,6 +125,10 @@ module tb;
     for (int b = 0; b < 4; b++) if (apb.current.strobe[b]) value[8*b+:8] = apb.current.data[8*b+:8];
     value &= 32'h0000_0301;
     if (value[0] != uplink_ctrl[0]) gld_scoreboard::monitor_moved = 1;
+    if (value[0] != uplink_ctrl[0])
+      cover_unit.sample_monitor_move(uplink_ctrl[0], boards[uplink_ctrl[0]].packet.size(),
+                                     boards[uplink_ctrl[0]].packet.size() > 0 ? boards[uplink_ctrl[0]].packet[0] : 0,
+                                     vif.up_valid[uplink_ctrl[0]] === 1'b1, vif.up_data[uplink_ctrl[0]]);
     foreach (boards[u]) boards[u].set_enabled(value[8+u], cycle);
     uplink_ctrl = value;
   endfunction
