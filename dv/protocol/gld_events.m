@@ -16,6 +16,7 @@ const
   READBACKS: 1;
   SPECIALS: 2;
   UPLINK_ACTIONS: 1;
+  EVEN_START: 1;
 
 type
   chip_t: 0..CHIPS-1;
@@ -51,6 +52,7 @@ type
   packet_t: enum { EVENT_PACKET, READBACK_PACKET };
   outcome_t: enum { NO_EVENT, SENT, DISCARDED };
   readback_outcome_t: enum { QUEUED, READBACK_SENT, READBACK_DROPPED };
+  class_t: enum { DROP_QUARANTINED, LATE, UNMATCHED, DUPLICATE, DESYNC, BIND };
 
   entry_rec_t: record
     valid: boolean;
@@ -156,6 +158,7 @@ var
   expected_uplink: array [trigger_t] of uplink_t;
   accept_map: array [trigger_t] of map_t;
   outcome: array [trigger_t] of outcome_t;
+  delivered: array [trigger_t] of boolean;
   last_event: array [uplink_t] of -1..TRIGGERS-1;
   last_freed: -1..TRIGGERS-1;
   readback_outcome: array [readback_t] of readback_outcome_t;
@@ -508,7 +511,7 @@ end;
 
 -- software may commit the even map before the first trigger, which the table
 -- takes at once
-ruleset even: 0..UPLINK_ACTIONS do
+ruleset even: 0..EVEN_START do
   startstate
   begin
     next_trigger := 0;
@@ -533,6 +536,7 @@ ruleset even: 0..UPLINK_ACTIONS do
       accepted[t] := false;
       rejected[t] := false;
       outcome[t] := NO_EVENT;
+      delivered[t] := false;
       undefine expected_uplink[t];
       undefine accept_map[t];
     end;
@@ -656,14 +660,37 @@ begin
   return LINK_DEPTH;
 end;
 
+-- The outcome that a header for an accepted trigger must get from that
+-- trigger's own entry. Whether older entries still hold the ring, which depends
+-- on the other uplink, must not matter.
+function own_class(c: chip_t; l1: trigger_t; bcid: trigger_t): class_t;
+var k: fill_t;
+    e: entry_t;
+begin
+  if released_ghost(l1) then return LATE; end;
+  k := find_entry(l1);
+  assert k < fill "unreleased entry missing from the ring";
+  e := slot_of(k);
+  switch table[e].chip[c]
+  case QUARANTINED: return DROP_QUARANTINED;
+  case TIMED_OUT: return LATE;
+  case WAITING:
+    if bcid != table[e].bcid then return DESYNC; end;
+    return BIND;
+  else return DUPLICATE;
+  end;
+end;
+
 procedure classify(c: chip_t; i: slot_t);
 var l1: l1_t;
     k: fill_t;
     e: entry_t;
     newer: fill_t;
     late: boolean;
+    got: class_t;
 begin
   late := false;
+  undefine got;
   alias f: link[c][i] do
     if health[c] = QUARANTINE then
       drop_fragment(c, i);
@@ -680,11 +707,19 @@ begin
       if k < fill then
         e := slot_of(k);
       end;
+      if l1 >= 0 then
+        if accepted[l1] then
+          got := own_class(c, l1, f.bcid);
+        end;
+      end;
+
       -- a released entry counts as freed, also when it holds the chip quarantined
       if k < fill & !table[e].released & table[e].chip[c] = QUARANTINED then
+        assert isundefined(got) | got = DROP_QUARANTINED "header outcome depends on the ring head";
         drop_fragment(c, i);
       elsif l1 < head_l1() | (k < fill & (table[e].released | table[e].chip[c] = TIMED_OUT)) then
         assert l1 != f.truth | truly_late(c, f.truth) "late for a fragment that is on time";
+        assert isundefined(got) | got = LATE "header outcome depends on the ring head";
         late := true;
         drop_fragment(c, i);
       elsif k >= fill then
@@ -693,9 +728,11 @@ begin
       elsif table[e].chip[c] != WAITING then
         -- duplicate: a health error
         assert l1 != f.truth | f.repeat "duplicate without a repeated header";
+        assert isundefined(got) | got = DUPLICATE "header outcome depends on the ring head";
         drop_fragment(c, i);
       elsif f.bcid != table[e].bcid then
         assert l1 != f.truth "desync on a correctly tagged header";
+        assert isundefined(got) | got = DESYNC "header outcome depends on the ring head";
         newer := k + 1;
         drop_fragment(c, i);
         if newer < fill then
@@ -705,6 +742,7 @@ begin
         end;
       else
         assert l1 = f.truth "bind to the wrong trigger";
+        assert isundefined(got) | got = BIND "header outcome depends on the ring head";
         f.stage := ASKED;
         f.entry := e;
         f.l1 := l1;
@@ -1095,6 +1133,7 @@ ruleset u: uplink_t do
       output[u].epoch := table[e].epoch;
     else
       record_outcome(u, t, SENT);
+      delivered[t] := true;
     end;
     table[e].released := true;
     undefine table[e].expired;
@@ -1224,3 +1263,19 @@ invariant "no chip waited for while quarantined"
     health[c] = NORMAL
     | forall e: entry_t do !table[e].valid | table[e].released | table[e].chip[c] != WAITING end
   end;
+
+-- A commit is taken at an allocation or once no entry is open. A rejected
+-- accept takes none, so while the ring is full of old entries the epoch
+-- stays, and the commit must not wait once nothing is open.
+invariant "pending commit waits only for an open entry"
+  commit = COMMIT_REQUESTED -> open_entries() > 0;
+
+invariant "epoch moved only at an allocation or with no entry open"
+  (commit = COMMIT_TAKEN
+   & exists e: entry_t do
+       table[e].valid & !table[e].released & table[e].epoch = commit_epoch
+     end)
+  -> exists e: entry_t do table[e].valid & table[e].epoch = epoch end;
+
+invariant "event counted sent only when received whole"
+  forall t: trigger_t do (outcome[t] = SENT) = delivered[t] end;
