@@ -16,6 +16,7 @@ const
   PACKET_WORDS: 2;
   SOFTWARE_STEPS: 1;
   UPLINK_ACTIONS: 1;
+  EVEN_START: 1;
 
 type
   chip_t: 0..CHIPS-1;
@@ -50,6 +51,7 @@ type
   map_t: enum { MAP_SINGLE, MAP_EVEN };
   commit_t: enum { COMMIT_IDLE, COMMIT_REQUESTED, COMMIT_TAKEN };
   outcome_t: enum { NO_EVENT, SENT, DISCARDED };
+  class_t: enum { DROP_QUARANTINED, LATE, UNMATCHED, DUPLICATE, DESYNC, BIND };
 
   entry_rec_t: record
     valid: boolean;
@@ -188,6 +190,7 @@ type
     accept_map: array [trigger_t] of map_t;
     released_ghost: array [trigger_t] of boolean;
     outcome: array [trigger_t] of outcome_t;
+    delivered: array [trigger_t] of boolean;
     last_event: array [uplink_t] of -1..TRIGGERS-1;
     unaccounted: array [chip_t] of total_t;
   end;
@@ -264,6 +267,27 @@ begin
   if t < head_l1() | d.released_ghost[t] then return true; end;
   k := find_entry(t);
   return k < d.fill & d.table[slot_of(k)].chip[c] = TIMED_OUT;
+end;
+
+-- The outcome that a header for an accepted trigger must get from that
+-- trigger's own entry. Whether older entries still hold the ring, which depends
+-- on the other uplink, must not matter.
+function own_class(c: chip_t; l1: trigger_t; bcid: trigger_t): class_t;
+var k: fill_t;
+    e: entry_t;
+begin
+  if d.released_ghost[l1] then return LATE; end;
+  k := find_entry(l1);
+  assert k < d.fill "unreleased entry missing from the ring";
+  e := slot_of(k);
+  switch d.table[e].chip[c]
+  case QUARANTINED: return DROP_QUARANTINED;
+  case TIMED_OUT: return LATE;
+  case WAITING:
+    if bcid != d.table[e].bcid then return DESYNC; end;
+    return BIND;
+  else return DUPLICATE;
+  end;
 end;
 
 function oldest_pending(c: chip_t): trigger_count_t;
@@ -389,7 +413,7 @@ end;
 
 -- software may commit the even map before the first trigger, which the table
 -- takes at once
-ruleset even: 0..UPLINK_ACTIONS do
+ruleset even: 0..EVEN_START do
   startstate
   begin
     d.next_trigger := 0;
@@ -401,6 +425,7 @@ ruleset even: 0..UPLINK_ACTIONS do
       d.rejected[t] := false;
       d.released_ghost[t] := false;
       d.outcome[t] := NO_EVENT;
+      d.delivered[t] := false;
       undefine d.expected_uplink[t];
       undefine d.accept_map[t];
     end;
@@ -592,7 +617,9 @@ var
   granted: boolean;
   read_done: boolean;
   free_head: boolean;
+  got: class_t;
 begin
+  undefine got;
   next_table := d.table;
   next_health := d.health;
   next_match := d.match_stage;
@@ -667,17 +694,27 @@ begin
         if k < d.fill then
           e := slot_of(k);
         end;
+        if l1 >= 0 then
+          if d.accepted[l1] then
+            got := own_class(c, l1, h.bcid);
+          end;
+        end;
+
         -- a released entry counts as freed, also when it holds the chip quarantined
         if k < d.fill & !d.table[e].released & d.table[e].chip[c] = QUARANTINED then
+          assert isundefined(got) | got = DROP_QUARANTINED "header outcome depends on the ring head";
         elsif l1 < head_l1() | (k < d.fill & (d.table[e].released | d.table[e].chip[c] = TIMED_OUT)) then
           assert l1 != h.truth | truly_late(c, h.truth) "late for a fragment on time";
+          assert isundefined(got) | got = LATE "header outcome depends on the ring head";
           late := true;
         elsif k >= d.fill then
           assert d.rejected[l1] "unmatched header for an accepted trigger";
         elsif d.table[e].chip[c] != WAITING then
           assert l1 != h.truth | h.repeat "duplicate without a repeated header";
+          assert isundefined(got) | got = DUPLICATE "header outcome depends on the ring head";
         elsif h.bcid != d.table[e].bcid then
           assert l1 != h.truth "desync on a correctly tagged header";
+          assert isundefined(got) | got = DESYNC "header outcome depends on the ring head";
           if k + 1 < d.fill then
             if !d.table[slot_of(k + 1)].released & d.table[slot_of(k + 1)].bcid = h.bcid then
               next_health[c] := QUARANTINE;
@@ -686,6 +723,7 @@ begin
           end;
         else
           assert l1 = h.truth "bind to the wrong trigger";
+          assert isundefined(got) | got = BIND "header outcome depends on the ring head";
           next_bind.drop := false;
           next_bind.entry := e;
           next_bind.l1 := l1;
@@ -897,6 +935,7 @@ begin
       d.output[x].words := d.output[x].words - 1;
       if d.output[x].words = 0 then
         record_outcome(x, d.output[x].l1, SENT);
+        d.delivered[d.output[x].l1] := true;
         undefine d.output[x];
         d.output[x].words := 0;
       end;
@@ -1195,22 +1234,28 @@ end;
 ruleset trigger: 0..2; sender: chip_or_none_t; regions: region_t; repeat: boolean;
         deadline: boolean; force: boolean; ready_mask: 0..3; action: 0..UPLINKS+1 do
   rule "clock"
-    (ready_mask = 3 | UPLINK_ACTIONS = 1 & (d.output[0].words > 0 | d.output[1].words > 0))
+    -- The conditions on the inputs alone come first. The verifier tries every
+    -- input combination in every state, and this way most of them fail before
+    -- the state is read.
+    (sender = CHIPS -> regions = 0 & !repeat)
+    & (sender < CHIPS & sender != FAULTY_CHIP -> regions = GOOD_REGIONS)
+    & (repeat -> sender = FAULTY_CHIP & regions <= 1)
+    & !(trigger = 2 & (repeat | force)) & !(repeat & force)
+    & (ready_mask = 3 & action > UPLINKS | trigger = 0 & sender = CHIPS & !deadline & !force)
+    & (ready_mask = 3 & action > UPLINKS | UPLINK_ACTIONS = 1)
+
+    & (ready_mask = 3 | (d.output[0].words > 0 | d.output[1].words > 0))
     & (d.output[0].words > 0 & d.enabled[0] | ready_mask % 2 = 1)
     & (d.output[1].words > 0 & d.enabled[1] | ready_mask / 2 = 1)
-    & (action > UPLINKS | UPLINK_ACTIONS = 1 & d.software < SOFTWARE_STEPS)
+    & (action > UPLINKS | d.software < SOFTWARE_STEPS)
     & (action != UPLINKS | d.commit = COMMIT_IDLE)
     & (trigger = 0 | d.next_trigger < TRIGGERS)
     & (trigger != 2 | d.faults < FAULTS)
-    & (sender = CHIPS -> regions = 0 & !repeat)
     & (sender < CHIPS & !repeat -> oldest_pending(sender) < TRIGGERS & d.fifo_fill[sender] < FIFO_DEPTH)
-    & (sender < CHIPS & repeat -> sender = FAULTY_CHIP & d.faults < FAULTS & !isundefined(d.last_tag[sender])
-                                  & d.fifo_fill[sender] < FIFO_DEPTH & regions <= 1)
-    & (sender < CHIPS & sender != FAULTY_CHIP -> regions = GOOD_REGIONS)
+    & (sender < CHIPS & repeat -> d.faults < FAULTS & !isundefined(d.last_tag[sender])
+                                  & d.fifo_fill[sender] < FIFO_DEPTH)
     & (!deadline | next_deadline() < d.fill)
     & (!force | d.faults < FAULTS & d.health[FAULTY_CHIP] = NORMAL)
-    & !(trigger = 2 & (repeat | force)) & !(repeat & force)
-    & (ready_mask = 3 & action > UPLINKS | trigger = 0 & sender = CHIPS & !deadline & !force)
   ==>
   var ready: array [uplink_t] of boolean;
   begin
@@ -1317,3 +1362,19 @@ invariant "no chip waited for while quarantined"
         !d.table[e].valid | d.table[e].released | d.table[e].chip[c] != WAITING
       end
   end;
+
+-- A commit is taken at an allocation or once no entry is open. A rejected
+-- accept takes none, so while the ring is full of old entries the epoch
+-- stays, and the commit must not wait once nothing is open.
+invariant "pending commit waits only for an open entry"
+  d.commit = COMMIT_REQUESTED -> open_entries() > 0;
+
+invariant "epoch moved only at an allocation or with no entry open"
+  (d.commit = COMMIT_TAKEN
+   & exists e: entry_t do
+       d.table[e].valid & !d.table[e].released & d.table[e].epoch = d.commit_epoch
+     end)
+  -> exists e: entry_t do d.table[e].valid & d.table[e].epoch = d.epoch end;
+
+invariant "event counted sent only when received whole"
+  forall t: trigger_t do (d.outcome[t] = SENT) = d.delivered[t] end;
