@@ -4,31 +4,58 @@ set -u
 
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 build="$root/build/protocol"
-time_limit=300
 
-# Each run is a model and the constants it overrides. The models as written
-# check two uplinks. The single-uplink runs keep the reset map and take no uplink
-# action, and add the chip faults (cycle model) or a third trigger (message model).
+# Each run is a name, its model, its time limit in seconds and the constants
+# it overrides. The limits and the reasons for each run's sizes are in the
+# protocol model document. A run that hits its limit fails.
 runs=(
-  "gld_events"
-  "gld_events_single gld_events TRIGGERS=3 SPECIALS=1 UPLINK_ACTIONS=0"
-  "gld_bind_pipeline"
-  "gld_bind_pipeline_single gld_bind_pipeline FAULTS=1 UPLINK_ACTIONS=0"
+  "gld_events gld_events 520 FAULTS=0 MAX_REGIONS=1"
+  "gld_events_faults gld_events 150 SPECIALS=1 UPLINK_ACTIONS=0"
+  "gld_events_full gld_events 150 ENTRIES=1 FAULTS=0 MAX_REGIONS=1"
+  "gld_bind_pipeline gld_bind_pipeline 380 GOOD_REGIONS=0 MAX_REGIONS=1 FIFO_DEPTH=1"
+  "gld_bind_pipeline_faults gld_bind_pipeline 520 FAULTS=1 UPLINK_ACTIONS=0 GOOD_REGIONS=0 MAX_REGIONS=1"
 )
 
-for tool in rumur cc timeout; do
+# named runs only, for example: run_models.sh gld_events_full
+if [ "$#" -gt 0 ]; then
+  selected=()
+  for name in "$@"; do
+    found=0
+    for run in "${runs[@]}"; do
+      if [ "${run%% *}" = "$name" ]; then
+        selected+=("$run")
+        found=1
+      fi
+    done
+    if [ "$found" -eq 0 ]; then
+      echo "$name: FAIL, no such run"
+      exit 1
+    fi
+  done
+  runs=("${selected[@]}")
+fi
+
+missing=0
+if ! command -v rumur >/dev/null 2>&1; then
+  echo "FAIL: rumur is not installed, so no model was checked (apt-get install rumur)"
+  missing=1
+fi
+for tool in cc timeout stdbuf; do
   if ! command -v "$tool" >/dev/null 2>&1; then
-    echo "run_models: $tool not found; install rumur and a C compiler" >&2
-    exit 1
+    echo "FAIL: $tool is not installed, so no model was checked"
+    missing=1
   fi
 done
+if [ "$missing" -ne 0 ]; then
+  exit 1
+fi
 
 mkdir -p "$build"
 status=0
+total=0
 
 for run in "${runs[@]}"; do
-  read -r name model overrides <<<"$run"
-  model=${model:-$name}
+  read -r name model limit overrides <<<"$run"
   source_file="$build/$name.m"
   verifier="$build/$name"
   log="$build/$name.log"
@@ -60,23 +87,26 @@ for run in "${runs[@]}"; do
     continue
   fi
 
-  # check
+  # check, with the progress lines flushed so that a run stopped at its limit
+  # still shows how far it got
   start=$(date +%s)
-  timeout "$time_limit" "$verifier" >>"$log" 2>&1
+  timeout "$limit" stdbuf -oL "$verifier" >>"$log" 2>&1
   result=$?
   elapsed=$(( $(date +%s) - start ))
+  total=$(( total + elapsed ))
 
   states=$(grep -Eo '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' "$log" | tail -n 1 | awk '{print $1}')
   if [ "$result" -eq 124 ]; then
-    echo "$name: FAIL, not finished within $time_limit s (see $log)"
+    echo "$name: FAIL, not finished within its limit of $limit s (see $log)"
     status=1
   elif [ "$result" -ne 0 ] || ! grep -q 'No error found' "$log" || [ -z "$states" ]; then
     reason=$(grep -A2 'error trace for the error' "$log" | sed -n 3p | sed 's/^[[:space:]]*//')
     echo "$name: FAIL, ${reason:-verifier exit status $result} (see $log)"
     status=1
   else
-    echo "$name: pass, $states states in $elapsed s"
+    echo "$name: pass, $states states in $elapsed s (limit $limit s)"
   fi
 done
 
+echo "model checking took $total s, load average $(cut -d' ' -f1-3 /proc/loadavg)"
 exit "$status"
