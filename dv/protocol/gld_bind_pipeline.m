@@ -618,6 +618,7 @@ var
   read_done: boolean;
   free_head: boolean;
   got: class_t;
+  waiting: depth_t;
 begin
   undefine got;
   next_table := d.table;
@@ -810,19 +811,21 @@ begin
   -- bind answer to the writer, registered last cycle
   if d.answer_chip < CHIPS then
     c := d.answer_chip;
-    k := FIFO_DEPTH;
+    waiting := FIFO_DEPTH;
     for i: slot_t do
-      if k = FIFO_DEPTH & i < d.fifo_fill[c] & d.fifo[c][i].answer = PENDING then k := i; end;
+      if waiting = FIFO_DEPTH & i < d.fifo_fill[c] & d.fifo[c][i].answer = PENDING then
+        waiting := i;
+      end;
     end;
-    assert k < FIFO_DEPTH "bind answer with no fragment waiting";
+    assert waiting < FIFO_DEPTH "bind answer with no fragment waiting";
     if d.answer_bound then
-      d.fifo[c][k].answer := ANSWER_BOUND;
-      d.fifo[c][k].entry := d.answer_entry;
-      d.fifo[c][k].l1 := d.answer_l1;
+      d.fifo[c][waiting].answer := ANSWER_BOUND;
+      d.fifo[c][waiting].entry := d.answer_entry;
+      d.fifo[c][waiting].l1 := d.answer_l1;
     else
-      d.fifo[c][k].answer := ANSWER_DROP;
-      undefine d.fifo[c][k].entry;
-      undefine d.fifo[c][k].l1;
+      d.fifo[c][waiting].answer := ANSWER_DROP;
+      undefine d.fifo[c][waiting].entry;
+      undefine d.fifo[c][waiting].l1;
     end;
   end;
 
