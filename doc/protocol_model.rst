@@ -14,15 +14,22 @@ Both models check the same properties:
 
 * Each accepted trigger gives exactly one event, on the uplink that the map of its epoch names
   for its L1 ID, or one event counted as discarded on that uplink. Events leave each uplink
-  in L1 ID order.
+  in L1 ID order. An event counts as sent only once the receiver has its last word, so a
+  packet cut by a disable counts as discarded on its own uplink.
 * Slots are freed from the ring head in L1 ID order, and only once released. No descriptor
   is read after its entry was released, so none is read from a slot that a newer entry may
   already hold.
 * A header whose entry has been released is late, whether its slot is still held behind an
-  entry of the other uplink or already free.
-* ``COMMIT_PENDING`` stays set while an event of the old epoch is in the table, with either
-  scheduler or in either output stage, so no epoch bank is loaded under an event that still
-  needs it.
+  entry of the other uplink or already free. More generally, a header for an accepted trigger
+  gets the outcome that its own entry gives it (late once released, otherwise from the chip's
+  state in the entry and the BCID), so the outcome never depends on how far the other uplink
+  lags.
+* ``COMMIT_PENDING`` stays set while an event of the old epoch is unreleased in the table,
+  with either scheduler or in either output stage, so no epoch bank is loaded under an event
+  that still needs it.
+* A commit is taken at an allocation, or at once when no entry is open. A rejected accept
+  takes none, so the epoch moves with old entries still open only when the new epoch has an
+  entry of its own, and a requested commit never waits once no entry is open.
 * Each page is free, a writer's spare, or in a single chain (being written, waiting in a done
   request or a descriptor, or being read). We check this by counting the references to each
   page in each state.
@@ -47,7 +54,8 @@ on uplink 1). The message model also commits ``0xFFFF``. A run starts with eithe
 stands for a commit before the first trigger, and software can commit another map during
 traffic. The commit loads the bank of the epoch that is not running, the table takes it at
 the next allocation or at once when no entry is open, and ``COMMIT_PENDING`` clears when no
-event of the old epoch is left. An entry takes its uplink from its epoch's map when it is
+event of the old epoch is left on either uplink. An accept that finds the ring full is
+rejected and leaves the commit waiting. An entry takes its uplink from its epoch's map when it is
 allocated.
 
 Each uplink has a release pointer that stops at its oldest unreleased entry and passes over the
@@ -190,64 +198,119 @@ entry always closes.
 Sizes and results
 -----------------
 
-Both models use two chips, chip 0 faulty and chip 1 well behaved, a ring of two entries,
-four pages (one spare per writer and two free), one region per page, and one readback in the
-message model. Chip 0 sends 0 to 2 regions per fragment and chip 1 always one.
-``run_models.sh`` checks each model twice. The two-uplink runs use the models as written. The
-single-uplink runs keep the reset map, take no uplink action and no stall, and in the message
-model have room for a third trigger, which fills the ring and reuses a slot.
+Both models use two chips, chip 0 faulty and chip 1 well behaved, two triggers, four pages
+(one spare per writer and two free), one region per page, and one readback in the message
+model. The sizes as written in the models are a ring of two entries, up to two regions from
+chip 0 and one from chip 1, two special steps and one chip fault, and a start with either
+map. ``run_models.sh`` checks five runs, each with its own constants and time limit:
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 10 32 14 16
+   :widths: 26 44 30
 
    * - Run
-     - Triggers
-     - Faults and actions per run
+     - Constants and what they mean
+     - Covers
+   * - ``gld_events``
+     - ``FAULTS=0 MAX_REGIONS=1``. Two uplinks, two special steps from stalls and software
+       actions, no chip fault, chip 0 sends 0 or 1 region
+     - stalls, disables, commits in traffic, monitoring moves, open questions (a) and (c)
+   * - ``gld_events_faults``
+     - ``SPECIALS=1 UPLINK_ACTIONS=0``. One chip fault, no stall or software action, either
+       map from the start
+     - bind and quarantine races with one and with two uplinks, counterexample 3
+   * - ``gld_events_full``
+     - ``ENTRIES=1 FAULTS=0 MAX_REGIONS=1``. A ring of one entry, so the second trigger is
+       rejected unless the first has left, two special steps, no chip fault
+     - rejected accepts while a commit waits, slot reuse, open question (b)
+   * - ``gld_bind_pipeline``
+     - ``GOOD_REGIONS=0 MAX_REGIONS=1 FIFO_DEPTH=1``. Two uplinks, backpressure and one
+       software action, no chip fault, chip 0 sends 0 or 1 region and chip 1 empty fragments,
+       and a chip's next header waits until its writer has taken the previous fragment
+     - cycle timing of release, walk, output and commit with two uplinks
+   * - ``gld_bind_pipeline_faults``
+     - ``FAULTS=1 UPLINK_ACTIONS=0 GOOD_REGIONS=0 MAX_REGIONS=1``. One chip fault, no
+       backpressure or software action, either map from the start
+     - the bind pipeline's races with chip faults, with one and with two uplinks
+
+Every run starts with either map, and the runs that start with the reset map and commit
+nothing check the block as it works with one uplink.
+
+The message runs were measured by ``make model``, which checks one run at a time on six cores
+of the shared eight-core machine. The cycle runs were measured afterwards by the same script
+with ``run_models.sh gld_bind_pipeline gld_bind_pipeline_faults``, after the cut to
+``FIFO_DEPTH=1``, because the first ``make model`` stopped ``gld_bind_pipeline`` at the limit
+it had then (300 s without that cut). Beside each of them ran the deliberate test bugs below,
+one at a time, and other work on the machine, which kept the load average between 50 and 70
+during the message runs and between 20 and 40 during the cycle runs. At that load the verifiers
+explored about 10,000 states a second in the message model and 1,500 to 3,000 in the cycle
+model, several times slower than on a quiet machine. Each limit in ``run_models.sh`` is about
+one and a half times the check time below. The limits add up to 1,720 s, just under 30
+minutes, and the five compile steps come on top of that. After these runs the cycle model's
+bind answer got an index variable of its own, so that it builds with a ring of one entry. This
+changes nothing at the sizes above, and we have not run them again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Run
      - States
      - Check time
+     - Limit
    * - ``gld_events``
-     - 2
-     - two of: one chip fault, a stall, software actions
-     - 17,234,288
-     - 2,881 s
-   * - ``gld_events_single``
-     - 3
-     - one chip fault
-     - 7,553,900
-     - 1,543 s
+     - 3,377,720
+     - 348 s
+     - 520 s
+   * - ``gld_events_faults``
+     - 843,784
+     - 88 s
+     - 150 s
+   * - ``gld_events_full``
+     - 1,102,361
+     - 101 s
+     - 150 s
    * - ``gld_bind_pipeline``
-     - 2
-     - backpressure, one software action, no chip fault
-     - 2,061,821
-     - 2,479 s
-   * - ``gld_bind_pipeline_single``
-     - 2
-     - one chip fault
-     - 1,269,077
-     - 1,049 s
+     - 371,302
+     - 248 s
+     - 380 s
+   * - ``gld_bind_pipeline_faults``
+     - 773,062
+     - 344 s
+     - 520 s
 
-The figures come from the verifiers that ``run_models.sh`` builds (the same rumur options,
-compiled with ``-O2 -mcx16``), run on six cores of the shared eight-core machine at a load
-average between 30 and 65 and without the 300 s limit. At that load the message model
-explored 5,000 to 6,000 states a second and the cycle model about 1,000, against 115,000 a
-second for the single-uplink message model before the extension (6,006,202 states in 52 s).
-``make model`` itself, with its limit of 300 s a run, was therefore not run to the end on
-that machine, and we have no figures from a quiet machine yet.
+Before we cut the sizes, the two-uplink message run with chip faults and stalls together
+(the model as written) took 17,234,288 states and 1,580 s alone at a load average between 50
+and 75, and the two-uplink cycle run with two regions from each chip had taken 2,061,821
+states in 2,479 s, so neither fits a limit that keeps ``make model`` under 30 minutes on this
+machine.
 
 What the models leave out
 -------------------------
 
 * Larger sizes. The message model at three entries and four triggers ran past 100 million
   states with one uplink, and the cycle model at three triggers past 4 million in 15 minutes.
-  The two-uplink runs have two triggers, so they never fill the ring past two entries, never
-  reject a trigger and never reuse a slot. Reuse and the rejected trigger are checked only in
-  the single-uplink message run. A trigger rejected on the release edge is checked only in the
-  message model, where release and allocation do not meet in one step.
-* Chip faults in the two-uplink cycle run. Its states grew too fast with them, so the bind and
-  quarantine races with two uplinks are checked only in the message model. In that run a
-  stall cycle or a software action never coincides with a trigger, a header, a deadline or a
-  quarantine, and software acts once per run.
+  With two triggers and two entries the ring never fills, so rejects and slot reuse are
+  checked only in ``gld_events_full``, with a ring of one entry and without chip faults. The
+  third trigger of the former single-uplink message run (7,553,900 states), which reused a
+  slot with a chip fault in the run, is no longer checked. The cycle model never rejects a
+  trigger.
+* Chip faults together with stalls or software actions. No run has both, so a slipped or
+  silent chip whose entry waits behind a complete entry of a stalled uplink is not checked
+  any more. Test bug M7 (the deadline compared only at the ring head) needs exactly that
+  case, so we expect it to pass the present runs (we have not run it again). The deadline
+  itself is still a free step of the message model and an input of the cycle model in every
+  run.
+* Multi-page chains in the two-uplink message run and in the cycle model. With
+  ``MAX_REGIONS=1`` every chain there is one page long, and with ``GOOD_REGIONS=0`` only chip
+  0's writer takes pages in the cycle model, so the page grant round robin and a walker's step
+  from page to page are checked only in ``gld_events_faults``, where chip 0 sends up to two
+  regions. Test bug "pages" (a page freed on an edge granted on the same edge) was caught in
+  the cycle model with two regions from each chip and has not been run at these sizes.
+* In the two-uplink cycle run a stall cycle or a software action never coincides with a
+  trigger, a header, a deadline or a quarantine, and software acts once per run. With
+  ``FIFO_DEPTH=1`` there, a chip never has two fragments between the header and its writer,
+  so two headers of one chip are never in the matcher and table stages together.
 * Two chip faults in one run, faults of the good chip, and a second slip.
 * Tag wrap. Tags are small integers, and the extension is exact while a chip lags by fewer than
   256 triggers, which these sizes do not reach.
@@ -265,8 +328,7 @@ What the models leave out
   event per uplink between release and the serializer, the RTL four), the deficit round robin
   and the status packet. In the message model a record and its link entry are written in one
   step. The cycle model writes them one cycle before done is queued.
-* Monitoring in the cycle model, and a readback dropped with its packet is not counted. The
-  specification must say what happens to it.
+* Monitoring in the cycle model.
 * Words of a packet. In the message model a packet is sent whole in the step that takes its
   entry, unless its serializer has stalled. In the cycle model a packet is two words.
 * Latency. Neither model checks that skip closes an event early, or that a pointer finds its
@@ -296,8 +358,8 @@ Two counterexamples changed the protocol while the models had one uplink:
 With two uplinks the message model found one more:
 
 3. Quarantined chip in a released entry (message model). An earlier version of the model with
-   three triggers found it after 1,237,463 states, and the present one finds it again as test
-   bug M13 below. Software
+   three triggers found it after 1,237,463 states, and the model before the cuts found it again
+   as test bug M13 below (M18 at the present sizes). Software
    quarantines chip 0, which then resyncs. Trigger 0 is allocated for uplink 0 with chip 0
    quarantined, and chip 1 times out in it, so entry 0 is complete. Software commits the even
    map, and trigger 1 is allocated for uplink 1, again with chip 0 quarantined. Chip 0's header
@@ -310,6 +372,25 @@ With two uplinks the message model found one more:
    the entry had been freed") and its rule table disagree here, because rule 1 is tested
    before rule 2. Fix: rule 1 looks only at an entry that is not released, so a header for a
    released entry is always late. Both models now classify that way.
+
+Settling the open questions of the two-uplink models gave no new counterexample. The present
+runs pass with the three new checks below, and each check caught its deliberate test bug
+(M14 to M18 and C7 to C11). C8 needed the cycle model with a ring of one entry, which no run
+in ``make model`` has, so in the cycle model a rejected accept is checked only by this test
+bug.
+
+* A commit waits for an open entry only, and the epoch moves only at an allocation or with
+  no entry open, so a rejected accept takes no commit (question (b)).
+* An event counts as sent only once it has been received whole (question (c)). A packet cut
+  by a disable is then counted discarded on its own uplink by the checks that were already
+  there.
+* A header for an accepted trigger gets the outcome of its own entry, whatever the ring head
+  is. This is the check that the outcome no longer depends on the other uplink's lag.
+
+Question (a) was already checked by the invariant on ``COMMIT_PENDING``, which now also
+caught its test bug in the cycle model (C7), not only in the message model (M9 and M14).
+Reading the specification against the models gave three points of wording, listed as rules
+12, 13 and 17 below.
 
 While building the models we also hit errors in the models themselves, not in the protocol:
 a lookup that read an undefined entry when the L1 ID was not in the table, a duplicate check
@@ -371,7 +452,8 @@ the architecture says.
 
 The second table lists the deliberate test bugs for the two-uplink checks, M for the message
 model and C for the cycle model. Each was applied to a copy of the model and run at the size
-of its two-uplink run. The last column gives the states explored until the checker stopped.
+its two-uplink run had before the cuts described above, and none has been run again at the
+present sizes. The last column gives the states explored until the checker stopped.
 
 .. list-table::
    :header-rows: 1
@@ -467,6 +549,70 @@ of its two-uplink run. The last column gives the states explored until the check
      - event on the wrong uplink
      - 159
 
+The third table lists the deliberate test bugs for the checks of the open questions and of the
+quarantine rule. Each was applied to a copy of the present model and run with the constants in
+the second column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 34 24 12
+
+   * - Case
+     - Constants
+     - Test bug
+     - Caught by
+     - States
+   * - M14
+     - as ``gld_events_full``
+     - ``COMMIT_PENDING`` ignores uplink 1's output stage
+     - commit pending while an event of the old epoch is left
+     - 196,932
+   * - M15
+     - as ``gld_events_full``
+     - a rejected accept takes a requested commit
+     - epoch moved only at an allocation or with no entry open
+     - 159
+   * - M16
+     - as ``gld_events_full``
+     - a commit is taken only at an allocation
+     - pending commit waits only for an open entry
+     - 9
+   * - M17
+     - as ``gld_events_full``
+     - a packet cut by a disable is counted sent
+     - event counted sent only when received whole
+     - 41,104
+   * - M18
+     - as ``gld_events_faults``
+     - rule 1 tests the quarantine mark also in a released entry, which keeps its chip states
+     - header outcome depends on the ring head
+     - 191,028
+   * - C7
+     - ``GOOD_REGIONS=0 MAX_REGIONS=1``
+     - ``COMMIT_PENDING`` ignores uplink 1's scheduler and output stage (C5 again)
+     - commit pending while an event of the old epoch is left
+     - 240,823
+   * - C10
+     - ``GOOD_REGIONS=0 MAX_REGIONS=1``
+     - a packet cut by a disable is counted sent
+     - event counted sent only when received whole
+     - 6,463
+   * - C11
+     - as ``gld_bind_pipeline_faults``
+     - rule 1 tests the quarantine mark also in a released entry, which keeps its chip states
+     - header outcome depends on the ring head
+     - 57,576
+   * - C9
+     - ``ENTRIES=1 GOOD_REGIONS=0 MAX_REGIONS=1``
+     - a commit is taken only at an allocation
+     - pending commit waits only for an open entry
+     - 4
+   * - C8
+     - ``ENTRIES=1 GOOD_REGIONS=0 MAX_REGIONS=1``
+     - a rejected accept takes a requested commit
+     - epoch moved only at an allocation or with no entry open
+     - 292
+
 Rules the specification must state
 ----------------------------------
 
@@ -510,21 +656,37 @@ The second uplink adds these:
     table, with either scheduler, or in either output stage. Waiting for the newest event of
     the old epoch to leave is not enough with two uplinks, because it can leave uplink 0 while
     an older one still waits for uplink 1. An event discarded on a disabled uplink has left.
-    (New.)
+    The specification ("Configuration and epochs") says that the bit clears "when the last
+    event of the previous epoch has been sent or discarded on its uplink". We read "last" as
+    the last to leave, not the newest, and the models check that reading. The sentence should
+    say so.
 13. A commit is taken at the next allocation, or at once when no entry is open, and a released
-    entry is not open. With the ring full of entries for a stalled uplink, the commit therefore
-    waits until that uplink is disabled and its entries drain. Whether a rejected accept takes
-    the commit is not said anywhere. The models take it only at an allocation. (Open.)
+    entry is not open. A rejected accept does not take it. With the ring full of entries for a
+    stalled uplink, the commit therefore waits until that uplink is disabled and its entries
+    drain, and the next accept after that is in the new epoch. This is what the specification
+    describes for a stalled uplink ("a pending commit is taken at the next accept" once the
+    disabled uplink has drained) and what the architecture's register section says ("at its
+    next allocation"). The sentence in "Configuration and epochs" ("at its next L1 accept")
+    should say allocation, because a rejected trigger is also an L1 accept there. Since an
+    accept after the commit write belongs to the new epoch whichever way, the two readings
+    differ only in when ``STATUS.EPOCH`` toggles.
 14. The deadline is compared at each release pointer, and the oldest entry that still waits for
     a chip times out even while an older complete entry waits for a stalled uplink (already
     stated for the release pointers).
 15. A packet under way when its uplink is disabled counts in that uplink's
-    ``EVENTS_DISCARDED``, so every accepted trigger gives exactly one event or one discard.
-    (New.)
-16. A readback under way when its uplink is disabled is lost. The specification must say
-    whether it is counted. While the uplink named by ``MONITOR`` is disabled, the models start
-    no monitoring packet, so readbacks wait (and would overflow in the RTL) until software moves
-    ``MONITOR`` or enables the uplink again. (Open.)
+    ``EVENTS_DISCARDED``, not in ``EVENTS_SENT``, even when some of its words have left, so
+    every accepted trigger gives exactly one event or one discard. The specification states
+    this in "Enabling and disabling an uplink".
+16. A readback under way when its uplink is disabled is lost and not counted, as the
+    specification now says in "Enabling and disabling an uplink". While the uplink named by
+    ``MONITOR`` is disabled, the models start no monitoring packet, so readbacks wait (and
+    overflow in the RTL) until software moves ``MONITOR`` or enables the uplink again.
+17. A header for a rejected trigger is unmatched while its L1 ID is not older than the head,
+    and late once it is. With two uplinks the head can be an old entry that waits for a
+    stalled uplink, so whether such a header counts in ``FRAGMENTS_UNMATCHED`` or in
+    ``FRAGMENTS_LATE`` depends on the other uplink, as the rule table says. Both drop the
+    fragment with no health error, and a testbench must accept either count. The models check
+    the independence of the outcome only for headers of accepted triggers.
 
 Cases for the testbench
 -----------------------
@@ -600,6 +762,14 @@ means that uplink's scheduler is not taking entries, so we fill its job queue fi
        n + 1 is late (``FRAGMENTS_LATE`` of chip 0 + 1, its regions in
        ``REGIONS_DROPPED``), with no quarantine count. After ``up_ready[0]`` rises, uplink 0
        sends its events in L1 ID order, n last, with chip 0 quarantined in n.
-     - with the rule table as the specification now orders it, the header for n + 1 is
-       dropped while quarantined (``FRAGMENTS_QUARANTINED`` + 1), while the same header after
+     - with the rule table as the specification ordered it before rule 1 was limited to
+       unreleased entries, the header for n + 1 is dropped while quarantined (``FRAGMENTS_QUARANTINED`` + 1), while the same header after
        n had been released would have been late
+
+The checks added for the open questions and for the quarantine rule found no counterexample,
+so they add no case of their own. Two points they pin down are worth a check at the ports: that
+``STATUS.EPOCH`` does not toggle while accepts are rejected with a commit pending, and that a
+packet cut by a disable counts in ``EVENTS_DISCARDED`` and not in ``EVENTS_SENT``. The test
+list has tests named for a stalled uplink with rejects, for a disable after a stall and for a
+disable inside a packet. We have not read or run them for this document, so whether they check
+these two points is open.
