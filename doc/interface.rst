@@ -794,7 +794,7 @@ longer than its timeout.
 The block recovers from this without a reset in two ways. When the serializer takes words
 again, both uplinks go on where they stopped. When software clears ``ENABLE[u]`` instead, the
 stalled uplink drains its events as discards at full rate, slots and pages are freed, ``busy``
-falls at the low marks, a pending commit is taken at the next accept, and the other uplink
+falls at the low marks, a pending commit is taken at the next allocation, and the other uplink
 carries on. Monitoring packets wait while the monitoring uplink is stalled, until software
 moves ``MONITOR``. With the reset map nothing goes to uplink 1, so a module whose second fiber is
 stalled or absent works exactly as with one uplink.
@@ -1136,14 +1136,14 @@ their fields act on the edge after the write. Writing 1 to ``CTRL.COMMIT`` makes
 active:
 
 * ``TIMEOUT``, ``FILTER``, ``UPLINK_MAP`` and the CAM shape events and therefore follow the
-  configuration epoch. The table takes the commit at its next L1 accept, or at once when no
-  entry is open. An accept on the edge that completes the commit write, or later, belongs to the
+  configuration epoch. The table takes the commit at its next allocated accept (a rejected
+  accept takes none), or at once when no entry is open. An accept on the edge that completes the commit write, or later, belongs to the
   new epoch, and each earlier accept keeps the old one, on all chips. ``STATUS.EPOCH`` toggles
   when the commit is taken.
 * All other configuration registers take effect within two edges after the commit write.
 
-``STATUS.COMMIT_PENDING`` is set by the commit and clears when the last event of the previous
-epoch has been sent or discarded on its uplink. A commit written while it is set completes with
+``STATUS.COMMIT_PENDING`` is set by the commit and clears when every event of the previous epoch
+has been sent or discarded on its uplink, whichever uplink finishes last. A commit written while it is set completes with
 ``pslverr`` and is ignored.
 
 CAM entries are written into a staging queue of eight writes that the commit moves into the
