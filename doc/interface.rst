@@ -514,7 +514,10 @@ dropped while quarantined. A header whose entry is released while it is being ma
 
 A fragment for a released entry is late exactly as if the entry had been freed. Whether the
 slot is still held because an older entry waits for the other uplink does not change the
-outcome, which is why rule 1 looks at the quarantine marks of unreleased entries only. For example, with the map at ``0xAAAA``, entry 1001 released on uplink 1 and entry
+outcome, which is why rule 1 looks at the quarantine marks of unreleased entries only. A header for a rejected
+trigger is the one case whose counter still depends on the ring head, and so on the other
+uplink's lag. It counts as late when its L1 ID is older than the head and as unmatched
+otherwise, and either way it is dropped without a health error. For example, with the map at ``0xAAAA``, entry 1001 released on uplink 1 and entry
 1000 still waiting on a stalled uplink 0, a header for 1001 is late, and one for 1000 from a
 chip that 1000 still waits for is bound.
 
