@@ -209,6 +209,56 @@ On ``e4626be``, whose RTL is that of ``e3b5ed8``, the first seeds alone missed t
 one branch arm that all seeds had reached. No run with all seeds was made on the present RTL,
 so the lines that only later seeds reach are not known today.
 
+Two uplinks
+~~~~~~~~~~~
+
+The second uplink adds seven required cover points to the top-level testbench. Packets are
+sampled with the uplink that carried them, and drops on every cycle. A write of ``UPLINK_CTRL``
+that moves ``MONITOR`` is sampled with the state of the old owner, where a monitoring packet is
+under way from its first word offered to its last word taken.
+
+.. list-table:: Required cover points of the two uplinks
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Bin
+     - Hit when
+   * - ``packet_cg.uplink_class.uplink[u]_x_event_packet``
+     - an event packet ends on uplink ``u`` (0 and 1)
+   * - ``packet_cg.uplink_class.uplink[u]_x_monitoring``
+     - a readback or status packet ends on uplink ``u`` (0 and 1)
+   * - ``drop_cg.discarded.event_discarded``
+     - a discard pulse of either uplink steps ``EVENTS_DISCARDED``
+   * - ``drop_cg.cut.packet_cut``
+     - the scoreboard drops a packet that a disable cut
+   * - ``monitor_move_cg.packet.under_way``
+     - ``MONITOR`` moves while the old owner has a monitoring packet under way
+
+Under Verilator the buffer unit testbench stopped on a null handle in the waits of the chain
+pair and of the truncation of all four writers. Verilator keeps the automatic arrays of these
+tasks at module scope and evaluates a wait condition on every time step, also before the task
+has filled the array. We reduced it to a task with a local array of two class handles, which
+stops at time 0 on ``wait (pair[0].done_seen && pair[1].done_seen)``, while a wait on a member
+of a single handle is guarded by Verilator itself. The tasks now clear their arrays on entry and
+test each handle in the wait condition.
+
+``make coverage JOBS=3`` was started on commit ``ef0f1f0`` under ``taskset -c 2-7``, on a
+machine loaded by other jobs (load average 25 to 70), and was stopped by hand after 31 minutes.
+By then the top-level build of ``dv/tb/gld_tb.f`` had used 499 processor seconds and was not
+finished, and only the unit testbenches of the buffer, the uplink scheduler and the registers
+were built. We had stopped the build of ``dv/tb/gld_tb_ecc.f`` after 12 minutes to give the
+other builds its jobs. No test ran in that attempt, so no line, branch or cover point figure of
+the two-uplink design has been measured yet, and the figures in the table above are still those
+of one uplink.
+
+We then ran the first seed of every test of these three testbenches from the builds of that
+attempt, each with the command that ``dv/coverage.py`` uses, by hand. All 30 passed
+(``gld_frag_buffer_*`` 16, ``gld_uplink_*`` 12 with ``gld_uplink_dual*``, ``_handover`` and
+``_enable``, ``gld_regs_unit`` and ``gld_regs_uplink``). The event unit testbench was built by
+``make verilate-test T=gld_event_alloc``, and the first seed of all 18 event unit tests passed
+from that build with random register values at the start, ``gld_event_uplinks`` included. The top-level tests and the other unit
+testbenches were not run under Verilator.
+
 The line count is lower than in release 1.0 mostly because the conversion moved the reset and
 load lines of the registers into ``gld_tmr_reg``, whose lines count once for all its instances.
 The mismatch paths have no line or branch of their own (the vote and the compare are
