@@ -750,7 +750,9 @@ Cover points
 The testbench's covergroups sample each event chip outcome (present, present and truncated,
 present with a CRC error, missing, missing and quarantined) crossed with the chip number, each
 packet type (event, readback, status), an uplink word held by ``up_ready``, and ``busy`` high
-out of reset. The figures above also record that 64 entries were open at once
+out of reset. With two uplinks they also sample event and monitoring packets on each
+uplink, an event discarded by a disabled uplink, a packet cut by a disable, and a change of
+``MONITOR`` while a monitoring packet is under way. The figures above also record that 64 entries were open at once
 (``tag_wrap_peak_entries``), that four trailers met on one edge
 (``same_cycle_trailer_cycles``), the peak of used pages (``buffer_peak_pages``) and readback
 overflows (``monitoring``). The weak-spot tests print the headers dropped after a rejoin
