@@ -1,14 +1,15 @@
 // Gate-level check: control outputs known on every edge once reset is released
 module gld_gls_known_check #(
-    parameter int unsigned NumChips = 4
+    parameter int unsigned NumChips   = 4,
+    parameter int unsigned NumUplinks = 2
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                busy,
-    input logic                up_valid,
-    input logic                pready,
-    input logic                pslverr,
-    input logic [NumChips-1:0] resync_req
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  busy,
+    input logic [NumUplinks-1:0] up_valid,
+    input logic                  pready,
+    input logic                  pslverr,
+    input logic [NumChips-1:0]   resync_req
 );
 
   int unsigned checked_edges;
@@ -37,7 +38,10 @@ module gld_gls_known_check #(
 
 endmodule
 
-bind tb gld_gls_known_check u_known_check (
+bind tb gld_gls_known_check #(
+    .NumChips  (gld_tb_pkg::NumChips),
+    .NumUplinks(gld_tb_pkg::NumUplinks)
+) u_known_check (
     .clk       (clk),
     .rst_n     (vif.rst_n),
     .busy      (vif.busy),
