@@ -49,7 +49,7 @@ GLS_TB_FILES := dv/tb/gld_tb.f
 # Upsets in the gate-level test. Each entry names a copy flop by a regular
 # expression of its netlist name and the edge, counted from the first L1
 # accept, on which that copy loads the complement of its next value. The
-# uplink sends its words from edge 108 to 141 of that count. The force goes on
+# uplink sends its words from edge 97 to 120 of that count. The force goes on
 # delayed_D inside the kit's flop model and not on the D pin, because a force
 # on a pin whose net the copies share was seen to reach the other copies too.
 GLS_UPSET_ANCHOR := tb.vif.l1a_valid
@@ -59,10 +59,12 @@ GLS_UPSETS := \
   'u_reset_sync\.second_stage@15' \
   'u_event_core\.u_table\.u_tmr_tail\.copies@25' \
   'u_frag_buffer\.gen_writer\[1\]\.u_writer\.u_packer\.u_write_queue\.u_tmr_control\.copies@40' \
-  'u_frag_buffer\.u_reader\.u_prefetch\.u_tmr_control\.copies@80' \
-  'u_uplink_sched\.u_payload_queue\.u_tmr_control\.copies@100' \
-  'u_event_core\.u_table\.u_tmr_head\.copies@115' \
-  'u_uplink_sched\.u_command_queue\.u_tmr_control\.copies@125'
+  'u_uplink_sched\.g_uplink\[1\]\.u_tmr_job_count\.copies@60' \
+  'u_frag_buffer\.gen_reader\[0\]\.u_reader\.u_prefetch\.u_tmr_control\.copies@80' \
+  'u_frag_buffer\.gen_reader\[1\]\.u_reader\.u_tmr_walk\.copies@90' \
+  'u_uplink_sched\.g_uplink\[0\]\.u_payload_queue\.u_tmr_control\.copies@100' \
+  'u_uplink_sched\.g_uplink\[0\]\.u_command_queue\.u_tmr_control\.copies@110' \
+  'u_event_core\.u_table\.u_tmr_head\.copies@115'
 
 # Errors in the fragment buffer's SRAM models of the gate-level test. Each
 # entry is an error and the buffer word, counted in writes from the first L1
