@@ -119,8 +119,9 @@ The per-chip units are laid out once, because the top level holds four identical
 paths between units are covered only by the 2.5 ns port budgets, not by a layout of the whole.
 
 ``syn/config.mk`` sets ``CORNERS = slow fast`` and a hold margin of 0.2 ns. Units without
-macros get 45% core utilization. The fragment buffer gets a 2000 x 1700 um die, the macros'
-LEF, Liberty (slow, typical and fast) and GDS, and the power grid of ``syn/pdn_macros.tcl``.
+macros get 45% core utilization. The fragment buffer gets a 2200 x 1800 um die (2000 x 1700 um
+up to the second uplink), the macros' LEF, Liberty (slow, typical and fast) and GDS, and the
+power grid of ``syn/pdn_macros.tcl``.
 That grid takes the kit's standard cell grid and adds Metal5 stripes over each macro, which
 join the macros' Metal4 pins ``VDD!``, ``VDDARRAY!`` and ``VSS!`` to ``VDD`` and ``VSS`` and
 reach TopMetal1.
@@ -237,8 +238,8 @@ netlist of ``make synth`` in place of the RTL. The standard cells run from the k
 models with timing off, and the macros from the project's models. The file list is written to
 ``build/gls``. All registers start at x, and ``dv/gls/gld_gls_known_check.sv`` is bound into
 the testbench. From the first edge after ``rst_n`` rises it fails the run on an unknown
-``busy``, ``up_valid``, ``pready``, ``pslverr`` or ``resync_req``, and it fails a run that does
-not leave reset.
+``busy``, ``up_valid`` of either uplink, ``pready``, ``pslverr`` or ``resync_req``, and it fails
+a run that does not leave reset.
 
 The figures below were measured by ``make gls`` on commit ``59a0281``.
 
@@ -331,8 +332,11 @@ the other copies where they share the data net, and the test then failed. The lo
 flop and the cycle. The test passes only if the run passes and every planned copy took the
 wrong value while the others kept the right one, and was rewritten on the next edge. The
 entries cover a fragment parser FIFO pointer, a reset chain, the event table's tail and head,
-a fragment writer queue, the reader's prefetch queue and two uplink queues, the last two while
-the event is sent.
+a fragment writer queue, reader 0's prefetch queue, two queues of uplink 0, the job count of
+uplink 1 and the page walk of reader 1. The event of the test goes to uplink 0 (the reset
+value of ``UPLINK_MAP``), and the two queues of uplink 0 and the head are upset while it is
+sent. Uplink 1 and reader 1 are idle in this test, so their upsets show only that an idle copy
+is rewritten and that uplink 1 then sends nothing, which the test checks in its counters.
 
 Figures with upset protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -917,9 +921,173 @@ paths but the two-bit sum. The worst path of the routed buffer now starts at the
 input port, under its port budget, and ends in a slot of the reader's page queue. The unit's own
 synthesis gave +0.67 ns with ideal clocks and +0.77 ns by the layout estimate.
 
+Second uplink
+-------------
+
+The second uplink (specification, section Uplink) changed four units. The event table keeps a
+release pointer per uplink, the fragment buffer gained a second reader and an eight-slot port
+frame, the uplink scheduler holds one scheduler, job queue and formatter per uplink, and the
+registers gained ``UPLINK_MAP``, ``UPLINK_CTRL`` and counters per uplink. ``up_data``, ``up_valid`` and ``up_ready``
+of the top level are arrays over ``NumUplinks`` (2). We ran ``make synth``, ``make pnr`` of the
+four units, ``make equiv`` and ``make gls`` on ``30869b7``, where the feature is complete. The
+runs shared 8 cores with other work (load average 40 to 85), and together they used at most
+four threads. The wall-clock times below are therefore long.
+
+Synthesis
+~~~~~~~~~
+
+==========================================  ================  ================  =======
+Figure (``make synth``, full size, slow)    ``e6cab94``       ``30869b7``       Target
+                                            one uplink        two uplinks
+==========================================  ================  ================  =======
+Cells                                       580,675           623,182
+Registers (flip-flops)                      66,198            73,533
+SRAM macros                                 7                 7
+Area, cells and macros                                        10,141,027 um2
+Worst setup slack, layout estimate          +1.41 ns          +1.59 ns          >= 0
+Worst setup slack, ideal clocks             -0.44 ns          -0.82 ns          >= 0
+Total negative slack, ideal clocks          -3.13 ns          -7.56 ns
+Negative endpoints                                            25
+Protected bits (``tmr_bits``)               15,401 of 15,401  17,408 of 17,408
+Copy flops (``tmr_flops``)                  46,203            52,224
+Short groups (``tmr_groups_short``)         0                 0                 0
+==========================================  ================  ================  =======
+
+The layout estimate meets the clock, but the ideal-clock figure misses it, so ``make synth``
+fails on ``30869b7``. Both groups of negative endpoints are in the fragment buffer.
+
+=================================================  ==========================================  ========  ======
+Endpoint (ideal clocks)                            Start                                       Slack     Levels
+=================================================  ==========================================  ========  ======
+Lost-page count (``u_page_alloc.u_tmr_loss``),     chip 0's chain register                     -0.82 ns  35
+9 endpoints                                        (``gen_chip_chains[0].u_tmr_chains``)
+Check-bit macro, bit-mask pins ``A_BM``,           writer 2's state (``u_tmr_state``)          -0.18 ns  29
+16 endpoints
+=================================================  ==========================================  ========  ======
+
+The lost-page count adds the stranded charge of one chip to the count. The chip is chosen
+from registers alone, and the path runs through that choice (to 7.5 ns), through the select
+of the chosen chip's charged count less its held pages, and then through a ripple sum of about
+20 cells. The path into the check-bit macro spends 3.7 ns in its last two cells, an
+``a221oi_1`` that drives 20 pins and an ``inv_1`` that drives 16, which placement buffers, and
+we expect it to close after layout. Chip 3's record unpacker, the worst endpoint outside the
+buffer, has +0.44 ns, and chip 2's unpacker, which missed on ``e6cab94``, is not among the 200
+worst.
+
+The lost-page count can be shortened without a change of behaviour. For each chip, the sum
+with that chip's stranded charge is formed beside the choice, and the choice then only selects
+one of five sums (one per chip, and one with no stranded charge). This costs four more 10-bit
+sums and no register, so latency is unchanged. A full-size synthesis of the change on a copy of
+the sources was started and then stopped to free its core for the layout of the fragment
+buffer, so its effect on the full-size figure is not known. We synthesized ``gld_page_alloc``
+alone with the synthesis hook instead, before and after the change. There the lost-page count
+is not the worst endpoint, and its slack with ideal clocks rose from +2.96 ns to +3.76 ns for
+458 more cells (13,915).
+
+Layout
+~~~~~~
+
+``make pnr PNR_UNITS="gld_event_core gld_frag_buffer gld_uplink_sched gld_regs"`` laid out
+the four units one after another. The fragment buffer stopped in global placement, because its
+cells with their padding took 105% of the rows that the 2000 x 1700 um die left outside the
+macros and bands, and global placement refused that. ``syn/config.mk`` now gives the buffer a 2200 x 1800 um die,
+and ``make pnr PNR_UNITS=gld_frag_buffer`` laid it out on that die, where the same region is
+64% full. Slack is in ns after routing, and cells and flops are those of the unit's synthesis.
+
+=====================  ===========  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
+Unit                   Commit       Cells    Flops   Die (um)     Setup   Hold    Setup   Hold    Unrouted  DRC  Copies
+                                                                  slow    slow    fast    fast                   apart (um)
+=====================  ===========  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
+``gld_event_core``     ``30869b7``  191,240  19,513  2407 x 2407  +2.424  +0.307  +5.729  +0.212  0         0    7.56
+``gld_uplink_sched``   ``30869b7``  80,912   8,645   1596 x 1596  +4.538  +0.266  +6.299  +0.198  0         0    7.80
+``gld_regs``           ``30869b7``  45,311   6,066   1238 x 1238  +3.812  +0.374  +6.050  +0.202  0         0    14.59
+``gld_frag_buffer``    ``30869b7``  84,708   9,083   2200 x 1800  +2.907  +0.347  +6.003  +0.164  0         0    7.58
+=====================  ===========  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
+
+The three units of the first call met every target (exit 0), and the buffer met them in its
+own call. Every unit meets both corners with all nets routed and no router DRC violation, every
+copy flop lies in a band row of its index, no copies abut, and the routed netlist of every unit
+was proved equivalent to its RTL (exit 0, the buffer's seven macros compared at their pins).
+Each unit met the clock alone in synthesis too, with ideal clocks and by the layout estimate
+(event core +0.55 ns and +0.98 ns, buffer +0.59 ns and +0.08 ns, uplink scheduler +1.25 ns and
++0.16 ns, registers +0.52 ns and +2.06 ns).
+
+The units grew with the second uplink. The uplink scheduler has about 2.6 times the cells of
+``8261274`` (30,737) and the buffer about 9,300 cells more than on ``e6cab94`` (75,424). The
+worst setup path of the routed buffer runs from data macro 0 to reader 0's read word
+(+2.91 ns), so the path into the check-bit macro that missed in the full-size synthesis meets
+after layout. Fast-corner hold of the buffer (+0.164 ns) and of the uplink scheduler
+(+0.198 ns) is again below the 0.2 ns that the hold repair aims at, but not negative.
+
+Equivalence
+~~~~~~~~~~~
+
+``make equiv`` ran on ``30869b7`` with ``JOBS=1`` and one thread a tool, in 84 minutes of
+wall clock. ``EQUIV_PARTS`` was given on the command line with the same twelve parts, the
+changed ones first. Eleven of the twelve parts were proved. The event core was
+not decided. After 1,800 s, the checker's wall-clock budget that the equivalence hook sets,
+the check ended without an answer (exit 2) with 344 compare points still open, so the target
+failed. The routed event core of ``make pnr``, checked with two threads, was proved in about 15
+minutes of the same budget. ``make equiv-part PART=gld_event_core`` with
+two threads then proved the event core (exit 0) in 1,037 s, of which the check took about
+8 minutes, so every part of the design is proved on ``30869b7``, though not in one call of
+``make equiv``.
+
+==========================================  ==========================================  ========
+Part (``make equiv``, ``30869b7``)          Result                                      Time
+==========================================  ==========================================  ========
+``gld_top`` with 17 instances as boxes      equivalent, exit 0                          21 s
+``gld_uplink_sched``                        equivalent, exit 0                          255 s
+``gld_regs``                                equivalent, exit 0                          156 s
+``gld_frag_buffer``                         equivalent, exit 0, seven macros as boxes   519 s
+``gld_event_core``                          not decided, exit 2, budget exhausted       2,842 s
+``gld_event_core`` (``make equiv-part``)    equivalent, exit 0, two threads             1,037 s
+``gld_link_frontend``                       equivalent, exit 0                          13 s
+``gld_frag_parser``                         equivalent, exit 0, any value at x          96 s
+``gld_trigger_throttle``                    equivalent, exit 0                          3 s
+``gld_hit_filter``, ``Chip`` 0              equivalent, exit 0                          340 s
+``gld_hit_filter``, ``Chip`` 1              equivalent, exit 0                          324 s
+``gld_hit_filter``, ``Chip`` 2              equivalent, exit 0                          281 s
+``gld_hit_filter``, ``Chip`` 3              equivalent, exit 0                          203 s
+==========================================  ==========================================  ========
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+The gate-level known-value check now takes ``up_valid`` of both uplinks. Before, its port was
+one bit wide and the bind kept only uplink 0. In a short stand-alone run of the check with
+``up_valid`` of uplink 1 at x, it reported the edge and failed. The upsets that named the reader
+and the uplink queues moved into their generate blocks (``gen_reader[0]``, ``g_uplink[0]``),
+and two were added, on the job count of uplink 1 and on the page walk of reader 1. The event of
+``gld_top_single_event`` goes to uplink 0, which sends its 24 words on edges 97 to 120 of the
+upset count, so the upset of uplink 0's command queue moved from edge 125 to 110. ``make gls``
+ran on ``e67023d``, whose RTL is that of ``30869b7``, with the netlist of ``make synth`` above.
+
+==========================================  ==========================================
+Figure (``make gls``)                       Result
+==========================================  ==========================================
+``gld_top_single_event``, seed 1            passed (589 cycles, one event)
+Control outputs after reset                 known on all 582 edges checked
+Copy upsets                                 10 planned, 10 stored, 10 repaired
+SRAM errors                                 2 planned, 2 made, 2 read, none overwritten
+Error counts at the end                     ``ECC_CORRECTED`` 1, ``ECC_UNCORRECTABLE`` 1
+==========================================  ==========================================
+
+Uplink 1 and reader 1 carry nothing in this test. Their upsets show that an idle copy is
+rewritten, and the test's counters show that uplink 1 sent nothing, but no gate-level run
+sends an event on uplink 1.
+
+
 Not run
 -------
 
+* Layout of the link front end, the fragment parser and the hit filter with the second uplink,
+  because their own sources did not change (the package gained the uplink types and the
+  configuration field ``uplink_map``).
+* A gate-level run that sends events on uplink 1, or on both uplinks.
+* A full-size synthesis of the proposed change to the lost-page count, and the buffer's tests
+  on it.
+* ``make equiv`` with every part proved in one call. The event core was proved on its own.
 * Layout of the uplink scheduler after ``8261274``, because its RTL did not change, and of the
   units that only gained the constant bit of the count struct on ``e6cab94``.
 * Layout of the link front end, the fragment parser, the hit filter and the event core on the
