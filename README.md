@@ -122,23 +122,24 @@ machine's cores (see the known issues for how the cores were shared). The tools 
 | RTL line and branch coverage | at least 90% | 99.6% of lines (2,107 of 2,115), 98.6% of branch arms (507 of 514), 43 of 43 cover points, first seed of each test, on `4cbfa6b` | `make coverage` |
 | Mutants | every one killed, at most two waived | 37 killed, 6 proved equivalent, 2 waived, the 12 rows of the error correction draw among them (`make mutants-ci` in `.ci/run` on `4cbfa6b`) | `make mutants-ci` |
 | Proofs | all pass | 19 of 19 on `4cbfa6b`, with the SECDED codec at all four widths and the page allocator with lost pages, stranded chains and the rebuild (bounded, depth 15) | `make formal` |
-| Setup slack, full-size synthesis at the slow corner | not negative | +1.41 ns (layout estimate), -0.44 ns (ideal clocks) on `e6cab94`, missed (known issues), best -0.15 ns on `5225107`; without error correction +1.70 ns and +0.31 ns | `make synth` |
-| Copies of every protected bit in the netlist | three | three for all 15,401 bits (46,203 flops) on `e6cab94` | `make synth` |
-| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units; the fragment buffer with its seven macros and the registers on `e6cab94`, the uplink scheduler on `8261274` (its RTL has not changed since), the other four on `9ad6fb2` | `make pnr` |
+| Setup slack, full-size synthesis at the slow corner | not negative | +1.59 ns (layout estimate), -0.82 ns (ideal clocks) on `30869b7` with two uplinks, missed (known issues); +1.41 ns and -0.44 ns on `e6cab94` with one | `make synth` |
+| Copies of every protected bit in the netlist | three | three for all 17,408 bits (52,224 flops) on `30869b7` | `make synth` |
+| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units; the event core, the fragment buffer with its seven macros (2200 x 1800 um), the uplink scheduler and the registers on `30869b7`, the other three on `9ad6fb2` | `make pnr` |
 | Smallest distance between two copies of one bit | reported | 7.56 um (two rows), no copies abutting | `make pnr` |
-| Equivalence of synthesized and routed netlists | proved | all twelve parts of the full-size design on `e6cab94`; every routed unit proved; the flat netlist not proved (known issues) | `make equiv`, `make pnr` |
-| Gate-level test with upsets and SRAM errors | passes | passed on the netlist of `e6cab94`, 8 of 8 copy upsets repaired, one single error corrected and one double error flagged, control outputs known on all 574 edges after reset | `make gls` |
+| Equivalence of synthesized and routed netlists | proved | all twelve parts of the full-size design on `30869b7`, eleven in one `make equiv` and the event core, which ran out of the checker's time there, in `make equiv-part` with two threads; every routed unit proved; the flat netlist not proved (known issues) | `make equiv`, `make equiv-part`, `make pnr` |
+| Gate-level test with upsets and SRAM errors | passes | passed on the netlist of `30869b7`, 10 of 10 copy upsets repaired (two on uplink 1 and reader 1, idle in that test), one single error corrected and one double error flagged, control outputs of both uplinks known on all 582 edges after reset | `make gls` |
 
 The verification and implementation documents give the details and say what was not run.
 
 ## Known issues
 
-- `make synth` misses the clock with ideal clocks: -0.44 ns on `e6cab94` (layout estimate
-  +1.41 ns), in chip 2's record unpacker, whose RTL has not changed since release 1.0. The best
-  figure, -0.15 ns on `5225107`, came after two rounds of fixes for the error correction, which
-  took the fragment buffer from -2.29 ns to met, and its endpoints were event table fields
-  whose RTL had not changed either. We read the rest as the run-to-run spread of synthesis and
-  made no third attempt. Every unit meets both corners after layout.
+- `make synth` misses the clock with ideal clocks: -0.82 ns on `30869b7` with two uplinks
+  (layout estimate +1.59 ns). The worst endpoints are the page allocator's lost-page count,
+  from a chip's chain register through the strand choice and a ripple sum, and the bit-mask
+  pins of the check-bit macro (-0.18 ns), whose path meets after layout. A change that forms
+  each chip's sum beside the choice is proposed in the implementation document (section Second
+  uplink) and was measured only on the allocator alone. With one uplink the miss was -0.44 ns on
+  `e6cab94`, in chip 2's record unpacker. Every unit meets both corners after layout.
 - The flat full-size netlist with upset protection is not proved equivalent. The check's
   control rule finds no partner for copy flops whose reset value is 1: synthesis stores them
   inverted in flops with a clear, and at the top level that clear comes from the vote of the
