@@ -84,7 +84,7 @@ one cycle for each other writer's done request taken first.
 The second uplink then came as the third feature after release 1.0. It raised the ID
 register's version to 3, made the status packet 7 words long with the events sent on each
 uplink, split `EVENTS_SENT` and `UPLINK_WORDS` per uplink and added `UPLINK_MAP`,
-`UPLINK_CTRL` and `EVENTS_DISCARDED`. At the reset map the block behaves as before on uplink 0,
+`UPLINK_CTRL` and `EVENTS_DISCARDED`. At the reset map every event goes to uplink 0,
 with `up_valid[1]` low. The figures below were
 measured on the present design (the commit is named with each figure in the verification and implementation
 documents), beside those of release 1.0 where they differ, and the known issues below stand
