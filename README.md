@@ -127,10 +127,10 @@ machine's cores (see the known issues for how the cores were shared). The tools 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Tests | all pass | 225 runs of 106 tests pass on `4cbfa6b` (`.ci/run` held to two cores) | `make test` |
-| Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 26 cycles over all tests, as before the error correction | `make test` |
-| Uplink payload with backlog | at least 95% of cycles | 100% | `make test` |
-| Silent chip, close after the deadline | at most 16 cycles | 6 cycles | `make test` |
-| Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | 22 to 47 cycles | `make test` |
+| Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 26 cycles over all tests; with two uplinks 21 to 26 cycles on each (`gld_top_up2_*`, `make test` in `.ci/run` on `e9fb7ca`) | `make test` |
+| Uplink payload with backlog | at least 95% of cycles | 100%, and 100% on each uplink with both backlogged (`gld_top_up2_stall_reject`) | `make test` |
+| Silent chip, close after the deadline | at most 16 cycles | 6 cycles, and 6 cycles on each uplink (`gld_top_up2_silent_chip`) | `make test` |
+| Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | 22 to 47 cycles; with two uplinks no event of either uplink passed the 32-cycle baseline, so the figure stayed at its floor of -1 | `make test` |
 | Regions lost by good chips with one chip babbling | none | none over 23,000 triggers, also with upsets injected over 1,000 (`make test` on `4cbfa6b`); none over 100,000 triggers (`make targets` on `4cbfa6b`, every target of that step met) | `make test`, `make targets` |
 | Single-copy upsets | no effect at any port, each counted in `TMR_CORRECTIONS` | every event word equal to the reference model and every count exact in all upset runs, every protected register flipped in traffic by `gld_top_upset_sweep` | `make test` |
 | Single SRAM errors | corrected, no effect at any port but `ECC_CORRECTED` | every event word equal to the reference model and `ECC_CORRECTED` exact over flips in every array (`gld_top_ecc_random`, `gld_frag_buffer_ecc`) | `make test` |
