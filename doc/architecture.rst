@@ -184,6 +184,14 @@ counter starts again at zero, the FIFO empties, and every charge and the lost co
 zero. The rebuild waits three cycles for the quota counts to settle, which also gives the
 registers time to clear ``CTRL.RECLAIM`` before it could start a second rebuild.
 
+The idle condition comes from registers, but a grant is decided late in the cycle, so a writer
+that opens a fragment at an idle moment can still be granted its spare on the cycle that asks
+for the rebuild. The allocator therefore holds grants from the next cycle on and checks idle
+once more before it drains. If the grant took the buffer out of idle, the attempt is dropped
+and grants go on a cycle later, and the next idle moment asks again. Without that second look
+the drain would run with a spare out, hold the writer's next grant for ever, and the writer
+would wait with its fragment open, so the buffer never got idle again.
+
 Two choices differ from the specification's wording in ways that software cannot tell apart at
 idle. The stranded charge moves once the chip has nothing stored, even while its writer has a
 fragment open, because the writer's open chain is among the pages it holds and keeps its

@@ -257,6 +257,7 @@ module page_alloc_top
         returned_coded_f : assert (&slot_coded);
         read_coded_f : assert (!u_page_alloc.queue.fetch_inflight || read_coded);
         no_drain_f : assert (!u_page_alloc.loss.draining);
+        no_hold_f : assert (!u_page_alloc.loss.hold);
         no_drop_f : assert (!u_page_alloc.drop_pending);
       end
     end

@@ -124,8 +124,11 @@ module gld_page_alloc
     logic [CountW-1:0] amount;
   } abandon_t;
 
+  // Grants are held from the cycle after the rebuild is asked for, and the drain starts one
+  // cycle later if the buffer is still idle
   typedef struct packed {
     logic [CountW-1:0] lost;
+    logic              hold;
     logic              draining;
   } loss_t;
 
@@ -241,7 +244,7 @@ module gld_page_alloc
   ) u_grant_arb (
       .clk         (clk),
       .rst_n       (rst_n),
-      .request     (page_request & grant_eligible & {NumChips{offer_valid && !loss.draining}}),
+      .request     (page_request & grant_eligible & {NumChips{offer_valid && !loss.hold}}),
       .advance     (1'b1),
       .grant       (page_grant),
       .grant_index (grant_index),
@@ -646,8 +649,16 @@ module gld_page_alloc
           + (abandon_apply ? abandon.amount : '0);
       // Counts settle for three cycles after a rebuild, which also gives the registers time to
       // clear the reclaim request before it could start a second one
-      if (idle && ((loss.lost != '0) || reclaim) && (settled == '1)) begin
-        loss_next.draining = 1'b1;
+      if (!loss.hold) begin
+        loss_next.hold = idle && ((loss.lost != '0) || reclaim) && (settled == '1);
+      end
+
+      // A writer can still be granted a page on the cycle the rebuild is asked for, because idle
+      // comes from registers and the grant is late. We check idle again once grants are held,
+      // and give up the attempt if that grant took the buffer out of idle.
+      if (loss.hold && !loss.draining) begin
+        loss_next.hold = idle;
+        loss_next.draining = idle;
       end
     end
   end
@@ -741,6 +752,9 @@ module gld_page_alloc
       idle |-> (spare_return_valid == '0) && (chain_stored == '0) && (chain_stranded == '0));
 
   // The drain keeps its idle condition, since no grant is made while it runs
+  drain_held_a :
+  assert property (@(posedge clk) disable iff (!rst_n) loss.draining |-> loss.hold);
+
   drain_stays_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) loss.draining |-> idle);
 
