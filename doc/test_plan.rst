@@ -543,6 +543,14 @@ with a double error so that its corrupt response lands on the edge on which the 
 chain of the same chip with a double error, and fails unless the two meet and the chip's count
 rises by two on that edge.
 
+``gld_frag_buffer_ecc_rebuild_race`` strands a chain of one chip with a double error in its
+descriptor and sends a 40-record fragment on another chip a swept number of cycles after that
+descriptor read, so that the writer's first grant lands on the cycle on which the idle buffer
+asks for its rebuild. It fails if the drain runs while the buffer is not idle, if the fragment
+is not done within 2,000 cycles or loses a record, if there is not exactly one rebuild per step,
+if any page is used afterwards, and if no step of the sweep met that cycle. The sweep runs with
+chip 0 losing and chip 3 writing, then chip 3 losing and chip 1 writing.
+
 Two uplinks
 ~~~~~~~~~~~
 

@@ -334,6 +334,12 @@ module tb_gld_frag_buffer;
   int race_max_lost;
   int race_hits[Chips];
 
+  // Rebuild asked for on the edge of a grant
+  bit rebuild_watch;
+  int rebuild_chip;
+  int rebuild_hits;
+  bit rebuild_broken;
+
   for (genvar c = 0; c < Chips; c++) begin : gen_truncate
     assign writer_truncate[c] = trunc_request[c] && writer_active[c]
         && (writer_entry[c] == trunc_entry[c]);
@@ -1036,6 +1042,24 @@ module tb_gld_frag_buffer;
         race_hits[race_chip]++;
       end
     end
+
+    // Rebuild race. A grant on the edge that asks for the rebuild must not leave the drain running
+    // with a page out, because grants stay held until the rebuild and the writer would wait for
+    // ever. The check sits in this block because a new process would move the random streams of
+    // the other modes.
+    if (rst_n && rebuild_watch) begin
+      if (u_dut.u_page_alloc.loss.draining && !u_dut.u_page_alloc.idle && !rebuild_broken) begin
+        $error("rebuild race on chip %0d: drain running at cycle %0d with the buffer not idle",
+               rebuild_chip, cycle);
+        rebuild_broken = 1'b1;
+        errors++;
+      end
+      if (u_dut.u_page_alloc.idle && u_dut.u_page_alloc.loss.lost != '0
+          && u_dut.u_page_alloc.settled == '1 && !u_dut.u_page_alloc.loss.draining
+          && u_dut.u_page_alloc.page_grant[rebuild_chip]) begin
+        rebuild_hits++;
+      end
+    end
   end
 
   // Debug trace
@@ -1624,6 +1648,73 @@ module tb_gld_frag_buffer;
       errors++;
     end
     while (live_frags[chip] != 0) @(negedge clk);
+  endtask
+
+  // A chain of one chip stranded by a double error in its descriptor, and a fragment of another
+  // chip whose header comes delay cycles after that descriptor read is asked for. A sweep of the
+  // delay brings the new fragment's first page request onto the edge that asks for the rebuild.
+  task automatic directed_rebuild_race(int lost_chip, int chip, int delay);
+    Frag chain;
+    Frag late;
+    int pages;
+    int waited = 0;
+    longint rebuilds_before = seen_rebuilds;
+    desc_hold = 1'b1;
+
+    // Stored chain, then two flips in its descriptor
+    directed_records[lost_chip] = 30;
+    wait (directed_frag[lost_chip] != null);
+    chain = directed_frag[lost_chip];
+    directed_frag[lost_chip] = null;
+    wait (chain.done_seen);
+    repeat (2) @(negedge clk);
+    flip_desc_double(chain, pages);
+
+    // Descriptor read, then the other chip's fragment, long enough to need more pages
+    rebuild_chip = chip;
+    rebuild_watch = 1'b1;
+    @(negedge clk);
+    desc_pick = chain;
+    repeat (delay) @(negedge clk);
+    directed_records[chip] = 40;
+    wait (directed_frag[chip] != null);
+    late = directed_frag[chip];
+    directed_frag[chip] = null;
+
+    // A drain left running with the writer's page out holds its next grant for ever
+    while (!late.done_seen && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!late.done_seen) begin
+      $fatal(1, "rebuild race on chip %0d, delay %0d: fragment not done after %0d cycles", chip,
+             delay, waited);
+    end
+
+    // Its descriptor is read now, and the rebuild follows at idle
+    desc_hold = 1'b0;
+    waited = 0;
+    while ((seen_rebuilds == rebuilds_before || live_frags[chip] != 0) && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (4) @(negedge clk);
+    rebuild_watch = 1'b0;
+    if (seen_rebuilds != rebuilds_before + 1) begin
+      $error("rebuild race on chip %0d, delay %0d: %0d rebuilds, expected one", chip, delay,
+             seen_rebuilds - rebuilds_before);
+      errors++;
+    end
+    if (live_frags[chip] != 0 || late.kept != 40 || late.accepted != 40) begin
+      $error("rebuild race on chip %0d, delay %0d: %0d of %0d records kept, %0d fragments left",
+             chip, delay, late.kept, late.accepted, live_frags[chip]);
+      errors++;
+    end
+    if (used_pages != '0 || u_dut.u_page_alloc.free_pages != PageCountW'(Pages)) begin
+      $error("after rebuild race on chip %0d: %0d pages used, %0d free", chip, used_pages,
+             u_dut.u_page_alloc.free_pages);
+      errors++;
+    end
   endtask
 
   // A chain of the chip read with a double error in one of its first words, and the descriptor of
@@ -2299,6 +2390,11 @@ module tb_gld_frag_buffer;
         frags_per_chip = 40;
         live_limit = 16;
       end
+      // Rebuilds asked for on the edge of a writer's first grant, then traffic
+      "ecc_rebuild_race": begin
+        frags_per_chip = 40;
+        live_limit = 16;
+      end
       // A chain and a descriptor of one chip corrupted on one edge, then traffic
       "ecc_collide": begin
         frags_per_chip = 100;
@@ -2604,6 +2700,21 @@ module tb_gld_frag_buffer;
           $error("strand race on chip %0d: no sweep step met the spare's return", chip);
           errors++;
         end
+      end
+      stop_traffic = 1'b0;
+    end
+
+    if (mode == "ecc_rebuild_race") begin
+      stop_traffic = 1'b1;
+      repeat (20) @(negedge clk);
+      rebuild_hits = 0;
+      for (int delay = 0; delay <= 30; delay++) directed_rebuild_race(0, Chips - 1, delay);
+      for (int delay = 0; delay <= 30; delay++) directed_rebuild_race(Chips - 1, 1, delay);
+      $display("rebuild race: %0d sweep steps with a grant on the edge that asks for the rebuild",
+               rebuild_hits);
+      if (rebuild_hits == 0) begin
+        $error("rebuild race: no sweep step met a grant on that edge");
+        errors++;
       end
       stop_traffic = 1'b0;
     end
