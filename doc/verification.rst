@@ -97,6 +97,17 @@ Both figures were the second attempt at these times. The proof's slowdown with Y
 end of CI on a machine with many cores. It now runs with Bitwuzla and takes seconds
 (implementation document, section Formal proofs).
 
+The second uplink added 14 top-level tests (35 runs) and the two-uplink error correction and
+upset tests (11 runs), and a top-level run now takes about a third longer in the simulator
+because the design is larger. No complete ``bash .ci/run`` of the two-uplink design was timed.
+On a clean clone of ``e9fb7ca`` with an empty ``HOME`` and all eight cores, while other jobs kept
+the load average between 40 and 80, ``make lint`` passed in 143 s and ``make elab`` in 5 s beside
+the tests. We stopped ``make test`` after 2,010 s with 134 of its runs done, because the load
+made it useless as a time figure: ``gld_top_babble_rejoin`` had passed the 1,800 s wall-clock
+limit of the runner, which it meets alone (493 s of wall clock, 627 processor seconds, beside
+three other jobs). The later steps of that run and the test results on the final commit are
+given in their own sections.
+
 Coverage
 --------
 
