@@ -98,8 +98,7 @@ end of CI on a machine with many cores. It now runs with Bitwuzla and takes seco
 (implementation document, section Formal proofs).
 
 The second uplink added 14 top-level tests (31 runs) and four error correction and
-upset tests with two uplinks (9 runs), and a top-level run now takes longer in the simulator
-because the design is larger. No complete ``bash .ci/run`` of the two-uplink design was timed.
+upset tests with two uplinks (9 runs). No complete ``bash .ci/run`` of the two-uplink design was timed.
 On a clean clone of ``e9fb7ca`` with an empty ``HOME`` and all eight cores, while other jobs kept
 the load average between 40 and 80, ``make lint`` passed in 143 s and ``make elab`` in 5 s beside
 the tests. We stopped ``make test`` after 2,010 s with 134 of its runs done, because the load
