@@ -150,13 +150,16 @@ The verification and implementation documents give the details and say what was 
 
 ## Known issues
 
-- `make synth` misses the clock with ideal clocks: -0.82 ns on `30869b7` with two uplinks
-  (layout estimate +1.59 ns). The worst endpoints are the page allocator's lost-page count,
-  from a chip's chain register through the strand choice and a ripple sum, and the bit-mask
-  pins of the check-bit macro (-0.18 ns), whose path meets after layout. A change that forms
-  each chip's sum beside the choice is proposed in the implementation document (section Second
-  uplink) and was measured only on the allocator alone. With one uplink the miss was -0.44 ns on
-  `e6cab94`, in chip 2's record unpacker. Every unit meets both corners after layout.
+- `make synth` misses the clock with ideal clocks, after two attempts with two uplinks. The
+  first gave -0.82 ns on `30869b7` (layout estimate +1.59 ns, 25 endpoints), at the page
+  allocator's lost-page count, from a chip's chain register through the strand choice and a
+  ripple sum, and at the bit-mask pins of the check-bit macro (-0.18 ns), whose path meets
+  after layout. The second formed each chip's sum beside the choice, a change proved
+  equivalent to the allocator it replaced. It gave the best figure, -0.55 ns (estimate
+  +1.07 ns), but moved the worst path into the event table's deadline adder, whose RTL had not
+  changed, and the total negative slack grew from -7.6 ns to -181.5 ns, so we did not take it.
+  With one uplink the miss was -0.44 ns on `e6cab94`, in chip 2's record unpacker. Every
+  unit meets both corners after layout.
 - The flat full-size netlist with upset protection is not proved equivalent. The check's
   control rule finds no partner for copy flops whose reset value is 1: synthesis stores them
   inverted in flops with a clear, and at the top level that clear comes from the vote of the
@@ -181,9 +184,31 @@ The verification and implementation documents give the details and say what was 
   The buffer test checks every truncation against it, and against the 5 cycles where every
   write was granted. `make test T=gld_frag_buffer_truncate_bound` sweeps each writer over the
   frame phases with the port full and reaches 24 cycles, but no formal proof covers the bound.
-- The page allocator's 8-page proof slowed from about 30 s to about 1,200 s under load once the
-  allocator took its idle condition from registers only, and the lost-page proof from about
-  90 s to 590 s. Both pass.
+- The error correction as it first landed carried a fault in the lost-page rebuild. A writer
+  could be granted its spare page on the cycle that asked for the rebuild, so the drain ran with
+  a page out, held that writer's next grant and never ended, and traffic stopped. The allocator
+  now holds grants for a cycle and starts the drain only if the buffer is still idle.
+  `gld_frag_buffer_ecc_rebuild_race` fails on the design before the fix, also on `d524b1a`, and
+  `gld_top_ecc_up2_random` seed 1 found it at the top level. The layout, the routed-netlist
+  proof and the part-by-part equivalence of the fragment buffer were run on the design before
+  this fix, which added one protected bit.
+- The buffer unit test `gld_frag_buffer_ecc` expects every fatal SRAM error to be reported on
+  its own, while the specification reports only the descriptor when a descriptor and a link
+  entry fail on one edge. A changed random stream showed this on seed 2. The present seeds do
+  not meet it, so the testbench fault is hidden, not fixed.
+- The two-uplink babbling-chip run of `make targets` (`gld_top_up2_babble_long`, 100,000
+  triggers with the even map and twice the reset credit rate) was not run to its end. Its
+  2,000-trigger form `gld_top_up2_babble_short` passes in `make test` with no region lost by
+  the good chips.
+- `make model` was not run end to end with its final run sizes and limits. Each of its five
+  runs passed on its own at those sizes under load (protocol model document), and the smaller
+  sizes leave out chip faults together with stalls, and rejects in the cycle model.
+- The gate-level test sends no event on uplink 1, so its upsets of uplink 1's and reader 1's
+  state only show that an idle copy is repaired. The upset tests at the RTL flip every target
+  of the new state while uplink 1 sends (`gld_top_upset_up2_sweep`).
+- `make equiv` did not prove the event core in one call with one thread a part: the checker
+  ran out of its 1,800 s there, and `make equiv-part PART=gld_event_core` with two threads
+  proved it in 1,037 s.
 - The top level has not been laid out as a whole. Each unit is laid out alone from one
   configuration and one constraint file, and the paths between units are covered only by the
   port budgets of that file. No DRC or LVS beyond the router's checks has been run.
@@ -196,8 +221,10 @@ The verification and implementation documents give the details and say what was 
 - A rejoining header that meets a quarantine by the chip's own health (lock loss) on the same
   edge has no test. The forced case is tested and the quarantine wins.
 - The quota at the spare grant has no formal property. The event table and page allocator are
-  proved unbounded at 4 entries and 8 pages only. At full size their proofs are bounded (depths
-  16 and 12) and reach neither a ring wrap nor a reused page.
+  proved unbounded at 4 entries and 8 pages only. At full size their proofs are bounded and
+  reach neither a ring wrap nor a reused page, and the event table's order proof with two
+  release pointers is bounded at depth 10 (it was 16 with one), because depth 11 took more
+  than ten minutes.
 - Mutant M034 left the table because its line is gone in the fragment writer's redesign, and
   no row was drawn in its place. Two mutants are waived with their reasons in the verification
   document (section Waivers), and the rest that survive are proved equivalent by eqy in each
