@@ -1011,15 +1011,20 @@ we expect it to close after layout. Chip 3's record unpacker, the worst endpoint
 buffer, has +0.44 ns, and chip 2's unpacker, which missed on ``e6cab94``, is not among the 200
 worst.
 
-The lost-page count can be shortened without a change of behaviour. For each chip, the sum
-with that chip's stranded charge is formed beside the choice, and the choice then only selects
-one of five sums (one per chip, and one with no stranded charge). This costs four more 10-bit
-sums and no register, so latency is unchanged. A full-size synthesis of the change on a copy of
-the sources was started and then stopped to free its core for the layout of the fragment
-buffer, so its effect on the full-size figure is not known. We synthesized ``gld_page_alloc``
-alone with the synthesis hook instead, before and after the change. There the lost-page count
-is not the worst endpoint, and its slack with ideal clocks rose from +2.96 ns to +3.76 ns for
-458 more cells (13,915).
+The second attempt shortened the lost-page count without a change of behaviour. For each
+chip, the sum with that chip's stranded charge was formed beside the choice, and the choice
+then only selected one of five sums (one per chip, and one with no stranded charge). This
+costs four more 10-bit sums and no register. The changed ``gld_page_alloc`` was proved
+equivalent to the one above at full size by eqy (k-induction, depth 2, all 186 partitions, with
+the returned-page macro's outputs as shared free inputs), and every buffer unit test passed on
+it. ``make synth`` of the change then gave -0.55 ns with ideal clocks and +1.07 ns for the layout
+estimate, with 623,873 cells. The worst path moved into the event table, from the epoch register
+through the new entry's timeout choice and the deadline adder into the entry fields (48 levels),
+whose RTL was unchanged, and every one of the 200 reported endpoints was there, between -0.44
+and -0.55 ns. Since the total negative slack grew from -7.56 ns to -181.5 ns and the estimate fell,
+we did not take the change. The miss is listed with -0.55 ns as its best figure. The lost-page
+rebuild fix that came later adds one protected bit to the allocator and was not synthesized at
+full size in time for this table.
 
 Layout
 ~~~~~~
