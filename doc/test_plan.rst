@@ -616,6 +616,15 @@ and uplink 1 idle.
      - ``MONITOR`` moved to uplink 1 inside a readback packet that uplink 0 holds
      - U4
 
+Three more runs put the error correction and the upset protection on the second uplink's
+path. ``gld_top_ecc_up2_random`` flips single and double errors into buffer words and
+descriptors with the even map and both uplinks under random backpressure, and fails unless
+each uplink's events took flips of each kind. ``gld_top_ecc_mixed_map0`` is the same at the
+reset map. ``gld_top_upset_up2_sweep`` sweeps every protected register with the even map
+(``+upset_even_map``) and fails unless each of the 57 targets of uplink 1's scheduler,
+formatter, reader and release pointer was flipped while ``up_valid[1]`` was high, and
+``gld_top_upset_up2_random`` adds random upsets to 800 triggers with both uplinks busy.
+
 Review findings
 ~~~~~~~~~~~~~~~
 
