@@ -137,8 +137,8 @@ machine's cores (see the known issues for how the cores were shared). The tools 
 | Double SRAM errors | order, framing and page ownership kept | each outcome of the specification's table checked word for word, free and lost pages summing to 512, every page free again after a rebuild | `make test` |
 | ECC counters and status from random SRAM contents, no injection | all zero | all zero (`gld_top_ecc_random_start`) | `make test` |
 | RTL line and branch coverage | at least 90% | 99.6% of lines (2,107 of 2,115), 98.6% of branch arms (507 of 514), 43 of 43 cover points, first seed of each test, on `4cbfa6b` | `make coverage` |
-| Mutants | every one killed, at most two waived | 37 killed, 6 proved equivalent, 2 waived, the 12 rows of the error correction draw among them (`make mutants-ci` in `.ci/run` on `4cbfa6b`) | `make mutants-ci` |
-| Proofs | all pass | 19 of 19 on `4cbfa6b`, with the SECDED codec at all four widths and the page allocator with lost pages, stranded chains and the rebuild (bounded, depth 15) | `make formal` |
+| Mutants | every one killed, at most two waived | 57 rows with the 12 of the second uplink's draw (M059 to M070): 48 killed, 7 proved equivalent, 2 waived. In one `make mutants-ci` on `ec9ac1a` with three jobs under load, 48 were killed and 4 proved, and the proofs of M035, M039 and M057 passed the 900 s limit and passed alone on the same commit (292 s), so the step has not passed in one run with two uplinks (known issues) | `make mutants-ci` |
+| Proofs | all pass | 19 of 19 on `9b9f361` (997 s with three jobs under load) and again after the rebuild fix on `07bc321`, with the event table's two release pointers (each release on its epoch's uplink, with its accept's L1 ID, slots freed in order and only when released), the SECDED codec at all four widths and the page allocator with lost pages and the rebuild | `make formal` |
 | Setup slack, full-size synthesis at the slow corner | not negative | +1.59 ns (layout estimate), -0.82 ns (ideal clocks) on `30869b7` with two uplinks, missed (known issues); +1.41 ns and -0.44 ns on `e6cab94` with one | `make synth` |
 | Copies of every protected bit in the netlist | three | three for all 17,408 bits (52,224 flops) on `30869b7` | `make synth` |
 | Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units; the event core, the fragment buffer with its seven macros (2200 x 1800 um), the uplink scheduler and the registers on `30869b7`, the other three on `9ad6fb2` | `make pnr` |
