@@ -235,7 +235,12 @@ The verification and implementation documents give the details and say what was 
   1,157 s alone). Held to two cores (`taskset -c 0,1`) it had run 114 minutes when its coverage
   step ended (tests 3,188 s, coverage 3,674 s) and was stopped there, against 100. The tests
   and coverage need 93 minutes of two fully busy cores, so a machine with two cores would run
-  CI past two hours (verification document, section Run order).
+  CI past two hours (verification document, section Run order). With two uplinks no complete `bash .ci/run`
+  was timed. The test list grew to 313 runs of 143 tests, and a run on a loaded machine was
+  stopped in its test step (verification document, section Run order).
+- `make mutants-ci` with two uplinks has not passed in one run. With three jobs on a loaded
+  machine, three equivalence proofs passed the step's 900 s limit and passed alone afterwards.
+  The step runs its proofs beside its mutant runs, so under load they share the cores.
 - Coverage runs each test on its first seed and starts from zeroed registers except in the
   random-start tests. `gld_top_babble_rejoin`, `gld_top_random_traffic_sva` and the seven
   upset tests stay out of coverage for their run time (`dv/coverage_skip.txt`). A coverage run on
