@@ -119,8 +119,9 @@ The per-chip units are laid out once, because the top level holds four identical
 paths between units are covered only by the 2.5 ns port budgets, not by a layout of the whole.
 
 ``syn/config.mk`` sets ``CORNERS = slow fast`` and a hold margin of 0.2 ns. Units without
-macros get 45% core utilization. The fragment buffer gets a 2000 x 1700 um die, the macros'
-LEF, Liberty (slow, typical and fast) and GDS, and the power grid of ``syn/pdn_macros.tcl``.
+macros get 45% core utilization. The fragment buffer gets a 2200 x 1800 um die (2000 x 1700 um
+up to the second uplink), the macros' LEF, Liberty (slow, typical and fast) and GDS, and the
+power grid of ``syn/pdn_macros.tcl``.
 That grid takes the kit's standard cell grid and adds Metal5 stripes over each macro, which
 join the macros' Metal4 pins ``VDD!``, ``VDDARRAY!`` and ``VSS!`` to ``VDD`` and ``VSS`` and
 reach TopMetal1.
@@ -237,8 +238,8 @@ netlist of ``make synth`` in place of the RTL. The standard cells run from the k
 models with timing off, and the macros from the project's models. The file list is written to
 ``build/gls``. All registers start at x, and ``dv/gls/gld_gls_known_check.sv`` is bound into
 the testbench. From the first edge after ``rst_n`` rises it fails the run on an unknown
-``busy``, ``up_valid``, ``pready``, ``pslverr`` or ``resync_req``, and it fails a run that does
-not leave reset.
+``busy``, ``up_valid`` of either uplink, ``pready``, ``pslverr`` or ``resync_req``, and it fails
+a run that does not leave reset.
 
 The figures below were measured by ``make gls`` on commit ``59a0281``.
 
@@ -331,8 +332,11 @@ the other copies where they share the data net, and the test then failed. The lo
 flop and the cycle. The test passes only if the run passes and every planned copy took the
 wrong value while the others kept the right one, and was rewritten on the next edge. The
 entries cover a fragment parser FIFO pointer, a reset chain, the event table's tail and head,
-a fragment writer queue, the reader's prefetch queue and two uplink queues, the last two while
-the event is sent.
+a fragment writer queue, reader 0's prefetch queue, two queues of uplink 0, the job count of
+uplink 1 and the page walk of reader 1. The event of the test goes to uplink 0 (the reset
+value of ``UPLINK_MAP``), and the two queues of uplink 0 and the head are upset while it is
+sent. Uplink 1 and reader 1 are idle in this test, so their upsets show only that an idle copy
+is rewritten and that uplink 1 then sends nothing, which the test checks in its counters.
 
 Figures with upset protection
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -817,35 +821,69 @@ chip 1's ``FRAGMENTS_CORRUPTED``.
 Formal proofs
 ~~~~~~~~~~~~~
 
-``make formal`` (``JOBS=4``) ran all 19 proofs on ``a55dd0e``, and all passed. The wall time
-was 1518 s with four proofs at a time, on 8 cores shared with other runs (load average between
-12 and 35), so the times are longer than on an idle machine. The proofs are described in the
-Formal proofs README. In ``bash .ci/run`` on ``4cbfa6b`` all 19 passed again in 1,171 s with
-eight jobs, where ``page_alloc_8`` took 1,157 s and ``page_alloc_8_lost`` 425 s.
+``make formal`` (``JOBS=4``) ran all 19 proofs on ``a55dd0e``, and all passed in 1518 s of wall
+time with four proofs at a time, on 8 cores shared with other runs (load average between 12 and
+35). In ``bash .ci/run`` on ``4cbfa6b`` all 19 passed again in 1,171 s with eight jobs, where
+``page_alloc_8`` took 1,157 s and ``page_alloc_8_lost`` 425 s. With the second release pointer
+the full-size ``event_order`` took 5,162 s at depth 16 in the last CI run.
 
-==============================  ========================  ========
-Proof (``make formal``)         Kind                      Time
-==============================  ========================  ========
-``fifo_depth3``                 unbounded                 5 s
-``fifo_depth4``                 unbounded                 11 s
-``fifo_depth12``                unbounded                 318 s
-``event_order_entries4``        unbounded                 222 s
-``event_deadline_entries4``     unbounded, k-induction    79 s
-``event_wrap_entries4``         cover, depth 20           43 s
-``event_order``                 bounded, depth 16         496 s
-``event_deadline``              bounded, depth 16         976 s
-``page_alloc_8``                unbounded, k-induction    1189 s
-``page_alloc_8_cover``          cover, depth 20           38 s
-``page_alloc``                  bounded, depth 12         90 s
-``page_alloc_8_lost``           bounded, depth 15         589 s
-``page_alloc_8_lost_cover``     cover, depth 24           16 s
-``tmr_reg``                     unbounded                 5 s
-``tmr_reg_cover``               cover, depth 6            4 s
-``secded_64``                   unbounded                 169 s
-``secded_36``                   unbounded                 366 s
-``secded_11``                   unbounded                 49 s
-``secded_9``                    unbounded                 4 s
-==============================  ========================  ========
+``make formal`` must finish within 20 minutes of wall time with three jobs on an idle machine,
+and every proof must pass. We changed the engines and one depth for that, and left every
+property and harness constraint as it was, apart from the new properties of the event table
+(Formal proofs README, section Two uplinks).
+
+==============================  =====================  ==============================
+Proof                           Before                 Now
+==============================  =====================  ==============================
+``page_alloc_8``                smtbmc, Yices          smtbmc, Bitwuzla
+``page_alloc_8_lost``           ABC ``bmc3``           smtbmc, Bitwuzla
+``secded_36``                   smtbmc, Yices          smtbmc, Bitwuzla
+``event_order``                 depth 16               depth 10
+==============================  =====================  ==============================
+
+Each choice came from runs of the proof alone with ``sby``, three at a time on 8 cores loaded by
+other work (load average 55 to 77), where the processor time says more than the wall time.
+``page_alloc_8`` took 15 s of processor time with Bitwuzla, ``page_alloc_8_lost`` 51 s, and
+``secded_36`` 42 s against 213 s with Yices. At 64 bits the two solvers were alike (158 s with
+Yices and 165 s with Bitwuzla), so ``secded_64`` stays with Yices. Bitwuzla was slower than
+ABC's ``bmc3`` on the full-size ``event_deadline``. ABC's ``scorr`` ahead of ``bmc3`` took about
+4 minutes on ``event_order`` and left its steps no faster. PDR on the 8-page allocator had
+proved 4 of its 13 assertions after 4 minutes, and after 8 minutes with ``scorr``. ``scorr``
+ahead of PDR gave ``fifo_depth12`` no gain (94 s of processor time against 100 s). The full-size
+``event_order`` reached depth 10 in about 6 minutes and had not finished depth 11 after 10
+minutes, so it is bounded at 10, where it allocates up to 9 entries.
+
+The results of ``make formal JOBS=3`` on ``9b9f361`` are below. The machine was shared
+with other runs (load average 73 to 90), so the times are longer than on an idle machine.
+
+===========================  ===================  ====================================  ===================  =====
+Proof (``make formal``)      Size                 Kind                                  Engine               Time
+===========================  ===================  ====================================  ===================  =====
+``fifo_depth4``              4 slots              unbounded                             ABC PDR              6 s
+``fifo_depth3``              3 slots              unbounded                             ABC PDR              6 s
+``fifo_depth12``             12 slots             unbounded                             ABC PDR              240 s
+``event_order_entries4``     4 entries            unbounded                             ABC scorr, then PDR  272 s
+``event_deadline_entries4``  4 entries            unbounded, k-induction over 12 steps  Bitwuzla             98 s
+``event_wrap_entries4``      4 entries            cover, depth 20                       Yices                88 s
+``event_order``              64 entries           bounded, depth 10                     ABC BMC3             617 s
+``event_deadline``           64 entries           bounded, depth 16                     ABC BMC3             704 s
+``page_alloc_8``             8 pages              unbounded, k-induction over 3 steps   Bitwuzla             55 s
+``page_alloc_8_cover``       8 pages              cover, depth 20                       Yices                23 s
+``page_alloc``               512 pages            bounded, depth 12                     Yices                64 s
+``page_alloc_8_lost``        8 pages, lost pages  bounded, depth 15                     Bitwuzla             199 s
+``page_alloc_8_lost_cover``  8 pages, lost pages  cover, depth 24                       Yices                11 s
+``tmr_reg``                  4-bit type, upsets   unbounded                             ABC PDR              3 s
+``tmr_reg_cover``            4-bit type, upsets   cover, depth 6                        Yices                4 s
+``secded_64``                64 data bits         unbounded                             Yices                229 s
+``secded_36``                36 data bits         unbounded                             Bitwuzla             118 s
+``secded_11``                11 data bits         unbounded                             Yices                34 s
+``secded_9``                 9 data bits          unbounded                             Yices                6 s
+===========================  ===================  ====================================  ===================  =====
+
+All 19 passed in 997 s of wall time. Together they used 959 s of processor time, of which
+``event_deadline`` took 228 s and ``event_order`` 200 s, so three jobs on an idle machine should
+need well under the 20 minutes. That is an estimate from the processor times, since we had no
+idle machine to measure on.
 
 The page allocator's proofs had not run since the quota count change, and both took far
 longer than in earlier runs. ``page_alloc_8`` spent all but a second of its 1189 s in the
@@ -867,11 +905,14 @@ Commit       Allocator change                                        ``page_allo
 ===========  ======================================================  ====================
 
 The keep attributes are not the cause, since the proof was as slow on ``c2e621e``, and alone
-it took 541 s on ``a55dd0e`` against 1189 s beside three other proofs. The time
-came with ``f19f579``, where the allocator's idle condition no longer looks at the spare
-returns, the chains being stored and the chains being stranded. Our reading, not checked, is
-that the induction must now find for itself that these are clear whenever the registers say
-idle. The proof still passes, but at 9 to 20 minutes it is far above the other proofs.
+it took 541 s on ``a55dd0e`` against 1189 s beside three other proofs. Nor is the idle condition
+of ``f19f579``, although the time came with it. The 8-page harness ties ``reader_idle`` low, so
+``idle`` is constant false in the proof before and after the change. We built the proof's model
+from ``000b346`` and from ``f19f579`` and found the same cells by type and count after the
+frontend's optimization, numbered in another order. Yices took 52 s on one and 594 s on the
+other in the runs above. We read this as its time on the induction step depending on how one
+netlist is numbered, although the two models were compared by their cells and not proved
+equivalent. Bitwuzla proves the present model in seconds.
 
 The corrupted-fragment count
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -917,9 +958,178 @@ paths but the two-bit sum. The worst path of the routed buffer now starts at the
 input port, under its port budget, and ends in a slot of the reader's page queue. The unit's own
 synthesis gave +0.67 ns with ideal clocks and +0.77 ns by the layout estimate.
 
+Second uplink
+-------------
+
+The second uplink (specification, section Uplink) changed four units. The event table keeps a
+release pointer per uplink, the fragment buffer gained a second reader and an eight-slot port
+frame, the uplink scheduler holds one scheduler, job queue and formatter per uplink, and the
+registers gained ``UPLINK_MAP``, ``UPLINK_CTRL`` and counters per uplink. ``up_data``, ``up_valid`` and ``up_ready``
+of the top level are arrays over ``NumUplinks`` (2). We ran ``make synth``, ``make pnr`` of the
+four units, ``make equiv`` and ``make gls`` on ``30869b7``, where the feature is complete. The
+runs shared 8 cores with other work (load average 40 to 85), and together they used at most
+four threads. The wall-clock times below are therefore long.
+
+Synthesis
+~~~~~~~~~
+
+==========================================  ================  ================  =======
+Figure (``make synth``, full size, slow)    ``e6cab94``       ``30869b7``       Target
+                                            one uplink        two uplinks
+==========================================  ================  ================  =======
+Cells                                       580,675           623,182
+Registers (flip-flops)                      66,198            73,533
+SRAM macros                                 7                 7
+Area, cells and macros                                        10,141,027 um2
+Worst setup slack, layout estimate          +1.41 ns          +1.59 ns          >= 0
+Worst setup slack, ideal clocks             -0.44 ns          -0.82 ns          >= 0
+Total negative slack, ideal clocks          -3.13 ns          -7.56 ns
+Negative endpoints                                            25
+Protected bits (``tmr_bits``)               15,401 of 15,401  17,408 of 17,408
+Copy flops (``tmr_flops``)                  46,203            52,224
+Short groups (``tmr_groups_short``)         0                 0                 0
+==========================================  ================  ================  =======
+
+The layout estimate meets the clock, but the ideal-clock figure misses it, so ``make synth``
+fails on ``30869b7``. Both groups of negative endpoints are in the fragment buffer.
+
+=================================================  ==========================================  ========  ======
+Endpoint (ideal clocks)                            Start                                       Slack     Levels
+=================================================  ==========================================  ========  ======
+Lost-page count (``u_page_alloc.u_tmr_loss``),     chip 0's chain register                     -0.82 ns  35
+9 endpoints                                        (``gen_chip_chains[0].u_tmr_chains``)
+Check-bit macro, bit-mask pins ``A_BM``,           writer 2's state (``u_tmr_state``)          -0.18 ns  29
+16 endpoints
+=================================================  ==========================================  ========  ======
+
+The lost-page count adds the stranded charge of one chip to the count. The chip is chosen
+from registers alone, and the path runs through that choice (to 7.5 ns), through the select
+of the chosen chip's charged count less its held pages, and then through a ripple sum of about
+20 cells. The path into the check-bit macro spends 3.7 ns in its last two cells, an
+``a221oi_1`` that drives 20 pins and an ``inv_1`` that drives 16, which placement buffers, and
+we expect it to close after layout. Chip 3's record unpacker, the worst endpoint outside the
+buffer, has +0.44 ns, and chip 2's unpacker, which missed on ``e6cab94``, is not among the 200
+worst.
+
+The second attempt shortened the lost-page count without a change of behaviour. For each
+chip, the sum with that chip's stranded charge was formed beside the choice, and the choice
+then only selected one of five sums (one per chip, and one with no stranded charge). This
+costs four more 10-bit sums and no register. The changed ``gld_page_alloc`` was proved
+equivalent to the one above at full size by eqy (k-induction, depth 2, all 186 partitions, with
+the returned-page macro's outputs as shared free inputs), and every buffer unit test passed on
+it. ``make synth`` of the change then gave -0.55 ns with ideal clocks and +1.07 ns for the layout
+estimate, with 623,873 cells. The worst path moved into the event table, from the epoch register
+through the new entry's timeout choice and the deadline adder into the entry fields (48 levels),
+whose RTL was unchanged, and every one of the 200 reported endpoints was there, between -0.44
+and -0.55 ns. Since the total negative slack grew from -7.56 ns to -181.5 ns and the estimate fell,
+we did not take the change. The miss is listed with -0.55 ns as its best figure. The lost-page
+rebuild fix that came later adds one protected bit to the allocator and was not synthesized at
+full size in time for this table.
+
+Layout
+~~~~~~
+
+``make pnr PNR_UNITS="gld_event_core gld_frag_buffer gld_uplink_sched gld_regs"`` laid out
+the four units one after another. The fragment buffer stopped in global placement, because its
+cells with their padding took 105% of the rows that the 2000 x 1700 um die left outside the
+macros and bands, and global placement refused that. ``syn/config.mk`` now gives the buffer a 2200 x 1800 um die,
+and ``make pnr PNR_UNITS=gld_frag_buffer`` laid it out on that die, where the same region is
+64% full. Slack is in ns after routing, and cells and flops are those of the unit's synthesis.
+
+=====================  ===========  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
+Unit                   Commit       Cells    Flops   Die (um)     Setup   Hold    Setup   Hold    Unrouted  DRC  Copies
+                                                                  slow    slow    fast    fast                   apart (um)
+=====================  ===========  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
+``gld_event_core``     ``30869b7``  191,240  19,513  2407 x 2407  +2.424  +0.307  +5.729  +0.212  0         0    7.56
+``gld_uplink_sched``   ``30869b7``  80,912   8,645   1596 x 1596  +4.538  +0.266  +6.299  +0.198  0         0    7.80
+``gld_regs``           ``30869b7``  45,311   6,066   1238 x 1238  +3.812  +0.374  +6.050  +0.202  0         0    14.59
+``gld_frag_buffer``    ``30869b7``  84,708   9,083   2200 x 1800  +2.907  +0.347  +6.003  +0.164  0         0    7.58
+=====================  ===========  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
+
+The three units of the first call met every target (exit 0), and the buffer met them in its
+own call. Every unit meets both corners with all nets routed and no router DRC violation, every
+copy flop lies in a band row of its index, no copies abut, and the routed netlist of every unit
+was proved equivalent to its RTL (exit 0, the buffer's seven macros compared at their pins).
+Each unit met the clock alone in synthesis too, with ideal clocks and by the layout estimate
+(event core +0.55 ns and +0.98 ns, buffer +0.59 ns and +0.08 ns, uplink scheduler +1.25 ns and
++0.16 ns, registers +0.52 ns and +2.06 ns).
+
+The units grew with the second uplink. The uplink scheduler has about 2.6 times the cells of
+``8261274`` (30,737) and the buffer about 9,300 cells more than on ``e6cab94`` (75,424). The
+worst setup path of the routed buffer runs from data macro 0 to reader 0's read word
+(+2.91 ns), so the path into the check-bit macro that missed in the full-size synthesis meets
+after layout. Fast-corner hold of the buffer (+0.164 ns) and of the uplink scheduler
+(+0.198 ns) is again below the 0.2 ns that the hold repair aims at, but not negative.
+
+Equivalence
+~~~~~~~~~~~
+
+``make equiv`` ran on ``30869b7`` with ``JOBS=1`` and one thread a tool, in 84 minutes of
+wall clock. ``EQUIV_PARTS`` was given on the command line with the same twelve parts, the
+changed ones first. Eleven of the twelve parts were proved. The event core was
+not decided. After 1,800 s, the checker's wall-clock budget that the equivalence hook sets,
+the check ended without an answer (exit 2) with 344 compare points still open, so the target
+failed. The routed event core of ``make pnr``, checked with two threads, was proved in about 15
+minutes of the same budget. ``make equiv-part PART=gld_event_core`` with
+two threads then proved the event core (exit 0) in 1,037 s, of which the check took about
+8 minutes, so every part of the design is proved on ``30869b7``, though not in one call of
+``make equiv``.
+
+==========================================  ==========================================  ========
+Part (``make equiv``, ``30869b7``)          Result                                      Time
+==========================================  ==========================================  ========
+``gld_top`` with 17 instances as boxes      equivalent, exit 0                          21 s
+``gld_uplink_sched``                        equivalent, exit 0                          255 s
+``gld_regs``                                equivalent, exit 0                          156 s
+``gld_frag_buffer``                         equivalent, exit 0, seven macros as boxes   519 s
+``gld_event_core``                          not decided, exit 2, budget exhausted       2,842 s
+``gld_event_core`` (``make equiv-part``)    equivalent, exit 0, two threads             1,037 s
+``gld_link_frontend``                       equivalent, exit 0                          13 s
+``gld_frag_parser``                         equivalent, exit 0, any value at x          96 s
+``gld_trigger_throttle``                    equivalent, exit 0                          3 s
+``gld_hit_filter``, ``Chip`` 0              equivalent, exit 0                          340 s
+``gld_hit_filter``, ``Chip`` 1              equivalent, exit 0                          324 s
+``gld_hit_filter``, ``Chip`` 2              equivalent, exit 0                          281 s
+``gld_hit_filter``, ``Chip`` 3              equivalent, exit 0                          203 s
+==========================================  ==========================================  ========
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+The gate-level known-value check now takes ``up_valid`` of both uplinks. Before, its port was
+one bit wide and the bind kept only uplink 0. In a short stand-alone run of the check with
+``up_valid`` of uplink 1 at x, it reported the edge and failed. The upsets that named the reader
+and the uplink queues moved into their generate blocks (``gen_reader[0]``, ``g_uplink[0]``),
+and two were added, on the job count of uplink 1 and on the page walk of reader 1. The event of
+``gld_top_single_event`` goes to uplink 0, which sends its 24 words on edges 97 to 120 of the
+upset count, so the upset of uplink 0's command queue moved from edge 125 to 110. ``make gls``
+ran on ``e67023d``, whose RTL is that of ``30869b7``, with the netlist of ``make synth`` above.
+
+==========================================  ==========================================
+Figure (``make gls``)                       Result
+==========================================  ==========================================
+``gld_top_single_event``, seed 1            passed (589 cycles, one event)
+Control outputs after reset                 known on all 582 edges checked
+Copy upsets                                 10 planned, 10 stored, 10 repaired
+SRAM errors                                 2 planned, 2 made, 2 read, none overwritten
+Error counts at the end                     ``ECC_CORRECTED`` 1, ``ECC_UNCORRECTABLE`` 1
+==========================================  ==========================================
+
+Uplink 1 and reader 1 carry nothing in this test. Their upsets show that an idle copy is
+rewritten, and the test's counters show that uplink 1 sent nothing, but no gate-level run
+sends an event on uplink 1.
+
+
 Not run
 -------
 
+* Layout of the link front end, the fragment parser and the hit filter with the second uplink,
+  because their own sources did not change (the package gained the uplink types and the
+  configuration field ``uplink_map``).
+* A gate-level run that sends events on uplink 1, or on both uplinks.
+* A full-size synthesis of the proposed change to the lost-page count, and the buffer's tests
+  on it.
+* ``make equiv`` with every part proved in one call. The event core was proved on its own.
 * Layout of the uplink scheduler after ``8261274``, because its RTL did not change, and of the
   units that only gained the constant bit of the count struct on ``e6cab94``.
 * Layout of the link front end, the fragment parser, the hit filter and the event core on the

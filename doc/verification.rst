@@ -93,9 +93,19 @@ shell that started it had inherited the mask of cores 2 to 7. We widened the mas
 running steps to all eight cores as ``make coverage`` began, which kept the six jobs it had
 taken (1,262 s). ``make mutants-ci`` took 497 s with eight jobs, and ``make formal`` beside it
 1,171 s, of which the 8-page allocator proof took 1,157 s and ran alone for the last 11 minutes.
-Both figures were the second attempt at these times. The proof's slowdown since the allocator
-took its idle condition from registers alone (implementation document, section Formal proofs)
-now sets the end of CI on a machine with many cores.
+Both figures were the second attempt at these times. The proof's slowdown with Yices set the
+end of CI on a machine with many cores. It now runs with Bitwuzla and takes seconds
+(implementation document, section Formal proofs).
+
+The second uplink added 14 top-level tests (31 runs) and four error correction and
+upset tests with two uplinks (9 runs). No complete ``bash .ci/run`` of the two-uplink design was timed.
+On a clean clone of ``e9fb7ca`` with an empty ``HOME`` and all eight cores, while other jobs kept
+the load average between 40 and 80, ``make lint`` passed in 143 s and ``make elab`` in 5 s beside
+the tests. We stopped ``make test`` after 2,010 s with 134 of its runs done, because the load
+made it useless as a time figure: ``gld_top_babble_rejoin`` had passed the 1,800 s wall-clock
+limit of the runner, which it meets alone (493 s of wall clock, 627 processor seconds, beside
+three other jobs). The later steps of that run and the test results on the final commit are
+given in their own sections.
 
 Coverage
 --------
@@ -208,6 +218,56 @@ on commit ``bbd3271``, while other jobs ran on the other six cores.
 On ``e4626be``, whose RTL is that of ``e3b5ed8``, the first seeds alone missed three lines and
 one branch arm that all seeds had reached. No run with all seeds was made on the present RTL,
 so the lines that only later seeds reach are not known today.
+
+Two uplinks
+~~~~~~~~~~~
+
+The second uplink adds seven required cover points to the top-level testbench. Packets are
+sampled with the uplink that carried them, and drops on every cycle. A write of ``UPLINK_CTRL``
+that moves ``MONITOR`` is sampled with the state of the old owner, where a monitoring packet is
+under way from its first word offered to its last word taken.
+
+.. list-table:: Required cover points of the two uplinks
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Bin
+     - Hit when
+   * - ``packet_cg.uplink_class.uplink[u]_x_event_packet``
+     - an event packet ends on uplink ``u`` (0 and 1)
+   * - ``packet_cg.uplink_class.uplink[u]_x_monitoring``
+     - a readback or status packet ends on uplink ``u`` (0 and 1)
+   * - ``drop_cg.discarded.event_discarded``
+     - a discard pulse of either uplink steps ``EVENTS_DISCARDED``
+   * - ``drop_cg.cut.packet_cut``
+     - the scoreboard drops a packet that a disable cut
+   * - ``monitor_move_cg.packet.under_way``
+     - ``MONITOR`` moves while the old owner has a monitoring packet under way
+
+Under Verilator the buffer unit testbench stopped on a null handle in the waits of the chain
+pair and of the truncation of all four writers. Verilator keeps the automatic arrays of these
+tasks at module scope and evaluates a wait condition on every time step, also before the task
+has filled the array. We reduced it to a task with a local array of two class handles, which
+stops at time 0 on ``wait (pair[0].done_seen && pair[1].done_seen)``, while a wait on a member
+of a single handle is guarded by Verilator itself. The tasks now clear their arrays on entry and
+test each handle in the wait condition.
+
+``make coverage JOBS=3`` was started on commit ``ef0f1f0`` under ``taskset -c 2-7``, on a
+machine loaded by other jobs (load average 25 to 70), and was stopped by hand after 31 minutes.
+By then the top-level build of ``dv/tb/gld_tb.f`` had used 499 processor seconds and was not
+finished, and only the unit testbenches of the buffer, the uplink scheduler and the registers
+were built. We had stopped the build of ``dv/tb/gld_tb_ecc.f`` after 12 minutes to give the
+other builds its jobs. No test ran in that attempt, so no line, branch or cover point figure of
+the two-uplink design has been measured yet, and the figures in the table above are still those
+of one uplink.
+
+We then ran the first seed of every test of these three testbenches from the builds of that
+attempt, each with the command that ``dv/coverage.py`` uses, by hand. All 30 passed
+(``gld_frag_buffer_*`` 16, ``gld_uplink_*`` 12 with ``gld_uplink_dual*``, ``_handover`` and
+``_enable``, ``gld_regs_unit`` and ``gld_regs_uplink``). The event unit testbench was built by
+``make verilate-test T=gld_event_alloc``, and the first seed of all 18 event unit tests passed
+from that build with random register values at the start, ``gld_event_uplinks`` included. The top-level tests and the other unit
+testbenches were not run under Verilator.
 
 The line count is lower than in release 1.0 mostly because the conversion moved the reset and
 load lines of the registers into ``gld_tmr_reg``, whose lines count once for all its instances.
@@ -387,7 +447,7 @@ README (``dv/formal``). Each property is also a concurrent assertion in simulati
 ``*_sva`` tests of the test list run the unit and top-level testbenches with the checkers bound
 in.
 
-.. list-table:: Results of ``make formal JOBS=2`` on commit ``d0f440d``, with the protected registers
+.. list-table:: Results of ``make formal JOBS=3`` on commit ``9b9f361``
    :header-rows: 1
    :widths: 22 16 13 21 12 8 8
 
@@ -404,105 +464,140 @@ in.
      - unbounded
      - ABC PDR
      - pass
-     - 4 s
+     - 6 s
    * - ``fifo_depth3``
      - ``gld_fifo``
      - 3 slots
      - unbounded
      - ABC PDR
      - pass
-     - 3 s
+     - 6 s
    * - ``fifo_depth12``
      - ``gld_fifo``
      - 12 slots
      - unbounded
      - ABC PDR
      - pass
-     - 270 s
+     - 240 s
    * - ``event_order_entries4``
      - ``gld_event_table``
      - 4 entries
      - unbounded
      - ABC scorr, then PDR
      - pass
-     - 37 s
+     - 272 s
    * - ``event_deadline_entries4``
      - ``gld_event_table``
      - 4 entries
      - unbounded, k-induction over 12 steps
      - Bitwuzla
      - pass
-     - 28 s
+     - 98 s
    * - ``event_wrap_entries4``
      - ``gld_event_table``
      - 4 entries
-     - cover, depth 20 (reached at steps 13 to 16)
+     - cover, depth 20 (reached at steps 12 to 15)
      - Yices
      - pass
-     - 8 s
+     - 88 s
    * - ``event_order``
      - ``gld_event_table``
      - 64 entries
-     - bounded, depth 16
+     - bounded, depth 10
      - ABC BMC3
      - pass
-     - 106 s
+     - 617 s
    * - ``event_deadline``
      - ``gld_event_table``
      - 64 entries
      - bounded, depth 16
      - ABC BMC3
      - pass
-     - 230 s
+     - 704 s
    * - ``page_alloc_8``
      - ``gld_page_alloc``
      - 8 pages
      - unbounded, k-induction over 3 steps
-     - Yices
+     - Bitwuzla
      - pass
-     - 31 s
+     - 55 s
    * - ``page_alloc_8_cover``
      - ``gld_page_alloc``
      - 8 pages
-     - cover, depth 20 (reached at step 18)
+     - cover, depth 20 (reached at step 19)
      - Yices
      - pass
-     - 3 s
+     - 23 s
    * - ``page_alloc``
      - ``gld_page_alloc``
      - 512 pages
      - bounded, depth 12
      - Yices
      - pass
-     - 21 s
+     - 64 s
+   * - ``page_alloc_8_lost``
+     - ``gld_page_alloc``
+     - 8 pages, lost pages
+     - bounded, depth 15
+     - Bitwuzla
+     - pass
+     - 199 s
+   * - ``page_alloc_8_lost_cover``
+     - ``gld_page_alloc``
+     - 8 pages, lost pages
+     - cover, depth 24 (reached at steps 6 and 7)
+     - Yices
+     - pass
+     - 11 s
    * - ``tmr_reg``
      - ``gld_tmr_reg``
      - 4-bit type, upsets
      - unbounded
      - ABC PDR
      - pass
-     - 1 s
+     - 3 s
    * - ``tmr_reg_cover``
      - ``gld_tmr_reg``
      - 4-bit type, upsets
      - cover, depth 6 (reached at steps 3 and 4)
      - Yices
      - pass
-     - 2 s
+     - 4 s
+   * - ``secded_64``
+     - ``gld_secded_enc`` and ``gld_secded_dec``
+     - 64 data bits
+     - unbounded
+     - Yices
+     - pass
+     - 229 s
+   * - ``secded_36``
+     - ``gld_secded_enc`` and ``gld_secded_dec``
+     - 36 data bits
+     - unbounded
+     - Bitwuzla
+     - pass
+     - 118 s
+   * - ``secded_11``
+     - ``gld_secded_enc`` and ``gld_secded_dec``
+     - 11 data bits
+     - unbounded
+     - Yices
+     - pass
+     - 34 s
+   * - ``secded_9``
+     - ``gld_secded_enc`` and ``gld_secded_dec``
+     - 9 data bits
+     - unbounded
+     - Yices
+     - pass
+     - 6 s
 
-``make formal`` took 449 s of wall time with two proofs at a time, on 8 cores loaded by other
-jobs (load average about 10), so the times are longer than on an idle machine. Each proof of the
-event table, the FIFO and the page allocator reads ``gld_tmr_reg`` unchanged and passes with no
-assumption on the copies. On commit ``59a0281``, before the protection, the same 11 proofs
-took 402 s on 8 cores. The upset model of ``tmr_reg`` is described in the Formal
-proofs README.
-
-The SECDED codec proofs (``secded_64``, ``secded_36``, ``secded_11`` and ``secded_9``, one for
-each data width in use) were added after that run and have not been part of a whole ``make
-formal`` run yet. We ran them with ``dv/formal/run.sh`` on a copy of the folder that held only
-these four, two at a time on a machine with a load average of about 25. All four passed, the
-64-bit and 36-bit proofs in 164 s and 170 s and the 11-bit and 9-bit ones in 10 s and 4 s. Run
-alone with SymbiYosys before that, the 64-bit proof took 35 s.
+``make formal`` took 997 s of wall time with three proofs at a time, on 8 cores loaded by
+other jobs (load average 73 to 90), so the times are longer than on an idle machine. It must
+finish within 20 minutes with three jobs on an idle machine. Each proof of the event table, the
+FIFO and the page allocator reads ``gld_tmr_reg`` unchanged and passes with no assumption on the
+copies. The upset model of ``tmr_reg`` is described in the Formal proofs README, and the engine
+and depth choices in the implementation document (section Formal proofs).
 
 Known issues
 ------------
@@ -515,9 +610,9 @@ Known issues
 * A coverage build needs the forced include ``dv/coverage_forward.h``, because the classes that
   Verilator generates for the testbench package name the interface class before it is declared.
 * The event table and page allocator are proved unbounded at 4 entries and 8 pages. At full
-  size their proofs are bounded (depths 16 and 12) and reach neither a ring wrap nor a reused
-  page. That the small sizes stand for the full ones is argued, not proved (Formal proofs
-  README, section Limits).
+  size their proofs are bounded (depth 10 for the table's order, 16 for its deadline and 12 for
+  the allocator) and reach neither a ring wrap nor a reused page. That the small sizes stand
+  for the full ones is argued, not proved (Formal proofs README, section Limits).
 * Upsets are proved only on a single ``gld_tmr_reg`` with a 4-bit type, as flips of the flops.
   The proofs of the units run without upsets, so the units' handling of an upset, their
   ``tmr_mismatch`` outputs and the ``TMR_CORRECTIONS`` count are checked in simulation only.
@@ -983,6 +1078,154 @@ M035 back on its line the table holds 37 killed rows, six proved equivalent (M03
 M047, M051, M057) and two waived. M035's run and proof were repeated alone (``dv/mutants/run.sh``
 and ``dv/mutants/prove.sh``) after the change.
 
+M059 to M070 were drawn over the lines that the second uplink adds
+(``dv/mutants/draw.sh 12 d524b1a``), six from control logic and six from the datapath, and
+committed with their tests in ``21ba473`` before any of them was run. Each row was then run
+alone with ``dv/mutants/run.sh``, three rows at a time. Eleven were killed by their first test.
+M063 survived and is proved equivalent (see Equivalent mutants below).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 6 22 24 24 14 10
+
+   * - ID
+     - Unit
+     - Line
+     - Old text
+     - New text
+     - Catching test
+     - Result
+   * - M059
+     - uplink
+     - uplink/gld_uplink_sched.sv:561
+     - ``uplink_counts[u].event_sent = event_sent;``
+     - ``uplink_counts[u + 1].event_sent = event_sent;``
+     - gld_uplink_dual
+     - killed
+   * - M060
+     - uplink
+     - uplink/gld_uplink_sched.sv:576
+     - ``events_counted <= '0;``
+     - ``events_counted <= events_counted;``
+     - gld_uplink_monitor
+     - killed
+   * - M061
+     - event
+     - event/gld_event_table.sv:543
+     - ``if (allocate && !free) begin``
+     - ``if (allocate && free) begin``
+     - gld_event_alloc
+     - killed
+   * - M062
+     - uplink
+     - uplink/gld_uplink_sched.sv:563
+     - ``uplink_counts[u].uplink_word = uplink_word;``
+     - ``uplink_counts[u + 1].uplink_word = uplink_word;``
+     - gld_uplink_dual
+     - killed
+   * - M063
+     - regs
+     - regs/gld_regs_counters.sv:123
+     - ``uplink < NumUplinks``
+     - ``uplink <= NumUplinks``
+     - gld_regs_uplink
+     - proved equivalent
+   * - M064
+     - event
+     - event/gld_event_table.sv:703
+     - ``release_event[u].epoch = release_epoch;``
+     - ``release_event[u + 1].epoch = release_epoch;``
+     - gld_event_random_uplinks
+     - killed
+   * - M065
+     - buffer
+     - buffer/gld_buf_arbiter.sv:146
+     - ``assign ram_enable = reader_wins || writer_wins;``
+     - ``assign ram_enable = reader_wins && writer_wins;``
+     - gld_frag_buffer_dual
+     - killed
+   * - M066
+     - regs
+     - regs/gld_regs.sv:295
+     - ``|| is_uplink_ctrl;``
+     - ``&& is_uplink_ctrl;``
+     - gld_regs_uplink
+     - killed
+   * - M067
+     - uplink
+     - uplink/gld_uplink_formatter.sv:119
+     - ``assign drop_word = !enable || (active && dropping);``
+     - ``assign drop_word = enable || (active && dropping);``
+     - gld_uplink_enable
+     - killed
+   * - M068
+     - buffer
+     - buffer/gld_frag_buffer.sv:406
+     - ``uplink < NumUplinks``
+     - ``uplink <= NumUplinks``
+     - gld_frag_buffer_dual
+     - killed
+   * - M069
+     - buffer
+     - buffer/gld_frag_buffer.sv:421
+     - ``.link_read_grant   (link_read_grant[uplink]),``
+     - ``.link_read_grant   (link_read_grant[uplink + 1]),``
+     - gld_frag_buffer_dual
+     - killed
+   * - M070
+     - uplink
+     - uplink/gld_uplink_sched.sv:199
+     - ``command_claim < (CommandCountW + 1)'(CommandDepth)``
+     - ``command_claim < (CommandCountW - 1)'(CommandDepth)``
+     - gld_uplink_random
+     - killed
+
+The kills of M060, M064, M065, M068 and M069 come from assertions in the RTL, the others from
+the testbench checks, and M070 from the watchdog of ``gld_uplink_random``, since the truncated
+depth leaves no room for a command and no event goes out. M063 widens the loop over the word
+and event counts of the uplinks after the first by one pass. The extra pass writes the steps of
+the two ``EVENTS_DISCARDED`` counters, and the discard loop below it writes those steps again
+on the same edge, so the last write stands. ``gld_regs_uplink``, ``gld_regs_unit``,
+``gld_top_registers`` and ``gld_top_up2_registers`` all missed it, as no test can see it.
+
+Before the draw, every row was applied to a copy of the merged design and its line compared
+with the line it had on ``d524b1a``. Seventeen rows had only moved and now carry their new line
+numbers, and the other 23 had not moved. Five needed more than the search of ``run.sh``:
+
+* M025 had moved 59 lines down when the buffer port arbiter took its frame of eight slots, and
+  M036 52 lines down. Both now point at their old text on its new line.
+* M035 would again have gone to the nearer of the two ``packet_next.active = 1'b0;`` lines, and
+  now points at the default arm on line 372.
+* M044 faulted the load of the length sum register, which now stands once per uplink in the
+  scheduler's generate block. The nearest ``.load    (1'b1),`` to its old line is the load of
+  the request state register, so the row now points at line 340 of the length sum register.
+* M050 dropped the inversion of the release term of the strand condition. That term no longer
+  compares the owner of the released page and waits for the release path to be empty, so the
+  row now drops the inversion of ``!release_valid`` on line 615.
+
+The proof harness of the global counters (``dv/mutants/regs_counters_global.sv``) now drives
+the counts of both uplinks and reads all 15 global counters.
+
+The first run of the new rows counted M063 as killed. That kill was false, because the register
+test now reads the software header (``sw/gld_regs.h``), and the copies held only ``rtl``,
+``dv``, ``tools`` and the Makefile, so every register test failed on the missing header. The
+copies now take ``sw`` as well. M036, M063 and M066 were run again alone, and the other
+register rows ran in the CI run below. To check that the copies are complete, all 27 catching
+tests (73 seeds) were run on an unmutated copy made the same way, and every seed passed.
+
+``MUTANT_JOBS=3 taskset -c 2-7 make mutants-ci`` on commit ``ec9ac1a`` ran all 57 rows and
+failed. It reported 48 rows killed, four proved equivalent (M043, M047, M051, M063) and two
+waived (M027, M033). The proofs of M035, M039 and M057 ran past their limit of 900 s, so these
+three rows survived their tests with no proof passed in the run, and the step counts them as
+neither killed nor accepted. The run took 2,981 s of wall clock, of which the proofs took
+1,717 s beside the mutant runs. Note that with ``MUTANT_JOBS=3`` the script runs up to three
+proofs beside three mutant jobs, and other jobs were loading the machine, whose load average
+stood between 34 and 47 when the run ended. The three proofs were then repeated alone with
+``dv/mutants/prove.sh`` on the same commit, three at a time, and all of them passed within
+292 s. The table therefore holds 48 killed rows, seven proved equivalent (M035, M039, M043, M047,
+M051, M057, M063) and two waived, but ``make mutants-ci`` has not yet passed on it in a single
+run.
+
 These rows have left the table because their lines are gone:
 
 * M001 to M005, M010, M011 and M013 faulted asynchronous reset assignments. Their registers
@@ -1051,6 +1294,11 @@ run given under Mutation results the proofs took 124 s of the 329 s of wall cloc
 a proof can fail, we ran the killed row M041 through the same script with a proof line of its
 own, and eqy reported the two designs not equivalent.
 
+M063 is proved on the same harness as M047. To see that this proof can fail, we ran a copy of
+the tree in which the row starts the loop at the first uplink instead, which overwrites the
+steps of the two ECC counters. That copy is a deliberate test bug, and eqy reported it not
+equivalent.
+
 .. list-table::
    :header-rows: 1
 
@@ -1073,6 +1321,11 @@ own, and eqy reported the two designs not equivalent.
      - The extra element of ``copy_word`` is neither driven nor read. Because the mutant
        changes the shape of ``copy_word``, that net is left out of the name match, and the
        ports and registers are still compared.
+     - unbounded, k-induction depth 2
+   * - M063
+     - regs_counters_global (the event counters with the chip counters unread)
+     - The extra loop pass writes the steps of the two ``EVENTS_DISCARDED`` counters, which the
+       discard loop writes again later in the same block.
      - unbounded, k-induction depth 2
 
 Waivers

@@ -430,8 +430,9 @@ task automatic test_reset_midtraffic();
   working_from = cycle + 1 + 2;
   gm_reset(cycle);
   accepts_since_reset = 0;
-  events_at_reset = board.events_seen;
-  board.reset();
+  events_at_reset = events_seen_all();
+  foreach (boards[u]) boards[u].reset();
+  uplink_ctrl = 32'h0000_0300;
   apb.queue.delete();
   apb.phase = 0;
   // APB access, L1 accept and link word on the first working edge
@@ -1055,7 +1056,7 @@ task automatic test_status_fields();
   while (board.status_first_cycle.size() == count) wait_cycles(1);
   serializer.hold = 1;
   trig.directed.push_back(cycle + 2);
-  while (vif.up_valid !== 1'b1) wait_cycles(1);
+  while (vif.up_valid[0] !== 1'b1) wait_cycles(1);
   hold_start = cycle;
   first_status = board.status_first_cycle.size();
   wait_cycles(3 * period);
@@ -1086,7 +1087,7 @@ task automatic test_readback_flood();
   // Queues of four: nothing can start while an event word waits
   serializer.hold = 1;
   trig.directed.push_back(cycle + 2);
-  while (vif.up_valid !== 1'b1) wait_cycles(1);
+  while (vif.up_valid[0] !== 1'b1) wait_cycles(1);
   for (int k = 0; k < 12; k++) chips[2].queue_readback('h200 + k, 'h5000_0000 + k);
   for (int c = 0; c < NumChips; c++)
     if (c != 2) for (int k = 0; k < 3; k++) chips[c].queue_readback('h300 + k, 'h6000_0000 + 16 * c + k);
@@ -1490,8 +1491,8 @@ task automatic upset_output_stage();
     wait_cycles(uniform(100, 400));
     serializer.hold = 1;
     start = cycle;
-    while (!(vif.up_valid === 1'b1 && vif.up_ready === 1'b0) && cycle - start < 4000) wait_cycles(1);
-    if (vif.up_valid !== 1'b1) begin
+    while (!(vif.up_valid[0] === 1'b1 && vif.up_ready[0] === 1'b0) && cycle - start < 4000) wait_cycles(1);
+    if (vif.up_valid[0] !== 1'b1) begin
       serializer.hold = 0;
       continue;
     end
@@ -1501,7 +1502,7 @@ task automatic upset_output_stage();
       upset_by_path(upset_output_cases[k].pattern, (round + k) % 3, -1, flipped);
       wait_cycles(2);
     end
-    if (!(vif.up_valid === 1'b1 && vif.up_ready === 1'b0)) tb_error("output stage: the held word went away");
+    if (!(vif.up_valid[0] === 1'b1 && vif.up_ready[0] === 1'b0)) tb_error("output stage: the held word went away");
     else rounds++;
     serializer.hold = 0;
   end
@@ -1615,17 +1616,57 @@ task automatic test_upset_reset();
 endtask
 
 // Every protected register and reset chain flipped once in random traffic.
-// Triggers keep coming until the sweep has flipped its last target.
+// Triggers keep coming until the sweep has flipped its last target. With
+// +upset_even_map the events alternate between the uplinks, each under its
+// own backpressure, and the second uplink's state is flipped only while that
+// uplink sends.
 task automatic test_upset_sweep();
+  bit even_map = $test$plusargs("upset_even_map");
   upsets.sweep = 1;
   bring_up();
-  serializer.mode = ReadyRandom;
-  serializer.ready_percent = 60;
+  if (even_map) begin
+    upset_mark_second_uplink();
+    set_map(32'hAAAA);
+    uplinks_random(60, 45);
+  end else begin
+    serializer.mode = ReadyRandom;
+    serializer.ready_percent = 60;
+  end
   trig.start(1000000);
   while (!upsets.sweep_done()) wait_cycles(10);
   trig.remaining = 0;
   drain();
   check_counters();
+  if (even_map) expect_events_on(2'b11, "upset sweep with the even map");
+endtask
+
+// The state of the second uplink: its scheduler, job queue, formatter and
+// output stage, its reader in the fragment buffer and its release pointer
+string upset_second_uplink_patterns[$] = '{
+  "tb.dut.u_uplink_sched.g_uplink[1].*",
+  "tb.dut.u_frag_buffer.gen_reader[1].*",
+  "tb.dut.u_event_core.u_table.g_pointer[1].*"
+};
+
+function automatic void upset_mark_second_uplink();
+  int marked = upsets.mark_second_uplink(upset_second_uplink_patterns);
+  upset_second_uplink = 1;
+  $display("upset: %0d targets of the second uplink", marked);
+  if (marked == 0) tb_error("no protected register of the second uplink matches its patterns");
+endfunction
+
+// Random upsets in random traffic with the even map
+task automatic test_upset_up2_random();
+  int triggers = 1500;
+  void'($value$plusargs("triggers=%d", triggers));
+  bring_up();
+  upset_mark_second_uplink();
+  set_map(32'hAAAA);
+  uplinks_random(60, 45);
+  run_triggers(triggers);
+  drain();
+  check_counters();
+  expect_events_on(2'b11, "random upsets with the even map");
 endtask
 
 // Chip 1 released with the last word of one of its headers 6 to 0 edges before the
@@ -2085,6 +2126,7 @@ task automatic run_test(string name);
     "ecc_random_start": test_ecc_random_start();
 `ifdef GLD_TB_ECC
     "ecc_random": test_ecc_random();
+    "ecc_up2_random": test_ecc_up2_random();
     "ecc_inject": test_ecc_inject();
     "ecc_double_buffer": test_ecc_double_buffer();
     "ecc_double_link": test_ecc_double_link();
@@ -2120,6 +2162,24 @@ task automatic run_test(string name);
       upset_test = 1;
       test_upset_directed();
     end
+    "upset_up2_random": begin
+      upset_test = 1;
+      test_upset_up2_random();
+    end
+    "up2_registers": test_up2_registers();
+    "up2_random_even": test_up2_random_even();
+    "up2_all_uplink1": test_up2_all_uplink1();
+    "up2_map_changes": test_up2_map_changes();
+    "up2_tag_wrap": test_up2_tag_wrap();
+    "up2_silent_chip": test_up2_silent_chip();
+    "up2_released_late": test_up2_released_late();
+    "up2_reset_midtraffic": test_up2_reset_midtraffic();
+    "up2_stall_disable": test_up2_stall_disable();
+    "up2_disable_midpacket": test_up2_disable_midpacket();
+    "up2_stall_reject": test_up2_stall_reject();
+    "up2_monitor_move": test_up2_monitor_move();
+    "up2_latency": test_up2_latency();
+    "up2_babble": test_up2_babble();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

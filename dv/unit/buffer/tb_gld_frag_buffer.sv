@@ -1,4 +1,4 @@
-// Fragment buffer unit test against the testbench's own packing, table and scheduler
+// Fragment buffer unit test against the testbench's own packing, table and two schedulers
 module tb_gld_frag_buffer;
 
   import gld_pkg::*;
@@ -6,9 +6,19 @@ module tb_gld_frag_buffer;
   import gld_buf_pkg::WordCheckW;
 
   localparam int unsigned Chips = NumChips;
+  localparam int unsigned Readers = NumUplinks;
   localparam int unsigned PageLanes = 16;
   localparam int unsigned FirstWordLatency = 6;
   localparam int unsigned NoZeroFill = 1 << 30;
+
+  // Truncation bounds of the specification: a lone closing writer with the buffer port full,
+  // built up as the specification derives it, and one that is granted every write it asks for
+  localparam int unsigned FrameSlots = 8;
+  localparam int unsigned HeldWords = 3;
+  localparam int unsigned FirstOwnSlot = 6;
+  localparam int unsigned DoneStages = 2;
+  localparam int unsigned TruncateBound = FirstOwnSlot + (HeldWords - 1) * FrameSlots + DoneStages;
+  localparam int unsigned GrantedBound = 5;
 
   // SRAM model arrays, for flips by the testbench
 `define GLD_DATA_SLICE(s) u_dut.u_storage.gen_2048x128.gen_slice[s].u_macro.u_core.storage
@@ -39,6 +49,8 @@ module tb_gld_frag_buffer;
     int truncate_delay;
     longint header_cycle;
     longint open_cycle;
+    longint order_cycle;
+    longint read_from;
     longint close_cycle;
     close_kind_e close_kind;
     int accepted;
@@ -97,16 +109,18 @@ module tb_gld_frag_buffer;
   gld_desc_req_t desc_req;
   logic desc_rsp_valid;
   gld_desc_t desc_rsp;
-  logic read_cmd_valid;
-  logic read_cmd_ready;
-  gld_read_cmd_t read_cmd;
-  logic read_valid;
-  logic read_ready;
-  logic [UpW-1:0] read_data;
-  logic read_corrupt;
+  logic [Readers-1:0] read_cmd_valid;
+  logic [Readers-1:0] read_cmd_ready;
+  gld_read_cmd_t [Readers-1:0] read_cmd;
+  logic [Readers-1:0] read_valid;
+  logic [Readers-1:0] read_ready;
+  logic [Readers-1:0][UpW-1:0] read_data;
+  logic [Readers-1:0] read_corrupt;
   logic desc_rsp_corrupt;
   logic [PageCountW-1:0] used_pages;
   gld_chip_counts_t [Chips-1:0] counts;
+  gld_chip_counts_t [Chips-1:0] second_reader_counts;
+  gld_chip_counts_t [Chips-1:0] descriptor_counts;
   gld_ecc_inject_t ecc_inject;
   logic ecc_inject_taken;
   logic reclaim;
@@ -152,6 +166,8 @@ module tb_gld_frag_buffer;
       .read_corrupt   (read_corrupt),
       .used_pages     (used_pages),
       .counts         (counts),
+      .second_reader_counts(second_reader_counts),
+      .descriptor_counts(descriptor_counts),
       .ecc_inject     (ecc_inject),
       .ecc_inject_taken(ecc_inject_taken),
       .reclaim        (reclaim),
@@ -168,6 +184,7 @@ module tb_gld_frag_buffer;
   int drop_trailer_percent;
   int reset_period;
   int read_ready_percent;
+  int second_ready_percent;
   int fast_desc_percent;
   int gap_max;
   int sync_percent;
@@ -190,19 +207,23 @@ module tb_gld_frag_buffer;
   Frag reading[$];
   Frag desc_inflight[$];
   longint desc_due[$];
-  logic [UpW-1:0] expected_words[$];
-  Frag expected_owner[$];
-  longint expected_since[$];
-  longint read_bubbles = 0;
-  longint read_cycles = 0;
-  longint first_word_from = 0;
-  int max_first_word_latency = 0;
+  logic [UpW-1:0] expected_words[Readers][$];
+  Frag expected_owner[Readers][$];
+  longint expected_since[Readers][$];
+  longint read_bubbles[Readers];
+  longint read_cycles[Readers];
+  longint first_word_from[Readers];
+  int max_first_word_latency[Readers];
+  longint reader_words[Readers];
+  longint reader_frags[Readers];
+  longint reader_flipped[Readers];
   bit slot_busy[Entries][Chips];
   int live_frags[Chips];
   int next_id = 0;
   bit count_pending[Chips];
   longint credit[Chips];
   int chip_pages[Chips];
+  longint page_returned[Pages];
 
   // Totals
   longint records_taken[Chips];
@@ -223,9 +244,11 @@ module tb_gld_frag_buffer;
   longint four_trailer_cycles = 0;
   longint fast_desc_reads = 0;
   int max_truncate_latency = 0;
-  int max_lone_truncate_latency = 0;
-  bit lone_truncate[Chips];
-  longint last_close[Chips];
+  int max_truncate_alone = 0;
+  int max_truncate_granted = 0;
+  int done_wait[Chips];
+  bit write_refused[Chips];
+  int last_truncate_latency[Chips];
 
   // Error correction: what the flips must give, and what the buffer reported
   typedef struct {
@@ -286,6 +309,10 @@ module tb_gld_frag_buffer;
   int directed_trailer_gap[Chips];
   Frag directed_frag[Chips];
 
+  // Streams of directed fragments, and records of a fixed hit count, while above zero
+  int stream_records[Chips] = '{default: 0};
+  int record_hits[Chips] = '{default: 0};
+
   // Scheduler drive
   logic sched_desc_valid;
   gld_desc_req_t sched_desc;
@@ -306,6 +333,12 @@ module tb_gld_frag_buffer;
   int race_chip;
   int race_max_lost;
   int race_hits[Chips];
+
+  // Rebuild asked for on the edge of a grant
+  bit rebuild_watch;
+  int rebuild_chip;
+  int rebuild_hits;
+  bit rebuild_broken;
 
   for (genvar c = 0; c < Chips; c++) begin : gen_truncate
     assign writer_truncate[c] = trunc_request[c] && writer_active[c]
@@ -386,6 +419,7 @@ module tb_gld_frag_buffer;
       logic [HitMapW-1:0] hit_map;
       logic [HitMapW*TotW-1:0] tot = '0;
       int hits = $urandom_range(1, HitMapW);
+      if (record_hits[c] > 0) hits = record_hits[c];
       hit_map = '0;
       while ($countones(hit_map) < hits) hit_map[$urandom_range(HitMapW-1)] = 1'b1;
       for (int pixel = 0; pixel < HitMapW; pixel++) begin
@@ -435,7 +469,6 @@ module tb_gld_frag_buffer;
   function automatic void close_frag(Frag f, close_kind_e kind);
     f.close_kind = kind;
     f.close_cycle = cycle;
-    last_close[f.chip] = cycle;
     case (kind)
       // Where the model's cut is not exact, the descriptor tells whether a record was cut
       CloseTrailer: begin
@@ -489,18 +522,20 @@ module tb_gld_frag_buffer;
           f.open_cycle = cycle;
         end
 
-        // A truncation order has priority over any token
+        // A truncation order has priority over any token. The writer ignores it in its first
+        // cycle, but the bound still counts from there.
+        if (f != null && writer_truncate[c] && f.open_cycle != 0 && f.order_cycle == 0) begin
+          f.order_cycle = cycle;
+        end
         if (f != null && writer_truncate[c] && f.open_cycle != 0 && cycle > f.open_cycle) begin
           if (handshake) begin
             $error("chip %0d: token taken while truncation closes the fragment", c);
             errors++;
           end
           close_frag(f, CloseTruncate);
-          trunc_cycle[c]   = cycle;
-          lone_truncate[c] = 1'b1;
-          for (int other = 0; other < Chips; other++) begin
-            if (other != c && cycle - last_close[other] < 8) lone_truncate[c] = 1'b0;
-          end
+          trunc_cycle[c] = f.order_cycle;
+          done_wait[c] = 0;
+          write_refused[c] = u_dut.buf_write_valid[c] && !u_dut.buf_write_ready[c];
           f = null;
         end
 
@@ -555,8 +590,8 @@ module tb_gld_frag_buffer;
           endcase
         end
       end
-      if (trailers >= 2 && (read_valid || reading.size() != 0)) multi_trailer_cycles++;
-      if (trailers == Chips && (read_valid || reading.size() != 0)) four_trailer_cycles++;
+      if (trailers >= 2 && (read_valid != '0 || reading.size() != 0)) multi_trailer_cycles++;
+      if (trailers == Chips && (read_valid != '0 || reading.size() != 0)) four_trailer_cycles++;
       for (int c = 0; c < Chips; c++) begin
         credit[c] = credit[c] + cfg.credit_rate;
         if (credit[c] > 512 * longint'(cfg.credit_depth))
@@ -589,16 +624,26 @@ module tb_gld_frag_buffer;
           $error("chip %0d entry %0d: done while the fragment is still open", c, f.entry);
           errors++;
         end
+        // Each cycle that the done request waits behind another writer's comes on top
         if (f.close_kind == CloseTruncate) begin
           automatic int latency = int'(cycle - trunc_cycle[c]);
+          last_truncate_latency[c] = latency;
           if (latency > max_truncate_latency) max_truncate_latency = latency;
-
-          // A writer that closes while this one flushes competes for the port too
-          for (int other = 0; other < Chips; other++) begin
-            if (other != c && last_close[other] > trunc_cycle[c]) lone_truncate[c] = 1'b0;
+          if (latency - done_wait[c] > max_truncate_alone) begin
+            max_truncate_alone = latency - done_wait[c];
           end
-          if (lone_truncate[c] && latency > max_lone_truncate_latency) begin
-            max_lone_truncate_latency = latency;
+          if (latency - done_wait[c] > int'(TruncateBound) || done_wait[c] > int'(Chips) - 1) begin
+            $error("chip %0d entry %0d: %0d cycles from truncation to done, %0d of them behind other done requests, bound %0d",
+                   c, f.entry, latency, done_wait[c], TruncateBound);
+            errors++;
+          end
+          if (!write_refused[c] && done_wait[c] == 0) begin
+            if (latency > max_truncate_granted) max_truncate_granted = latency;
+            if (latency > int'(GrantedBound)) begin
+              $error("chip %0d entry %0d: %0d cycles from truncation to done with every write granted, bound %0d",
+                     c, f.entry, latency, GrantedBound);
+              errors++;
+            end
           end
         end
         if (trunc_request[c] && trunc_entry[c] == EntryW'(f.entry)) trunc_request[c] = 1'b0;
@@ -711,8 +756,10 @@ module tb_gld_frag_buffer;
           errors++;
         end
       end
+      // A reader frees each page after its last word, so the head page of a long fragment can
+      // head a new one while the rest is still being read
       foreach (reading[i]) begin
-        if (reading[i].head == f.head) begin
+        if (reading[i].head == f.head && page_returned[f.head] <= reading[i].read_from) begin
           $error("frag %0d: head page %0d is still being read", f.id, f.head);
           errors++;
         end
@@ -773,90 +820,150 @@ module tb_gld_frag_buffer;
     end
   end
 
-  // Scheduler: read commands and payload checks
-  bit command_taken;
+  // Scheduler: read commands and payload checks, one scheduler per reader. A fragment goes to
+  // whichever reader picks it first, so flips land on both readers' paths.
+  int active_readers;
+  bit command_taken[Readers];
+  Frag command_frag[Readers];
+  Frag command_pick[Readers];
+  int reader_ready_percent[Readers];
 
-  always @(negedge clk) begin
-    if (!rst_n) begin
-      read_cmd_valid <= 1'b0;
-      read_ready <= 1'b0;
-    end else begin
-      read_ready <= ($urandom_range(99) < read_ready_percent);
-      if (read_cmd_valid && command_taken) read_cmd_valid <= 1'b0;
-      if ((!read_cmd_valid || command_taken) && !hold_reads && read_pool.size() != 0
-          && $urandom_range(
-              99
-          ) < 50) begin
-        automatic int  pick = $urandom_range(read_pool.size() - 1);
-        automatic Frag f = read_pool[pick];
-        read_pool.delete(pick);
-        reading.push_back(f);
-        read_cmd_valid <= 1'b1;
-        read_cmd <= '{head_page: PageW'(f.head), words: FragWordsW'(f.words), chip: ChipW'(f.chip)};
+  for (genvar u = 0; u < Readers; u++) begin : gen_scheduler
+    always @(negedge clk) begin
+      if (!rst_n) begin
+        read_cmd_valid[u] <= 1'b0;
+        read_ready[u] <= 1'b0;
+      end else begin
+        read_ready[u] <= ($urandom_range(99) < reader_ready_percent[u]);
+        if (read_cmd_valid[u] && command_taken[u]) read_cmd_valid[u] <= 1'b0;
+        if (!read_cmd_valid[u] || command_taken[u]) begin
+          automatic Frag f = null;
+          if (command_pick[u] != null) begin
+            f = command_pick[u];
+            command_pick[u] = null;
+            foreach (read_pool[i]) begin
+              if (read_pool[i] == f) begin
+                read_pool.delete(i);
+                break;
+              end
+            end
+          end else if (u < active_readers && !hold_reads && read_pool.size() != 0
+                       && $urandom_range(99) < 50) begin
+            automatic int pick = $urandom_range(read_pool.size() - 1);
+            f = read_pool[pick];
+            read_pool.delete(pick);
+          end
+          if (f != null) begin
+            reading.push_back(f);
+            command_frag[u] = f;
+            read_cmd_valid[u] <= 1'b1;
+            read_cmd[u] <= '{
+                head_page: PageW'(f.head),
+                words: FragWordsW'(f.words),
+                chip: ChipW'(f.chip)
+            };
+          end
+        end
+      end
+    end
+
+    always @(posedge clk) begin
+      command_taken[u] = read_cmd_valid[u] && read_cmd_ready[u];
+      if (rst_n) begin
+        if (command_taken[u] && expected_words[u].size() == 0 && !read_valid[u]) begin
+          first_word_from[u] = cycle;
+        end
+        if (command_taken[u]) begin
+          automatic Frag f = command_frag[u];
+          f.read_from = cycle;
+          reader_frags[u]++;
+          if (f.ecc_touched) reader_flipped[u]++;
+          for (int w = 0; w < f.words; w++) begin
+            expected_words[u].push_back(payload_word(f, w));
+            expected_owner[u].push_back(f);
+            expected_since[u].push_back(cycle);
+          end
+        end
+        // A word owed for longer than the first-word latency and not offered is a bubble
+        if (read_ready[u] && expected_since[u].size() != 0
+            && cycle - expected_since[u][0] > FirstWordLatency) begin
+          read_cycles[u]++;
+          if (!read_valid[u]) read_bubbles[u]++;
+        end
+        if (first_word_from[u] != 0 && read_valid[u]) begin
+          automatic int latency = int'(cycle - first_word_from[u]);
+          if (latency > max_first_word_latency[u]) max_first_word_latency[u] = latency;
+          first_word_from[u] = 0;
+        end
+        if (read_valid[u] && read_ready[u]) begin
+          if (expected_words[u].size() == 0) begin
+            $error("reader %0d: word %08h with no command outstanding", u, read_data[u]);
+            errors++;
+          end else begin
+            automatic logic [UpW-1:0] expected = expected_words[u].pop_front();
+            automatic Frag f = expected_owner[u].pop_front();
+            automatic int lane = f.total_words - f.words;
+            automatic bit want_corrupt = f.corrupt_lane.exists(lane) || (lane >= f.zero_from);
+            void'(expected_since[u].pop_front());
+            if (lane >= f.zero_from) expected = '0;
+            else if (f.lane_xor.exists(lane)) expected = expected ^ f.lane_xor[lane];
+            f.words--;
+            words_checked++;
+            reader_words[u]++;
+            if (want_corrupt) corrupt_words_checked++;
+            if (read_data[u] !== expected) begin
+              $error("reader %0d frag %0d chip %0d: read word %08h, expected %08h", u, f.id,
+                     f.chip, read_data[u], expected);
+              errors++;
+            end
+            if (read_corrupt[u] !== want_corrupt) begin
+              $error("reader %0d frag %0d chip %0d word %0d: read_corrupt %0b, expected %0b", u,
+                     f.id, f.chip, lane, read_corrupt[u], want_corrupt);
+              errors++;
+            end
+            if (f.words == 0) begin
+              foreach (reading[i]) begin
+                if (reading[i] == f) begin
+                  reading.delete(i);
+                  break;
+                end
+              end
+              release_slot(f);
+            end
+          end
+        end
       end
     end
   end
 
+  // Longest wait of each client of the buffer port, from its request to its grant
+  int reader_wait[Readers];
+  int writer_wait[Chips];
+  int max_reader_wait[Readers];
+  int max_writer_wait[Chips];
+
   always @(posedge clk) begin
-    command_taken = read_cmd_valid && read_cmd_ready;
-    if (rst_n) begin
-      if (read_cmd_valid && read_cmd_ready && expected_words.size() == 0 && !read_valid) begin
-        first_word_from = cycle;
-      end
-      if (read_cmd_valid && read_cmd_ready) begin
-        automatic Frag f = reading[reading.size()-1];
-        for (int w = 0; w < f.words; w++) begin
-          expected_words.push_back(payload_word(f, w));
-          expected_owner.push_back(f);
-          expected_since.push_back(cycle);
-        end
-      end
-      // A word owed for longer than the first-word latency and not offered is a bubble
-      if (read_ready && expected_since.size() != 0 && cycle - expected_since[0] > FirstWordLatency)
-      begin
-        read_cycles++;
-        if (!read_valid) read_bubbles++;
-      end
-      if (first_word_from != 0 && read_valid) begin
-        automatic int latency = int'(cycle - first_word_from);
-        if (latency > max_first_word_latency) max_first_word_latency = latency;
-        first_word_from = 0;
-      end
-      if (read_valid && read_ready) begin
-        if (expected_words.size() == 0) begin
-          $error("read word %08h with no command outstanding", read_data);
-          errors++;
+    if (!rst_n) begin
+      foreach (reader_wait[u]) reader_wait[u] = 0;
+      foreach (writer_wait[c]) writer_wait[c] = 0;
+    end else begin
+      for (int u = 0; u < Readers; u++) begin
+        if (u_dut.buf_read_request[u] && !u_dut.buf_read_grant[u]) begin
+          reader_wait[u]++;
+          if (reader_wait[u] > max_reader_wait[u]) max_reader_wait[u] = reader_wait[u];
         end else begin
-          automatic logic [UpW-1:0] expected = expected_words.pop_front();
-          automatic Frag f = expected_owner.pop_front();
-          automatic int lane = f.total_words - f.words;
-          automatic bit want_corrupt = f.corrupt_lane.exists(lane) || (lane >= f.zero_from);
-          void'(expected_since.pop_front());
-          if (lane >= f.zero_from) expected = '0;
-          else if (f.lane_xor.exists(lane)) expected = expected ^ f.lane_xor[lane];
-          f.words--;
-          words_checked++;
-          if (want_corrupt) corrupt_words_checked++;
-          if (read_data !== expected) begin
-            $error("frag %0d chip %0d: read word %08h, expected %08h", f.id, f.chip, read_data,
-                   expected);
-            errors++;
-          end
-          if (read_corrupt !== want_corrupt) begin
-            $error("frag %0d chip %0d word %0d: read_corrupt %0b, expected %0b", f.id, f.chip,
-                   lane, read_corrupt, want_corrupt);
-            errors++;
-          end
-          if (f.words == 0) begin
-            foreach (reading[i]) begin
-              if (reading[i] == f) begin
-                reading.delete(i);
-                break;
-              end
-            end
-            release_slot(f);
-          end
+          reader_wait[u] = 0;
         end
+      end
+      for (int c = 0; c < Chips; c++) begin
+        if (u_dut.buf_write_valid[c] && !u_dut.buf_write_ready[c]) begin
+          writer_wait[c]++;
+          if (writer_wait[c] > max_writer_wait[c]) max_writer_wait[c] = writer_wait[c];
+        end else begin
+          writer_wait[c] = 0;
+        end
+        if (u_dut.done_request_valid[c] && !u_dut.done_request_ready[c]) done_wait[c]++;
+        if (u_dut.buf_write_valid[c] && !u_dut.buf_write_ready[c]) write_refused[c] = 1'b1;
       end
     end
   end
@@ -888,6 +995,36 @@ module tb_gld_frag_buffer;
     end
   end
 
+  // Each page between its grant and its return, from the allocator's ports. A page granted while
+  // out, or returned while free, means two owners. A rebuild takes every page back.
+  bit page_out[Pages];
+  longint pages_granted = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || u_dut.u_page_alloc.rebuild) begin
+      foreach (page_out[p]) page_out[p] = 1'b0;
+    end else begin
+      if (u_dut.u_page_alloc.ram_write) begin
+        automatic int page = int'(u_dut.u_page_alloc.released_page);
+        if (!page_out[page]) begin
+          $error("page %0d returned to the allocator while free", page);
+          errors++;
+        end
+        page_out[page] = 1'b0;
+        page_returned[page] = cycle;
+      end
+      if (u_dut.page_grant != '0) begin
+        automatic int page = int'(u_dut.page_granted);
+        pages_granted++;
+        if (page_out[page]) begin
+          $error("page %0d granted while out", page);
+          errors++;
+        end
+        page_out[page] = 1'b1;
+      end
+    end
+  end
+
   // Page accounting while a strand race runs
   always @(posedge clk) begin
     if (rst_n && race_watch) begin
@@ -903,6 +1040,24 @@ module tb_gld_frag_buffer;
       if (!u_dut.u_page_alloc.loss.draining && lost > race_max_lost) race_max_lost = lost;
       if (u_dut.u_page_alloc.strand[race_chip] && u_dut.u_page_alloc.spare_taken[race_chip]) begin
         race_hits[race_chip]++;
+      end
+    end
+
+    // Rebuild race. A grant on the edge that asks for the rebuild must not leave the drain running
+    // with a page out, because grants stay held until the rebuild and the writer would wait for
+    // ever. The check sits in this block because a new process would move the random streams of
+    // the other modes.
+    if (rst_n && rebuild_watch) begin
+      if (u_dut.u_page_alloc.loss.draining && !u_dut.u_page_alloc.idle && !rebuild_broken) begin
+        $error("rebuild race on chip %0d: drain running at cycle %0d with the buffer not idle",
+               rebuild_chip, cycle);
+        rebuild_broken = 1'b1;
+        errors++;
+      end
+      if (u_dut.u_page_alloc.idle && u_dut.u_page_alloc.loss.lost != '0
+          && u_dut.u_page_alloc.settled == '1 && !u_dut.u_page_alloc.loss.draining
+          && u_dut.u_page_alloc.page_grant[rebuild_chip]) begin
+        rebuild_hits++;
       end
     end
   end
@@ -1110,6 +1265,13 @@ module tb_gld_frag_buffer;
   always @(posedge clk) begin
     for (int c = 0; c < Chips; c++) begin
       if (token_valid[c] && token_ready[c] && token[c].kind == TokenHeader) sent_counter[c]++;
+    end
+  end
+
+  // A streaming chip gets its next fragment as soon as the driver has taken the last one
+  always @(negedge clk) begin
+    for (int c = 0; c < Chips; c++) begin
+      if (stream_records[c] > 0 && directed_records[c] < 0) directed_records[c] = stream_records[c];
     end
   end
 
@@ -1488,6 +1650,73 @@ module tb_gld_frag_buffer;
     while (live_frags[chip] != 0) @(negedge clk);
   endtask
 
+  // A chain of one chip stranded by a double error in its descriptor, and a fragment of another
+  // chip whose header comes delay cycles after that descriptor read is asked for. A sweep of the
+  // delay brings the new fragment's first page request onto the edge that asks for the rebuild.
+  task automatic directed_rebuild_race(int lost_chip, int chip, int delay);
+    Frag chain;
+    Frag late;
+    int pages;
+    int waited = 0;
+    longint rebuilds_before = seen_rebuilds;
+    desc_hold = 1'b1;
+
+    // Stored chain, then two flips in its descriptor
+    directed_records[lost_chip] = 30;
+    wait (directed_frag[lost_chip] != null);
+    chain = directed_frag[lost_chip];
+    directed_frag[lost_chip] = null;
+    wait (chain.done_seen);
+    repeat (2) @(negedge clk);
+    flip_desc_double(chain, pages);
+
+    // Descriptor read, then the other chip's fragment, long enough to need more pages
+    rebuild_chip = chip;
+    rebuild_watch = 1'b1;
+    @(negedge clk);
+    desc_pick = chain;
+    repeat (delay) @(negedge clk);
+    directed_records[chip] = 40;
+    wait (directed_frag[chip] != null);
+    late = directed_frag[chip];
+    directed_frag[chip] = null;
+
+    // A drain left running with the writer's page out holds its next grant for ever
+    while (!late.done_seen && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!late.done_seen) begin
+      $fatal(1, "rebuild race on chip %0d, delay %0d: fragment not done after %0d cycles", chip,
+             delay, waited);
+    end
+
+    // Its descriptor is read now, and the rebuild follows at idle
+    desc_hold = 1'b0;
+    waited = 0;
+    while ((seen_rebuilds == rebuilds_before || live_frags[chip] != 0) && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (4) @(negedge clk);
+    rebuild_watch = 1'b0;
+    if (seen_rebuilds != rebuilds_before + 1) begin
+      $error("rebuild race on chip %0d, delay %0d: %0d rebuilds, expected one", chip, delay,
+             seen_rebuilds - rebuilds_before);
+      errors++;
+    end
+    if (live_frags[chip] != 0 || late.kept != 40 || late.accepted != 40) begin
+      $error("rebuild race on chip %0d, delay %0d: %0d of %0d records kept, %0d fragments left",
+             chip, delay, late.kept, late.accepted, live_frags[chip]);
+      errors++;
+    end
+    if (used_pages != '0 || u_dut.u_page_alloc.free_pages != PageCountW'(Pages)) begin
+      $error("after rebuild race on chip %0d: %0d pages used, %0d free", chip, used_pages,
+             u_dut.u_page_alloc.free_pages);
+      errors++;
+    end
+  endtask
+
   // A chain of the chip read with a double error in one of its first words, and the descriptor of
   // another fragment of the chip answered corrupt on the edge of the reader's mark. An idle reader
   // with the writers quiet reads word k of the chain three edges after it takes the command and
@@ -1534,12 +1763,14 @@ module tb_gld_frag_buffer;
     flip_desc_double(lost, pages);
 
     // The scheduler drives desc_pick on the next negedge, so we set it one edge before the request
-    hold_reads = 1'b0;
-    @(posedge clk iff (read_cmd_valid && read_cmd_ready));
+    @(negedge clk);
+    command_pick[0] = chain;
+    @(posedge clk iff (read_cmd_valid[0] && read_cmd_ready[0]));
     command_cycle = cycle;
     mark_cycle = command_cycle + CommandToWord + word + WordToMark;
     repeat (CommandToWord + word + WordToMark - RequestToResponse - 1) @(posedge clk);
     desc_pick = lost;
+    hold_reads = 1'b0;
 
     // Both fragments booked and read back
     while (!lost.desc_checked || live_frags[chip] != 0) @(negedge clk);
@@ -1556,6 +1787,353 @@ module tb_gld_frag_buffer;
     if (seen_corrupted[chip] != corrupted_before + 2) begin
       $error("ecc collide on chip %0d: %0d corrupted fragments counted, expected two", chip,
              seen_corrupted[chip] - corrupted_before);
+      errors++;
+    end
+  endtask
+
+  // Two chains of chips 0 and 1 read on the two readers, their commands skewed so that both last
+  // pages are fetched within a cycle or two. One word is fetched a cycle, so the two chains end
+  // on adjacent edges at the closest, and both last pages sit in the release path at once only
+  // when the allocator refuses the first for a spare return. Empty fragments of chips 2 and 3
+  // hand their spares back gap cycles after their headers, which can hold a release for two
+  // cycles, and a sweep of the gap brings the returns onto the last pages. With loss, a chain of
+  // chip 3 is stranded first, so pages are lost and the rebuild waits for idle.
+  int pair_hits[2];
+  int pair_both[2];
+  bit pair_watch;
+  bit pair_loss;
+  bit pair_hit;
+  bit pair_both_seen;
+  longint pair_last_from[Readers];
+  bit pair_last_before[Readers];
+  int pair_max_lost;
+
+  always @(posedge clk) begin
+    if (rst_n && pair_watch) begin
+      automatic int charged = 0;
+      automatic int lost = int'(u_dut.u_page_alloc.lost_pages);
+      for (int c = 0; c < Chips; c++) charged += int'(u_dut.u_page_alloc.quota[c].charged);
+      if (int'(u_dut.u_page_alloc.free_pages) + charged + lost != Pages) begin
+        $error("chain pair: %0d free, %0d charged and %0d lost pages",
+               u_dut.u_page_alloc.free_pages, charged, lost);
+        errors++;
+      end
+      if (!u_dut.u_page_alloc.loss.draining && lost > pair_max_lost) pair_max_lost = lost;
+      for (int u = 0; u < Readers; u++) begin
+        automatic bit last_now = u_dut.reader_release_valid[u] && u_dut.reader_release_page[u].last;
+        if (last_now && !pair_last_before[u]) pair_last_from[u] = cycle;
+        pair_last_before[u] = last_now;
+      end
+      if (pair_last_from[0] != 0 && pair_last_from[1] != 0
+          && pair_last_from[0] - pair_last_from[1] <= 1 && pair_last_from[1] - pair_last_from[0] <= 1)
+      begin
+        pair_hit = 1'b1;
+      end
+      if (u_dut.reader_release_valid == '1 && u_dut.reader_release_page[0].last
+          && u_dut.reader_release_page[1].last) begin
+        pair_both_seen = 1'b1;
+      end
+    end
+  end
+
+  task automatic directed_chain_pair(bit with_loss, int offset, int gap);
+    Frag lost_chain;
+    Frag empty[2];
+    Frag pair[2];
+    int pages = 0;
+    int waited = 0;
+    int skew;
+    int first;
+    longint rebuilds_before = seen_rebuilds;
+    desc_hold = 1'b1;
+    hold_reads = 1'b1;
+    pair_loss = with_loss;
+    pair_hit = 1'b0;
+    pair_both_seen = 1'b0;
+    pair_last_from = '{0, 0};
+    pair_last_before = '{0, 0};
+    pair_max_lost = 0;
+
+    // Clear the handles and test each one in the waits below. Under Verilator these arrays
+    // outlive the call, and a wait condition is evaluated on every time step, also before the
+    // call has filled them, which stopped the run on a null handle.
+    pair = '{null, null};
+    empty = '{null, null};
+
+    // Chain to strand, its descriptor flipped twice
+    if (with_loss) begin
+      int address;
+      int first;
+      int second;
+      logic [47:0] stored;
+      directed_records[3] = 40;
+      wait (directed_frag[3] != null);
+      lost_chain = directed_frag[3];
+      directed_frag[3] = null;
+      wait (lost_chain.done_seen);
+      repeat (2) @(negedge clk);
+      address = lost_chain.entry * Chips + lost_chain.chip;
+      stored = {`GLD_DESC_HIGH[address], `GLD_DESC_LOW[address]};
+      first = $urandom_range($bits(gld_desc_t) + 6);
+      second = (first + 1 + $urandom_range($bits(gld_desc_t) + 5)) % ($bits(gld_desc_t) + 7);
+      lost_chain.ecc_touched = 1'b1;
+      lost_chain.desc_double = 1'b1;
+      lost_chain.true_desc = gld_desc_t'(stored[$bits(gld_desc_t)-1:0]);
+      flip_desc_bit(address, first);
+      flip_desc_bit(address, second);
+      pages = ceil_div(int'(lost_chain.true_desc.words), PageLanes);
+      expected_uncorrectable++;
+      expected_corrupted[3]++;
+      expected_fatal.push_back('{array: 0, address: address});
+      expected_lost += pages;
+    end
+
+    // The pair, two pages or more each
+    for (int u = 0; u < Readers; u++) begin
+      directed_records[u] = 30;
+      wait (directed_frag[u] != null);
+      pair[u] = directed_frag[u];
+      directed_frag[u] = null;
+    end
+    wait (pair[0] != null && pair[1] != null && pair[0].done_seen && pair[1].done_seen);
+    for (int u = 0; u < Readers; u++) begin
+      @(negedge clk);
+      desc_pick = pair[u];
+      wait (pair[u] != null && pair[u].desc_checked);
+    end
+    if (with_loss) begin
+      @(negedge clk);
+      desc_pick = lost_chain;
+      wait (lost_chain.desc_checked);
+      while (u_dut.u_page_alloc.lost_pages == '0 && waited < 100) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (int'(u_dut.u_page_alloc.lost_pages) != pages) begin
+        $error("chain pair: %0d pages lost before the reads, expected %0d",
+               u_dut.u_page_alloc.lost_pages, pages);
+        errors++;
+      end
+    end
+
+    // Both reads with no backpressure, a word a cycle, so the longer chain starts earlier by
+    // its extra words. The empty fragment starts with the first command.
+    pair_watch = 1'b1;
+    reader_ready_percent[0] = 100;
+    reader_ready_percent[1] = 100;
+    skew = (pair[0].words - pair[1].words) + offset;
+    first = (skew < 0) ? 1 : 0;
+    @(negedge clk);
+    command_pick[first] = pair[first];
+    for (int c = 2; c < Chips; c++) begin
+      directed_trailer_gap[c] = gap;
+      directed_records[c] = 0;
+    end
+    for (int c = 2; c < Chips; c++) begin
+      wait (directed_frag[c] != null);
+      empty[c-2] = directed_frag[c];
+      directed_frag[c] = null;
+      directed_trailer_gap[c] = 0;
+    end
+    repeat ((skew < 0) ? -skew : skew) @(negedge clk);
+    command_pick[1-first] = pair[1-first];
+    waited = 0;
+    while ((live_frags[0] != 0 || live_frags[1] != 0 || !empty[0].done_seen
+            || !empty[1].done_seen) && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    for (int c = 2; c < Chips; c++) begin
+      @(negedge clk);
+      desc_pick = empty[c-2];
+      while (live_frags[c] != 0 && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    if (with_loss) begin
+      while (seen_rebuilds == rebuilds_before && waited < 2000) begin
+        @(negedge clk);
+        waited++;
+      end
+    end
+    repeat (8) @(negedge clk);
+    pair_watch = 1'b0;
+    if (pair_hit) pair_hits[with_loss]++;
+    if (pair_both_seen) pair_both[with_loss]++;
+    desc_hold = 1'b0;
+    hold_reads = 1'b0;
+    reader_ready_percent[0] = read_ready_percent;
+    reader_ready_percent[1] = second_ready_percent;
+
+    if (live_frags[0] != 0 || live_frags[1] != 0) begin
+      $error("chain pair, offset %0d: fragments not read back", offset);
+      errors++;
+    end
+    if (seen_rebuilds != rebuilds_before + longint'(with_loss)) begin
+      $error("chain pair, offset %0d, loss %0b: %0d rebuilds", offset, with_loss,
+             seen_rebuilds - rebuilds_before);
+      errors++;
+    end
+    if (pair_max_lost != pages) begin
+      $error("chain pair, offset %0d: %0d pages lost at most, expected %0d", offset,
+             pair_max_lost, pages);
+      errors++;
+    end
+    if (used_pages != '0 || u_dut.u_page_alloc.free_pages != PageCountW'(Pages)
+        || u_dut.u_page_alloc.lost_pages != '0) begin
+      $error("after chain pair, offset %0d: %0d pages used, %0d free, %0d lost", offset,
+             used_pages, u_dut.u_page_alloc.free_pages, u_dut.u_page_alloc.lost_pages);
+      errors++;
+    end
+  endtask
+
+  // Lone truncations against a full buffer port. Both readers read a backlog at full rate and
+  // the other writers stream long fragments, so that every owner asks for its own slot. The
+  // target writer takes records of eight hits and is cut at every phase of the frame and after
+  // every delay up to SweepDelays.
+  localparam int unsigned SweepDelays = 14;
+  localparam int unsigned SweepRecords = 24;
+  localparam int unsigned StreamRecords = 200;
+  localparam int unsigned BacklogPages = 300;
+
+  // A reader between two pages can leave a slot unused, which a trial then gains. Each writer's
+  // sweep must therefore come within a cycle of the bound, and the four together must reach it.
+  localparam int unsigned SweepSlack = 1;
+  int sweep_at_bound = 0;
+
+  task automatic directed_truncate_sweep(int target);
+    int worst = 0;
+    int worst_phase = -1;
+    int worst_delay = -1;
+    int trials = 0;
+    int at_bound = 0;
+
+    // Backlog from the other writers, written with the reads held, once the target is idle
+    hold_reads = 1'b1;
+    while (writer_active[target] || token_valid[target] || directed_records[target] >= 0) begin
+      @(negedge clk);
+    end
+    for (int c = 0; c < Chips; c++) begin
+      if (c != target) stream_records[c] = StreamRecords;
+    end
+    wait (int'(used_pages) >= BacklogPages);
+    directed_frag[target] = null;
+
+    reader_ready_percent[0] = 100;
+    reader_ready_percent[1] = 100;
+    hold_reads = 1'b0;
+    repeat (200) @(negedge clk);
+
+    record_hits[target] = HitMapW;
+    for (int phase = 0; phase < FrameSlots; phase++) begin
+      for (int delay = 1; delay <= SweepDelays; delay++) begin
+        Frag f;
+        int quiet = 0;
+        int alone;
+
+        // Header on a fixed slot of the frame, truncation order a fixed delay after it
+        @(negedge clk);
+        while (u_dut.u_arbiter.slot != 3'(phase)) @(negedge clk);
+        #1ns directed_records[target] = SweepRecords;
+        wait (directed_frag[target] != null);
+        f = directed_frag[target];
+        directed_frag[target] = null;
+        @(negedge clk);
+        while (f.header_cycle == 0 || cycle < f.header_cycle + delay) @(negedge clk);
+        trunc_entry[target]   = EntryW'(f.entry);
+        trunc_request[target] = 1'b1;
+        wait (f.done_seen);
+        while (quiet < 2) begin
+          @(negedge clk);
+          quiet = token_valid[target] ? 0 : quiet + 1;
+        end
+
+        if (f.close_kind != CloseTruncate) begin
+          $error("truncation sweep, phase %0d, delay %0d: fragment closed by %s", phase, delay,
+                 f.close_kind.name());
+          errors++;
+          continue;
+        end
+        trials++;
+        alone = last_truncate_latency[target] - done_wait[target];
+        if (alone == int'(TruncateBound)) at_bound++;
+        if (alone > worst) begin
+          worst = alone;
+          worst_phase = phase;
+          worst_delay = delay;
+        end
+      end
+    end
+
+    record_hits[target] = 0;
+    @(negedge clk);
+    #1ns;
+    for (int c = 0; c < Chips; c++) begin
+      stream_records[c] = 0;
+      directed_records[c] = -1;
+    end
+    reader_ready_percent[0] = read_ready_percent;
+    reader_ready_percent[1] = second_ready_percent;
+    $display("truncation sweep on writer %0d: %0d trials, worst %0d cycles (phase %0d, delay %0d), %0d at the bound of %0d",
+             target, trials, worst, worst_phase, worst_delay, at_bound, TruncateBound);
+    sweep_at_bound += at_bound;
+    if (worst < int'(TruncateBound) - int'(SweepSlack)) begin
+      $error("truncation sweep: worst %0d cycles, more than %0d below the bound of %0d", worst,
+             SweepSlack, TruncateBound);
+      errors++;
+    end
+  endtask
+
+  // All four writers cut on one edge, so that their done requests meet
+  task automatic directed_truncate_together();
+    int most_waited = 0;
+    int worst = 0;
+    while (writer_active != '0 || token_valid != '0) @(negedge clk);
+    for (int c = 0; c < Chips; c++) begin
+      directed_frag[c] = null;
+      record_hits[c] = HitMapW;
+    end
+    for (int delay = 1; delay <= SweepDelays; delay++) begin
+      Frag group[Chips];
+      int quiet = 0;
+      group = '{default: null};
+      @(negedge clk);
+      #1ns;
+      for (int c = 0; c < Chips; c++) directed_records[c] = SweepRecords;
+      for (int c = 0; c < Chips; c++) begin
+        wait (directed_frag[c] != null);
+        group[c] = directed_frag[c];
+        directed_frag[c] = null;
+      end
+      @(negedge clk);
+      while (group[0].header_cycle == 0 || cycle < group[0].header_cycle + delay) @(negedge clk);
+      for (int c = 0; c < Chips; c++) begin
+        trunc_entry[c]   = EntryW'(group[c].entry);
+        trunc_request[c] = 1'b1;
+      end
+      for (int c = 0; c < Chips; c++) wait (group[c] != null && group[c].done_seen);
+      while (quiet < 2) begin
+        @(negedge clk);
+        quiet = (token_valid != '0) ? 0 : quiet + 1;
+      end
+      for (int c = 0; c < Chips; c++) begin
+        if (group[c].close_kind != CloseTruncate) begin
+          $error("truncation together, delay %0d: chip %0d closed by %s", delay, c,
+                 group[c].close_kind.name());
+          errors++;
+        end else begin
+          if (done_wait[c] > most_waited) most_waited = done_wait[c];
+          if (last_truncate_latency[c] > worst) worst = last_truncate_latency[c];
+        end
+      end
+    end
+    for (int c = 0; c < Chips; c++) record_hits[c] = 0;
+    $display("truncation together: worst %0d cycles, a done request waited %0d cycles at most",
+             worst, most_waited);
+    if (most_waited != Chips - 1) begin
+      $error("truncation together: done requests waited %0d cycles at most, expected %0d",
+             most_waited, Chips - 1);
       errors++;
     end
   endtask
@@ -1603,25 +2181,29 @@ module tb_gld_frag_buffer;
     end else begin
       seen_corrected += ecc_report.corrected;
       seen_uncorrectable += ecc_report.uncorrectable;
-      for (int c = 0; c < Chips; c++) seen_corrupted[c] += counts[c].fragment_corrupted;
-
-      // Reader mark and corrupt descriptor of one chip on one edge
       for (int c = 0; c < Chips; c++) begin
-        automatic bit reader_mark = u_dut.reader_corrupted[c];
-        automatic bit desc_mark = desc_rsp_corrupt && (u_dut.desc_rsp_chip == ChipW'(c));
-        if (reader_mark) last_reader_mark[c] = cycle;
-        if (desc_mark) last_corrupt_desc[c] = cycle;
-        if (reader_mark && desc_mark) begin
-          double_mark_edges[c]++;
-          last_double_mark[c] = cycle;
-          if (counts[c].fragment_corrupted != 2'd2) begin
-            $error("chip %0d: corrupted fragments rose by %0d at cycle %0d, with a chain and a descriptor marked",
-                   c, counts[c].fragment_corrupted, cycle);
-            errors++;
-          end
-        end
+        seen_corrupted[c] += counts[c].fragment_corrupted
+            + second_reader_counts[c].fragment_corrupted + descriptor_counts[c].fragment_corrupted;
       end
 
+      // Reader marks and corrupt descriptor of one chip on one edge, each counted by its own source
+      for (int c = 0; c < Chips; c++) begin
+        automatic int reader_marks = int'(u_dut.reader_corrupted[0][c]) + int'(u_dut.reader_corrupted[1][c]);
+        automatic bit desc_mark = desc_rsp_corrupt && (u_dut.desc_rsp_chip == ChipW'(c));
+        automatic int step = int'(counts[c].fragment_corrupted)
+            + int'(second_reader_counts[c].fragment_corrupted) + int'(descriptor_counts[c].fragment_corrupted);
+        if (reader_marks != 0) last_reader_mark[c] = cycle;
+        if (desc_mark) last_corrupt_desc[c] = cycle;
+        if (reader_marks != 0 && desc_mark) begin
+          double_mark_edges[c]++;
+          last_double_mark[c] = cycle;
+        end
+        if (step != reader_marks + int'(desc_mark)) begin
+          $error("chip %0d: corrupted fragments rose by %0d at cycle %0d, with %0d chains and %0d descriptors marked",
+                 c, step, cycle, reader_marks, desc_mark);
+          errors++;
+        end
+      end
       if (ecc_report.rebuild) begin
         seen_rebuilds++;
         stranded_pages = 0;
@@ -1686,6 +2268,8 @@ module tb_gld_frag_buffer;
     exact_prediction = 1'b0;
     hold_reads = 1'b0;
     chip_enabled = '1;
+    active_readers = 1;
+    second_ready_percent = 40;
     // Exact modes predict every kept prefix, the others check prefixes and counts only
     case (mode)
       "exact": begin
@@ -1763,6 +2347,46 @@ module tb_gld_frag_buffer;
         inject_stop_percent = 70;
         fast_desc_percent = 20;
       end
+      // Both readers under their own backpressure
+      "dual": begin
+        active_readers = 2;
+        truncate_percent = 15;
+        read_ready_percent = 50;
+        second_ready_percent = 35;
+        sync_percent = 10;
+        live_limit = 24;
+        max_records = 40;
+      end
+      // Both readers with flips in every SRAM
+      "dual_ecc": begin
+        active_readers = 2;
+        truncate_percent = 10;
+        read_ready_percent = 60;
+        second_ready_percent = 45;
+        live_limit = 24;
+        max_records = 60;
+        inject_enabled = 1'b1;
+        inject_stop_percent = 70;
+        fast_desc_percent = 20;
+      end
+      // Lone truncations with the buffer port full, then traffic on both readers
+      "truncate_bound": begin
+        active_readers = 2;
+        cfg.guarantee_pages = 9'd128;
+        cfg.credit_depth = 16'hFFFF;
+        cfg.credit_rate = 12'hFFF;
+        truncate_percent = 15;
+        read_ready_percent = 50;
+        second_ready_percent = 35;
+        live_limit = 24;
+        max_records = 40;
+      end
+      // Two chains ending on one edge, with pages lost and with none, then traffic on both
+      "chain_pair": begin
+        active_readers = 2;
+        frags_per_chip = 40;
+        live_limit = 16;
+      end
       // Flips through the inject port and a rebuild asked for at idle, then traffic
       "ecc_directed": begin
         frags_per_chip = 100;
@@ -1770,6 +2394,11 @@ module tb_gld_frag_buffer;
       end
       // Stranded charges against spare returns, then traffic
       "ecc_strand_race": begin
+        frags_per_chip = 40;
+        live_limit = 16;
+      end
+      // Rebuilds asked for on the edge of a writer's first grant, then traffic
+      "ecc_rebuild_race": begin
         frags_per_chip = 40;
         live_limit = 16;
       end
@@ -1813,8 +2442,13 @@ module tb_gld_frag_buffer;
     reading.delete();
     desc_inflight.delete();
     desc_due.delete();
-    expected_words.delete();
-    expected_owner.delete();
+    for (int u = 0; u < Readers; u++) begin
+      expected_words[u].delete();
+      expected_owner[u].delete();
+      expected_since[u].delete();
+      command_frag[u] = null;
+      first_word_from[u] = 0;
+    end
     sync_wait = '0;
     sync_member = '0;
     at_barrier = '0;
@@ -1845,7 +2479,7 @@ module tb_gld_frag_buffer;
       end
       if (token_valid == '0 && writer_active == '0 && done_pool.size() == 0
           && read_pool.size() == 0 && reading.size() == 0 && desc_inflight.size() == 0
-          && !read_cmd_valid && !done_valid)
+          && read_cmd_valid == '0 && !done_valid)
         quiet++;
       else quiet = 0;
     end
@@ -1988,6 +2622,7 @@ module tb_gld_frag_buffer;
     desc_hold = 1'b0;
     desc_pick = null;
     race_watch = 1'b0;
+    pair_watch = 1'b0;
     stop_traffic = 1'b0;
     driver_flush = 1'b0;
     midreset_cycle = 0;
@@ -1999,6 +2634,10 @@ module tb_gld_frag_buffer;
     void'($value$plusargs("trace_to=%d", trace_to));
     apply_mode();
     void'($value$plusargs("read_ready_percent=%d", read_ready_percent));
+    void'($value$plusargs("second_ready_percent=%d", second_ready_percent));
+    reader_ready_percent[0] = read_ready_percent;
+    reader_ready_percent[1] = second_ready_percent;
+    foreach (command_pick[u]) command_pick[u] = null;
     if ($value$plusargs("guarantee=%d", guarantee_override)) begin
       cfg.guarantee_pages = PageW'(guarantee_override);
     end
@@ -2072,11 +2711,60 @@ module tb_gld_frag_buffer;
       stop_traffic = 1'b0;
     end
 
+    if (mode == "ecc_rebuild_race") begin
+      stop_traffic = 1'b1;
+      repeat (20) @(negedge clk);
+      rebuild_hits = 0;
+      for (int delay = 0; delay <= 30; delay++) directed_rebuild_race(0, Chips - 1, delay);
+      for (int delay = 0; delay <= 30; delay++) directed_rebuild_race(Chips - 1, 1, delay);
+      $display("rebuild race: %0d sweep steps with a grant on the edge that asks for the rebuild",
+               rebuild_hits);
+      if (rebuild_hits == 0) begin
+        $error("rebuild race: no sweep step met a grant on that edge");
+        errors++;
+      end
+      stop_traffic = 1'b0;
+    end
+
     if (mode == "ecc_collide") begin
       automatic int chip = $urandom_range(Chips - 1);
       stop_traffic = 1'b1;
       repeat (20) @(negedge clk);
       directed_ecc_collide(chip);
+      stop_traffic = 1'b0;
+    end
+
+    if (mode == "truncate_bound") begin
+      stop_traffic = 1'b1;
+      repeat (20) @(negedge clk);
+      for (int target = 0; target < Chips; target++) directed_truncate_sweep(target);
+      directed_truncate_together();
+      if (sweep_at_bound == 0) begin
+        $error("truncation sweep: no trial reached the bound of %0d", TruncateBound);
+        errors++;
+      end
+      stop_traffic = 1'b0;
+    end
+
+    if (mode == "chain_pair") begin
+      stop_traffic = 1'b1;
+      pair_hits = '{0, 0};
+      pair_both = '{0, 0};
+      repeat (20) @(negedge clk);
+      for (int offset = -3; offset <= 3; offset++) begin
+        for (int gap = 8; gap < 40; gap++) begin
+          directed_chain_pair(1'b0, offset, gap);
+          directed_chain_pair(1'b1, offset, gap);
+        end
+      end
+      $display("chain pair: last pages on the same or adjacent edges in %0d sweep steps with nothing lost and %0d with pages lost",
+               pair_hits[0], pair_hits[1]);
+      $display("chain pair: both last pages in the release path at once in %0d and %0d steps",
+               pair_both[0], pair_both[1]);
+      if (pair_hits[0] == 0 || pair_hits[1] == 0 || pair_both[0] == 0 || pair_both[1] == 0) begin
+        $error("chain pair: the sweep missed both last pages on adjacent edges or at once");
+        errors++;
+      end
       stop_traffic = 1'b0;
     end
 
@@ -2114,16 +2802,22 @@ module tb_gld_frag_buffer;
     $display("cycles with trailers of two or more chips while reading %0d, of all four %0d",
              multi_trailer_cycles, four_trailer_cycles);
     $display("descriptor reads on the done cycle %0d", fast_desc_reads);
-    $display("read command to first word on an idle reader: %0d cycles at most",
-             max_first_word_latency);
-    $display("reader bubbles %0d in %0d cycles with words owed past the first-word latency",
-             read_bubbles, read_cycles);
+    for (int u = 0; u < Readers; u++) begin
+      $display("reader %0d: %0d fragments, %0d words, %0d fragments with flips", u,
+               reader_frags[u], reader_words[u], reader_flipped[u]);
+      $display("reader %0d: read command to first word when idle %0d cycles at most", u,
+               max_first_word_latency[u]);
+      $display("reader %0d: bubbles %0d in %0d cycles with words owed past the first-word latency",
+               u, read_bubbles[u], read_cycles[u]);
+    end
     $display("flips by kind %p, %0d corrected and %0d uncorrectable codewords, %0d corrupt words",
              injections, seen_corrected, seen_uncorrectable, corrupt_words_checked);
     $display("%0d pages lost, %0d rebuilds, guarantee at risk in %0d cycles", seen_lost,
              seen_rebuilds, at_risk_cycles);
-    $display("truncation to done: %0d cycles at most, %0d for a lone writer", max_truncate_latency,
-             max_lone_truncate_latency);
+    $display("%0d page grants, each checked against the pages out", pages_granted);
+    $display("truncation to done: %0d cycles at most, %0d without the waits for the done port (bound %0d), %0d with every write granted (bound %0d)",
+             max_truncate_latency, max_truncate_alone, TruncateBound, max_truncate_granted,
+             GrantedBound);
     for (int c = 0; c < Chips; c++) begin
       $display("chip %0d: %0d records taken, %0d kept, %0d truncated, %0d fragments truncated", c,
                records_taken[c], records_kept[c], seen_regions_truncated[c],
@@ -2136,7 +2830,7 @@ module tb_gld_frag_buffer;
              multi_trailer_cycles, four_trailer_cycles);
       errors++;
     end
-    if (mode == "ecc") begin
+    if (mode == "ecc" || mode == "dual_ecc") begin
       foreach (injections[kind]) begin
         if (injections[kind] == 0) begin
           $error("no flip of kind %0d was made", kind);
@@ -2153,8 +2847,37 @@ module tb_gld_frag_buffer;
       $error("%0d words marked corrupt, expected 12 from three double flips", corrupt_words_checked);
       errors++;
     end
-    if (max_lone_truncate_latency > 5) begin
-      $error("a lone writer took %0d cycles from truncation to done", max_lone_truncate_latency);
+    // Buffer port guarantee: one access in every four cycles for a reader and in every eight
+    // for a writer, so a reader waits three cycles at most and a writer seven
+    for (int u = 0; u < Readers; u++) begin
+      $display("reader %0d: longest wait for the buffer port %0d cycles", u, max_reader_wait[u]);
+      if (max_reader_wait[u] > 3) begin
+        $error("reader %0d waited %0d cycles for the buffer port", u, max_reader_wait[u]);
+        errors++;
+      end
+    end
+    for (int c = 0; c < Chips; c++) begin
+      $display("writer %0d: longest wait for the buffer port %0d cycles", c, max_writer_wait[c]);
+      if (max_writer_wait[c] > 7) begin
+        $error("writer %0d waited %0d cycles for the buffer port", c, max_writer_wait[c]);
+        errors++;
+      end
+    end
+    if (active_readers == 1 && (reader_frags[1] != 0 || reader_words[1] != 0)) begin
+      $error("the idle second reader gave %0d words", reader_words[1]);
+      errors++;
+    end
+    if (active_readers == 2) begin
+      for (int u = 0; u < Readers; u++) begin
+        if (reader_words[u] == 0 || max_reader_wait[u] == 0) begin
+          $error("reader %0d read %0d words and never waited for the port", u, reader_words[u]);
+          errors++;
+        end
+      end
+    end
+    if (mode == "dual_ecc" && (reader_flipped[0] == 0 || reader_flipped[1] == 0)) begin
+      $error("fragments with flips: %0d on reader 0 and %0d on reader 1", reader_flipped[0],
+             reader_flipped[1]);
       errors++;
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);

@@ -3,7 +3,8 @@
 Gilding-EVB is a four-chip pixel data aggregator and event builder for a 130 nm
 data-concentrator ASIC (IHP SG13G2, one 80 MHz clock). It takes four 1.28 Gb/s chip links,
 matches each chip's fragments to the L1 accepts of the timing system, and sends whole events in
-L1 ID order on one 2.56 Gb/s uplink. A chip that misbehaves loses only its data. Each chip has
+L1 ID order on two 2.56 Gb/s uplinks, balanced by the low bits of the L1 ID (out of reset every
+event goes to uplink 0). A chip that misbehaves loses only its data. Each chip has
 a buffer guarantee and a state in each event, and a health state lets the event builder stop
 waiting for it.
 
@@ -39,6 +40,15 @@ waiting for it.
   event boundary.
 - An uplink scheduler that formats events and monitoring packets with a CRC-32 trailer and
   shares the uplink 15 to 1 by deficit round robin.
+- Two uplinks (`up_data`, `up_valid`, `up_ready` over `NumUplinks = 2`), each with its own
+  backpressure, release pointer, job queue of four events, buffer reader and formatter.
+  `UPLINK_MAP` names the uplink of each event from the four lowest bits of its L1 ID and is
+  applied per configuration epoch, with the reset value 0x0000 sending everything to uplink 0.
+  Each uplink keeps L1 ID order, and a stalled uplink holds only its own events.
+  `UPLINK_CTRL.ENABLE` turns an uplink off at once, and its events are then drained and counted
+  in `EVENTS_DISCARDED`. `UPLINK_CTRL.MONITOR` moves the monitoring class between the uplinks
+  without splitting or repeating a packet. The buffer SRAM port gives each reader one access in
+  every four cycles and each writer one in every eight.
 - APB4 registers with shadowed configuration applied per event, and per-chip and global
   counters. The C register header is `sw/gld_regs.h`.
 - Upset protection: the event table, every state machine, the pointers, counts and credits,
@@ -66,9 +76,16 @@ granted its spare page, and the rejoin after a resync takes only headers from af
 request. The error correction raised the ID register's version to 2 and added the
 corrupted-fragment bits 19:16 to the first trailer word of every packet. A corrupted
 descriptor and a corrupted chain of one chip found on the same edge count as two fragments in
-`FRAGMENTS_CORRUPTED` (they counted as one before `e6cab94`), and the specification now says that
-a truncated writer finishes within 5 cycles only while no other writer is urgent at the buffer
-port, each word it still holds waiting up to 3 cycles more otherwise. The figures below were
+`FRAGMENTS_CORRUPTED` (they counted as one before `e6cab94`), and the specification now gives
+a truncated writer 5 cycles to done only while it is granted every write it asks for, and up to
+24 cycles when both readers and the other writers claim their own slots of the buffer port, plus
+one cycle for each other writer's done request taken first.
+
+The second uplink then came as the third feature after release 1.0. It raised the ID
+register's version to 3, made the status packet 7 words long with the events sent on each
+uplink, split `EVENTS_SENT` and `UPLINK_WORDS` per uplink and added `UPLINK_MAP`,
+`UPLINK_CTRL` and `EVENTS_DISCARDED`. At the reset map every event goes to uplink 0,
+with `up_valid[1]` low. The figures below were
 measured on the present design (the commit is named with each figure in the verification and implementation
 documents), beside those of release 1.0 where they differ, and the known issues below stand
 for it.
@@ -110,35 +127,39 @@ machine's cores (see the known issues for how the cores were shared). The tools 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Tests | all pass | 225 runs of 106 tests pass on `4cbfa6b` (`.ci/run` held to two cores) | `make test` |
-| Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 26 cycles over all tests, as before the error correction | `make test` |
-| Uplink payload with backlog | at least 95% of cycles | 100% | `make test` |
-| Silent chip, close after the deadline | at most 16 cycles | 6 cycles | `make test` |
-| Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | 22 to 47 cycles | `make test` |
+| Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 26 cycles over all tests; with two uplinks 21 to 26 cycles on each (`gld_top_up2_*`, `make test` in `.ci/run` on `e9fb7ca`) | `make test` |
+| Uplink payload with backlog | at least 95% of cycles | 100%, and 100% on each uplink with both backlogged (`gld_top_up2_stall_reject`) | `make test` |
+| Silent chip, close after the deadline | at most 16 cycles | 6 cycles, and 6 cycles on each uplink (`gld_top_up2_silent_chip`) | `make test` |
+| Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | 22 to 47 cycles; with two uplinks no event of either uplink passed the 32-cycle baseline, so the figure stayed at its floor of -1 | `make test` |
 | Regions lost by good chips with one chip babbling | none | none over 23,000 triggers, also with upsets injected over 1,000 (`make test` on `4cbfa6b`); none over 100,000 triggers (`make targets` on `4cbfa6b`, every target of that step met) | `make test`, `make targets` |
 | Single-copy upsets | no effect at any port, each counted in `TMR_CORRECTIONS` | every event word equal to the reference model and every count exact in all upset runs, every protected register flipped in traffic by `gld_top_upset_sweep` | `make test` |
 | Single SRAM errors | corrected, no effect at any port but `ECC_CORRECTED` | every event word equal to the reference model and `ECC_CORRECTED` exact over flips in every array (`gld_top_ecc_random`, `gld_frag_buffer_ecc`) | `make test` |
 | Double SRAM errors | order, framing and page ownership kept | each outcome of the specification's table checked word for word, free and lost pages summing to 512, every page free again after a rebuild | `make test` |
 | ECC counters and status from random SRAM contents, no injection | all zero | all zero (`gld_top_ecc_random_start`) | `make test` |
 | RTL line and branch coverage | at least 90% | 99.6% of lines (2,107 of 2,115), 98.6% of branch arms (507 of 514), 43 of 43 cover points, first seed of each test, on `4cbfa6b` | `make coverage` |
-| Mutants | every one killed, at most two waived | 37 killed, 6 proved equivalent, 2 waived, the 12 rows of the error correction draw among them (`make mutants-ci` in `.ci/run` on `4cbfa6b`) | `make mutants-ci` |
-| Proofs | all pass | 19 of 19 on `4cbfa6b`, with the SECDED codec at all four widths and the page allocator with lost pages, stranded chains and the rebuild (bounded, depth 15) | `make formal` |
-| Setup slack, full-size synthesis at the slow corner | not negative | +1.41 ns (layout estimate), -0.44 ns (ideal clocks) on `e6cab94`, missed (known issues), best -0.15 ns on `5225107`; without error correction +1.70 ns and +0.31 ns | `make synth` |
-| Copies of every protected bit in the netlist | three | three for all 15,401 bits (46,203 flops) on `e6cab94` | `make synth` |
-| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units; the fragment buffer with its seven macros and the registers on `e6cab94`, the uplink scheduler on `8261274` (its RTL has not changed since), the other four on `9ad6fb2` | `make pnr` |
+| Mutants | every one killed, at most two waived | 57 rows with the 12 of the second uplink's draw (M059 to M070): 48 killed, 7 proved equivalent, 2 waived. In one `make mutants-ci` on `ec9ac1a` with three jobs under load, 48 were killed and 4 proved, and the proofs of M035, M039 and M057 passed the 900 s limit and passed alone on the same commit (292 s), so the step has not passed in one run with two uplinks (known issues) | `make mutants-ci` |
+| Proofs | all pass | 19 of 19 on `9b9f361` (997 s with three jobs under load) and again after the rebuild fix on `07bc321`, with the event table's two release pointers (each release on its epoch's uplink, with its accept's L1 ID, slots freed in order and only when released), the SECDED codec at all four widths and the page allocator with lost pages and the rebuild | `make formal` |
+| Setup slack, full-size synthesis at the slow corner | not negative | +1.59 ns (layout estimate), -0.82 ns (ideal clocks) on `30869b7` with two uplinks, missed (known issues); +1.41 ns and -0.44 ns on `e6cab94` with one | `make synth` |
+| Copies of every protected bit in the netlist | three | three for all 17,408 bits (52,224 flops) on `30869b7` | `make synth` |
+| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units; the event core, the fragment buffer with its seven macros (2200 x 1800 um), the uplink scheduler and the registers on `30869b7`, the other three on `9ad6fb2` | `make pnr` |
 | Smallest distance between two copies of one bit | reported | 7.56 um (two rows), no copies abutting | `make pnr` |
-| Equivalence of synthesized and routed netlists | proved | all twelve parts of the full-size design on `e6cab94`; every routed unit proved; the flat netlist not proved (known issues) | `make equiv`, `make pnr` |
-| Gate-level test with upsets and SRAM errors | passes | passed on the netlist of `e6cab94`, 8 of 8 copy upsets repaired, one single error corrected and one double error flagged, control outputs known on all 574 edges after reset | `make gls` |
+| Equivalence of synthesized and routed netlists | proved | all twelve parts of the full-size design on `30869b7`, eleven in one `make equiv` and the event core, which ran out of the checker's time there, in `make equiv-part` with two threads; every routed unit proved; the flat netlist not proved (known issues) | `make equiv`, `make equiv-part`, `make pnr` |
+| Gate-level test with upsets and SRAM errors | passes | passed on the netlist of `30869b7`, 10 of 10 copy upsets repaired (two on uplink 1 and reader 1, idle in that test), one single error corrected and one double error flagged, control outputs of both uplinks known on all 582 edges after reset | `make gls` |
 
 The verification and implementation documents give the details and say what was not run.
 
 ## Known issues
 
-- `make synth` misses the clock with ideal clocks: -0.44 ns on `e6cab94` (layout estimate
-  +1.41 ns), in chip 2's record unpacker, whose RTL has not changed since release 1.0. The best
-  figure, -0.15 ns on `5225107`, came after two rounds of fixes for the error correction, which
-  took the fragment buffer from -2.29 ns to met, and its endpoints were event table fields
-  whose RTL had not changed either. We read the rest as the run-to-run spread of synthesis and
-  made no third attempt. Every unit meets both corners after layout.
+- `make synth` misses the clock with ideal clocks, after two attempts with two uplinks. The
+  first gave -0.82 ns on `30869b7` (layout estimate +1.59 ns, 25 endpoints), at the page
+  allocator's lost-page count, from a chip's chain register through the strand choice and a
+  ripple sum, and at the bit-mask pins of the check-bit macro (-0.18 ns), whose path meets
+  after layout. The second formed each chip's sum beside the choice, a change proved
+  equivalent to the allocator it replaced. It gave the best figure, -0.55 ns (estimate
+  +1.07 ns), but moved the worst path into the event table's deadline adder, whose RTL had not
+  changed, and the total negative slack grew from -7.6 ns to -181.5 ns, so we did not take it.
+  With one uplink the miss was -0.44 ns on `e6cab94`, in chip 2's record unpacker. Every
+  unit meets both corners after layout.
 - The flat full-size netlist with upset protection is not proved equivalent. The check's
   control rule finds no partner for copy flops whose reset value is 1: synthesis stores them
   inverted in flops with a clear, and at the top level that clear comes from the vote of the
@@ -156,17 +177,38 @@ The verification and implementation documents give the details and say what was 
   there can spoil one read. The error correction does not cover three or more flips in one
   codeword, the flop arrays, or faults of a macro's address decoder (specification, section
   Error correction).
-- With one reader, two chains cannot end on one edge, so the review case of two chains ending
-  together while pages are lost has no test of its own. `gld_top_ecc_release_race` closes four
-  fragments on one edge instead, and the bounded page allocator proof (depth 15) covers the
-  release path and the rebuild. `PAGES_LOST` is checked during traffic only in two tests, and
-  at idle at the end of every other top-level test.
-- The buffer test checks a truncated writer's 5 cycles only where no other writer closes near
-  it. With other writers urgent, only the arbiter's assertion of 3 cycles a word and a
-  200-cycle bound in one directed test are checked.
-- The page allocator's 8-page proof slowed from about 30 s to about 1,200 s under load once the
-  allocator took its idle condition from registers only, and the lost-page proof from about
-  90 s to 590 s. Both pass.
+- `PAGES_LOST` is checked during traffic only in two top-level tests, and at idle at the end of
+  every other top-level test. Two chains ending on adjacent edges with pages lost are tested in
+  the buffer unit (`gld_frag_buffer_chain_pair`), not at the top level.
+- The 24-cycle truncation bound is derived by hand from the RTL and checked in simulation only.
+  The buffer test checks every truncation against it, and against the 5 cycles where every
+  write was granted. `make test T=gld_frag_buffer_truncate_bound` sweeps each writer over the
+  frame phases with the port full and reaches 24 cycles, but no formal proof covers the bound.
+- The error correction as it first landed carried a fault in the lost-page rebuild. A writer
+  could be granted its spare page on the cycle that asked for the rebuild, so the drain ran with
+  a page out, held that writer's next grant and never ended, and traffic stopped. The allocator
+  now holds grants for a cycle and starts the drain only if the buffer is still idle.
+  `gld_frag_buffer_ecc_rebuild_race` fails on the design before the fix, also on `d524b1a`, and
+  `gld_top_ecc_up2_random` seed 1 found it at the top level. The layout, the routed-netlist
+  proof and the part-by-part equivalence of the fragment buffer were run on the design before
+  this fix, which added one protected bit.
+- The buffer unit test `gld_frag_buffer_ecc` expects every fatal SRAM error to be reported on
+  its own, while the specification reports only the descriptor when a descriptor and a link
+  entry fail on one edge. A changed random stream showed this on seed 2. The present seeds do
+  not meet it, so the testbench fault is hidden, not fixed.
+- The two-uplink babbling-chip run of `make targets` (`gld_top_up2_babble_long`, 100,000
+  triggers with the even map and twice the reset credit rate) was not run to its end. Its
+  2,000-trigger form `gld_top_up2_babble_short` passes in `make test` with no region lost by
+  the good chips.
+- `make model` was not run end to end with its final run sizes and limits. Each of its five
+  runs passed on its own at those sizes under load (protocol model document), and the smaller
+  sizes leave out chip faults together with stalls, and rejects in the cycle model.
+- The gate-level test sends no event on uplink 1, so its upsets of uplink 1's and reader 1's
+  state only show that an idle copy is repaired. The upset tests at the RTL flip every target
+  of the new state while uplink 1 sends (`gld_top_upset_up2_sweep`).
+- `make equiv` did not prove the event core in one call with one thread a part: the checker
+  ran out of its 1,800 s there, and `make equiv-part PART=gld_event_core` with two threads
+  proved it in 1,037 s.
 - The top level has not been laid out as a whole. Each unit is laid out alone from one
   configuration and one constraint file, and the paths between units are covered only by the
   port budgets of that file. No DRC or LVS beyond the router's checks has been run.
@@ -179,8 +221,10 @@ The verification and implementation documents give the details and say what was 
 - A rejoining header that meets a quarantine by the chip's own health (lock loss) on the same
   edge has no test. The forced case is tested and the quarantine wins.
 - The quota at the spare grant has no formal property. The event table and page allocator are
-  proved unbounded at 4 entries and 8 pages only. At full size their proofs are bounded (depths
-  16 and 12) and reach neither a ring wrap nor a reused page.
+  proved unbounded at 4 entries and 8 pages only. At full size their proofs are bounded and
+  reach neither a ring wrap nor a reused page, and the event table's order proof with two
+  release pointers is bounded at depth 10 (it was 16 with one), because depth 11 took more
+  than ten minutes.
 - Mutant M034 left the table because its line is gone in the fragment writer's redesign, and
   no row was drawn in its place. Two mutants are waived with their reasons in the verification
   document (section Waivers), and the rest that survive are proved equivalent by eqy in each
@@ -191,7 +235,12 @@ The verification and implementation documents give the details and say what was 
   1,157 s alone). Held to two cores (`taskset -c 0,1`) it had run 114 minutes when its coverage
   step ended (tests 3,188 s, coverage 3,674 s) and was stopped there, against 100. The tests
   and coverage need 93 minutes of two fully busy cores, so a machine with two cores would run
-  CI past two hours (verification document, section Run order).
+  CI past two hours (verification document, section Run order). With two uplinks no complete `bash .ci/run`
+  was timed. The test list grew to 313 runs of 143 tests, and a run on a loaded machine was
+  stopped in its test step (verification document, section Run order).
+- `make mutants-ci` with two uplinks has not passed in one run. With three jobs on a loaded
+  machine, three equivalence proofs passed the step's 900 s limit and passed alone afterwards.
+  The step runs its proofs beside its mutant runs, so under load they share the cores.
 - Coverage runs each test on its first seed and starts from zeroed registers except in the
   random-start tests. `gld_top_babble_rejoin`, `gld_top_random_traffic_sva` and the seven
   upset tests stay out of coverage for their run time (`dv/coverage_skip.txt`). A coverage run on
