@@ -853,7 +853,7 @@ ahead of PDR gave ``fifo_depth12`` no gain (94 s of processor time against 100 s
 ``event_order`` reached depth 10 in about 6 minutes and had not finished depth 11 after 10
 minutes, so it is bounded at 10, where it allocates up to 9 entries.
 
-The results of ``make formal JOBS=3`` on ``9b9f361`` are below. The machine was shared
+The results of ``make formal JOBS=3`` on ``32178ce`` are below. The machine was shared
 with other runs (load average 73 to 90), so the times are longer than on an idle machine.
 
 ===========================  ===================  ====================================  ===================  =====
@@ -966,7 +966,7 @@ release pointer per uplink, the fragment buffer gained a second reader and an ei
 frame, the uplink scheduler holds one scheduler, job queue and formatter per uplink, and the
 registers gained ``UPLINK_MAP``, ``UPLINK_CTRL`` and counters per uplink. ``up_data``, ``up_valid`` and ``up_ready``
 of the top level are arrays over ``NumUplinks`` (2). We ran ``make synth``, ``make pnr`` of the
-four units, ``make equiv`` and ``make gls`` on ``30869b7``, where the feature is complete. The
+four units, ``make equiv`` and ``make gls`` on ``f4f7279``, where the feature is complete. The
 runs shared 8 cores with other work (load average 40 to 85), and together they used at most
 four threads. The wall-clock times below are therefore long.
 
@@ -974,7 +974,7 @@ Synthesis
 ~~~~~~~~~
 
 ==========================================  ================  ================  =======
-Figure (``make synth``, full size, slow)    ``e6cab94``       ``30869b7``       Target
+Figure (``make synth``, full size, slow)    ``e6cab94``       ``f4f7279``       Target
                                             one uplink        two uplinks
 ==========================================  ================  ================  =======
 Cells                                       580,675           623,182
@@ -991,7 +991,7 @@ Short groups (``tmr_groups_short``)         0                 0                 
 ==========================================  ================  ================  =======
 
 The layout estimate meets the clock, but the ideal-clock figure misses it, so ``make synth``
-fails on ``30869b7``. Both groups of negative endpoints are in the fragment buffer.
+fails on ``f4f7279``. Both groups of negative endpoints are in the fragment buffer.
 
 =================================================  ==========================================  ========  ======
 Endpoint (ideal clocks)                            Start                                       Slack     Levels
@@ -1040,10 +1040,10 @@ and ``make pnr PNR_UNITS=gld_frag_buffer`` laid it out on that die, where the sa
 Unit                   Commit       Cells    Flops   Die (um)     Setup   Hold    Setup   Hold    Unrouted  DRC  Copies
                                                                   slow    slow    fast    fast                   apart (um)
 =====================  ===========  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
-``gld_event_core``     ``30869b7``  191,240  19,513  2407 x 2407  +2.424  +0.307  +5.729  +0.212  0         0    7.56
-``gld_uplink_sched``   ``30869b7``  80,912   8,645   1596 x 1596  +4.538  +0.266  +6.299  +0.198  0         0    7.80
-``gld_regs``           ``30869b7``  45,311   6,066   1238 x 1238  +3.812  +0.374  +6.050  +0.202  0         0    14.59
-``gld_frag_buffer``    ``30869b7``  84,708   9,083   2200 x 1800  +2.907  +0.347  +6.003  +0.164  0         0    7.58
+``gld_event_core``     ``f4f7279``  191,240  19,513  2407 x 2407  +2.424  +0.307  +5.729  +0.212  0         0    7.56
+``gld_uplink_sched``   ``f4f7279``  80,912   8,645   1596 x 1596  +4.538  +0.266  +6.299  +0.198  0         0    7.80
+``gld_regs``           ``f4f7279``  45,311   6,066   1238 x 1238  +3.812  +0.374  +6.050  +0.202  0         0    14.59
+``gld_frag_buffer``    ``f4f7279``  84,708   9,083   2200 x 1800  +2.907  +0.347  +6.003  +0.164  0         0    7.58
 =====================  ===========  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
 
 The three units of the first call met every target (exit 0), and the buffer met them in its
@@ -1064,7 +1064,7 @@ after layout. Fast-corner hold of the buffer (+0.164 ns) and of the uplink sched
 Equivalence
 ~~~~~~~~~~~
 
-``make equiv`` ran on ``30869b7`` with ``JOBS=1`` and one thread a tool, in 84 minutes of
+``make equiv`` ran on ``f4f7279`` with ``JOBS=1`` and one thread a tool, in 84 minutes of
 wall clock. ``EQUIV_PARTS`` was given on the command line with the same twelve parts, the
 changed ones first. Eleven of the twelve parts were proved. The event core was
 not decided. After 1,800 s, the checker's wall-clock budget that the equivalence hook sets,
@@ -1072,11 +1072,11 @@ the check ended without an answer (exit 2) with 344 compare points still open, s
 failed. The routed event core of ``make pnr``, checked with two threads, was proved in about 15
 minutes of the same budget. ``make equiv-part PART=gld_event_core`` with
 two threads then proved the event core (exit 0) in 1,037 s, of which the check took about
-8 minutes, so every part of the design is proved on ``30869b7``, though not in one call of
+8 minutes, so every part of the design is proved on ``f4f7279``, though not in one call of
 ``make equiv``.
 
 ==========================================  ==========================================  ========
-Part (``make equiv``, ``30869b7``)          Result                                      Time
+Part (``make equiv``, ``f4f7279``)          Result                                      Time
 ==========================================  ==========================================  ========
 ``gld_top`` with 17 instances as boxes      equivalent, exit 0                          21 s
 ``gld_uplink_sched``                        equivalent, exit 0                          255 s
@@ -1103,7 +1103,7 @@ and the uplink queues moved into their generate blocks (``gen_reader[0]``, ``g_u
 and two were added, on the job count of uplink 1 and on the page walk of reader 1. The event of
 ``gld_top_single_event`` goes to uplink 0, which sends its 24 words on edges 97 to 120 of the
 upset count, so the upset of uplink 0's command queue moved from edge 125 to 110. ``make gls``
-ran on ``e67023d``, whose RTL is that of ``30869b7``, with the netlist of ``make synth`` above.
+ran on ``6930b8e``, whose RTL is that of ``f4f7279``, with the netlist of ``make synth`` above.
 
 ==========================================  ==========================================
 Figure (``make gls``)                       Result

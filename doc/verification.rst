@@ -99,7 +99,7 @@ end of CI on a machine with many cores. It now runs with Bitwuzla and takes seco
 
 The second uplink added 14 top-level tests (31 runs) and four error correction and
 upset tests with two uplinks (9 runs). No complete ``bash .ci/run`` of the two-uplink design was timed.
-On a clean clone of ``e9fb7ca`` with an empty ``HOME`` and all eight cores, while other jobs kept
+On a clean clone of ``910cdd0`` with an empty ``HOME`` and all eight cores, while other jobs kept
 the load average between 40 and 80, ``make lint`` passed in 143 s and ``make elab`` in 5 s beside
 the tests. We stopped ``make test`` after 2,010 s with 134 of its runs done, because the load
 made it useless as a time figure: ``gld_top_babble_rejoin`` had passed the 1,800 s wall-clock
@@ -252,7 +252,7 @@ stops at time 0 on ``wait (pair[0].done_seen && pair[1].done_seen)``, while a wa
 of a single handle is guarded by Verilator itself. The tasks now clear their arrays on entry and
 test each handle in the wait condition.
 
-``make coverage JOBS=3`` was started on commit ``ef0f1f0`` under ``taskset -c 2-7``, on a
+``make coverage JOBS=3`` was started on commit ``144a798`` under ``taskset -c 2-7``, on a
 machine loaded by other jobs (load average 25 to 70), and was stopped by hand after 31 minutes.
 By then the top-level build of ``dv/tb/gld_tb.f`` had used 499 processor seconds and was not
 finished, and only the unit testbenches of the buffer, the uplink scheduler and the registers
@@ -447,7 +447,7 @@ README (``dv/formal``). Each property is also a concurrent assertion in simulati
 ``*_sva`` tests of the test list run the unit and top-level testbenches with the checkers bound
 in.
 
-.. list-table:: Results of ``make formal JOBS=3`` on commit ``9b9f361``
+.. list-table:: Results of ``make formal JOBS=3`` on commit ``32178ce``
    :header-rows: 1
    :widths: 22 16 13 21 12 8 8
 
@@ -1080,7 +1080,7 @@ and ``dv/mutants/prove.sh``) after the change.
 
 M059 to M070 were drawn over the lines that the second uplink adds
 (``dv/mutants/draw.sh 12 d524b1a``), six from control logic and six from the datapath, and
-committed with their tests in ``21ba473`` before any of them was run. Each row was then run
+committed with their tests in ``1a599d2`` before any of them was run. Each row was then run
 alone with ``dv/mutants/run.sh``, three rows at a time. Eleven were killed by their first test.
 M063 survived and is proved equivalent (see Equivalent mutants below).
 
@@ -1213,7 +1213,7 @@ copies now take ``sw`` as well. M036, M063 and M066 were run again alone, and th
 register rows ran in the CI run below. To check that the copies are complete, all 27 catching
 tests (73 seeds) were run on an unmutated copy made the same way, and every seed passed.
 
-``MUTANT_JOBS=3 taskset -c 2-7 make mutants-ci`` on commit ``ec9ac1a`` ran all 57 rows and
+``MUTANT_JOBS=3 taskset -c 2-7 make mutants-ci`` on commit ``68471d9`` ran all 57 rows and
 failed. It reported 48 rows killed, four proved equivalent (M043, M047, M051, M063) and two
 waived (M027, M033). The proofs of M035, M039 and M057 ran past their limit of 900 s, so these
 three rows survived their tests with no proof passed in the run, and the step counts them as

@@ -127,7 +127,7 @@ machine's cores (see the known issues for how the cores were shared). The tools 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Tests | all pass | 225 runs of 106 tests pass on `4cbfa6b` (`.ci/run` held to two cores) | `make test` |
-| Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 26 cycles over all tests; with two uplinks 21 to 26 cycles on each (`gld_top_up2_*`, `make test` in `.ci/run` on `e9fb7ca`) | `make test` |
+| Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 26 cycles over all tests; with two uplinks 21 to 26 cycles on each (`gld_top_up2_*`, `make test` in `.ci/run` on `910cdd0`) | `make test` |
 | Uplink payload with backlog | at least 95% of cycles | 100%, and 100% on each uplink with both backlogged (`gld_top_up2_stall_reject`) | `make test` |
 | Silent chip, close after the deadline | at most 16 cycles | 6 cycles, and 6 cycles on each uplink (`gld_top_up2_silent_chip`) | `make test` |
 | Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | 22 to 47 cycles; with two uplinks no event of either uplink passed the 32-cycle baseline, so the figure stayed at its floor of -1 | `make test` |
@@ -137,21 +137,21 @@ machine's cores (see the known issues for how the cores were shared). The tools 
 | Double SRAM errors | order, framing and page ownership kept | each outcome of the specification's table checked word for word, free and lost pages summing to 512, every page free again after a rebuild | `make test` |
 | ECC counters and status from random SRAM contents, no injection | all zero | all zero (`gld_top_ecc_random_start`) | `make test` |
 | RTL line and branch coverage | at least 90% | 99.6% of lines (2,107 of 2,115), 98.6% of branch arms (507 of 514), 43 of 43 cover points, first seed of each test, on `4cbfa6b` | `make coverage` |
-| Mutants | every one killed, at most two waived | 57 rows with the 12 of the second uplink's draw (M059 to M070): 48 killed, 7 proved equivalent, 2 waived. In one `make mutants-ci` on `ec9ac1a` with three jobs under load, 48 were killed and 4 proved, and the proofs of M035, M039 and M057 passed the 900 s limit and passed alone on the same commit (292 s), so the step has not passed in one run with two uplinks (known issues) | `make mutants-ci` |
-| Proofs | all pass | 19 of 19 on `9b9f361` (997 s with three jobs under load) and again after the rebuild fix on `07bc321`, with the event table's two release pointers (each release on its epoch's uplink, with its accept's L1 ID, slots freed in order and only when released), the SECDED codec at all four widths and the page allocator with lost pages and the rebuild | `make formal` |
-| Setup slack, full-size synthesis at the slow corner | not negative | +1.59 ns (layout estimate), -0.82 ns (ideal clocks) on `30869b7` with two uplinks, missed (known issues); +1.41 ns and -0.44 ns on `e6cab94` with one | `make synth` |
-| Copies of every protected bit in the netlist | three | three for all 17,408 bits (52,224 flops) on `30869b7` | `make synth` |
-| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units; the event core, the fragment buffer with its seven macros (2200 x 1800 um), the uplink scheduler and the registers on `30869b7`, the other three on `9ad6fb2` | `make pnr` |
+| Mutants | every one killed, at most two waived | 57 rows with the 12 of the second uplink's draw (M059 to M070): 48 killed, 7 proved equivalent, 2 waived. In one `make mutants-ci` on `68471d9` with three jobs under load, 48 were killed and 4 proved, and the proofs of M035, M039 and M057 passed the 900 s limit and passed alone on the same commit (292 s), so the step has not passed in one run with two uplinks (known issues) | `make mutants-ci` |
+| Proofs | all pass | 19 of 19 on `32178ce` (997 s with three jobs under load) and again after the rebuild fix on `626d264`, with the event table's two release pointers (each release on its epoch's uplink, with its accept's L1 ID, slots freed in order and only when released), the SECDED codec at all four widths and the page allocator with lost pages and the rebuild | `make formal` |
+| Setup slack, full-size synthesis at the slow corner | not negative | +1.59 ns (layout estimate), -0.82 ns (ideal clocks) on `f4f7279` with two uplinks, missed (known issues); +1.41 ns and -0.44 ns on `e6cab94` with one | `make synth` |
+| Copies of every protected bit in the netlist | three | three for all 17,408 bits (52,224 flops) on `f4f7279` | `make synth` |
+| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units; the event core, the fragment buffer with its seven macros (2200 x 1800 um), the uplink scheduler and the registers on `f4f7279`, the other three on `9ad6fb2` | `make pnr` |
 | Smallest distance between two copies of one bit | reported | 7.56 um (two rows), no copies abutting | `make pnr` |
-| Equivalence of synthesized and routed netlists | proved | all twelve parts of the full-size design on `30869b7`, eleven in one `make equiv` and the event core, which ran out of the checker's time there, in `make equiv-part` with two threads; every routed unit proved; the flat netlist not proved (known issues) | `make equiv`, `make equiv-part`, `make pnr` |
-| Gate-level test with upsets and SRAM errors | passes | passed on the netlist of `30869b7`, 10 of 10 copy upsets repaired (two on uplink 1 and reader 1, idle in that test), one single error corrected and one double error flagged, control outputs of both uplinks known on all 582 edges after reset | `make gls` |
+| Equivalence of synthesized and routed netlists | proved | all twelve parts of the full-size design on `f4f7279`, eleven in one `make equiv` and the event core, which ran out of the checker's time there, in `make equiv-part` with two threads; every routed unit proved; the flat netlist not proved (known issues) | `make equiv`, `make equiv-part`, `make pnr` |
+| Gate-level test with upsets and SRAM errors | passes | passed on the netlist of `f4f7279`, 10 of 10 copy upsets repaired (two on uplink 1 and reader 1, idle in that test), one single error corrected and one double error flagged, control outputs of both uplinks known on all 582 edges after reset | `make gls` |
 
 The verification and implementation documents give the details and say what was not run.
 
 ## Known issues
 
 - `make synth` misses the clock with ideal clocks, after two attempts with two uplinks. The
-  first gave -0.82 ns on `30869b7` (layout estimate +1.59 ns, 25 endpoints), at the page
+  first gave -0.82 ns on `f4f7279` (layout estimate +1.59 ns, 25 endpoints), at the page
   allocator's lost-page count, from a chip's chain register through the strand choice and a
   ripple sum, and at the bit-mask pins of the check-bit macro (-0.18 ns), whose path meets
   after layout. The second formed each chip's sum beside the choice, a change proved
