@@ -126,7 +126,7 @@ machine's cores (see the known issues for how the cores were shared). The tools 
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Tests | all pass | 225 runs of 106 tests pass on `4cbfa6b` (`.ci/run` held to two cores) | `make test` |
+| Tests | all pass | 313 runs of 143 tests on `3f03b1d`: 311 pass, and `gld_top_ecc_up2_random` and `gld_top_ecc_mixed_map0` failed on seed 1 by the rebuild fault, listed as known failures there. With the rebuild fix on `626d264` those two pass on all seeds, with every `gld_top_ecc_*` run and every buffer unit test, and the new `gld_frag_buffer_ecc_rebuild_race` fails without the fix. Before two uplinks, 225 runs of 106 tests passed on `4cbfa6b` | `make test` |
 | Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 26 cycles over all tests; with two uplinks 21 to 26 cycles on each (`gld_top_up2_*`, `make test` in `.ci/run` on `910cdd0`) | `make test` |
 | Uplink payload with backlog | at least 95% of cycles | 100%, and 100% on each uplink with both backlogged (`gld_top_up2_stall_reject`) | `make test` |
 | Silent chip, close after the deadline | at most 16 cycles | 6 cycles, and 6 cycles on each uplink (`gld_top_up2_silent_chip`) | `make test` |
@@ -136,7 +136,7 @@ machine's cores (see the known issues for how the cores were shared). The tools 
 | Single SRAM errors | corrected, no effect at any port but `ECC_CORRECTED` | every event word equal to the reference model and `ECC_CORRECTED` exact over flips in every array (`gld_top_ecc_random`, `gld_frag_buffer_ecc`) | `make test` |
 | Double SRAM errors | order, framing and page ownership kept | each outcome of the specification's table checked word for word, free and lost pages summing to 512, every page free again after a rebuild | `make test` |
 | ECC counters and status from random SRAM contents, no injection | all zero | all zero (`gld_top_ecc_random_start`) | `make test` |
-| RTL line and branch coverage | at least 90% | 99.6% of lines (2,107 of 2,115), 98.6% of branch arms (507 of 514), 43 of 43 cover points, first seed of each test, on `4cbfa6b` | `make coverage` |
+| RTL line and branch coverage | at least 90% | not measured with two uplinks (known issues); 99.6% of lines (2,107 of 2,115), 98.6% of branch arms (507 of 514), 43 of 43 cover points on `4cbfa6b` with one | `make coverage` |
 | Mutants | every one killed, at most two waived | 57 rows with the 12 of the second uplink's draw (M059 to M070): 48 killed, 7 proved equivalent, 2 waived. In one `make mutants-ci` on `68471d9` with three jobs under load, 48 were killed and 4 proved, and the proofs of M035, M039 and M057 passed the 900 s limit and passed alone on the same commit (292 s), so the step has not passed in one run with two uplinks (known issues) | `make mutants-ci` |
 | Proofs | all pass | 19 of 19 on `32178ce` (997 s with three jobs under load) and again after the rebuild fix on `626d264`, with the event table's two release pointers (each release on its epoch's uplink, with its accept's L1 ID, slots freed in order and only when released), the SECDED codec at all four widths and the page allocator with lost pages and the rebuild | `make formal` |
 | Setup slack, full-size synthesis at the slow corner | not negative | +1.59 ns (layout estimate), -0.82 ns (ideal clocks) on `f4f7279` with two uplinks, missed (known issues); +1.41 ns and -0.44 ns on `e6cab94` with one | `make synth` |
@@ -241,6 +241,12 @@ The verification and implementation documents give the details and say what was 
 - `make mutants-ci` with two uplinks has not passed in one run. With three jobs on a loaded
   machine, three equivalence proofs passed the step's 900 s limit and passed alone afterwards.
   The step runs its proofs beside its mutant runs, so under load they share the cores.
+- `make coverage` was not measured on the two-uplink design. A run on `910cdd0` was still
+  compiling its top-level testbenches when the figures were written, because the two-uplink
+  design makes Verilator's largest generated file (about 12 MB) take more than 20 processor
+  minutes at `-O1`. The new tests' unit testbenches pass under Verilator (the buffer, uplink,
+  event and register tests); the top-level two-uplink tests have not been run under it, and
+  the seven new cover points of the two uplinks have not been seen hit.
 - Coverage runs each test on its first seed and starts from zeroed registers except in the
   random-start tests. `gld_top_babble_rejoin`, `gld_top_random_traffic_sva` and the seven
   upset tests stay out of coverage for their run time (`dv/coverage_skip.txt`). A coverage run on
