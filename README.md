@@ -126,7 +126,7 @@ machine's cores (see the known issues for how the cores were shared). The tools 
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Tests | all pass | 313 runs of 143 tests on `3f03b1d`: 311 pass, and `gld_top_ecc_up2_random` and `gld_top_ecc_mixed_map0` failed on seed 1 by the rebuild fault, listed as known failures there. With the rebuild fix on `626d264` those two pass on all seeds, with every `gld_top_ecc_*` run and every buffer unit test, and the new `gld_frag_buffer_ecc_rebuild_race` fails without the fix. Before two uplinks, 225 runs of 106 tests passed on `4cbfa6b` | `make test` |
+| Tests | all pass | 313 runs of 143 tests on `3f03b1d`: 311 pass, and `gld_top_ecc_up2_random` and `gld_top_ecc_mixed_map0` failed on seed 1 by the rebuild fault, listed as known failures there. With the rebuild fix and its test (`626d264`, `a9e060d`) those two pass on all seeds, with every `gld_top_ecc_*` run and every buffer unit test, and the new `gld_frag_buffer_ecc_rebuild_race` fails without the fix. Before two uplinks, 225 runs of 106 tests passed on `4cbfa6b` | `make test` |
 | Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 26 cycles over all tests; with two uplinks 21 to 26 cycles on each (`gld_top_up2_*`, `make test` in `.ci/run` on `910cdd0`) | `make test` |
 | Uplink payload with backlog | at least 95% of cycles | 100%, and 100% on each uplink with both backlogged (`gld_top_up2_stall_reject`) | `make test` |
 | Silent chip, close after the deadline | at most 16 cycles | 6 cycles, and 6 cycles on each uplink (`gld_top_up2_silent_chip`) | `make test` |
