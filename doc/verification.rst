@@ -105,7 +105,11 @@ the tests. We stopped ``make test`` after 2,010 s with 134 of its runs done, bec
 made it useless as a time figure: ``gld_top_babble_rejoin`` had passed the 1,800 s wall-clock
 limit of the runner, which it meets alone (493 s of wall clock, 627 processor seconds, beside
 three other jobs). The later steps of that run and the test results on the final commit are
-given in their own sections.
+given in their own sections. The coverage step of the same run built its two top-level
+testbenches for more than 55 minutes. Each spent most of it in one generated file of about 12 MB
+(``Vtb___024root__0.cpp``), which took more than 24 processor minutes at ``-O1`` and compiles
+alone, so with two uplinks the coverage builds set the length of CI. The run was stopped
+there, and no coverage figure of the two-uplink design was measured.
 
 Coverage
 --------
