@@ -1044,6 +1044,7 @@ Unit                   Commit       Cells    Flops   Die (um)     Setup   Hold  
 ``gld_uplink_sched``   ``f4f7279``  80,912   8,645   1596 x 1596  +4.538  +0.266  +6.299  +0.198  0         0    7.80
 ``gld_regs``           ``f4f7279``  45,311   6,066   1238 x 1238  +3.812  +0.374  +6.050  +0.202  0         0    14.59
 ``gld_frag_buffer``    ``f4f7279``  84,708   9,083   2200 x 1800  +2.907  +0.347  +6.003  +0.164  0         0    7.58
+``gld_frag_buffer``    ``8255e68``  84,622   9,086   2200 x 1800  +2.992  +0.211  +6.220  +0.116  0         0    7.58
 =====================  ===========  =======  ======  ===========  ======  ======  ======  ======  ========  ===  ========
 
 The three units of the first call met every target (exit 0), and the buffer met them in its
@@ -1061,6 +1062,27 @@ worst setup path of the routed buffer runs from data macro 0 to reader 0's read 
 after layout. Fast-corner hold of the buffer (+0.164 ns) and of the uplink scheduler
 (+0.198 ns) is again below the 0.2 ns that the hold repair aims at, but not negative.
 
+The lost-page rebuild fix (``626d264``) came after these runs and added one protected bit to
+the page allocator, the only change of RTL up to ``8255e68``. We laid the buffer out again on
+``8255e68`` with ``make pnr PNR_UNITS=gld_frag_buffer``, three cores for the layout and three
+threads a tool, and it met every target (exit 0). The run took 10 minutes 14 s of wall clock
+and 470 s of processor time, with a load average of 10 to 60 on the 8 cores. The unit's
+synthesis has 86 cells fewer than on ``f4f7279`` and three flops more, the copies of the new
+bit, and it met the clock with +0.54 ns with ideal clocks and +0.33 ns by the layout
+estimate. All 1,992 protected bits were placed with three copies, none outside its band and
+none abutting. The closest two copies of one bit are again 7.58 um apart (reader 1's release
+pointer). The routed netlist was proved equivalent to its RTL (exit 0, seven macros compared
+at their pins).
+
+The worst setup path still runs from a data macro to reader 0's read word (+2.99 ns). The
+fast-corner hold slack fell from +0.164 ns to +0.116 ns, on the path from writer 0's write
+data register into the data input of data macro 1, whose hold time is 0.36 ns. It is further
+below the 0.2 ns that the hold repair aims at, but not negative. Global placement ended with
+an overflow of 0.108 against its goal of 0.10 in this run and on ``f4f7279`` (0.108), because
+the cells need a density of 0.66 (0.64 on ``f4f7279``) in the rows that the macros leave open
+and ``syn/config.mk`` asks for 0.55. Detailed placement then legalized every cell in both
+runs.
+
 Equivalence
 ~~~~~~~~~~~
 
@@ -1075,6 +1097,11 @@ two threads then proved the event core (exit 0) in 1,037 s, of which the check t
 8 minutes, so every part of the design is proved on ``f4f7279``, though not in one call of
 ``make equiv``.
 
+After the lost-page rebuild fix, ``make equiv-part PART=gld_frag_buffer`` with three threads
+proved the buffer again on ``8255e68`` (exit 0) in 177 s of wall clock and 120 s of processor
+time, of which the check took 112 s. The other parts' RTL did not change with the fix, and they
+were not run again.
+
 ==========================================  ==========================================  ========
 Part (``make equiv``, ``f4f7279``)          Result                                      Time
 ==========================================  ==========================================  ========
@@ -1084,6 +1111,8 @@ Part (``make equiv``, ``f4f7279``)          Result                              
 ``gld_frag_buffer``                         equivalent, exit 0, seven macros as boxes   519 s
 ``gld_event_core``                          not decided, exit 2, budget exhausted       2,842 s
 ``gld_event_core`` (``make equiv-part``)    equivalent, exit 0, two threads             1,037 s
+``gld_frag_buffer`` (``8255e68``)           equivalent, exit 0, seven macros as boxes   177 s
+                                            (``make equiv-part``, three threads)
 ``gld_link_frontend``                       equivalent, exit 0                          13 s
 ``gld_frag_parser``                         equivalent, exit 0, any value at x          96 s
 ``gld_trigger_throttle``                    equivalent, exit 0                          3 s
