@@ -195,7 +195,8 @@ EQUIV_VERDICTS = $(BUILD)/equiv/verdicts.txt
 
 equiv: check-tools check-filelists | $(BUILD)
 	@mkdir -p $(BUILD)/equiv; rm -f $(EQUIV_VERDICTS)
-	@printf '%s\n' $(EQUIV_PARTS) | xargs -P $(JOBS) -I {} $(MAKE) --no-print-directory equiv-part PART={}
+	@printf '%s\n' $(EQUIV_PARTS) | xargs -P $(JOBS) -I {} $(MAKE) --no-print-directory equiv-part PART={} \
+	  || true
 	@status=0; for part in $(EQUIV_PARTS); do \
 	  verdict=$$(awk -v p=$$part '$$1 == p {print $$2}' $(EQUIV_VERDICTS)); \
 	  echo "equiv: $$part $${verdict:-not run}"; \
@@ -204,7 +205,8 @@ equiv: check-tools check-filelists | $(BUILD)
 	if [ $$status -ne 0 ]; then echo "equiv: a part was not proved, see $(BUILD)/equiv"; fi; \
 	exit $$status
 
-# One part: synthesis, where a missed clock still leaves a netlist, then the proof
+# One part: synthesis, where a missed clock still leaves a netlist, then the proof. It fails
+# unless the part is proved, and make equiv reads the verdicts of all parts before it fails.
 equiv-part:
 	@test -n "$(PART)" || { echo "usage: make equiv-part PART=name"; exit 1; }
 	@top=$(or $(EQUIV_TOP_$(PART)),$(PART)); out=$(BUILD)/equiv/$(PART); mkdir -p $$out; \
@@ -212,14 +214,15 @@ equiv-part:
 	$(SYNTH_CMD) $$out/syn $$top $(RTL_FILES) $(SDC) $(SYNTH_ARGS) $(EQUIV_KEYS_$(PART)) \
 	  > $$out/synth.out 2>&1; synth_status=$$?; \
 	if [ $$synth_status -ge 2 ]; then \
-	  tail -5 $$out/synth.out; echo "$(PART) synthesis-failed" >> $(EQUIV_VERDICTS); exit 0; \
+	  tail -5 $$out/synth.out; echo "$(PART) synthesis-failed" >> $(EQUIV_VERDICTS); exit 1; \
 	fi; \
 	$(EQUIV_CMD) $$out $$top $(RTL_FILES) $$out/syn/$$top.v $$out/syn/stages $(SYNTH_ARGS) \
 	  $(EQUIV_KEYS_$(PART)) > $$out/equiv.out 2>&1; equiv_status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	if [ $$equiv_status -eq 0 ]; then verdict=proved; else verdict=exit-$$equiv_status; fi; \
 	echo "$(PART) $$verdict $${seconds}s" >> $(EQUIV_VERDICTS); \
-	echo "equiv: $(PART) $$verdict after $${seconds} s"; tail -2 $$out/equiv.out
+	echo "equiv: $(PART) $$verdict after $${seconds} s"; tail -2 $$out/equiv.out; \
+	[ "$$verdict" = proved ]
 
 # Synthesis, layout, sign-off timing at both corners and equivalence of each
 # routed unit; runs outside CI

@@ -945,7 +945,7 @@ Figure, ``e6cab94``                         Result
 ``make gls``                                passed, 8 of 8 copy upsets repaired, one
                                             single and one double SRAM error read,
                                             control outputs known on 574 edges
-``make targets`` (``4cbfa6b``)               passed, no good-chip region lost over
+``make targets`` (``4cbfa6b``)              passed, no good-chip region lost over
                                             100,000 triggers of the babbling-chip run
                                             (4,363 s)
 ==========================================  ==========================================
