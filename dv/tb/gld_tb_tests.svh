@@ -65,18 +65,93 @@ function automatic gld_fragment last_sent(int chip);
   return chips[chip].last_built;
 endfunction
 
-// Events whose first word came long after their last trailer
-int latency_growth_max = -1;
-
-function automatic void growth_figure(int baseline);
-  foreach (board.event_ids[i]) begin
-    int unsigned id = board.event_ids[i];
+// Latency growth: how much later than `baseline` cycles after its last
+// trailer an event's first word came. Only events with all chips present
+// count, so a silent or skipping chip's own events stay out. The largest
+// growth is taken over `events` events and means nothing where that is zero.
+function automatic int growth_on(int uplink, int baseline, output int events);
+  int worst = 0;
+  gld_scoreboard b = boards[uplink];
+  events = 0;
+  foreach (b.event_ids[i]) begin
+    int unsigned id = b.event_ids[i];
     int growth;
-    if (!last_trailer.exists(id) || !board.event_all_present[id]) continue;
-    growth = int'(board.event_first_cycle[id] - 1 - last_trailer[id]) - baseline;
-    if (growth > latency_growth_max) latency_growth_max = growth;
+    if (!growth_measured(uplink, id)) continue;
+    growth = int'(b.event_first_cycle[id] - 1 - last_trailer[id]) - baseline;
+    if (events == 0 || growth > worst) worst = growth;
+    events++;
   end
+  return worst;
 endfunction
+
+function automatic bit growth_measured(int uplink, int unsigned id);
+  gld_scoreboard b = boards[uplink];
+  return b.event_all_present.exists(id) && b.event_all_present[id] && last_trailer.exists(id);
+endfunction
+
+// The figure of one uplink against one event time. A figure over fewer events
+// than `expected` fails, since the largest growth may hide in the ones left out.
+function automatic void growth_check(string name, int uplink, int baseline, int expected);
+  int events;
+  int worst = growth_on(uplink, baseline, events);
+  if (events > 0) $display("FIGURE %s=%0d events=%0d", name, worst, events);
+  else $display("FIGURE %s=none events=0", name);
+  if (events < expected)
+    tb_error($sformatf("%s: taken over %0d events, expected at least %0d", name, events, expected));
+  if (events > 0 && worst > EventTime)
+    tb_error($sformatf("uplink %0d: event latency grew by %0d cycles, more than one event time", uplink, worst));
+endfunction
+
+// Single uplink: every event on uplink 0
+function automatic void growth_figure(string name, int baseline, int expected);
+  growth_check(name, 0, baseline, expected);
+endfunction
+
+// The first event behind each silent one on every uplink in use is the one
+// that can wait for it, so it must be in the figure. Followers on the silent
+// event's own uplink wait for its release, the others must not.
+function automatic void growth_followers(int unsigned silent[$], int unsigned map, int baseline, string name);
+  int followers[2] = '{0, 0};
+  int worst[2] = '{0, 0};
+  foreach (silent[k]) begin
+    int unsigned own = map[silent[k][3:0]];
+    for (int u = 0; u < UplinksBuilt; u++) begin
+      int unsigned next = silent[k] + 1;
+      int growth, same;
+      if (map[15:0] == (u == 0 ? 16'hFFFF : 16'h0000)) continue;
+      while (map[next[3:0]] != u) next++;
+      if (!growth_measured(u, next)) begin
+        tb_error($sformatf("%s: event 0x%08h on uplink %0d, the first behind 0x%08h, is not in the figure", name, next,
+                           u, silent[k]));
+        continue;
+      end
+      same = u == own;
+      growth = int'(boards[u].event_first_cycle[next] - 1 - last_trailer[next]) - baseline;
+      if (followers[same] == 0 || growth > worst[same]) worst[same] = growth;
+      followers[same]++;
+    end
+  end
+  $display("%s: in the figure, %0d events right behind a silent one on its uplink (largest growth %0d cycles) and %0d on the other uplink (largest growth %0d cycles)",
+           name, followers[1], worst[1], followers[0], worst[0]);
+endfunction
+
+// One accept for which the chip sends nothing. With `late_follower` the
+// chip's next fragment is empty and comes an event time after the other
+// chips' ones. The next event then completes with that header, just as the
+// bind releases the silent event ahead of it, which is where the silent event
+// delays it most.
+task automatic silent_once(int chip, bit late_follower, inout int unsigned silent[$]);
+  chips[chip].silent = 1;
+  run_triggers(1);
+  silent.push_back(trig.next_id - 1);
+  chips[chip].silent = 0;
+  if (late_follower) begin
+    chips[chip].fixed_regions = 0;
+    chips[chip].extra_latency_next = EventTime;
+    run_triggers(1);
+    chips[chip].fixed_regions = -1;
+  end
+endtask
 
 // Directed: one trigger
 task automatic test_single_event();
@@ -267,18 +342,15 @@ task automatic test_silent_chip();
   // Phase 1: isolated silent fragments are skipped by the next bind
   for (int k = 0; k < 8; k++) begin
     run_triggers(20);
-    chips[3].silent = 1;
-    run_triggers(1);
-    silent_ids.push_back(trig.next_id - 1);
-    chips[3].silent = 0;
+    silent_once(3, k >= 4, silent_ids);
   end
   run_triggers(20);
   wait_cycles(500);
-  latency_figures();
-  growth_figure(32);
-  $display("FIGURE silent_other_latency_growth_cycles=%0d", latency_growth_max);
-  if (latency_growth_max > EventTime)
-    tb_error($sformatf("event latency grew by %0d cycles, more than one event time", latency_growth_max));
+
+  // Every event with all four chips talking is measured
+  growth_figure("silent_other_latency_growth_cycles", 32, accept_ids.size() - silent_ids.size());
+  growth_followers(silent_ids, 32'h0000, 32, "silent_chip");
+
   // Phase 2: the last triggers close at their deadlines, and their timeouts
   // leave the chip suspect for a health window
   expect_health_normal = 4'b0111;
@@ -302,10 +374,13 @@ endtask
 
 // A chip misses one accept: desync, quarantine, resync and rejoin
 task automatic test_skip_trigger();
+  int unsigned skipped_id;
+  int expected = 0;
   bring_up();
   gm_loose_counters(1);
   expect_health_normal = 4'b1101;
   run_triggers(60);
+  skipped_id = trig.next_id;
   chips[1].skip_next = 1;
   run_triggers(1);
   // Its next header carries the skipped tag with the next BCID
@@ -329,10 +404,13 @@ task automatic test_skip_trigger();
   join_none
   run_triggers(200);
   drain();
-  growth_figure(32);
-  $display("FIGURE skip_latency_growth_cycles=%0d", latency_growth_max);
-  if (latency_growth_max > EventTime)
-    tb_error($sformatf("event latency grew by %0d cycles, more than one event time", latency_growth_max));
+
+  // Chip 1 is present in every event older than the skipped one and in every
+  // event accepted after its rejoining header reached the table
+  foreach (accept_ids[i])
+    if (int'(accept_ids[i] - skipped_id) < 0 || accept_cycles[accept_ids[i]] > chips[1].rejoin_header_cycle + 16)
+      expected++;
+  growth_figure("skip_latency_growth_cycles", 32, expected);
   if (resync_seen[1].size() != 1) tb_error($sformatf("chip 1 resync_req pulsed %0d times, expected once",
                                                      resync_seen[1].size()));
   if (chips[1].rejoins != 1) tb_error("chip 1 sent no header after its resync");

@@ -129,42 +129,46 @@ task automatic test_up2_tag_wrap();
   if (peak < 64) tb_error($sformatf("only %0d entries were open at once, expected 64", peak));
 endtask
 
-// Latency growth of the events with all chips present, per uplink
-function automatic int growth_on(int uplink, int baseline);
-  int worst = -1;
-  gld_scoreboard b = boards[uplink];
-  foreach (b.event_ids[i]) begin
-    int unsigned id = b.event_ids[i];
-    int growth;
-    if (!last_trailer.exists(id) || !b.event_all_present[id]) continue;
-    growth = int'(b.event_first_cycle[id] - 1 - last_trailer[id]) - baseline;
-    if (growth > worst) worst = growth;
-  end
-  return worst;
-endfunction
-
 // A chip silent for single triggers on each uplink, then silent at the end until the
 // deadlines pass, measured on each uplink
 task automatic test_up2_silent_chip();
   int close_max[NumUplinks] = '{default: -1};
+  int unsigned silent_even[$], silent_pairs[$];
+  int unsigned pairs_from;
+  int expected[NumUplinks] = '{default: 0};
   bring_up();
   set_map(32'hAAAA);
   // Phase 1: isolated silent fragments, alternately on uplink 0 and uplink 1
   for (int k = 0; k < 8; k++) begin
-    run_triggers(20 + k % 2);
-    chips[3].silent = 1;
-    run_triggers(1);
-    chips[3].silent = 0;
+    run_triggers(20 + ((k - int'(trig.next_id) - 20) & 1));
+    silent_once(3, k >= 4, silent_even);
+  end
+  run_triggers(20);
+
+  // With the even map the next event is always on the other uplink. Pairs of
+  // L1 IDs share an uplink under 0xCCCC, which puts the next event on the same
+  // uplink as the silent one when the silent one is first of its pair.
+  set_map(32'hCCCC);
+  pairs_from = trig.next_id;
+  for (int k = 0; k < 8; k++) begin
+    run_triggers(20 + ((k - int'(trig.next_id) - 20) & 3));
+    silent_once(3, k >= 4, silent_pairs);
   end
   run_triggers(20);
   wait_cycles(500);
-  latency_figures();
-  foreach (boards[u]) begin
-    int growth = growth_on(u, 32);
-    $display("FIGURE up2_silent_other_latency_growth_cycles_uplink%0d=%0d", u, growth);
-    if (growth > EventTime)
-      tb_error($sformatf("uplink %0d: event latency grew by %0d cycles, more than one event time", u, growth));
+
+  // Every event with all four chips talking is measured on its uplink
+  foreach (accept_ids[i]) begin
+    int unsigned id = accept_ids[i];
+    int unsigned map = int'(id - pairs_from) < 0 ? 32'hAAAA : 32'hCCCC;
+    if (!(id inside {silent_even, silent_pairs})) expected[map[id[3:0]]]++;
   end
+  foreach (boards[u])
+    growth_check($sformatf("up2_silent_other_latency_growth_cycles_uplink%0d", u), u, 32, expected[u]);
+  growth_followers(silent_even, 32'hAAAA, 32, "up2_silent_chip, even map");
+  growth_followers(silent_pairs, 32'hCCCC, 32, "up2_silent_chip, map 0xCCCC");
+  set_map(32'hAAAA);
+
   // Phase 2: the last three triggers close at their deadlines, on both uplinks since the map
   // alternates. A fourth timeout would reach HEALTH.ERRORS and quarantine the chip.
   expect_health_normal = 4'b0111;
