@@ -420,11 +420,96 @@ task automatic ecc_double_first_unread(int target, int words[$], bit across = 0)
   tb_error($sformatf("none of %0d logged %s addresses is unread", words.size(), ecc_target_name(target)));
 endtask
 
+// PAGES_LOST in traffic. Pages are lost only by a double error acted on in a
+// descriptor, a link entry or a returned-page FIFO entry, so the count must
+// read zero until such a word has been read since the block was last idle
+// with every page free. Where only FIFO entries have failed since then, each
+// lost at most one page.
+int ecc_lost_at_idle[EccTargets];
+int ecc_lost_reads_zero;
+int ecc_lost_reads_bounded;
+int ecc_lost_reads_open;
+int unsigned ecc_lost_largest;
+bit ecc_lost_watched;
+
+function automatic int ecc_lost_since_idle(int target);
+  return ecc_doubles_read[target] - ecc_lost_at_idle[target];
+endfunction
+
+task automatic ecc_lost_read();
+  int unsigned lost;
+  int fifo, others;
+  ecc_lost_watched = 1;
+  reg_read(RegPagesLost, lost);
+  if (lost > ecc_lost_largest) ecc_lost_largest = lost;
+  fifo = ecc_lost_since_idle(EccFifo);
+  others = ecc_lost_since_idle(EccLink) + ecc_lost_since_idle(EccDescriptor);
+  if (others > 0) begin
+    ecc_lost_reads_open++;
+  end else if (fifo > 0) begin
+    ecc_lost_reads_bounded++;
+    if (lost > fifo)
+      tb_error($sformatf("cycle %0d: PAGES_LOST %0d in traffic with %0d FIFO entries lost since the block was idle",
+                         cycle, lost, fifo));
+  end else begin
+    ecc_lost_reads_zero++;
+    if (lost != 0)
+      tb_error($sformatf("cycle %0d: PAGES_LOST %0d in traffic with no page-losing error since the block was idle",
+                         cycle, lost));
+  end
+endtask
+
+// Every page free: whatever failed before can lose no page after this
+task automatic ecc_lost_idle();
+  int unsigned occupancy, lost;
+  int read_so_far[EccTargets] = ecc_doubles_read;
+  reg_read(RegOccupancy, occupancy);
+  reg_read(RegPagesLost, lost);
+  if (occupancy[25:16] == 0 && lost == 0 && ecc_doubles_read == read_so_far) ecc_lost_at_idle = read_so_far;
+endtask
+
+task automatic ecc_drain();
+  drain();
+  ecc_lost_idle();
+endtask
+
+// The rest of the triggers, with PAGES_LOST read about every `period` cycles
+task automatic ecc_traffic(int period = 200);
+  longint next = cycle + period;
+  while (trig.remaining > 0) begin
+    wait_cycles(10);
+    if (cycle >= next) begin
+      ecc_lost_read();
+      next = cycle + period;
+    end
+  end
+endtask
+
+task automatic ecc_run_triggers(int count);
+  trig.start(count);
+  ecc_traffic();
+endtask
+
+task automatic ecc_wait_reading(int cycles, int period = 200);
+  longint ends = cycle + cycles;
+  while (cycle + period < ends) begin
+    wait_cycles(period);
+    ecc_lost_read();
+  end
+  while (cycle < ends) wait_cycles(1);
+endtask
+
 task automatic ecc_end();
   drain();
   ecc_report();
   ecc_settle();
   check_counters();
+  if (ecc_lost_watched) begin
+    $display("ecc: PAGES_LOST read %0d times in traffic, %0d where it must be zero, %0d bounded by the FIFO entries lost, %0d with a chain or descriptor lost, largest value %0d",
+             ecc_lost_reads_zero + ecc_lost_reads_bounded + ecc_lost_reads_open, ecc_lost_reads_zero,
+             ecc_lost_reads_bounded, ecc_lost_reads_open, ecc_lost_largest);
+    if (ecc_lost_reads_zero == 0) tb_error("no read of PAGES_LOST in traffic came where it must be zero");
+  end
 endtask
 
 // Hold the uplink once `count` more events have gone out
@@ -510,7 +595,7 @@ task automatic test_ecc_random();
   fork
     ecc_random_loop(every, 4'b1111, across);
   join_none
-  while (trig.remaining > 0) wait_cycles(10);
+  ecc_traffic();
   ecc_random_on = 0;
   ecc_end();
   for (int t = 0; t < EccTargets; t++)
@@ -569,14 +654,14 @@ task automatic test_ecc_inject();
     gm_ecc_self_cleared(0, 1);
     $display("ecc_inject: 0x%08h applied to buffer word %0d of chip %0d%s", inject, address, chip,
              undo ? ", flipped back" : "");
-    wait_cycles(600);
+    ecc_wait_reading(600);
   end
   // A write with ARMED clear cancels the request
   reg_write(RegEccInject, 32'h0001_0003);
   reg_write(RegEccInject, 32'h0000_0003);
   expect_register(RegEccInject, 32'hFFFF_FFFF, 32'h0000_0003, "ECC_INJECT after a cancel");
   all_chips_nominal();
-  run_triggers(20);
+  ecc_run_triggers(20);
   ecc_end();
   if (ecc_flips_read[EccBuffer] != injected)
     tb_error($sformatf("%0d of %0d injected words were read", ecc_flips_read[EccBuffer], injected));
@@ -590,10 +675,10 @@ task automatic test_ecc_double_buffer();
   serializer.ready_percent = 60;
   trig.start(400);
   for (int k = 0; k < 12; k++) begin
-    wait_cycles(uniform(1000, 2000));
+    ecc_wait_reading(uniform(1000, 2000));
     ecc_flip_when(EccBuffer, 2, k % 3 == 2);
   end
-  while (trig.remaining > 0) wait_cycles(10);
+  ecc_traffic();
   ecc_end();
   if (ecc_doubles_read[EccBuffer] != 8) tb_error($sformatf("%0d of 8 double errors were read", ecc_doubles_read[EccBuffer]));
   if (ecc_flips_read[EccBuffer] != 12) tb_error($sformatf("%0d of 12 flipped words were read", ecc_flips_read[EccBuffer]));
@@ -675,9 +760,10 @@ task automatic test_ecc_double_link();
     drain();
     expect_register(RegPagesLost, 32'h3FF, 0, "PAGES_LOST at idle");
     expect_register(RegOccupancy, 32'h03FF_0000, 0, "OCCUPANCY used pages at idle");
+    ecc_lost_idle();
   end
   all_chips_nominal();
-  run_triggers(100);
+  ecc_run_triggers(100);
   ecc_end();
 endtask
 
@@ -690,12 +776,12 @@ task automatic test_ecc_double_fifo();
   serializer.ready_percent = 60;
   trig.start(400);
   for (int k = 0; k < 6; k++) begin
-    wait_cycles(uniform(2000, 4000));
+    ecc_wait_reading(uniform(2000, 4000));
     ecc_fifo_double_ahead();
   end
-  while (trig.remaining > 0) wait_cycles(10);
-  drain();
-  run_triggers(100);
+  ecc_traffic();
+  ecc_drain();
+  ecc_run_triggers(100);
   ecc_end();
   if (ecc_doubles_read[EccFifo] != 6) tb_error($sformatf("%0d of 6 flipped FIFO entries were read", ecc_doubles_read[EccFifo]));
 endtask
@@ -734,6 +820,7 @@ task automatic test_ecc_double_descriptor();
   serializer.hold = 0;
   drain();
   expect_register(RegPagesLost, 32'h3FF, 0, "PAGES_LOST at idle");
+  ecc_lost_idle();
   // The full guarantee again: 8 fragments of 15 pages each, stored at once.
   // Each takes about 470 cycles on the link, so the triggers are spaced and
   // the deadline is far, or a fragment queued in the chip would be cut by it.
@@ -742,7 +829,7 @@ task automatic test_ecc_double_descriptor();
   only_chip(1, 131, 8);
   trig.mean_gap = 700.0;
   trig.min_gap = 600;
-  run_triggers(fill);
+  ecc_run_triggers(fill);
   while (!chips_idle()) wait_cycles(10);
   wait_cycles(200);
   expect_register(RegStatus, 1 << StatusGuaranteeAtRisk, 0, "STATUS.GUARANTEE_AT_RISK");
@@ -750,7 +837,7 @@ task automatic test_ecc_double_descriptor();
   trig.mean_gap = 80.0;
   trig.min_gap = 2;
   all_chips_nominal();
-  run_triggers(50);
+  ecc_run_triggers(50);
   ecc_end();
   expect_counter_value(1, CntRegionsTruncated, 0, "REGIONS_TRUNCATED");
 endtask
@@ -763,7 +850,7 @@ task automatic test_ecc_reclaim();
   longint start;
   bring_up();
   set_quota(128);
-  run_triggers(60);
+  ecc_run_triggers(60);
   wait_cycles(400);
   // A held event keeps the buffer from being idle
   serializer.hold = 1;
@@ -799,8 +886,8 @@ task automatic test_ecc_reclaim();
   gm_ecc_self_cleared(1, 0);
   expect_register(RegPagesLost, 32'h3FF, 0, "PAGES_LOST after the rebuild");
   expect_register(RegStatus, 1 << StatusGuaranteeAtRisk, 0, "STATUS.GUARANTEE_AT_RISK after the rebuild");
-  while (trig.remaining > 0) wait_cycles(10);
-  drain();
+  ecc_traffic();
+  ecc_drain();
   // Every chip fills 120 pages while the uplink is held, with the deadline
   // far so that no fragment queued in a chip is cut by it
   set_timeout(30000);
@@ -814,7 +901,7 @@ task automatic test_ecc_reclaim();
   end
   trig.mean_gap = 800.0;
   trig.min_gap = 500;
-  run_triggers(10);
+  ecc_run_triggers(10);
   while (!chips_idle()) wait_cycles(10);
   wait_cycles(200);
   serializer.hold = 0;
@@ -830,7 +917,7 @@ endtask
 task automatic test_ecc_clear_lost();
   int unsigned lost, occupancy;
   bring_up();
-  run_triggers(60);
+  ecc_run_triggers(60);
   wait_cycles(400);
   serializer.hold = 1;
   only_chip(2, 40, 4);
@@ -880,10 +967,10 @@ task automatic test_ecc_release_race();
   ecc_overwrite_allowed = 1;
   trig.start(200);
   for (int k = 0; k < 4; k++) begin
-    wait_cycles(uniform(1500, 3000));
+    ecc_wait_reading(uniform(1500, 3000));
     ecc_fifo_double_ahead();
   end
-  while (trig.remaining > 0) wait_cycles(10);
+  ecc_traffic();
   drain();
   expect_register(RegPagesLost, 32'h3FF, 0, "PAGES_LOST at idle after the lost page");
   trig.start(300);
@@ -915,11 +1002,11 @@ task automatic test_ecc_head_stall();
     wait_cycles(500);
     serializer.mode = ReadyStalls;
     serializer.hold = 0;
-    wait_cycles(3000);
+    ecc_wait_reading(3000);
     serializer.mode = ReadyAlways;
   end
   all_chips_nominal();
-  run_triggers(50);
+  ecc_run_triggers(50);
   ecc_end();
   if (ecc_doubles_read[EccBuffer] != 4) tb_error($sformatf("%0d of 4 double errors were read", ecc_doubles_read[EccBuffer]));
 endtask
@@ -942,14 +1029,14 @@ task automatic test_ecc_quarantine();
     `GLD_ECC_DATA0.set_write_log(0);
     ecc_double_first_unread(EccBuffer, logged);
     reg_write(RegCtrl, 32'h0004_0000);
-    while (trig.remaining > 0) wait_cycles(10);
+    ecc_traffic();
     drain();
     reg_write(RegCtrl, 32'h0000_0000);
     reg_write(RegCtrl, 32'h0040_0000);
     chips[2].rejoin_armed = 1;
     chips[2].rejoin_armed_at = cycle;
     all_chips_nominal();
-    run_triggers(20);
+    ecc_run_triggers(20);
     drain();
   end
   ecc_end();
@@ -1000,11 +1087,15 @@ task automatic test_ecc_up2_random();
   ecc_overwrite_allowed = 1;
   ecc_follow_singles = 1;
   trig.start(triggers);
+
+  // No flip in the first 1000 cycles, so that PAGES_LOST has reads where it
+  // must be zero before the first lost descriptor
+  ecc_wait_reading(1000, 100);
   ecc_random_on = 1;
   fork
     ecc_mixed_loop(every, double_percent, across, buffer != 0, descriptor != 0);
   join_none
-  while (trig.remaining > 0) wait_cycles(10);
+  ecc_traffic();
   ecc_random_on = 0;
   ecc_end();
   expect_events_on({map != 0, map != 32'hFFFF}, "flips in buffer words and descriptors");
