@@ -6,3 +6,5 @@ dv/formal/gld_event_table_props.sv
 dv/formal/gld_event_table_bind.sv
 dv/formal/gld_page_alloc_props.sv
 dv/formal/gld_page_alloc_bind.sv
+dv/formal/gld_buf_arbiter_props.sv
+dv/formal/gld_buf_arbiter_bind.sv
