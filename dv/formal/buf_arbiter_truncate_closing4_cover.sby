@@ -1,4 +1,4 @@
-# Cover of the bound on the model of buf_arbiter_truncate4.sby
+# Cover of the bound on the model of buf_arbiter_truncate_closing4.sby
 [options]
 mode cover
 depth 40

@@ -1,14 +1,15 @@
-# Cover of the bound on the model of buf_arbiter_truncate.sby
+# As buf_arbiter_truncate_writer0.sby, for writer 1
 [options]
-mode cover
+mode prove
 depth 40
 
 [engines]
-smtbmc yices
+abc scorr; pdr
+smtbmc --basecase yices
 
 [script]
 # SYNTHESIS leaves out the RTL's own assertions, which the frontend does not read
-read_slang -D SYNTHESIS -D FORMAL --top buf_arbiter_truncate_top gld_pkg.sv gld_buf_pkg.sv gld_tmr_reg.sv gld_rr_arb.sv gld_fifo.sv gld_record_packer.sv gld_page_chain.sv gld_share_credit.sv gld_frag_writer.sv gld_buf_arbiter.sv buf_arbiter_truncate_top.sv
+read_slang -D SYNTHESIS -D FORMAL --top buf_arbiter_truncate_top -G Chip=1 gld_pkg.sv gld_buf_pkg.sv gld_tmr_reg.sv gld_rr_arb.sv gld_fifo.sv gld_record_packer.sv gld_page_chain.sv gld_share_credit.sv gld_frag_writer.sv gld_buf_arbiter.sv buf_arbiter_truncate_top.sv
 prep -top buf_arbiter_truncate_top
 
 [files]

@@ -1,7 +1,4 @@
-# ABC merges the registers it proves equal (scorr) before PDR, so the three copies of each
-# protected register become one. PDR alone took about a minute and did not find the
-# counterexamples of broken frames in 400 s, which the base case of a bounded run to depth 40
-# finds in under 20 s. Both engines run, and the first result ends the proof.
+# As buf_arbiter_truncate_writer0.sby, for writer 3 with the done requests of the three others
 [options]
 mode prove
 depth 40

@@ -1,14 +1,10 @@
-# ABC merges the registers it proves equal (scorr) before PDR, so the three copies of each
-# protected register become one. PDR alone took about a minute and did not find the
-# counterexamples of broken frames in 400 s, which the base case of a bounded run to depth 40
-# finds in under 20 s. Both engines run, and the first result ends the proof.
+# Cover of the bound on the model of buf_arbiter_truncate_writer0.sby
 [options]
-mode prove
+mode cover
 depth 40
 
 [engines]
-abc scorr; pdr
-smtbmc --basecase yices
+smtbmc yices
 
 [script]
 # SYNTHESIS leaves out the RTL's own assertions, which the frontend does not read

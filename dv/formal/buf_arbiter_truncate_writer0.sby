@@ -1,0 +1,30 @@
+# ABC merges the registers it proves equal (scorr) before PDR, so the three copies of each
+# protected register become one. Neither PDR alone (30 to 70 s of processor time on the correct
+# design) nor PDR after scorr found the counterexample of a writer's slot given to another writer
+# within 300 s, while the base case of a bounded run to depth 40 finds it in under 20 s. Both
+# engines therefore run, and the first result ends the proof.
+[options]
+mode prove
+depth 40
+
+[engines]
+abc scorr; pdr
+smtbmc --basecase yices
+
+[script]
+# SYNTHESIS leaves out the RTL's own assertions, which the frontend does not read
+read_slang -D SYNTHESIS -D FORMAL --top buf_arbiter_truncate_top gld_pkg.sv gld_buf_pkg.sv gld_tmr_reg.sv gld_rr_arb.sv gld_fifo.sv gld_record_packer.sv gld_page_chain.sv gld_share_credit.sv gld_frag_writer.sv gld_buf_arbiter.sv buf_arbiter_truncate_top.sv
+prep -top buf_arbiter_truncate_top
+
+[files]
+../../rtl/gld_pkg.sv
+../../rtl/buffer/gld_buf_pkg.sv
+../../rtl/common/gld_tmr_reg.sv
+../../rtl/common/gld_rr_arb.sv
+../../rtl/common/gld_fifo.sv
+../../rtl/buffer/gld_record_packer.sv
+../../rtl/buffer/gld_page_chain.sv
+../../rtl/buffer/gld_share_credit.sv
+../../rtl/buffer/gld_frag_writer.sv
+../../rtl/buffer/gld_buf_arbiter.sv
+buf_arbiter_truncate_top.sv
