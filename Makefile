@@ -268,14 +268,16 @@ gls: check-tools $(SYNTH_NETLIST)
 	  && echo "PASS $$name seed=$$seed on the synthesized netlist" \
 	  || { echo "FAIL $$name seed=$$seed on the synthesized netlist"; exit 1; }
 
-# Line, branch and cover point coverage of the test list under Verilator
+# Line, branch and cover point coverage of the test list under Verilator. COVER_JOBS_FILE
+# names a file whose number, once written, replaces JOBS while the step runs.
 coverage: | $(BUILD)
 	@for tool in $(firstword $(COVER_BUILD)) $(COVER_MERGE); do \
 	  command -v $$tool > /dev/null || { echo "ERROR: $$tool is not on PATH"; exit 1; }; \
 	done
 	python3 dv/coverage.py --build "$(COVER_BUILD)" --merge "$(COVER_MERGE)" --list $(TEST_LIST) \
 	  --known $(KNOWN_FAILURES) --skip dv/coverage_skip.txt --waivers dv/coverage_waivers.txt \
-	  --cover-points dv/cover_points.txt --out $(BUILD)/coverage --jobs $(JOBS) --first-seed
+	  --cover-points dv/cover_points.txt --out $(BUILD)/coverage --jobs $(JOBS) --first-seed \
+	  $(if $(COVER_JOBS_FILE),--jobs-file $(COVER_JOBS_FILE))
 
 # SymbiYosys proofs, each with its harness in dv/formal
 formal: | $(BUILD)

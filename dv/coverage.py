@@ -176,6 +176,17 @@ def build_label(key):
     return f"build:{key[0]}:{key[1]}"
 
 
+def job_limit(args):
+    """The job slots of the moment. A jobs file, when given, can raise or lower them while the
+    step runs, so that CI can start coverage beside the tests and widen it when they end."""
+    if args.jobs_file:
+        try:
+            return max(1, int(Path(args.jobs_file).read_text().split()[0]))
+        except (OSError, ValueError, IndexError):
+            pass
+    return args.jobs
+
+
 def schedule(args, root, out, tests, keys, build_dirs):
     """Builds and runs on one pool of job slots. A run starts once its build is done, and the
     longest path starts first: a build with its longest run, or a run by itself."""
@@ -193,12 +204,16 @@ def schedule(args, root, out, tests, keys, build_dirs):
     builds = [{"key": key, "priority": expected.get((build_label(key), 0), 0.0)
                + max((run_time(t, s) for t, s in runs_of[key]), default=0.0)} for key in keys]
     ready = []
-    free = args.jobs
+    used = 0
     running = {}
     failures, results, measured = [], [], {}
+    workers = max(args.jobs, len(os.sched_getaffinity(0))) * 2 + len(keys)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs + len(keys)) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         while builds or ready or running:
+            limit = job_limit(args)
+            args.peak_jobs = max(args.peak_jobs, limit)
+            free = limit - used
             # Without times, the largest testbenches build first
             builds.sort(key=lambda b: (-b["priority"], -sizes[b["key"]]))
             ready.sort(key=lambda r: -r[2])
@@ -207,9 +222,10 @@ def schedule(args, root, out, tests, keys, build_dirs):
                     key = builds.pop(0)["key"]
                     # Verilator compiles in as many groups as it has jobs, so a top-level
                     # build given one job would compile all of its code in one file. It takes
-                    # its jobs even when fewer are free.
+                    # its jobs even when fewer are free. A top-level testbench, at least half
+                    # the size of the largest, builds longest, so it asks for half the jobs.
                     if sizes[key] > max(sizes.values()) / 2:
-                        slots = args.top_build_jobs
+                        slots = max(args.build_jobs, limit // 2)
                     else:
                         slots = max(1, min(args.build_jobs, free))
                     future = pool.submit(build, args, root, key, build_dirs[key], slots)
@@ -222,11 +238,14 @@ def schedule(args, root, out, tests, keys, build_dirs):
                     running[future] = ("run", (test, seed, run_dir), 1)
                     slots = 1
                 free -= slots
+                used += slots
 
-            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
+            # A jobs file is read again every few seconds
+            done, _ = concurrent.futures.wait(running, timeout=5 if args.jobs_file else None,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 kind, item, slots = running.pop(future)
-                free += slots
+                used -= slots
                 if kind == "build":
                     key = item
                     ok, seconds, cpu = future.result()
@@ -264,6 +283,8 @@ def main():
     parser.add_argument("--cover-points", default="dv/cover_points.txt")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--jobs-file", help="file whose number, when readable, replaces --jobs "
+                                             "while the step runs")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--initial", type=int, default=0, choices=(0, 1, 2),
                         help="initial state: zeros, ones or random")
@@ -276,9 +297,7 @@ def main():
                              "output folder has no times of its own")
     args = parser.parse_args()
     args.build_jobs = min(2, args.jobs)
-    # A top-level testbench, at least half the size of the largest, builds longest, so it asks
-    # for half the jobs
-    args.top_build_jobs = max(args.build_jobs, args.jobs // 2)
+    args.peak_jobs = args.jobs
 
     root = Path(".").resolve()
     out = Path(args.out).resolve()
@@ -403,8 +422,9 @@ def main():
 
     (out / "report.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
+    jobs = f"{args.jobs}" if args.peak_jobs == args.jobs else f"{args.jobs} to {args.peak_jobs}"
     print(f"coverage: {len(results)} runs merged, wall time {time.monotonic() - started:.0f} s "
-          f"(builds and runs {run_seconds:.0f} s) on {args.jobs} jobs")
+          f"(builds and runs {run_seconds:.0f} s) on {jobs} jobs")
     print(f"coverage: RTL lines {lines_hit}/{len(line_hits)} = {line_percent:.1f}%, "
           f"branches {branches_hit}/{len(branch_hits)} = {branch_percent:.1f}% (target {args.target:.0f}%)")
     hit = sum(1 for name in required if bins.get(name, 0))
