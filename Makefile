@@ -124,9 +124,10 @@ $(BUILD):
 lint: | $(BUILD)
 
 # Wall-clock limit of one run. The longest run, gld_top_babble_rejoin, took 538 s alone on a
-# loaded machine and passed 900 s beside other heavy work, and every test has a cycle watchdog
-# of its own.
-TEST_TIMEOUT ?= 1800
+# loaded machine and 678 processor seconds in a full run. CI runs coverage and the proofs beside
+# the tests, which on two cores can double a run's wall time, so the limit leaves room for that.
+# Every test has a cycle watchdog of its own.
+TEST_TIMEOUT ?= 3600
 
 test: check-tools | $(BUILD)
 	python3 dv/run_tests.py --hook $(SIM_RUN) --list $(TEST_LIST) --known $(KNOWN_FAILURES) \
