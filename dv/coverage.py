@@ -223,9 +223,10 @@ def schedule(args, root, out, tests, keys, build_dirs):
                     # Verilator compiles in as many groups as it has jobs, so a top-level
                     # build given one job would compile all of its code in one file. It takes
                     # its jobs even when fewer are free. A top-level testbench, at least half
-                    # the size of the largest, builds longest, so it asks for half the jobs.
+                    # the size of the largest, builds longest, so it asks for half the jobs and
+                    # never fewer than two.
                     if sizes[key] > max(sizes.values()) / 2:
-                        slots = max(args.build_jobs, limit // 2)
+                        slots = max(2, limit // 2)
                     else:
                         slots = max(1, min(args.build_jobs, free))
                     future = pool.submit(build, args, root, key, build_dirs[key], slots)
