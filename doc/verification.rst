@@ -29,9 +29,13 @@ Make targets
    * - ``make formal``
      - all proofs in ``dv/formal``, in parallel
 
-CI (``.ci/run``) runs lint and elab beside the tests, then coverage, then the joined mutants
-with the proofs beside them. Lint and elab are short, and the proofs leave most cores idle once
-the short proofs are done, so each of them runs beside a step that keeps the other cores busy.
+CI (``.ci/run``) starts lint, elab, coverage and the proofs beside the tests, and runs the joined
+mutants once coverage is done. The tests take every core. Coverage and the proofs start with a
+quarter of the cores each (at least one), because the top-level coverage builds and the longest
+proofs are single long processes that would otherwise run alone at the end of CI. When the tests
+end, CI writes the full core count into ``build/ci_coverage.jobs``, which ``make coverage``
+reads as its job count while it runs (``COVER_JOBS_FILE``). The cores are thus shared by more
+jobs than there are cores while the tests run, so the wall-clock limit of a test run is 3,600 s.
 Each step's log is kept in ``build/ci_STEP.log``, and a step that ran beside another is printed
 once it is done.
 
@@ -63,9 +67,10 @@ the affinity mask of the process (``JOBS`` in the Makefile), and never from the 
 count. The test runner and coverage fall back to the same count through
 ``os.sched_getaffinity``, a coverage build passes the slots it holds to Verilator as ``-j``, and
 the mutant step and the proofs take ``JOBS`` as well. CI held to two cores (``taskset -c 0,1
-bash .ci/run``) thus runs two jobs at a time in each step. Note that the proofs run beside the
-mutant step, and that the mutant step runs its equivalence proofs beside its mutant runs, so in
-that last phase each of the three has ``JOBS`` jobs and the cores are shared between them.
+bash .ci/run``) thus runs two test jobs, one coverage job and one proof job at first, and
+coverage takes two jobs once the tests end. Note that the mutant step runs its equivalence
+proofs beside its mutant runs, so there each has ``JOBS`` jobs and the cores are shared between
+them.
 
 CI aims at half an hour on 8 cores, and it must also pass within 100 minutes on a machine that
 has only two. Most of its processor time went into coverage, so ``make coverage`` now runs each
