@@ -124,9 +124,10 @@ $(BUILD):
 lint: | $(BUILD)
 
 # Wall-clock limit of one run. The longest run, gld_top_babble_rejoin, took 538 s alone on a
-# loaded machine and passed 900 s beside other heavy work, and every test has a cycle watchdog
-# of its own.
-TEST_TIMEOUT ?= 1800
+# loaded machine and 678 processor seconds in a full run. CI runs coverage and the proofs beside
+# the tests, which on two cores can double a run's wall time, so the limit leaves room for that.
+# Every test has a cycle watchdog of its own.
+TEST_TIMEOUT ?= 3600
 
 test: check-tools | $(BUILD)
 	python3 dv/run_tests.py --hook $(SIM_RUN) --list $(TEST_LIST) --known $(KNOWN_FAILURES) \
@@ -271,14 +272,16 @@ gls: check-tools $(SYNTH_NETLIST)
 	  && echo "PASS $$name seed=$$seed on the synthesized netlist" \
 	  || { echo "FAIL $$name seed=$$seed on the synthesized netlist"; exit 1; }
 
-# Line, branch and cover point coverage of the test list under Verilator
+# Line, branch and cover point coverage of the test list under Verilator. COVER_JOBS_FILE
+# names a file whose number, once written, replaces JOBS while the step runs.
 coverage: | $(BUILD)
 	@for tool in $(firstword $(COVER_BUILD)) $(COVER_MERGE); do \
 	  command -v $$tool > /dev/null || { echo "ERROR: $$tool is not on PATH"; exit 1; }; \
 	done
 	python3 dv/coverage.py --build "$(COVER_BUILD)" --merge "$(COVER_MERGE)" --list $(TEST_LIST) \
 	  --known $(KNOWN_FAILURES) --skip dv/coverage_skip.txt --waivers dv/coverage_waivers.txt \
-	  --cover-points dv/cover_points.txt --out $(BUILD)/coverage --jobs $(JOBS) --first-seed
+	  --cover-points dv/cover_points.txt --out $(BUILD)/coverage --jobs $(JOBS) --first-seed \
+	  $(if $(COVER_JOBS_FILE),--jobs-file $(COVER_JOBS_FILE))
 
 # SymbiYosys proofs, each with its harness in dv/formal
 formal: | $(BUILD)
