@@ -152,14 +152,38 @@ def write(out, chosen, cycles, all_copies, anchor, force_net, netlist, sram=None
         "",
     ]
     if sram:
-        write_sram_flips(lines, *sram, anchor)
+        write_sram_flips(lines, anchor=anchor, **sram)
     with open(out, "w") as handle:
         handle.write("\n".join(lines))
 
 
-def write_sram_flips(lines, flips, data_macros, check_macro, anchor):
+def majority(names):
+    a, b, c = (f"{path(name)}.Q" for name in names)
+    return f"(({a} & {b}) | ({a} & {c}) | ({b} & {c}))"
+
+
+def find_tag_flops(flops, tag, readers, bits):
+    """Copy flops of the given bits of each reader's in-flight tag, by reader and bit."""
+    found = {}
+    for reader in range(readers):
+        scope = tag.format(reader=reader)
+        for bit in bits:
+            copies = []
+            for copy in range(3):
+                name = f"{scope}.copies[{copy}][{bit}]"
+                match = [flop for flop in flops if flop == name or flop.startswith(name + "$")]
+                if len(match) != 1:
+                    raise SystemExit(f"gls_upsets: {len(match)} flops named {name}, expected 1")
+                copies.append(match[0])
+            found[reader, bit] = copies
+    return found
+
+
+def write_sram_flips(lines, flips, data_macros, check_macro, anchor, tags, readers, valid_bit, fill_bit):
     data = [path(name) + ".u_core" for name in data_macros]
     check = path(check_macro) + ".u_core"
+    reader_terms = [f"{majority(tags[r, valid_bit])} === 1'b1 && {majority(tags[r, fill_bit])} === 1'b0"
+                    for r in range(readers)]
     lines += [
         "module gld_gls_sram_flips;",
         "",
@@ -171,9 +195,12 @@ def write_sram_flips(lines, flips, data_macros, check_macro, anchor):
         "  int unsigned read_back;",
         "  int unsigned overwritten;",
         "",
+        f"  int unsigned read_by[{readers}];",
+        "",
         "  typedef struct {",
         "    int          address;",
         "    bit          double_error;",
+        "    int          reader;",
         "    int unsigned stored[4];",
         "    int unsigned mask[4];",
         "  } flip_t;",
@@ -189,12 +216,26 @@ def write_sram_flips(lines, flips, data_macros, check_macro, anchor):
         "    for (int l = 0; l < 4; l++) value[l] = word[32*l+:32];",
         "  endfunction",
         "",
-        "  function automatic void flip(int ordinal, bit double_error);",
+        "  // The reader that took the word read on the last edge: the one whose in-flight tag, by",
+        "  // the vote of its copies, holds a word from the SRAM. -1 for none, -2 for more than one.",
+        "  function automatic int reader_of_read();",
+        "    int found = -1;",
+    ]
+    for r, term in enumerate(reader_terms):
+        lines += [
+            f"    if ({term}) found = found == -1 ? {r} : -2;",
+        ]
+    lines += [
+        "    return found;",
+        "  endfunction",
+        "",
+        "  function automatic void flip(int ordinal, bit double_error, int reader);",
         "    flip_t f;",
         "    logic [127:0] data_mask = '0;",
         "    logic [15:0] check_mask = '0;",
         f"    f.address = {data[0]}.write_log[ordinal - 1];",
         "    f.double_error = double_error;",
+        "    f.reader = reader;",
         f"    lanes({{{data[1]}.peek(11'(f.address)), {data[0]}.peek(11'(f.address))}}, f.stored);",
         "    if (double_error) begin",
         "      data_mask[2*3] = 1'b1;",
@@ -220,7 +261,12 @@ def write_sram_flips(lines, flips, data_macros, check_macro, anchor):
         "        overwritten++;",
         "        $display(\"GLS SRAM flip: buffer word %0d written again before its read\", address);",
         "      end else begin",
+        "        int reader = reader_of_read();",
         "        read_back++;",
+        "        if (reader >= 0) read_by[reader]++;",
+        "        if (pending[i].reader >= 0 && reader != pending[i].reader)",
+        "          tb_error($sformatf(\"GLS SRAM flip: buffer word %0d read by reader %0d, planned for reader %0d\",",
+        "                             address, reader, pending[i].reader));",
         "        if (pending[i].double_error) begin",
         "          tb.ecc_uncorrectable_low++;",
         "          tb.ecc_uncorrectable_high++;",
@@ -229,7 +275,7 @@ def write_sram_flips(lines, flips, data_macros, check_macro, anchor):
         "          tb.ecc_corrected_low++;",
         "          tb.ecc_corrected_high++;",
         "        end",
-        "        $display(\"GLS SRAM flip: buffer word %0d read at cycle %0d\", address, cycle);",
+        "        $display(\"GLS SRAM flip: buffer word %0d read at cycle %0d by reader %0d\", address, cycle, reader);",
         "      end",
         "      pending.delete(i);",
         "      return;",
@@ -248,10 +294,10 @@ def write_sram_flips(lines, flips, data_macros, check_macro, anchor):
         "    wait (cycle >= 0);",
         f"    {data[0]}.set_write_log(1);",
     ]
-    for ordinal, double_error in sorted(flips):
+    for ordinal, double_error, reader in sorted(flips):
         lines += [
             f"    while ({data[0]}.write_log.size() < {ordinal}) @(negedge tb.clk);",
-            f"    flip({ordinal}, {int(double_error)});",
+            f"    flip({ordinal}, {int(double_error)}, {reader});",
         ]
     lines += [
         f"    {data[0]}.set_write_log(0);",
@@ -260,6 +306,8 @@ def write_sram_flips(lines, flips, data_macros, check_macro, anchor):
         "  final begin",
         "    $display(\"GLS: SRAM flips planned %0d, made %0d, read %0d, overwritten %0d\", planned, made, read_back,",
         "             overwritten);",
+        "    for (int r = 0; r < " + str(readers) + "; r++)",
+        "      $display(\"GLS: SRAM flips read by reader %0d: %0d\", r, read_by[r]);",
         "  end",
         "",
         "endmodule",
@@ -278,11 +326,18 @@ def main():
     parser.add_argument("--anchor", required=True, help="testbench expression that starts the cycle count")
     parser.add_argument("--all-copies", action="store_true", help="flip every copy of the bit at once")
     parser.add_argument("--sram-flip", action="append", default=[],
-                        help="single@N or double@N: an error in the Nth buffer word written after the anchor")
+                        help="single@N or double@N, with :R for the reader that must read the word: an "
+                        "error in the Nth buffer word written after the anchor")
     parser.add_argument("--data-macros", default=r"u_frag_buffer\.u_storage\.",
                         help="regular expression of the two data macros of the fragment buffer")
     parser.add_argument("--check-macro", default=r"u_frag_buffer\.u_check\.",
                         help="regular expression of the check-bit macro of the fragment buffer")
+    # gld_read_tag_t is {valid, last_lane[1:0], owner[1:0], fill, fragment_start}
+    parser.add_argument("--reader-tag", default="u_frag_buffer.gen_reader[{reader}].u_reader.u_tmr_inflight",
+                        help="protected register of each reader's in-flight word, {reader} for its number")
+    parser.add_argument("--readers", type=int, default=2)
+    parser.add_argument("--tag-valid-bit", type=int, default=6)
+    parser.add_argument("--tag-fill-bit", type=int, default=1)
     parser.add_argument("--clock-pin", default="CLK")
     parser.add_argument("--data-pin", default="D")
     parser.add_argument("--output-pin", default="Q")
@@ -304,15 +359,18 @@ def main():
     if args.sram_flip:
         flips = []
         for flip in args.sram_flip:
-            kind, _, ordinal = flip.partition("@")
-            if kind not in ("single", "double") or not ordinal.isdigit() or int(ordinal) < 1:
-                raise SystemExit(f"gls_upsets: {flip} is not single@N or double@N")
-            flips.append((int(ordinal), kind == "double"))
-        if len({ordinal for ordinal, _ in flips}) != len(flips):
+            match = re.fullmatch(r"(single|double)@([1-9]\d*)(?::(\d+))?", flip)
+            if not match or (match.group(3) and int(match.group(3)) >= args.readers):
+                raise SystemExit(f"gls_upsets: {flip} is not single@N or double@N, with an optional :R")
+            reader = int(match.group(3)) if match.group(3) else -1
+            flips.append((int(match.group(2)), match.group(1) == "double", reader))
+        if len({ordinal for ordinal, _, _ in flips}) != len(flips):
             raise SystemExit("gls_upsets: two SRAM flips name one buffer word")
         data_macros = find_macro(read_instances(args.netlist, r"RM_IHPSG13_1P_2048x64\w*"), args.data_macros, 2)
         check_macro = find_macro(read_instances(args.netlist, r"RM_IHPSG13_1P_1024x32\w*"), args.check_macro, 1)[0]
-        sram = (flips, data_macros, check_macro)
+        tags = find_tag_flops(flops, args.reader_tag, args.readers, (args.tag_valid_bit, args.tag_fill_bit))
+        sram = {"flips": flips, "data_macros": data_macros, "check_macro": check_macro, "tags": tags,
+                "readers": args.readers, "valid_bit": args.tag_valid_bit, "fill_bit": args.tag_fill_bit}
         for name in data_macros + [check_macro]:
             print(f"gls_upsets: SRAM model in {name}")
     write(args.out, chosen, cycles, args.all_copies, args.anchor, args.force_net, args.netlist, sram)
