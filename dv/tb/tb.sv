@@ -105,7 +105,12 @@ module tb;
       while (boards[u].cover_types.size() > 0) begin
         cover_unit.sample_packet(u, boards[u].cover_types.pop_front());
       end
+`ifdef GLD_TB_NETLIST
+      // The synthesized netlist keeps no net of this name, so the gate-level run samples no discard
+      cover_unit.sample_drops(u, 1'b0, boards[u].cut_packets);
+`else
       cover_unit.sample_drops(u, dut.uplink_counts[u].event_discarded === 1'b1, boards[u].cut_packets);
+`endif
     end
     cover_unit.sample_ports(vif.up_valid[0] === 1'b1 && !vif.up_ready[0], vif.busy === 1'b1 && ports_working());
   endfunction
