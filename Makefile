@@ -43,37 +43,52 @@ PNR_CONFIG := syn/config.mk
 
 # Gate-level test of the synthesized top level: the testbench's own list
 # without the RTL
-GLS_TEST := gld_top_single_event
+GLS_TEST := gld_top_gls_two_uplinks
 GLS_TB_FILES := dv/tb/gld_tb.f
+# Keeps the testbench away from names inside the top level that the netlist lacks
+GLS_DEFINES := GLD_TB_NETLIST
 
 # Upsets in the gate-level test. Each entry names a copy flop by a regular
 # expression of its netlist name and the edge, counted from the first L1
-# accept, on which that copy loads the complement of its next value. The
-# uplink sends its words from edge 97 to 120 of that count. The force goes on
-# delayed_D inside the kit's flop model and not on the D pin, because a force
-# on a pin whose net the copies share was seen to reach the other copies too.
+# accept, after which that copy loads the complement of its next value. The
+# test prints the edges on which each uplink sends: uplink 0 from 105 to 134,
+# 513 to 555 and 707 to 740, uplink 1 from 308 to 337, 534 to 565 and 909 to
+# 939. Reader 0 reads the SRAM on edges 104 to 114, 512 to 538 and 706 to 723,
+# and reader 1 on 307 to 318, 533 to 546 and 908 to 920. The test's trigger
+# cycles and seed fix these windows, so a change to either must retime the
+# entries. The force goes on delayed_D inside the kit's flop model and not on
+# the D pin, because a force on a pin whose net the copies share was seen to
+# reach the other copies too.
 GLS_UPSET_ANCHOR := tb.vif.l1a_valid
 GLS_UPSET_NET := delayed_D
 GLS_UPSETS := \
   'g_chip\[0\]\.u_parser\.u_cmd_fifo\.u_tmr_control\.copies@5' \
   'u_reset_sync\.second_stage@15' \
   'u_event_core\.u_table\.u_tmr_tail\.copies@25' \
-  'u_frag_buffer\.gen_writer\[1\]\.u_writer\.u_packer\.u_write_queue\.u_tmr_control\.copies@40' \
-  'u_uplink_sched\.g_uplink\[1\]\.u_tmr_job_count\.copies@60' \
-  'u_frag_buffer\.gen_reader\[0\]\.u_reader\.u_prefetch\.u_tmr_control\.copies@80' \
-  'u_frag_buffer\.gen_reader\[1\]\.u_reader\.u_tmr_walk\.copies@90' \
-  'u_uplink_sched\.g_uplink\[0\]\.u_payload_queue\.u_tmr_control\.copies@100' \
-  'u_uplink_sched\.g_uplink\[0\]\.u_command_queue\.u_tmr_control\.copies@110' \
-  'u_event_core\.u_table\.u_tmr_head\.copies@115'
+  'u_frag_buffer\.gen_writer\[1\]\.u_writer\.u_packer\.u_write_queue\.u_tmr_control\.copies@80' \
+  'u_frag_buffer\.gen_reader\[0\]\.u_reader\.u_prefetch\.u_tmr_control\.copies@106' \
+  'u_uplink_sched\.g_uplink\[0\]\.u_payload_queue\.u_tmr_control\.copies@115' \
+  'u_uplink_sched\.g_uplink\[0\]\.u_command_queue\.u_tmr_control\.copies@122' \
+  'u_event_core\.u_table\.u_tmr_head\.copies@128' \
+  'u_frag_buffer\.gen_reader\[1\]\.u_reader\.u_tmr_walk\.copies@309' \
+  'u_uplink_sched\.g_uplink\[1\]\.u_tmr_job_count\.copies@315' \
+  'u_uplink_sched\.g_uplink\[1\]\.u_payload_queue\.u_tmr_control\.copies@322' \
+  'u_uplink_sched\.g_uplink\[1\]\.u_command_queue\.u_tmr_control\.copies@329' \
+  'u_frag_buffer\.gen_reader\[1\]\.u_reader\.u_prefetch\.u_tmr_control\.copies@536' \
+  'u_uplink_sched\.g_uplink\[1\]\.u_formatter\.u_tmr_up_data\.copies@545' \
+  'u_uplink_sched\.g_uplink\[0\]\.u_tmr_job_count\.copies@550' \
+  'u_frag_buffer\.gen_reader\[1\]\.u_reader\.u_tmr_fetch_word\.copies@910' \
+  'u_uplink_sched\.g_uplink\[1\]\.u_formatter\.u_tmr_word_count\.copies@920'
 
 # Errors in the fragment buffer's SRAM models of the gate-level test. Each
-# entry is an error and the buffer word, counted in writes from the first L1
-# accept, that takes it right after its write. A single error flips one check
-# bit in the check-bit macro, a double error two data bits of one codeword,
-# one in each data macro. The testbench then expects ECC_CORRECTED and
-# ECC_UNCORRECTABLE to count them and the double error's fragment to be
-# marked corrupted in its trailer.
-GLS_SRAM_FLIPS := single@1 double@3
+# entry is an error, the buffer word, counted in writes from the first L1
+# accept, that takes it right after its write, and the reader that must read
+# that word. A single error flips one check bit in the check-bit macro, a
+# double error two data bits of one codeword, one in each data macro. The
+# testbench then expects ECC_CORRECTED and ECC_UNCORRECTABLE to count them and
+# the double error's fragment to be marked corrupted in its trailer. Words 19
+# and 28 are read while both uplinks send.
+GLS_SRAM_FLIPS := single@1:0 double@8:1 single@9:1 double@19:0 single@28:1
 
 include tools/tools.mk
 
@@ -244,7 +259,8 @@ $(BUILD)/pnr:
 # The synthesized top level in the top-level testbench, started from X
 gls: check-tools $(SYNTH_NETLIST)
 	@mkdir -p $(BUILD)/gls
-	@{ echo "$(SIM_GATE_OPTIONS)"; for m in $(CELL_MODELS); do echo "$$m"; done; echo "$(SYNTH_NETLIST)"; \
+	@{ echo "$(SIM_GATE_OPTIONS)"; for d in $(GLS_DEFINES); do echo "+define+$$d"; done; \
+	  for m in $(CELL_MODELS); do echo "$$m"; done; echo "$(SYNTH_NETLIST)"; \
 	  echo "dv/macros/gld_sram_model.sv"; for m in $(MACRO_MODELS); do echo "$$m"; done; \
 	  grep -v -x -F -e "-f $(SIM_FILES)" $(GLS_TB_FILES); \
 	  echo "dv/gls/gld_gls_known_check.sv"; echo "$(BUILD)/gls/gld_gls_upsets.sv"; } > $(BUILD)/gls/$(TOP)_gls.f
