@@ -86,9 +86,9 @@ GLS_UPSETS := \
 # that word. A single error flips one check bit in the check-bit macro, a
 # double error two data bits of one codeword, one in each data macro. The
 # testbench then expects ECC_CORRECTED and ECC_UNCORRECTABLE to count them and
-# the double error's fragment to be marked corrupted in its trailer. Words 19
-# and 28 are read while both uplinks send.
-GLS_SRAM_FLIPS := single@1:0 double@8:1 single@9:1 double@19:0 single@28:1
+# the double error's fragment to be marked corrupted in its trailer. Words 17
+# and 27 are read while both uplinks send.
+GLS_SRAM_FLIPS := single@1:0 double@8:1 single@9:1 double@17:0 single@27:1
 
 include tools/tools.mk
 
