@@ -233,13 +233,16 @@ netlist.
 Gate-level test
 ---------------
 
-``make gls`` runs ``gld_top_single_event`` (seed 1) from the test list on the synthesized
-netlist of ``make synth`` in place of the RTL. The standard cells run from the kit's Verilog
-models with timing off, and the macros from the project's models. The file list is written to
-``build/gls``. All registers start at x, and ``dv/gls/gld_gls_known_check.sv`` is bound into
-the testbench. From the first edge after ``rst_n`` rises it fails the run on an unknown
-``busy``, ``up_valid`` of either uplink, ``pready``, ``pslverr`` or ``resync_req``, and it fails
-a run that does not leave reset.
+``make gls`` runs ``GLS_TEST`` from the test list, with its first seed, on the synthesized
+netlist of ``make synth`` in place of the RTL. Up to release 1.0 and through the second uplink
+that test was ``gld_top_single_event``. It is now ``gld_top_gls_two_uplinks``, which sends
+events on both uplinks (section Second uplink). The testbench is built with ``GLD_TB_NETLIST``
+defined, which keeps it away from names inside the top level that the netlist does not have.
+The standard cells run from the kit's Verilog models with timing off, and the macros from the
+project's models. The file list is written to ``build/gls``. All registers start at x, and
+``dv/gls/gld_gls_known_check.sv`` is bound into the testbench. From the first edge after
+``rst_n`` rises it fails the run on an unknown ``busy``, ``up_valid`` of either uplink,
+``pready``, ``pslverr`` or ``resync_req``, and it fails a run that does not leave reset.
 
 The figures below were measured by ``make gls`` on commit ``59a0281``.
 
@@ -261,6 +264,13 @@ reads the word, the testbench raises its expected ``ECC_CORRECTED`` or ``ECC_UNC
 by one. At the end it reads both registers back, and the reference model checks the event
 data and the corrupted-fragment bit of the trailer. The target also requires every planned
 flip to have been made and read, and none overwritten.
+
+An entry can also name the reader that must read its word (``single@9:1``). The generated
+module then takes the reader from the in-flight tag of each reader (``u_tmr_inflight``, by
+the vote of its copies), which holds a word from the SRAM on exactly the edge after that
+reader's access, and fails the run when another reader took the word or none did. With one
+entry pointed at the wrong reader on purpose, the run failed with ``buffer word 0 read by
+reader 0, planned for reader 1``.
 
 
 Protected registers
@@ -973,22 +983,22 @@ four threads. The wall-clock times below are therefore long.
 Synthesis
 ~~~~~~~~~
 
-==========================================  ================  ================  =======
-Figure (``make synth``, full size, slow)    ``e6cab94``       ``f4f7279``       Target
-                                            one uplink        two uplinks
-==========================================  ================  ================  =======
-Cells                                       580,675           623,182
-Registers (flip-flops)                      66,198            73,533
-SRAM macros                                 7                 7
-Area, cells and macros                                        10,141,027 um2
-Worst setup slack, layout estimate          +1.41 ns          +1.59 ns          >= 0
-Worst setup slack, ideal clocks             -0.44 ns          -0.82 ns          >= 0
-Total negative slack, ideal clocks          -3.13 ns          -7.56 ns
-Negative endpoints                                            25
-Protected bits (``tmr_bits``)               15,401 of 15,401  17,408 of 17,408
-Copy flops (``tmr_flops``)                  46,203            52,224
-Short groups (``tmr_groups_short``)         0                 0                 0
-==========================================  ================  ================  =======
+==========================================  ================  ================  ================  =======
+Figure (``make synth``, full size, slow)    ``e6cab94``       ``f4f7279``       ``8255e68``       Target
+                                            one uplink        two uplinks       rebuild fix
+==========================================  ================  ================  ================  =======
+Cells                                       580,675           623,182           624,858
+Registers (flip-flops)                      66,198            73,533            73,536
+SRAM macros                                 7                 7                 7
+Area, cells and macros                                        10,141,027 um2    10,160,932 um2
+Worst setup slack, layout estimate          +1.41 ns          +1.59 ns          +0.89 ns          >= 0
+Worst setup slack, ideal clocks             -0.44 ns          -0.82 ns          -0.30 ns          >= 0
+Total negative slack, ideal clocks          -3.13 ns          -7.56 ns          -8.13 ns
+Negative endpoints                                            25                42
+Protected bits (``tmr_bits``)               15,401 of 15,401  17,408 of 17,408  17,409 of 17,409
+Copy flops (``tmr_flops``)                  46,203            52,224            52,227
+Short groups (``tmr_groups_short``)         0                 0                 0                 0
+==========================================  ================  ================  ================  =======
 
 The layout estimate meets the clock, but the ideal-clock figure misses it, so ``make synth``
 fails on ``f4f7279``. Both groups of negative endpoints are in the fragment buffer.
@@ -1022,9 +1032,35 @@ estimate, with 623,873 cells. The worst path moved into the event table, from th
 through the new entry's timeout choice and the deadline adder into the entry fields (48 levels),
 whose RTL was unchanged, and every one of the 200 reported endpoints was there, between -0.44
 and -0.55 ns. Since the total negative slack grew from -7.56 ns to -181.5 ns and the estimate fell,
-we did not take the change. The miss is listed with -0.55 ns as its best figure. The lost-page
-rebuild fix that came later adds one protected bit to the allocator and was not synthesized at
-full size in time for this table.
+we did not take the change. The miss is listed with -0.55 ns as its best figure.
+
+The lost-page rebuild fix (``626d264``) adds one protected bit to the allocator, which is the
+third column. ``make synth`` ran on ``8255e68``, the merged feature, in 10 min 48 s of wall
+clock and 401 s of processor time, with two synthesis threads beside other heavy work. It
+fails again on the ideal-clock figure, by -0.30 ns. Every protected bit has its three copies,
+and synthesis removed none. The 42 negative endpoints fall into three groups.
+
+=================================================  ==========================================  ========  ======
+Endpoint (ideal clocks, ``8255e68``)               Start                                       Slack     Levels
+=================================================  ==========================================  ========  ======
+Chip 0's hot-pixel CAM entries                     writer 0's fragment entry                   -0.30 ns  42
+(``g_chip[0].u_filter.u_cam.entries``),            (``gen_writer[0].u_writer.u_tmr_frag_entry``)
+35 endpoints
+Lost-page count (``u_page_alloc.u_tmr_loss``),     the allocator's abandon register            -0.14 ns
+6 endpoints                                        (``u_page_alloc.u_tmr_abandon``)
+Check-bit macro's half select                      writer 2's state (``u_tmr_state``)          -0.06 ns
+(``u_check.gen_2048x16.read_half``), 1 endpoint
+=================================================  ==========================================  ========  ======
+
+The report gives the cells of the 20 worst paths only, all of them into the CAM, so the levels
+of the other two groups are not known. The worst path leaves the fragment buffer and ends in
+chip 0's hit filter, and its cells carry no names. We read it as running from the writer's
+state through ``token_ready`` into the filter, where the stall of the pipeline decides whether
+a header passes the CAM, and a header is where the CAM takes its staged entries. That is a
+path between two units, which the unit layouts cover only through the 2.5 ns port budgets. It
+was not among the 200 worst endpoints on ``f4f7279``, where the lost-page count led with
+-0.82 ns. By the layout estimate the worst path now runs from chip 0's quota register into the
+lost-page count (+0.89 ns, 40 cells).
 
 Layout
 ~~~~~~
@@ -1093,6 +1129,31 @@ Part (``make equiv``, ``f4f7279``)          Result                              
 ``gld_hit_filter``, ``Chip`` 3              equivalent, exit 0                          203 s
 ==========================================  ==========================================  ========
 
+``make equiv JOBS=2`` then ran on ``8255e68``, the merged feature with the lost-page rebuild
+fix, with one thread a tool and the parts in the Makefile's order. All twelve parts were
+proved in this one call (exit 0), the event core included, so no separate run of the event
+core was needed. The target took 34 min 33 s of wall clock and 1,149 s of processor time on
+8 cores shared with other runs (load average 37 to 65 where we looked). The event core's
+synthesis took about 7 minutes and its check about 26 minutes, close to the checker's budget
+of 1,800 s, so it can still run out of time on a busier machine.
+
+==========================================  ==========================================  ========
+Part (``make equiv``, ``8255e68``)          Result                                      Time
+==========================================  ==========================================  ========
+``gld_link_frontend``                       equivalent, exit 0                          8 s
+``gld_frag_parser``                         equivalent, exit 0, any value at x          75 s
+``gld_event_core``                          equivalent, exit 0                          2,002 s
+``gld_uplink_sched``                        equivalent, exit 0                          314 s
+``gld_regs``                                equivalent, exit 0                          306 s
+``gld_frag_buffer``                         equivalent, exit 0, seven macros as boxes   486 s
+``gld_trigger_throttle``                    equivalent, exit 0                          4 s
+``gld_hit_filter``, ``Chip`` 0              equivalent, exit 0                          222 s
+``gld_hit_filter``, ``Chip`` 1              equivalent, exit 0                          226 s
+``gld_hit_filter``, ``Chip`` 2              equivalent, exit 0                          229 s
+``gld_hit_filter``, ``Chip`` 3              equivalent, exit 0                          211 s
+``gld_top`` with 17 instances as boxes      equivalent, exit 0                          13 s
+==========================================  ==========================================  ========
+
 Gate-level test
 ~~~~~~~~~~~~~~~
 
@@ -1116,8 +1177,43 @@ Error counts at the end                     ``ECC_CORRECTED`` 1, ``ECC_UNCORRECT
 ==========================================  ==========================================
 
 Uplink 1 and reader 1 carry nothing in this test. Their upsets show that an idle copy is
-rewritten, and the test's counters show that uplink 1 sent nothing, but no gate-level run
-sends an event on uplink 1.
+rewritten, and the test's counters show that uplink 1 sent nothing.
+
+The gate-level test now runs ``gld_top_gls_two_uplinks``, which sets the even map
+(``0xAAAA``) and sends six triggers 200 cycles apart, except that the third and fourth come
+two cycles apart. Three events go to each uplink, both uplinks send at once between edges 534
+and 555, and both uplinks' words are checked against the reference model as in every
+top-level test. The test prints the edges on which each event was sent, and the upset edges
+of ``GLS_UPSETS`` are placed in those windows. Eight of the 17 upsets hit uplink 1 or reader 1
+while that uplink sends or that reader reads: the page walk, the prefetch control and the
+fetch word of reader 1, and the job count, both queues and the formatter's data and word count
+of uplink 1. The five SRAM errors land on words that each name their reader, two read by
+reader 0 and three by reader 1, and two of them (words 73 and 112, one per reader) are read
+while both uplinks send.
+
+The test passed at the RTL in the simulator (``make test``) before the gate-level run.
+``make gls`` then ran on ``0f27471``, whose RTL is that of
+``8255e68``, with the netlist of ``make synth`` above, in 71 s of wall clock and 33 s of
+processor time.
+
+==========================================  ==========================================
+Figure (``make gls``, ``0f27471``)          Result
+==========================================  ==========================================
+``gld_top_gls_two_uplinks``, seed 1         passed (1,425 cycles, three events on each
+                                            uplink, 107 and 93 words)
+Control outputs after reset                 known on all 1,418 edges checked
+Copy upsets                                 17 planned, 17 stored, 17 repaired
+SRAM errors                                 5 planned, 5 made, 5 read, none overwritten,
+                                            each by the reader named for it (2 by reader
+                                            0, 3 by reader 1)
+Error counts at the end                     ``ECC_CORRECTED`` 3, ``ECC_UNCORRECTABLE`` 2
+==========================================  ==========================================
+
+On the same netlist, ``gld_top_single_event`` with the ten upsets and two SRAM errors of the
+previous table still passed (10 stored and repaired, 2 errors read, control outputs known on
+all 582 edges). From ``144a798`` to ``c1e35b9`` the testbench did not build against the
+netlist, because a cover point read ``dut.uplink_counts``, which the netlist lacks. Both runs
+above build with that fix.
 
 
 Not run
@@ -1126,17 +1222,17 @@ Not run
 * Layout of the link front end, the fragment parser and the hit filter with the second uplink,
   because their own sources did not change (the package gained the uplink types and the
   configuration field ``uplink_map``).
-* A gate-level run that sends events on uplink 1, or on both uplinks.
 * A full-size synthesis of the proposed change to the lost-page count, and the buffer's tests
   on it.
-* ``make equiv`` with every part proved in one call. The event core was proved on its own.
 * Layout of the uplink scheduler after ``8261274``, because its RTL did not change, and of the
   units that only gained the constant bit of the count struct on ``e6cab94``.
 * Layout of the link front end, the fragment parser, the hit filter and the event core on the
   error correction commits, because their RTL did not change.
-* The error correction tests of the test list at gate level. Only ``gld_top_single_event``
-  runs on the netlist, with one single and one double error in buffer words. No error was put
-  into the link table, the returned-page FIFO or the descriptors at gate level.
+* The error correction tests of the test list at gate level. Only ``gld_top_gls_two_uplinks``
+  runs on the netlist, with three single and two double errors in buffer words. No error was
+  put into the link table, the returned-page FIFO or the descriptors at gate level.
+* Layout of the fragment buffer with the rebuild fix (``626d264``). Its last layout above is
+  that of ``f4f7279``.
 * The top level as one layout, and the paths between units after layout.
 * Layout of ``gld_trigger_throttle`` alone.
 * Gate-level runs of the other top-level tests, and of the routed netlists.
