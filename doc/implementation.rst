@@ -1191,8 +1191,12 @@ of uplink 1. The five SRAM errors land on words that each name their reader, two
 reader 0 and three by reader 1, and two of them (words 73 and 112, one per reader) are read
 while both uplinks send.
 
-The test passed at the RTL in the simulator (``make test``) before the gate-level run.
-``make gls`` then ran on ``0f27471``, whose RTL is that of
+The test passed at the RTL in the simulator (``make test``) before the gate-level run, and
+under Verilator (``make verilate-test``) after it, because the Verilator build took 1 h 48 min
+with one job on the loaded machine. Verilator draws other random numbers for the same seed, so
+its events had other sizes and other send windows (uplink 1 from edge 307 to 339, for example).
+The upset edges therefore fit the simulator's run with seed 1 only. ``make gls`` ran on
+``0f27471``, whose RTL is that of
 ``8255e68``, with the netlist of ``make synth`` above, in 71 s of wall clock and 33 s of
 processor time.
 
