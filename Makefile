@@ -55,8 +55,8 @@ GLS_DEFINES := GLD_TB_NETLIST
 # 513 to 555 and 707 to 740, uplink 1 from 308 to 337, 534 to 565 and 909 to
 # 939. Reader 0 reads the SRAM on edges 104 to 114, 512 to 538 and 706 to 723,
 # and reader 1 on 307 to 318, 533 to 546 and 908 to 920. The test's trigger
-# cycles and seed fix these windows, so a change to either must retime the
-# entries. The force goes on delayed_D inside the kit's flop model and not on
+# cycles and seed fix these windows in the simulator, so a change to either
+# must retime the entries. The force goes on delayed_D inside the kit's flop model and not on
 # the D pin, because a force on a pin whose net the copies share was seen to
 # reach the other copies too.
 GLS_UPSET_ANCHOR := tb.vif.l1a_valid
