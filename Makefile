@@ -160,7 +160,7 @@ elab: check-tools check-filelists | $(BUILD)
 model:
 	@test -x dv/protocol/run_models.sh || test -f dv/protocol/run_models.sh \
 	  || { echo "ERROR: dv/protocol/run_models.sh is missing"; exit 1; }
-	bash dv/protocol/run_models.sh
+	MODEL_THREADS=$(JOBS) bash dv/protocol/run_models.sh
 
 mutants-ci: check-tools | $(BUILD)
 	MUTANT_JOBS=$${MUTANT_JOBS:-$(JOBS)} bash dv/mutants/ci.sh

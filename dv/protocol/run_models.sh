@@ -5,6 +5,14 @@ set -u
 root=$(cd "$(dirname "${BASH_SOURCE[0]}")/../.." && pwd)
 build="$root/build/protocol"
 
+# Verifier threads. Zero lets rumur take every hardware thread of the machine,
+# which ignores the cores the run is pinned to.
+threads=${MODEL_THREADS:-0}
+if ! [[ "$threads" =~ ^[0-9]+$ ]]; then
+  echo "FAIL: MODEL_THREADS must be a number, not '$threads'"
+  exit 1
+fi
+
 # Each run is a name, its model, its time limit in seconds and the constants
 # it overrides. The limits and the reasons for each run's sizes are in the
 # protocol model document. A run that hits its limit fails.
@@ -76,7 +84,7 @@ for run in "${runs[@]}"; do
 
   # generate and compile
   if ! rumur --quiet --deadlock-detection stuck --set-capacity 1073741824 --pack-state off \
-      --output "$verifier.c" "$source_file" >>"$log" 2>&1; then
+      --threads "$threads" --output "$verifier.c" "$source_file" >>"$log" 2>&1; then
     echo "$name: FAIL, rumur could not generate the verifier (see $log)"
     status=1
     continue
@@ -108,5 +116,5 @@ for run in "${runs[@]}"; do
   fi
 done
 
-echo "model checking took $total s, load average $(cut -d' ' -f1-3 /proc/loadavg)"
+echo "model checking took $total s with $threads verifier threads (0 is all), load average $(cut -d' ' -f1-3 /proc/loadavg)"
 exit "$status"
