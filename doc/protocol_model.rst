@@ -237,9 +237,11 @@ Every run starts with either map, and the runs that start with the reset map and
 nothing check the block as it works with one uplink.
 
 The message runs were measured by ``make model``, which checks one run at a time on six cores
-of the shared eight-core machine. The cycle runs were measured afterwards by the same script
-with ``run_models.sh gld_bind_pipeline gld_bind_pipeline_faults``, after the cut to
-``FIFO_DEPTH=1``, because the first ``make model`` stopped ``gld_bind_pipeline`` at the limit
+of the shared eight-core machine. The script set no thread count then, so the verifier ran eight
+threads, one for each hardware thread of the machine, which rumur reads when it generates the
+verifier and which the core mask does not change. The cycle runs were measured afterwards by
+the same script with ``run_models.sh gld_bind_pipeline gld_bind_pipeline_faults``, after the
+cut to ``FIFO_DEPTH=1``, because the first ``make model`` stopped ``gld_bind_pipeline`` at the limit
 it had then (300 s without that cut). Beside each of them ran the deliberate test bugs below,
 one at a time, and other work on the machine, which kept the load average between 50 and 70
 during the message runs and between 20 and 40 during the cycle runs. At that load the verifiers
@@ -248,7 +250,8 @@ model, several times slower than on a quiet machine. Each limit in ``run_models.
 one and a half times the check time below. The limits add up to 1,720 s, just under 30
 minutes, and the five compile steps come on top of that. After these runs the cycle model's
 bind answer got an index variable of its own, so that it builds with a ring of one entry. This
-changes nothing at the sizes above, and we have not run them again.
+changes nothing at the sizes above, and the runs without a limit below reached the same state
+counts.
 
 .. list-table::
    :header-rows: 1
@@ -278,6 +281,67 @@ changes nothing at the sizes above, and we have not run them again.
      - 773,062
      - 344 s
      - 520 s
+
+``make model`` now passes ``JOBS`` to rumur as the verifier's thread count. We ran ``make model
+JOBS=1`` end to end on ``1e23373`` (the models and RTL of ``8255e68``, with that thread count
+added) under ``taskset -c 2-7``, beside ``make targets JOBS=2`` and other work that kept the load
+average between 35 and 58. It failed with exit status 2, because all five runs reached their
+limits. The step took 2,494 s of wall clock (1,720 s of checks, the rest in the five compile
+steps) and 526 processor seconds, so it had about a fifth of a core over its length.
+
+We then ran the five verifiers of that step one after the other without a time limit, under the
+same mask and at a load average between 20 and 45, to tell a limit from a fault in a model.
+Each ended with no error found, at the state count of the table above. The states at the limit
+are from the last progress line, which the verifier prints every 10,000 states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 18 18 12 12
+
+   * - Run
+     - Limit
+     - States at the limit
+     - States without a limit
+     - Wall time
+     - Processor time
+   * - ``gld_events``
+     - 520 s
+     - 1,070,000
+     - 3,377,720
+     - 612 s
+     - 251 s
+   * - ``gld_events_faults``
+     - 150 s
+     - 580,000
+     - 843,784
+     - 211 s
+     - 56 s
+   * - ``gld_events_full``
+     - 150 s
+     - 720,000
+     - 1,102,361
+     - 227 s
+     - 61 s
+   * - ``gld_bind_pipeline``
+     - 380 s
+     - 140,000
+     - 371,302
+     - 990 s
+     - 262 s
+   * - ``gld_bind_pipeline_faults``
+     - 520 s
+     - 240,000
+     - 773,062
+     - 1,633 s
+     - 598 s
+
+With one thread, ``gld_bind_pipeline_faults`` took 598 processor seconds against its limit of
+520 s, so it would pass on one core only if an idle machine ran it at least 15% faster than
+this loaded one. The other four need between 37% and 69% of a core over their limits, more than
+the load left them. The limits are wall-clock
+times set from runs with eight threads, so they hold only with several threads on a lightly
+loaded machine. We have not raised a limit or cut a size, and we have not measured the step
+with two threads or on an idle machine.
 
 Before we cut the sizes, the two-uplink message run with chip faults and stalls together
 (the model as written) took 17,234,288 states and 1,580 s alone at a load average between 50
