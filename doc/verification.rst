@@ -111,6 +111,78 @@ testbenches for more than 55 minutes. Each spent most of it in one generated fil
 alone, so with two uplinks the coverage builds set the length of CI. The run was stopped
 there, and no coverage figure of the two-uplink design was measured.
 
+Requirement targets
+-------------------
+
+``make targets`` measures the requirement targets. It runs the measuring tests of
+``dv/tests.txt`` on their listed seeds (``gld_top_random_traffic``, ``gld_top_stall_reject``,
+``gld_top_silent_chip``, ``gld_top_skip_trigger`` and ``gld_top_babble_short``), then the two
+runs of ``dv/tests_long.txt`` with a wall-clock limit of 7,200 s each, and prints every
+``FIGURE`` line. Both long runs send 100,000 triggers with chip 0 babbling and fail if a good
+chip loses a region. ``gld_top_babble_long`` has one uplink, and ``gld_top_up2_babble_long`` has
+the map ``0xAAAA`` and twice the reset credit rate. The step runs none of the two-uplink
+measuring tests (``gld_top_up2_latency``, ``gld_top_up2_silent_chip``,
+``gld_top_up2_stall_reject`` and ``gld_top_up2_babble_short``), so the figures of each uplink
+come from ``make test`` only.
+
+We ran ``make targets JOBS=2`` on ``8255e68`` under ``taskset -c 2-7``, beside ``make model``
+with one verifier thread and other work. The load average rose from 7 to 35 in the first
+minutes and stayed between 20 and 58 after that. The ten measuring runs passed in 435 s of
+wall clock and 467 processor seconds, with these figures:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 18 46
+
+   * - Figure
+     - Target
+     - Measured
+   * - ``latency_max_cycles``
+     - at most 32
+     - 22 to 25 over the ten runs, none over the bound (all on uplink 0)
+   * - ``backlog_uplink_busy_percent``
+     - at least 95
+     - 100.00 on both seeds of ``gld_top_stall_reject`` (1,995 and 2,033 cycles)
+   * - ``silent_close_after_deadline_cycles``
+     - at most 16
+     - 6 on both seeds of ``gld_top_silent_chip``
+   * - ``silent_other_latency_growth_cycles``
+     - at most 80
+     - 24 and 22
+   * - ``skip_latency_growth_cycles``
+     - at most 80
+     - 47 and 46
+   * - ``babble_good_chip_regions_lost``
+     - 0
+     - 0 over 2,000 triggers (``gld_top_babble_short``)
+
+The two long runs then passed side by side. Each delivered all 100,000 events, the good chips
+lost no region, and the worst latency was 25 cycles (on each uplink in the two-uplink run):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 18 18
+
+   * - Run
+     - Good-chip regions lost
+     - Wall clock
+     - Processor time
+   * - ``gld_top_babble_long``
+     - 0 over 100,000 triggers, 8,019,121 cycles
+     - 6,809 s
+     - 2,609 s
+   * - ``gld_top_up2_babble_long``
+     - 0 over 100,000 triggers, 50,000 events on each uplink, 7,997,649 cycles
+     - 6,607 s
+     - 2,426 s
+
+``make targets`` ended with exit status 0 after 7,245 s of wall clock and 5,502 processor
+seconds. Every target of the step was met. The long runs got a little under 40% of a core each,
+and they ended 391 s and 593 s before their limit of 7,200 s. A busier machine can therefore
+stop them at the limit, although neither needs more than 2,610 processor seconds. The ``make
+model`` run beside this step failed at its time limits (protocol model document, section Sizes
+and results).
+
 Coverage
 --------
 
