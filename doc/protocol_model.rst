@@ -285,7 +285,7 @@ counts.
 ``make model`` now passes ``JOBS`` to rumur as the verifier's thread count. We ran ``make model
 JOBS=1`` end to end on ``1e23373`` (the models and RTL of ``8255e68``, with that thread count
 added) under ``taskset -c 2-7``, beside ``make targets JOBS=2`` and other work that kept the load
-average between 35 and 58. It failed with exit status 2, because all five runs reached their
+average between 35 and 58 after the first minutes. It failed with exit status 2, because all five runs reached their
 limits. The step took 2,494 s of wall clock (1,720 s of checks, the rest in the five compile
 steps) and 526 processor seconds, so it had about a fifth of a core over its length.
 
