@@ -313,7 +313,8 @@ mutants:
 # Requirement targets: the measuring tests of the test list, then the long runs of
 # dv/tests_long.txt, and every FIGURE line they printed
 TARGET_TESTS := gld_top_random_traffic gld_top_stall_reject gld_top_silent_chip \
-  gld_top_skip_trigger gld_top_babble_short
+  gld_top_skip_trigger gld_top_babble_short gld_top_up2_latency gld_top_up2_stall_reject \
+  gld_top_up2_silent_chip gld_top_up2_babble_short
 targets: check-tools | $(BUILD)
 	python3 dv/run_tests.py --hook $(SIM_RUN) --list $(TEST_LIST) --known /dev/null \
 	  --out $(BUILD)/targets --jobs $(JOBS) --only $(TARGET_TESTS)
