@@ -274,8 +274,10 @@ static int64_t events_taken;
 static int strict_truncation[NUM_CHIPS];
 static cycle_t reset_cycle;
 static int64_t events_sent[NUM_UPLINKS], event_words[NUM_UPLINKS];
-/* Events sent since reset and the counts of the last status packet, which no clear touches */
-static int64_t events_since_reset[NUM_UPLINKS], status_events[NUM_UPLINKS];
+/* Events sent since reset, which no clear touches, and the counts of the last status packet on
+   each uplink. The uplink of a monitoring packet is the one that gm_monitor_start last named. */
+static int64_t events_since_reset[NUM_UPLINKS], status_events[NUM_UPLINKS][NUM_UPLINKS];
+static int monitor_uplink;
 
 static void model_error(const char *format, const char *detail) {
   errors_total++;
@@ -336,6 +338,7 @@ void gm_reset(long long cycle) {
   memset(event_words, 0, sizeof event_words);
   memset(events_since_reset, 0, sizeof events_since_reset);
   memset(status_events, 0, sizeof status_events);
+  monitor_uplink = 0;
   ecc_double_count = 0;
   events_taken = 0;
 }
@@ -438,6 +441,7 @@ static int discard_possible(int uplink, cycle_t accept_cycle) {
    class there, and the uplink must be enabled. Returns 0 when it may start there. */
 int gm_monitor_start(int uplink, long long cycle) {
   int allowed = 0;
+  monitor_uplink = uplink >= 0 && uplink < NUM_UPLINKS ? uplink : 0;
   for (int edge = 0; edge < 2; edge++) {
     uint32_t value = uplink_ctrl_before(cycle - edge);
     if ((int)(value & 1) == uplink && ((value >> (8 + uplink)) & 1)) allowed = 1;
@@ -1500,19 +1504,23 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
 }
 
 /* Event counts of a status packet, words 3 and 4: they hold the values of the cycle in which the
-   packet became due, so they are at most the events seen by its last word and never fall */
+   packet became due, so they are at most the events seen by its last word. They never fall on one
+   uplink. Across uplinks they can, because a status packet that the old owner started before a
+   move of MONITOR can arrive after a newer one on the new owner. The scoreboard calls
+   gm_monitor_start for each monitoring packet just before it hands over the counts. */
 int gm_status_events(int uplink_count, const svOpenArrayHandle counts_handle, long long cycle) {
   int errors = 0;
+  int64_t *last = status_events[monitor_uplink];
   for (int u = 0; u < uplink_count && u < NUM_UPLINKS; u++) {
     int64_t count = *(uint32_t *)svGetArrElemPtr1(counts_handle, u);
-    if (count > events_since_reset[u] || count < status_events[u]) {
-      char text[200];
-      snprintf(text, sizeof text, "cycle %lld: status packet says %lld events sent on uplink %d, %lld sent since reset, %lld in the last status packet",
-               cycle, (long long)count, u, (long long)events_since_reset[u], (long long)status_events[u]);
+    if (count > events_since_reset[u] || count < last[u]) {
+      char text[240];
+      snprintf(text, sizeof text, "cycle %lld: status packet on uplink %d says %lld events sent on uplink %d, %lld sent since reset, %lld in the last status packet on that uplink",
+               cycle, monitor_uplink, (long long)count, u, (long long)events_since_reset[u], (long long)last[u]);
       model_error(text, NULL);
       errors++;
     }
-    status_events[u] = count;
+    last[u] = count;
   }
   return errors;
 }
