@@ -2180,6 +2180,7 @@ task automatic run_test(string name);
     "up2_monitor_move": test_up2_monitor_move();
     "up2_latency": test_up2_latency();
     "up2_babble": test_up2_babble();
+    "up2_mix": test_up2_mix();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

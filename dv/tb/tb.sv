@@ -595,6 +595,7 @@ module tb;
 
   `include "gld_tb_tests.svh"
   `include "gld_tb_up2.svh"
+  `include "gld_tb_up2_mix.svh"
 `ifdef GLD_TB_ECC
   `include "gld_tb_ecc.svh"
 `endif
