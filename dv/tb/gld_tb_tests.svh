@@ -2259,6 +2259,7 @@ task automatic run_test(string name);
     "up2_latency": test_up2_latency();
     "up2_babble": test_up2_babble();
     "gls_two_uplinks": test_gls_two_uplinks();
+    "up2_mix": test_up2_mix();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
