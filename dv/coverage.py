@@ -255,7 +255,7 @@ def schedule(args, root, out, tests, keys, build_dirs):
                     if not ok:
                         failures.append(f"build of {key[1]} from {key[0]} [{build_dirs[key] / 'build.log'}]")
                         continue
-                    measured[(build_label(key), 0)] = seconds
+                    measured[(build_label(key), 0)] = cpu
                     save_times(out / "times.txt", measured)
                     ready += [(t, s, run_time(t, s)) for t, s in runs_of[key]]
                 else:
