@@ -189,6 +189,43 @@ on commit ``bbd3271``, while other jobs ran on the other six cores.
      - 760 s
      - 24.6 s
 
+With two uplinks, one generated file of each top-level testbench holds the timed initial
+blocks of the testbench as a few huge coroutines (12.4 MB for ``dv/tb/gld_tb.f`` and 18.3 MB
+for ``dv/tb/gld_tb_ecc.f``). GCC spent most of each build on that file at ``-O1``, and the file
+compiles alone, so it set the length of the whole step. ``dv/coverage_large.mk`` therefore
+compiles every generated file over 8 MB at ``-O0`` and the rest of the build at ``-O1``. The
+runs from these builds are slower, but far less than the builds gained. Both columns below come
+from ``make coverage`` on a machine loaded by other jobs, so the runs of the unit testbenches,
+whose builds did not change, took 27% more processor time in the second one.
+
+.. list-table:: Processor time of ``make coverage``, on commit ``8255e68`` with ``JOBS=8`` and with the largest files at ``-O0`` with ``JOBS=6``
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Part
+     - All at ``-O1``
+     - Largest files at ``-O0``
+   * - Build of ``dv/tb/gld_tb.f``
+     - 1,740 s
+     - 482 s
+   * - Build of ``dv/tb/gld_tb_ecc.f``
+     - 3,150 s
+     - 554 s
+   * - All 20 builds
+     - 6,091 s
+     - 2,607 s
+   * - 66 top-level runs
+     - 713 s
+     - 1,142 s
+   * - 67 unit runs
+     - 188 s
+     - 240 s
+
+In the second run seven unit builds failed because the machine's ``/tmp`` was full for a
+moment. Their nine tests were built and run again with the same build command, and the
+coverage data of all 133 runs, merged, gave the same figures as the first column: RTL lines
+2,239 of 2,247, branches 543 of 550 and all 50 required cover points.
+
 .. list-table:: Figures measured by ``make coverage``: in ``bash .ci/run`` on commit ``4cbfa6b`` under ``taskset -c 0,1`` (``JOBS=2``, other jobs on the other six cores), and in ``bash .ci/run`` on ``e3b5ed8``, ``9cdaa3c`` (upset protection before this redesign) and release 1.0 (``59a0281``)
    :header-rows: 1
    :widths: 24 19 19 19 19
