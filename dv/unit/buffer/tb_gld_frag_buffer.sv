@@ -28,6 +28,8 @@ module tb_gld_frag_buffer;
 `define GLD_DESC_LOW u_dut.u_desc_store.u_descriptors.gen_256xwide.u_low.u_core.storage
 `define GLD_DESC_MODEL u_dut.u_desc_store.u_descriptors.gen_256xwide.u_low.u_core
 `define GLD_DESC_HIGH u_dut.u_desc_store.u_descriptors.gen_256xwide.gen_high.u_high.u_core.storage
+`define GLD_LINK_MODEL u_dut.u_link_table.gen_512x16.u_macro.u_core
+`define GLD_FREE_MODEL u_dut.u_page_alloc.u_returned_pages.gen_512x16.u_macro.u_core
 
   typedef enum int {
     CloseOpen     = 0,
@@ -251,10 +253,30 @@ module tb_gld_frag_buffer;
   int last_truncate_latency[Chips];
 
   // Error correction: what the flips must give, and what the buffer reported
+  typedef enum int {
+    ArrayDescriptor = 0,
+    ArrayLink       = 1,
+    ArrayFifo       = 2
+  } fatal_array_e;
+
   typedef struct {
     int array;
     int address;
+    longint read_edge;
   } fatal_t;
+
+  // Edges from the macro read of a flipped descriptor or FIFO entry to the report of its double
+  // error, as the unit gives them. A reader can take the link entry of a new chain while it still
+  // sends the chain before and decodes it later, so a link entry has no fixed distance.
+  localparam int DescReportEdges = 3;
+  localparam int FifoReportEdges = 2;
+
+  // Edges with a descriptor reported and more codewords counted than the errors due there
+  typedef struct {
+    longint cycle;
+    int spare;
+    bit fifo;
+  } beaten_t;
 
   bit inject_enabled;
   int inject_stop_percent;
@@ -264,6 +286,9 @@ module tb_gld_frag_buffer;
   longint expected_lost = 0;
   longint expected_rebuilds = 0;
   fatal_t expected_fatal[$];
+  beaten_t link_beaten[$];
+  longint fatal_reports[3];
+  longint fatal_meetings[4];
   longint seen_corrected = 0;
   longint seen_uncorrectable = 0;
   longint seen_corrupted[Chips];
@@ -797,6 +822,7 @@ module tb_gld_frag_buffer;
 
   // Scheduler: descriptor reads in random order, and at once after a done for some
   always @(negedge clk) begin
+    stamp_fatal_reads();
     sched_desc_valid <= 1'b0;
     fast_desc <= 1'b0;
     if (rst_n) begin
@@ -1369,6 +1395,54 @@ module tb_gld_frag_buffer;
     end
   endtask
 
+  // A fatal error owed by a double flip, and the watch on the flipped word's next read
+  function automatic void expect_fatal(fatal_array_e array, int address);
+    expected_fatal.push_back('{array: int'(array), address: address, read_edge: -1});
+    case (array)
+      ArrayDescriptor: `GLD_DESC_MODEL.watch(8'(address));
+      ArrayLink: `GLD_LINK_MODEL.watch(9'(address));
+      default: `GLD_FREE_MODEL.watch(9'(address));
+    endcase
+  endfunction
+
+  function automatic void forget_fatal(fatal_array_e array, int address);
+    foreach (expected_fatal[i]) begin
+      if (expected_fatal[i].array == int'(array) && expected_fatal[i].address == address
+          && expected_fatal[i].read_edge < 0) begin
+        expected_fatal.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  // Reads of flipped words on the last rising edge, taken on the falling edge after it
+  function automatic void stamp_fatal_reads();
+    int address;
+    for (int array = 0; array < 3; array++) begin
+      forever begin
+        bit found;
+        case (array)
+          0: found = `GLD_DESC_MODEL.take_read(address);
+          1: found = `GLD_LINK_MODEL.take_read(address);
+          default: found = `GLD_FREE_MODEL.take_read(address);
+        endcase
+        if (!found) break;
+        foreach (expected_fatal[i]) begin
+          if (expected_fatal[i].array == array && expected_fatal[i].address == address
+              && expected_fatal[i].read_edge < 0) begin
+            expected_fatal[i].read_edge = cycle - 1;
+            break;
+          end
+        end
+      end
+    end
+
+    // A word written again is watched no more, and a rebuild rewrites the FIFO
+    while (`GLD_DESC_MODEL.take_write(address)) ;
+    while (`GLD_LINK_MODEL.take_write(address)) ;
+    while (`GLD_FREE_MODEL.take_write(address)) ;
+  endfunction
+
   function automatic Frag pick_untouched(ref Frag pool[$], input int min_words);
     Frag candidates[$];
     foreach (pool[i]) begin
@@ -1453,7 +1527,7 @@ module tb_gld_frag_buffer;
           flip_desc_bit(address, second);
           expected_uncorrectable++;
           expected_corrupted[f.chip]++;
-          expected_fatal.push_back('{array: 0, address: address});
+          expect_fatal(ArrayDescriptor, address);
           expected_lost += ceil_div(int'(f.true_desc.words), PageLanes);
         end
       end
@@ -1473,7 +1547,7 @@ module tb_gld_frag_buffer;
           f.zero_from = PageLanes;
           expected_uncorrectable++;
           expected_corrupted[f.chip]++;
-          expected_fatal.push_back('{array: 1, address: f.head});
+          expect_fatal(ArrayLink, f.head);
           expected_lost += f.pages - 1;
         end
       end
@@ -1487,11 +1561,17 @@ module tb_gld_frag_buffer;
         first = $urandom_range(13);
         second = (first + 1 + $urandom_range(12)) % 14;
         `GLD_FREE_ARRAY[slot][first] = ~`GLD_FREE_ARRAY[slot][first];
-        if (kind == 9) `GLD_FREE_ARRAY[slot][second] = ~`GLD_FREE_ARRAY[slot][second];
+        if (kind == 9) begin
+          `GLD_FREE_ARRAY[slot][second] = ~`GLD_FREE_ARRAY[slot][second];
+          expect_fatal(ArrayFifo, slot);
+        end
         // A rebuild may clear the FIFO before the entry is read, and then nothing is owed
         while (1) begin
           @(posedge clk);
-          if (u_dut.u_page_alloc.rebuild || !rst_n) return;
+          if (u_dut.u_page_alloc.rebuild || !rst_n) begin
+            if (kind == 9) forget_fatal(ArrayFifo, slot);
+            return;
+          end
           if (u_dut.u_page_alloc.queue.fetch_inflight
               && int'(u_dut.u_page_alloc.queue.read_pointer) == (slot + 1) % Pages)
             break;
@@ -1500,7 +1580,6 @@ module tb_gld_frag_buffer;
           expected_corrected++;
         end else begin
           expected_uncorrectable++;
-          expected_fatal.push_back('{array: 2, address: slot});
           expected_lost++;
         end
         injections[kind]++;
@@ -1582,7 +1661,7 @@ module tb_gld_frag_buffer;
     pages = ceil_div(int'(f.true_desc.words), PageLanes);
     expected_uncorrectable++;
     expected_corrupted[f.chip]++;
-    expected_fatal.push_back('{array: 0, address: address});
+    expect_fatal(ArrayDescriptor, address);
     expected_lost += pages;
   endtask
 
@@ -1884,7 +1963,7 @@ module tb_gld_frag_buffer;
       pages = ceil_div(int'(lost_chain.true_desc.words), PageLanes);
       expected_uncorrectable++;
       expected_corrupted[3]++;
-      expected_fatal.push_back('{array: 0, address: address});
+      expect_fatal(ArrayDescriptor, address);
       expected_lost += pages;
     end
 
@@ -2139,6 +2218,7 @@ module tb_gld_frag_buffer;
   endtask
 
   task automatic check_ecc(string when);
+    settle_beaten_links();
     if (seen_corrected != expected_corrected || seen_uncorrectable != expected_uncorrectable) begin
       $error("%s: %0d codewords corrected and %0d uncorrectable, expected %0d and %0d", when,
              seen_corrected, seen_uncorrectable, expected_corrected, expected_uncorrectable);
@@ -2152,8 +2232,9 @@ module tb_gld_frag_buffer;
       end
     end
     if (expected_fatal.size() != 0) begin
-      $error("%s: %0d fatal errors not reported, the first in array %0d at %0d", when,
-             expected_fatal.size(), expected_fatal[0].array, expected_fatal[0].address);
+      $error("%s: %0d fatal errors not settled, the first in array %0d at %0d read on edge %0d",
+             when, expected_fatal.size(), expected_fatal[0].array, expected_fatal[0].address,
+             expected_fatal[0].read_edge);
       errors++;
     end
     if (seen_lost != expected_lost) begin
@@ -2172,6 +2253,101 @@ module tb_gld_frag_buffer;
       errors++;
     end
   endtask
+
+  // Fatal errors of one edge. Only the first of descriptor, link table and FIFO is reported when
+  // they meet, and the others are never reported. A descriptor or FIFO error is due a fixed number
+  // of edges after its read. A link entry is reported when its reader decodes it, or is beaten by
+  // a descriptor, which then leaves its codeword in the uncorrectable count of that edge.
+  function automatic void check_fatal_report();
+    int desc_due = -1;
+    int fifo_due = -1;
+    int link = -1;
+    int reported = ecc_report.fatal ? int'(ecc_report.fatal_array) : -1;
+    int address = int'(ecc_report.fatal_address);
+    int due;
+
+    foreach (expected_fatal[i]) begin
+      automatic fatal_t f = expected_fatal[i];
+      if (f.read_edge < 0) continue;
+      if (f.array == ArrayDescriptor && f.read_edge + DescReportEdges == cycle) desc_due = i;
+      if (f.array == ArrayFifo && f.read_edge + FifoReportEdges == cycle) fifo_due = i;
+      if (f.array == ArrayLink && reported == ArrayLink && f.address == address
+          && f.read_edge < cycle) begin
+        link = i;
+      end
+    end
+
+    // The report, with the descriptor first, then the link table, then the FIFO
+    if (desc_due >= 0) begin
+      if (reported != ArrayDescriptor || address != expected_fatal[desc_due].address) begin
+        $error("cycle %0d: descriptor %0d read with a double error, but fatal %0b array %0d at %0d reported",
+               cycle, expected_fatal[desc_due].address, ecc_report.fatal, reported, address);
+        errors++;
+      end
+    end else if (reported == ArrayLink) begin
+      if (link < 0) begin
+        $error("cycle %0d: fatal error in link entry %0d with no double error read there", cycle,
+               address);
+        errors++;
+      end
+    end else if (fifo_due >= 0) begin
+      if (reported != ArrayFifo || address != expected_fatal[fifo_due].address) begin
+        $error("cycle %0d: FIFO slot %0d read with a double error, but fatal %0b array %0d at %0d reported",
+               cycle, expected_fatal[fifo_due].address, ecc_report.fatal, reported, address);
+        errors++;
+      end
+    end else if (reported >= 0) begin
+      $error("cycle %0d: fatal error in array %0d at %0d with no double error due there", cycle,
+             reported, address);
+      errors++;
+    end
+
+    // Every error due here is counted here, reported or not
+    due = int'(desc_due >= 0) + int'(fifo_due >= 0) + int'(link >= 0);
+    if (int'(ecc_report.uncorrectable) < due) begin
+      $error("cycle %0d: %0d uncorrectable codewords counted with %0d fatal errors due", cycle,
+             ecc_report.uncorrectable, due);
+      errors++;
+    end
+    if (desc_due >= 0 && int'(ecc_report.uncorrectable) > due) begin
+      link_beaten.push_back('{cycle: cycle, spare: int'(ecc_report.uncorrectable) - due,
+                              fifo: fifo_due >= 0});
+    end
+    if (desc_due >= 0 && fifo_due >= 0) fatal_meetings[1]++;
+    if (link >= 0 && fifo_due >= 0) fatal_meetings[2]++;
+    if (reported >= 0) fatal_reports[reported]++;
+    for (int i = expected_fatal.size() - 1; i >= 0; i--) begin
+      if (i == desc_due || i == fifo_due || i == link) expected_fatal.delete(i);
+    end
+  endfunction
+
+  // Link errors of chains read to their end and never reported. Each must have met a descriptor
+  // on an edge after its read whose count holds a codeword beside those due. A buffer word decoded
+  // with a double error on that edge would pass for one.
+  function automatic void settle_beaten_links();
+    for (int i = expected_fatal.size() - 1; i >= 0; i--) begin
+      automatic bit settled = 1'b0;
+      if (expected_fatal[i].array != ArrayLink || expected_fatal[i].read_edge < 0) continue;
+      foreach (link_beaten[b]) begin
+        if (link_beaten[b].cycle <= expected_fatal[i].read_edge || link_beaten[b].spare == 0) continue;
+        link_beaten[b].spare--;
+        if (link_beaten[b].fifo) begin
+          fatal_meetings[1]--;
+          fatal_meetings[3]++;
+        end else begin
+          fatal_meetings[0]++;
+        end
+        settled = 1'b1;
+        break;
+      end
+      if (!settled) begin
+        $error("link entry %0d read on edge %0d with a double error, never reported and met by no descriptor",
+               expected_fatal[i].address, expected_fatal[i].read_edge);
+        errors++;
+      end
+      expected_fatal.delete(i);
+    end
+  endfunction
 
   // Error correction monitor, called from the page ownership check on every edge
   task automatic ecc_monitor();
@@ -2208,22 +2384,7 @@ module tb_gld_frag_buffer;
         seen_rebuilds++;
         stranded_pages = 0;
       end
-      if (ecc_report.fatal) begin
-        automatic bit found = 1'b0;
-        foreach (expected_fatal[i]) begin
-          if (expected_fatal[i].array == int'(ecc_report.fatal_array)
-              && expected_fatal[i].address == int'(ecc_report.fatal_address)) begin
-            expected_fatal.delete(i);
-            found = 1'b1;
-            break;
-          end
-        end
-        if (!found) begin
-          $error("fatal error reported in array %0d at %0d with no double error there",
-                 ecc_report.fatal_array, ecc_report.fatal_address);
-          errors++;
-        end
-      end
+      check_fatal_report();
       // Pages lost by errors, leaving out the prefetched pages that a rebuild drains
       if (u_dut.u_page_alloc.lost_pages > last_lost && !last_draining) begin
         seen_lost += longint'(u_dut.u_page_alloc.lost_pages - last_lost);
@@ -2814,6 +2975,10 @@ module tb_gld_frag_buffer;
              injections, seen_corrected, seen_uncorrectable, corrupt_words_checked);
     $display("%0d pages lost, %0d rebuilds, guarantee at risk in %0d cycles", seen_lost,
              seen_rebuilds, at_risk_cycles);
+    $display("fatal errors reported: %0d descriptor, %0d link table, %0d FIFO",
+             fatal_reports[ArrayDescriptor], fatal_reports[ArrayLink], fatal_reports[ArrayFifo]);
+    $display("fatal errors on one edge: %0d descriptor and link, %0d descriptor and FIFO, %0d link and FIFO, %0d all three",
+             fatal_meetings[0], fatal_meetings[1], fatal_meetings[2], fatal_meetings[3]);
     $display("%0d page grants, each checked against the pages out", pages_granted);
     $display("truncation to done: %0d cycles at most, %0d without the waits for the done port (bound %0d), %0d with every write granted (bound %0d)",
              max_truncate_latency, max_truncate_alone, TruncateBound, max_truncate_granted,
