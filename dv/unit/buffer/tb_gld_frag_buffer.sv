@@ -1887,7 +1887,33 @@ module tb_gld_frag_buffer;
   bit pair_last_before[Readers];
   int pair_max_lost;
 
+  // Page accounting of the fatal errors on one edge, below
+  bit meet_watch;
+  bit meet_draining;
+  int meet_free_and_lost;
+  int meet_max_lost;
+
   always @(posedge clk) begin
+    if (rst_n && meet_watch) begin
+      automatic int charged = 0;
+      automatic int lost = int'(u_dut.u_page_alloc.lost_pages);
+      for (int c = 0; c < Chips; c++) charged += int'(u_dut.u_page_alloc.quota[c].charged);
+      if (int'(u_dut.u_page_alloc.free_pages) + charged + lost != Pages) begin
+        $error("fatal errors on one edge: %0d free, %0d charged and %0d lost pages at cycle %0d",
+               u_dut.u_page_alloc.free_pages, charged, lost, cycle);
+        errors++;
+      end
+      // The rebuild drains the prefetched pages through the lost count, which the port shows an
+      // edge later, so we stop there and take the free and lost pages as the drain starts
+      if (u_dut.u_page_alloc.loss.draining && !meet_draining) begin
+        meet_free_and_lost = int'(u_dut.u_page_alloc.free_pages) + lost;
+      end
+      if (!u_dut.u_page_alloc.loss.draining && !meet_draining
+          && int'(ecc_report.pages_lost) > meet_max_lost) begin
+        meet_max_lost = int'(ecc_report.pages_lost);
+      end
+      meet_draining = u_dut.u_page_alloc.loss.draining;
+    end
     if (rst_n && pair_watch) begin
       automatic int charged = 0;
       automatic int lost = int'(u_dut.u_page_alloc.lost_pages);
@@ -1914,6 +1940,323 @@ module tb_gld_frag_buffer;
       end
     end
   end
+
+  // Fatal errors that meet on one edge. Each step flips two of a link entry, a descriptor and a
+  // FIFO entry and starts their reads offset cycles apart: the read command of a chain whose head
+  // page has the flipped link entry, the descriptor read of a fragment on another chip, and a
+  // fragment of chip 3 whose page grants fetch the flipped FIFO entry. A sweep of the offset brings
+  // the two decodes onto one edge, where only the first in the order descriptor, link table, FIFO
+  // is reported. No buffer word is flipped, so the uncorrectable count of the edge tells a link
+  // entry beaten by a descriptor.
+  localparam int MeetChain = 0;
+  localparam int MeetDescriptor = 1;
+  localparam int MeetFifo = 3;
+  localparam int MeetFiller = 2;
+  localparam int MeetOffsets = 12;
+
+  longint meet_steps[4];
+  longint meet_hits[4];
+
+  // Pages that were never used are granted ahead of the returned-page FIFO, so chains of chip 2
+  // are stored and read until one leaves the FIFO no fuller. A stored fragment of chip 2 then
+  // keeps the buffer from going idle, so that no rebuild brings the unused pages back, and the
+  // FIFO steps lose their pages without a rebuild until it is read.
+  Frag meet_blocker;
+
+  task automatic use_up_fresh_pages();
+    bit fetched = 1'b0;
+    int fillers = 0;
+    desc_hold = 1'b1;
+    hold_reads = 1'b1;
+    while (!fetched) begin
+      automatic Frag filler;
+      automatic int queued = int'(u_dut.u_page_alloc.queue.count);
+      if (++fillers > 400) $fatal(1, "fatal errors on one edge: no grant took a returned page");
+      directed_records[MeetFiller] = 40;
+      wait (directed_frag[MeetFiller] != null);
+      filler = directed_frag[MeetFiller];
+      directed_frag[MeetFiller] = null;
+      wait (filler.done_seen);
+      @(negedge clk);
+      desc_pick = filler;
+      wait (filler.desc_checked);
+      @(negedge clk);
+      command_pick[0] = filler;
+      while (live_frags[MeetFiller] != 0) @(negedge clk);
+      repeat (4) @(negedge clk);
+      fetched = int'(u_dut.u_page_alloc.queue.count) <= queued;
+    end
+    $display("fatal errors on one edge: %0d chains of chip 2 before a grant took a returned page",
+             fillers);
+    directed_records[MeetFiller] = 10;
+    wait (directed_frag[MeetFiller] != null);
+    meet_blocker = directed_frag[MeetFiller];
+    directed_frag[MeetFiller] = null;
+    wait (meet_blocker.done_seen);
+    desc_hold = 1'b0;
+    hold_reads = 1'b0;
+  endtask
+
+  // The stored fragment read at last, and the rebuild of every lost page
+  task automatic release_blocker();
+    longint rebuilds_before = seen_rebuilds;
+    int waited = 0;
+    desc_hold = 1'b1;
+    meet_free_and_lost = -1;
+    meet_draining = 1'b0;
+    meet_watch = 1'b1;
+    @(negedge clk);
+    desc_pick = meet_blocker;
+    wait (meet_blocker.desc_checked);
+    @(negedge clk);
+    command_pick[0] = meet_blocker;
+    while ((live_frags[MeetFiller] != 0 || seen_rebuilds == rebuilds_before) && waited < 4000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (8) @(negedge clk);
+    meet_watch = 1'b0;
+    desc_hold = 1'b0;
+    if (seen_rebuilds != rebuilds_before + 1 || meet_free_and_lost != Pages) begin
+      $error("fatal errors on one edge, after the FIFO steps: %0d rebuilds, %0d free and lost pages before it",
+             seen_rebuilds - rebuilds_before, meet_free_and_lost);
+      errors++;
+    end
+    if (used_pages != '0 || u_dut.u_page_alloc.free_pages != PageCountW'(Pages)
+        || ecc_report.pages_lost != '0) begin
+      $error("fatal errors on one edge, after the FIFO steps: %0d pages used, %0d free, %0d lost",
+             used_pages, u_dut.u_page_alloc.free_pages, ecc_report.pages_lost);
+      errors++;
+    end
+  endtask
+
+  // Meeting kinds, as counted in fatal_meetings: 0 descriptor and link, 1 descriptor and FIFO,
+  // 2 link and FIFO, 3 all three. The first of a kind's arrays starts at once and the last offset
+  // cycles later, before it when offset is negative.
+  task automatic directed_same_edge(int kind, int offset, int reader);
+    Frag chain = null;
+    Frag lost = null;
+    Frag grabber = null;
+    int slot = -1;
+    int desc_pages = 0;
+    int expect_lost = 0;
+    int doubles = 0;
+    int waited = 0;
+    int first;
+    int second;
+    int start_at[3];
+    int earliest;
+    int latest;
+    bit use_desc = (kind != 2);
+    bit use_link = (kind != 1);
+    bit use_fifo = (kind != 0);
+    bit met[4];
+    bit link_beaten;
+    bit fifo_beaten;
+    longint rebuilds_before = seen_rebuilds;
+    int lost_before = int'(ecc_report.pages_lost);
+    longint uncorrectable_before = seen_uncorrectable;
+    longint corrupted_before[Chips];
+    longint reports_before[3];
+    longint meetings_before[4];
+    longint corrupt_words_before = corrupt_words_checked;
+    longint corrupt_desc_before = last_corrupt_desc[MeetDescriptor];
+    for (int c = 0; c < Chips; c++) corrupted_before[c] = seen_corrupted[c];
+    for (int a = 0; a < 3; a++) reports_before[a] = fatal_reports[a];
+    for (int m = 0; m < 4; m++) meetings_before[m] = fatal_meetings[m];
+    desc_hold = 1'b1;
+    hold_reads = 1'b1;
+    meet_max_lost = 0;
+    meet_free_and_lost = -1;
+    meet_draining = 1'b0;
+    reader_ready_percent[0] = 100;
+    reader_ready_percent[1] = 100;
+
+    // Chain of two pages or more, its descriptor read, two flips in its head page's link entry
+    if (use_link) begin
+      directed_records[MeetChain] = 40;
+      wait (directed_frag[MeetChain] != null);
+      chain = directed_frag[MeetChain];
+      directed_frag[MeetChain] = null;
+      wait (chain.done_seen);
+      @(negedge clk);
+      desc_pick = chain;
+      wait (chain.desc_checked);
+      if (chain.pages < 2) $fatal(1, "fatal errors on one edge: chain of %0d pages", chain.pages);
+      first = $urandom_range(15);
+      second = (first + 1 + $urandom_range(14)) % 16;
+      `GLD_LINK_ARRAY[chain.head][first] = ~`GLD_LINK_ARRAY[chain.head][first];
+      `GLD_LINK_ARRAY[chain.head][second] = ~`GLD_LINK_ARRAY[chain.head][second];
+      chain.ecc_touched = 1'b1;
+      chain.zero_from = PageLanes;
+      expected_uncorrectable++;
+      expected_corrupted[MeetChain]++;
+      expect_fatal(ArrayLink, chain.head);
+      expected_lost += chain.pages - 1;
+      expect_lost += chain.pages - 1;
+      doubles++;
+    end
+
+    // Stored fragment of another chip, its descriptor flipped and not read yet
+    if (use_desc) begin
+      directed_records[MeetDescriptor] = 20;
+      wait (directed_frag[MeetDescriptor] != null);
+      lost = directed_frag[MeetDescriptor];
+      directed_frag[MeetDescriptor] = null;
+      wait (lost.done_seen);
+      repeat (2) @(negedge clk);
+      flip_desc_double(lost, desc_pages);
+      expect_lost += desc_pages;
+      doubles++;
+    end
+
+    // The FIFO entry after the next, which the grants of chip 3's fragment fetch
+    if (use_fifo) begin
+      if (u_dut.u_page_alloc.queue.count < 3) begin
+        $fatal(1, "fatal errors on one edge: %0d pages in the returned-page FIFO",
+               u_dut.u_page_alloc.queue.count);
+      end
+      @(negedge clk);
+      slot = (int'(u_dut.u_page_alloc.queue.read_pointer) + 1) % Pages;
+      first = $urandom_range(13);
+      second = (first + 1 + $urandom_range(12)) % 14;
+      `GLD_FREE_ARRAY[slot][first] = ~`GLD_FREE_ARRAY[slot][first];
+      `GLD_FREE_ARRAY[slot][second] = ~`GLD_FREE_ARRAY[slot][second];
+      expect_fatal(ArrayFifo, slot);
+      expected_uncorrectable++;
+      expected_lost++;
+      expect_lost++;
+      doubles++;
+    end
+
+    // The starts, each on its falling edge
+    start_at = '{default: -1};
+    case (kind)
+      0: start_at = '{0, offset, -1};
+      1: start_at = '{0, -1, offset};
+      2: start_at = '{-1, 0, offset};
+      default: start_at = '{0, 0, offset};
+    endcase
+    earliest = (offset < 0) ? offset : 0;
+    latest = (offset < 0) ? 0 : offset;
+    meet_watch = 1'b1;
+    @(negedge clk);
+    for (int t = earliest; t <= latest; t++) begin
+      if (t != earliest) @(negedge clk);
+      if (use_desc && start_at[ArrayDescriptor] == t) desc_pick = lost;
+      if (use_link && start_at[ArrayLink] == t) command_pick[reader] = chain;
+      if (use_fifo && start_at[ArrayFifo] == t) directed_records[MeetFifo] = 40;
+    end
+    if (use_fifo) begin
+      wait (directed_frag[MeetFifo] != null);
+      grabber = directed_frag[MeetFifo];
+      directed_frag[MeetFifo] = null;
+    end
+
+    // Everything read back, and the rebuild at idle unless the FIFO steps hold it off
+    while ((use_link && live_frags[MeetChain] != 0) || (use_desc && !lost.desc_checked)
+           || (use_fifo && !grabber.done_seen)) begin
+      @(negedge clk);
+      if (++waited > 4000) $fatal(1, "fatal errors on one edge: step not done");
+    end
+    if (use_fifo) begin
+      @(negedge clk);
+      desc_pick = grabber;
+      wait (grabber.desc_checked);
+      @(negedge clk);
+      command_pick[reader] = grabber;
+      while (live_frags[MeetFifo] != 0) @(negedge clk);
+    end
+    while (!use_fifo && seen_rebuilds == rebuilds_before && waited < 4000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (8) @(negedge clk);
+    meet_watch = 1'b0;
+    settle_beaten_links();
+    desc_hold = 1'b0;
+    hold_reads = 1'b0;
+    reader_ready_percent[0] = read_ready_percent;
+    reader_ready_percent[1] = second_ready_percent;
+
+    // Only the first in the order is reported where they met
+    for (int m = 0; m < 4; m++) begin
+      met[m] = (fatal_meetings[m] != meetings_before[m]);
+      if (fatal_meetings[m] - meetings_before[m] > 1 || (met[m] && m != kind && !(kind == 3 && m == 0)))
+      begin
+        $error("fatal errors on one edge, kind %0d offset %0d: %0d meetings of kind %0d", kind,
+               offset, fatal_meetings[m] - meetings_before[m], m);
+        errors++;
+      end
+    end
+    meet_steps[kind]++;
+    if (met[kind]) meet_hits[kind]++;
+    link_beaten = met[0] || met[3];
+    fifo_beaten = met[1] || met[2] || met[3];
+    for (int a = 0; a < 3; a++) begin
+      automatic bit used = (a == 0) ? use_desc : (a == 1) ? use_link : use_fifo;
+      automatic bit beaten = (a == 0) ? 1'b0 : (a == 1) ? link_beaten : fifo_beaten;
+      automatic longint want = longint'(used && !beaten);
+      if (fatal_reports[a] - reports_before[a] != want) begin
+        $error("fatal errors on one edge, kind %0d offset %0d: array %0d reported %0d times, expected %0d",
+               kind, offset, a, fatal_reports[a] - reports_before[a], want);
+        errors++;
+      end
+    end
+
+    // Counts, marks and pages
+    if (seen_uncorrectable - uncorrectable_before != doubles) begin
+      $error("fatal errors on one edge, kind %0d offset %0d: %0d uncorrectable codewords, expected %0d",
+             kind, offset, seen_uncorrectable - uncorrectable_before, doubles);
+      errors++;
+    end
+    for (int c = 0; c < Chips; c++) begin
+      automatic longint want = ((c == MeetChain) && use_link) || ((c == MeetDescriptor) && use_desc);
+      if (seen_corrupted[c] - corrupted_before[c] != want) begin
+        $error("fatal errors on one edge, kind %0d offset %0d: chip %0d counted %0d corrupted fragments, expected %0d",
+               kind, offset, c, seen_corrupted[c] - corrupted_before[c], want);
+        errors++;
+      end
+    end
+    if (use_link && corrupt_words_checked - corrupt_words_before != chain.total_words - PageLanes)
+    begin
+      $error("fatal errors on one edge, kind %0d offset %0d: %0d words marked corrupt, expected %0d",
+             kind, offset, corrupt_words_checked - corrupt_words_before,
+             chain.total_words - PageLanes);
+      errors++;
+    end
+    if (use_desc && last_corrupt_desc[MeetDescriptor] == corrupt_desc_before) begin
+      $error("fatal errors on one edge, kind %0d offset %0d: descriptor not answered corrupt",
+             kind, offset);
+      errors++;
+    end
+    if (use_fifo) begin
+      if (int'(ecc_report.pages_lost) - lost_before != expect_lost
+          || seen_rebuilds != rebuilds_before) begin
+        $error("fatal errors on one edge, kind %0d offset %0d: %0d more pages lost, expected %0d, and %0d rebuilds",
+               kind, offset, int'(ecc_report.pages_lost) - lost_before, expect_lost,
+               seen_rebuilds - rebuilds_before);
+        errors++;
+      end
+      return;
+    end
+    if (meet_max_lost != expect_lost) begin
+      $error("fatal errors on one edge, kind %0d offset %0d: %0d pages lost at most, expected %0d",
+             kind, offset, meet_max_lost, expect_lost);
+      errors++;
+    end
+    if (seen_rebuilds != rebuilds_before + 1 || meet_free_and_lost != Pages) begin
+      $error("fatal errors on one edge, kind %0d offset %0d: %0d rebuilds, %0d free and lost pages before it",
+             kind, offset, seen_rebuilds - rebuilds_before, meet_free_and_lost);
+      errors++;
+    end
+    if (used_pages != '0 || u_dut.u_page_alloc.free_pages != PageCountW'(Pages)
+        || ecc_report.pages_lost != '0) begin
+      $error("after fatal errors on one edge, kind %0d offset %0d: %0d pages used, %0d free, %0d lost",
+             kind, offset, used_pages, u_dut.u_page_alloc.free_pages, ecc_report.pages_lost);
+      errors++;
+    end
+  endtask
 
   task automatic directed_chain_pair(bit with_loss, int offset, int gap);
     Frag lost_chain;
@@ -2548,6 +2891,14 @@ module tb_gld_frag_buffer;
         frags_per_chip = 40;
         live_limit = 16;
       end
+      // Fatal errors of two arrays on one edge, then traffic
+      "ecc_same_edge": begin
+        active_readers = 2;
+        cfg.credit_depth = 16'hFFFF;
+        cfg.credit_rate = 12'hFFF;
+        frags_per_chip = 40;
+        live_limit = 16;
+      end
       // Flips through the inject port and a rebuild asked for at idle, then traffic
       "ecc_directed": begin
         frags_per_chip = 100;
@@ -2784,6 +3135,7 @@ module tb_gld_frag_buffer;
     desc_pick = null;
     race_watch = 1'b0;
     pair_watch = 1'b0;
+    meet_watch = 1'b0;
     stop_traffic = 1'b0;
     driver_flush = 1'b0;
     midreset_cycle = 0;
@@ -2892,6 +3244,28 @@ module tb_gld_frag_buffer;
       stop_traffic = 1'b1;
       repeat (20) @(negedge clk);
       directed_ecc_collide(chip);
+      stop_traffic = 1'b0;
+    end
+
+    if (mode == "ecc_same_edge") begin
+      stop_traffic = 1'b1;
+      repeat (20) @(negedge clk);
+      for (int kind = 0; kind < 4; kind++) begin
+        if (kind != 0) use_up_fresh_pages();
+        for (int offset = -MeetOffsets; offset <= MeetOffsets; offset++) begin
+          directed_same_edge(kind, offset, (offset + MeetOffsets) % Readers);
+        end
+        if (kind != 0) release_blocker();
+      end
+      $display("fatal errors on one edge: %0d of %0d steps met with a descriptor and a link entry, %0d of %0d with a descriptor and a FIFO entry, %0d of %0d with a link entry and a FIFO entry, %0d of %0d with all three",
+               meet_hits[0], meet_steps[0], meet_hits[1], meet_steps[1], meet_hits[2],
+               meet_steps[2], meet_hits[3], meet_steps[3]);
+      foreach (meet_hits[kind]) begin
+        if (meet_hits[kind] == 0) begin
+          $error("fatal errors on one edge: no step met with kind %0d", kind);
+          errors++;
+        end
+      end
       stop_traffic = 1'b0;
     end
 
