@@ -3406,7 +3406,9 @@ module tb_gld_frag_buffer;
       $error("the idle second reader gave %0d words", reader_words[1]);
       errors++;
     end
-    if (active_readers == 2) begin
+    // The fatal error steps take turns on the two readers, and their short traffic afterwards need
+    // not make a reader wait
+    if (active_readers == 2 && mode != "ecc_same_edge") begin
       for (int u = 0; u < Readers; u++) begin
         if (reader_words[u] == 0 || max_reader_wait[u] == 0) begin
           $error("reader %0d read %0d words and never waited for the port", u, reader_words[u]);
