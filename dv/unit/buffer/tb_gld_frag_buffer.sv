@@ -28,6 +28,8 @@ module tb_gld_frag_buffer;
 `define GLD_DESC_LOW u_dut.u_desc_store.u_descriptors.gen_256xwide.u_low.u_core.storage
 `define GLD_DESC_MODEL u_dut.u_desc_store.u_descriptors.gen_256xwide.u_low.u_core
 `define GLD_DESC_HIGH u_dut.u_desc_store.u_descriptors.gen_256xwide.gen_high.u_high.u_core.storage
+`define GLD_LINK_MODEL u_dut.u_link_table.gen_512x16.u_macro.u_core
+`define GLD_FREE_MODEL u_dut.u_page_alloc.u_returned_pages.gen_512x16.u_macro.u_core
 
   typedef enum int {
     CloseOpen     = 0,
@@ -251,10 +253,30 @@ module tb_gld_frag_buffer;
   int last_truncate_latency[Chips];
 
   // Error correction: what the flips must give, and what the buffer reported
+  typedef enum int {
+    ArrayDescriptor = 0,
+    ArrayLink       = 1,
+    ArrayFifo       = 2
+  } fatal_array_e;
+
   typedef struct {
     int array;
     int address;
+    longint read_edge;
   } fatal_t;
+
+  // Edges from the macro read of a flipped descriptor or FIFO entry to the report of its double
+  // error, as the unit gives them. A reader can take the link entry of a new chain while it still
+  // sends the chain before and decodes it later, so a link entry has no fixed distance.
+  localparam int DescReportEdges = 3;
+  localparam int FifoReportEdges = 2;
+
+  // Edges with a descriptor reported and more codewords counted than the errors due there
+  typedef struct {
+    longint cycle;
+    int spare;
+    bit fifo;
+  } beaten_t;
 
   bit inject_enabled;
   int inject_stop_percent;
@@ -264,6 +286,9 @@ module tb_gld_frag_buffer;
   longint expected_lost = 0;
   longint expected_rebuilds = 0;
   fatal_t expected_fatal[$];
+  beaten_t link_beaten[$];
+  longint fatal_reports[3];
+  longint fatal_meetings[4];
   longint seen_corrected = 0;
   longint seen_uncorrectable = 0;
   longint seen_corrupted[Chips];
@@ -797,6 +822,7 @@ module tb_gld_frag_buffer;
 
   // Scheduler: descriptor reads in random order, and at once after a done for some
   always @(negedge clk) begin
+    stamp_fatal_reads();
     sched_desc_valid <= 1'b0;
     fast_desc <= 1'b0;
     if (rst_n) begin
@@ -1369,6 +1395,54 @@ module tb_gld_frag_buffer;
     end
   endtask
 
+  // A fatal error owed by a double flip, and the watch on the flipped word's next read
+  function automatic void expect_fatal(fatal_array_e array, int address);
+    expected_fatal.push_back('{array: int'(array), address: address, read_edge: -1});
+    case (array)
+      ArrayDescriptor: `GLD_DESC_MODEL.watch(8'(address));
+      ArrayLink: `GLD_LINK_MODEL.watch(9'(address));
+      default: `GLD_FREE_MODEL.watch(9'(address));
+    endcase
+  endfunction
+
+  function automatic void forget_fatal(fatal_array_e array, int address);
+    foreach (expected_fatal[i]) begin
+      if (expected_fatal[i].array == int'(array) && expected_fatal[i].address == address
+          && expected_fatal[i].read_edge < 0) begin
+        expected_fatal.delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  // Reads of flipped words on the last rising edge, taken on the falling edge after it
+  function automatic void stamp_fatal_reads();
+    int address;
+    for (int array = 0; array < 3; array++) begin
+      forever begin
+        bit found;
+        case (array)
+          0: found = `GLD_DESC_MODEL.take_read(address);
+          1: found = `GLD_LINK_MODEL.take_read(address);
+          default: found = `GLD_FREE_MODEL.take_read(address);
+        endcase
+        if (!found) break;
+        foreach (expected_fatal[i]) begin
+          if (expected_fatal[i].array == array && expected_fatal[i].address == address
+              && expected_fatal[i].read_edge < 0) begin
+            expected_fatal[i].read_edge = cycle - 1;
+            break;
+          end
+        end
+      end
+    end
+
+    // A word written again is watched no more, and a rebuild rewrites the FIFO
+    while (`GLD_DESC_MODEL.take_write(address)) ;
+    while (`GLD_LINK_MODEL.take_write(address)) ;
+    while (`GLD_FREE_MODEL.take_write(address)) ;
+  endfunction
+
   function automatic Frag pick_untouched(ref Frag pool[$], input int min_words);
     Frag candidates[$];
     foreach (pool[i]) begin
@@ -1453,7 +1527,7 @@ module tb_gld_frag_buffer;
           flip_desc_bit(address, second);
           expected_uncorrectable++;
           expected_corrupted[f.chip]++;
-          expected_fatal.push_back('{array: 0, address: address});
+          expect_fatal(ArrayDescriptor, address);
           expected_lost += ceil_div(int'(f.true_desc.words), PageLanes);
         end
       end
@@ -1473,7 +1547,7 @@ module tb_gld_frag_buffer;
           f.zero_from = PageLanes;
           expected_uncorrectable++;
           expected_corrupted[f.chip]++;
-          expected_fatal.push_back('{array: 1, address: f.head});
+          expect_fatal(ArrayLink, f.head);
           expected_lost += f.pages - 1;
         end
       end
@@ -1487,11 +1561,17 @@ module tb_gld_frag_buffer;
         first = $urandom_range(13);
         second = (first + 1 + $urandom_range(12)) % 14;
         `GLD_FREE_ARRAY[slot][first] = ~`GLD_FREE_ARRAY[slot][first];
-        if (kind == 9) `GLD_FREE_ARRAY[slot][second] = ~`GLD_FREE_ARRAY[slot][second];
+        if (kind == 9) begin
+          `GLD_FREE_ARRAY[slot][second] = ~`GLD_FREE_ARRAY[slot][second];
+          expect_fatal(ArrayFifo, slot);
+        end
         // A rebuild may clear the FIFO before the entry is read, and then nothing is owed
         while (1) begin
           @(posedge clk);
-          if (u_dut.u_page_alloc.rebuild || !rst_n) return;
+          if (u_dut.u_page_alloc.rebuild || !rst_n) begin
+            if (kind == 9) forget_fatal(ArrayFifo, slot);
+            return;
+          end
           if (u_dut.u_page_alloc.queue.fetch_inflight
               && int'(u_dut.u_page_alloc.queue.read_pointer) == (slot + 1) % Pages)
             break;
@@ -1500,7 +1580,6 @@ module tb_gld_frag_buffer;
           expected_corrected++;
         end else begin
           expected_uncorrectable++;
-          expected_fatal.push_back('{array: 2, address: slot});
           expected_lost++;
         end
         injections[kind]++;
@@ -1582,7 +1661,7 @@ module tb_gld_frag_buffer;
     pages = ceil_div(int'(f.true_desc.words), PageLanes);
     expected_uncorrectable++;
     expected_corrupted[f.chip]++;
-    expected_fatal.push_back('{array: 0, address: address});
+    expect_fatal(ArrayDescriptor, address);
     expected_lost += pages;
   endtask
 
@@ -1808,7 +1887,33 @@ module tb_gld_frag_buffer;
   bit pair_last_before[Readers];
   int pair_max_lost;
 
+  // Page accounting of the fatal errors on one edge, below
+  bit meet_watch;
+  bit meet_draining;
+  int meet_free_and_lost;
+  int meet_max_lost;
+
   always @(posedge clk) begin
+    if (rst_n && meet_watch) begin
+      automatic int charged = 0;
+      automatic int lost = int'(u_dut.u_page_alloc.lost_pages);
+      for (int c = 0; c < Chips; c++) charged += int'(u_dut.u_page_alloc.quota[c].charged);
+      if (int'(u_dut.u_page_alloc.free_pages) + charged + lost != Pages) begin
+        $error("fatal errors on one edge: %0d free, %0d charged and %0d lost pages at cycle %0d",
+               u_dut.u_page_alloc.free_pages, charged, lost, cycle);
+        errors++;
+      end
+      // The rebuild drains the prefetched pages through the lost count, which the port shows an
+      // edge later, so we stop there and take the free and lost pages as the drain starts
+      if (u_dut.u_page_alloc.loss.draining && !meet_draining) begin
+        meet_free_and_lost = int'(u_dut.u_page_alloc.free_pages) + lost;
+      end
+      if (!u_dut.u_page_alloc.loss.draining && !meet_draining
+          && int'(ecc_report.pages_lost) > meet_max_lost) begin
+        meet_max_lost = int'(ecc_report.pages_lost);
+      end
+      meet_draining = u_dut.u_page_alloc.loss.draining;
+    end
     if (rst_n && pair_watch) begin
       automatic int charged = 0;
       automatic int lost = int'(u_dut.u_page_alloc.lost_pages);
@@ -1835,6 +1940,323 @@ module tb_gld_frag_buffer;
       end
     end
   end
+
+  // Fatal errors that meet on one edge. Each step flips two of a link entry, a descriptor and a
+  // FIFO entry and starts their reads offset cycles apart: the read command of a chain whose head
+  // page has the flipped link entry, the descriptor read of a fragment on another chip, and a
+  // fragment of chip 3 whose page grants fetch the flipped FIFO entry. A sweep of the offset brings
+  // the two decodes onto one edge, where only the first in the order descriptor, link table, FIFO
+  // is reported. No buffer word is flipped, so the uncorrectable count of the edge tells a link
+  // entry beaten by a descriptor.
+  localparam int MeetChain = 0;
+  localparam int MeetDescriptor = 1;
+  localparam int MeetFifo = 3;
+  localparam int MeetFiller = 2;
+  localparam int MeetOffsets = 12;
+
+  longint meet_steps[4];
+  longint meet_hits[4];
+
+  // Pages that were never used are granted ahead of the returned-page FIFO, so chains of chip 2
+  // are stored and read until one leaves the FIFO no fuller. A stored fragment of chip 2 then
+  // keeps the buffer from going idle, so that no rebuild brings the unused pages back, and the
+  // FIFO steps lose their pages without a rebuild until it is read.
+  Frag meet_blocker;
+
+  task automatic use_up_fresh_pages();
+    bit fetched = 1'b0;
+    int fillers = 0;
+    desc_hold = 1'b1;
+    hold_reads = 1'b1;
+    while (!fetched) begin
+      automatic Frag filler;
+      automatic int queued = int'(u_dut.u_page_alloc.queue.count);
+      if (++fillers > 400) $fatal(1, "fatal errors on one edge: no grant took a returned page");
+      directed_records[MeetFiller] = 40;
+      wait (directed_frag[MeetFiller] != null);
+      filler = directed_frag[MeetFiller];
+      directed_frag[MeetFiller] = null;
+      wait (filler.done_seen);
+      @(negedge clk);
+      desc_pick = filler;
+      wait (filler.desc_checked);
+      @(negedge clk);
+      command_pick[0] = filler;
+      while (live_frags[MeetFiller] != 0) @(negedge clk);
+      repeat (4) @(negedge clk);
+      fetched = int'(u_dut.u_page_alloc.queue.count) <= queued;
+    end
+    $display("fatal errors on one edge: %0d chains of chip 2 before a grant took a returned page",
+             fillers);
+    directed_records[MeetFiller] = 10;
+    wait (directed_frag[MeetFiller] != null);
+    meet_blocker = directed_frag[MeetFiller];
+    directed_frag[MeetFiller] = null;
+    wait (meet_blocker.done_seen);
+    desc_hold = 1'b0;
+    hold_reads = 1'b0;
+  endtask
+
+  // The stored fragment read at last, and the rebuild of every lost page
+  task automatic release_blocker();
+    longint rebuilds_before = seen_rebuilds;
+    int waited = 0;
+    desc_hold = 1'b1;
+    meet_free_and_lost = -1;
+    meet_draining = 1'b0;
+    meet_watch = 1'b1;
+    @(negedge clk);
+    desc_pick = meet_blocker;
+    wait (meet_blocker.desc_checked);
+    @(negedge clk);
+    command_pick[0] = meet_blocker;
+    while ((live_frags[MeetFiller] != 0 || seen_rebuilds == rebuilds_before) && waited < 4000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (8) @(negedge clk);
+    meet_watch = 1'b0;
+    desc_hold = 1'b0;
+    if (seen_rebuilds != rebuilds_before + 1 || meet_free_and_lost != Pages) begin
+      $error("fatal errors on one edge, after the FIFO steps: %0d rebuilds, %0d free and lost pages before it",
+             seen_rebuilds - rebuilds_before, meet_free_and_lost);
+      errors++;
+    end
+    if (used_pages != '0 || u_dut.u_page_alloc.free_pages != PageCountW'(Pages)
+        || ecc_report.pages_lost != '0) begin
+      $error("fatal errors on one edge, after the FIFO steps: %0d pages used, %0d free, %0d lost",
+             used_pages, u_dut.u_page_alloc.free_pages, ecc_report.pages_lost);
+      errors++;
+    end
+  endtask
+
+  // Meeting kinds, as counted in fatal_meetings: 0 descriptor and link, 1 descriptor and FIFO,
+  // 2 link and FIFO, 3 all three. The first of a kind's arrays starts at once and the last offset
+  // cycles later, before it when offset is negative.
+  task automatic directed_same_edge(int kind, int offset, int reader);
+    Frag chain = null;
+    Frag lost = null;
+    Frag grabber = null;
+    int slot = -1;
+    int desc_pages = 0;
+    int expect_lost = 0;
+    int doubles = 0;
+    int waited = 0;
+    int first;
+    int second;
+    int start_at[3];
+    int earliest;
+    int latest;
+    bit use_desc = (kind != 2);
+    bit use_link = (kind != 1);
+    bit use_fifo = (kind != 0);
+    bit met[4];
+    bit link_beaten;
+    bit fifo_beaten;
+    longint rebuilds_before = seen_rebuilds;
+    int lost_before = int'(ecc_report.pages_lost);
+    longint uncorrectable_before = seen_uncorrectable;
+    longint corrupted_before[Chips];
+    longint reports_before[3];
+    longint meetings_before[4];
+    longint corrupt_words_before = corrupt_words_checked;
+    longint corrupt_desc_before = last_corrupt_desc[MeetDescriptor];
+    for (int c = 0; c < Chips; c++) corrupted_before[c] = seen_corrupted[c];
+    for (int a = 0; a < 3; a++) reports_before[a] = fatal_reports[a];
+    for (int m = 0; m < 4; m++) meetings_before[m] = fatal_meetings[m];
+    desc_hold = 1'b1;
+    hold_reads = 1'b1;
+    meet_max_lost = 0;
+    meet_free_and_lost = -1;
+    meet_draining = 1'b0;
+    reader_ready_percent[0] = 100;
+    reader_ready_percent[1] = 100;
+
+    // Chain of two pages or more, its descriptor read, two flips in its head page's link entry
+    if (use_link) begin
+      directed_records[MeetChain] = 40;
+      wait (directed_frag[MeetChain] != null);
+      chain = directed_frag[MeetChain];
+      directed_frag[MeetChain] = null;
+      wait (chain.done_seen);
+      @(negedge clk);
+      desc_pick = chain;
+      wait (chain.desc_checked);
+      if (chain.pages < 2) $fatal(1, "fatal errors on one edge: chain of %0d pages", chain.pages);
+      first = $urandom_range(15);
+      second = (first + 1 + $urandom_range(14)) % 16;
+      `GLD_LINK_ARRAY[chain.head][first] = ~`GLD_LINK_ARRAY[chain.head][first];
+      `GLD_LINK_ARRAY[chain.head][second] = ~`GLD_LINK_ARRAY[chain.head][second];
+      chain.ecc_touched = 1'b1;
+      chain.zero_from = PageLanes;
+      expected_uncorrectable++;
+      expected_corrupted[MeetChain]++;
+      expect_fatal(ArrayLink, chain.head);
+      expected_lost += chain.pages - 1;
+      expect_lost += chain.pages - 1;
+      doubles++;
+    end
+
+    // Stored fragment of another chip, its descriptor flipped and not read yet
+    if (use_desc) begin
+      directed_records[MeetDescriptor] = 20;
+      wait (directed_frag[MeetDescriptor] != null);
+      lost = directed_frag[MeetDescriptor];
+      directed_frag[MeetDescriptor] = null;
+      wait (lost.done_seen);
+      repeat (2) @(negedge clk);
+      flip_desc_double(lost, desc_pages);
+      expect_lost += desc_pages;
+      doubles++;
+    end
+
+    // The FIFO entry after the next, which the grants of chip 3's fragment fetch
+    if (use_fifo) begin
+      if (u_dut.u_page_alloc.queue.count < 3) begin
+        $fatal(1, "fatal errors on one edge: %0d pages in the returned-page FIFO",
+               u_dut.u_page_alloc.queue.count);
+      end
+      @(negedge clk);
+      slot = (int'(u_dut.u_page_alloc.queue.read_pointer) + 1) % Pages;
+      first = $urandom_range(13);
+      second = (first + 1 + $urandom_range(12)) % 14;
+      `GLD_FREE_ARRAY[slot][first] = ~`GLD_FREE_ARRAY[slot][first];
+      `GLD_FREE_ARRAY[slot][second] = ~`GLD_FREE_ARRAY[slot][second];
+      expect_fatal(ArrayFifo, slot);
+      expected_uncorrectable++;
+      expected_lost++;
+      expect_lost++;
+      doubles++;
+    end
+
+    // The starts, each on its falling edge
+    start_at = '{default: -1};
+    case (kind)
+      0: start_at = '{0, offset, -1};
+      1: start_at = '{0, -1, offset};
+      2: start_at = '{-1, 0, offset};
+      default: start_at = '{0, 0, offset};
+    endcase
+    earliest = (offset < 0) ? offset : 0;
+    latest = (offset < 0) ? 0 : offset;
+    meet_watch = 1'b1;
+    @(negedge clk);
+    for (int t = earliest; t <= latest; t++) begin
+      if (t != earliest) @(negedge clk);
+      if (use_desc && start_at[ArrayDescriptor] == t) desc_pick = lost;
+      if (use_link && start_at[ArrayLink] == t) command_pick[reader] = chain;
+      if (use_fifo && start_at[ArrayFifo] == t) directed_records[MeetFifo] = 40;
+    end
+    if (use_fifo) begin
+      wait (directed_frag[MeetFifo] != null);
+      grabber = directed_frag[MeetFifo];
+      directed_frag[MeetFifo] = null;
+    end
+
+    // Everything read back, and the rebuild at idle unless the FIFO steps hold it off
+    while ((use_link && live_frags[MeetChain] != 0) || (use_desc && !lost.desc_checked)
+           || (use_fifo && !grabber.done_seen)) begin
+      @(negedge clk);
+      if (++waited > 4000) $fatal(1, "fatal errors on one edge: step not done");
+    end
+    if (use_fifo) begin
+      @(negedge clk);
+      desc_pick = grabber;
+      wait (grabber.desc_checked);
+      @(negedge clk);
+      command_pick[reader] = grabber;
+      while (live_frags[MeetFifo] != 0) @(negedge clk);
+    end
+    while (!use_fifo && seen_rebuilds == rebuilds_before && waited < 4000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (8) @(negedge clk);
+    meet_watch = 1'b0;
+    settle_beaten_links();
+    desc_hold = 1'b0;
+    hold_reads = 1'b0;
+    reader_ready_percent[0] = read_ready_percent;
+    reader_ready_percent[1] = second_ready_percent;
+
+    // Only the first in the order is reported where they met
+    for (int m = 0; m < 4; m++) begin
+      met[m] = (fatal_meetings[m] != meetings_before[m]);
+      if (fatal_meetings[m] - meetings_before[m] > 1 || (met[m] && m != kind && !(kind == 3 && m == 0)))
+      begin
+        $error("fatal errors on one edge, kind %0d offset %0d: %0d meetings of kind %0d", kind,
+               offset, fatal_meetings[m] - meetings_before[m], m);
+        errors++;
+      end
+    end
+    meet_steps[kind]++;
+    if (met[kind]) meet_hits[kind]++;
+    link_beaten = met[0] || met[3];
+    fifo_beaten = met[1] || met[2] || met[3];
+    for (int a = 0; a < 3; a++) begin
+      automatic bit used = (a == 0) ? use_desc : (a == 1) ? use_link : use_fifo;
+      automatic bit beaten = (a == 0) ? 1'b0 : (a == 1) ? link_beaten : fifo_beaten;
+      automatic longint want = longint'(used && !beaten);
+      if (fatal_reports[a] - reports_before[a] != want) begin
+        $error("fatal errors on one edge, kind %0d offset %0d: array %0d reported %0d times, expected %0d",
+               kind, offset, a, fatal_reports[a] - reports_before[a], want);
+        errors++;
+      end
+    end
+
+    // Counts, marks and pages
+    if (seen_uncorrectable - uncorrectable_before != doubles) begin
+      $error("fatal errors on one edge, kind %0d offset %0d: %0d uncorrectable codewords, expected %0d",
+             kind, offset, seen_uncorrectable - uncorrectable_before, doubles);
+      errors++;
+    end
+    for (int c = 0; c < Chips; c++) begin
+      automatic longint want = ((c == MeetChain) && use_link) || ((c == MeetDescriptor) && use_desc);
+      if (seen_corrupted[c] - corrupted_before[c] != want) begin
+        $error("fatal errors on one edge, kind %0d offset %0d: chip %0d counted %0d corrupted fragments, expected %0d",
+               kind, offset, c, seen_corrupted[c] - corrupted_before[c], want);
+        errors++;
+      end
+    end
+    if (use_link && corrupt_words_checked - corrupt_words_before != chain.total_words - PageLanes)
+    begin
+      $error("fatal errors on one edge, kind %0d offset %0d: %0d words marked corrupt, expected %0d",
+             kind, offset, corrupt_words_checked - corrupt_words_before,
+             chain.total_words - PageLanes);
+      errors++;
+    end
+    if (use_desc && last_corrupt_desc[MeetDescriptor] == corrupt_desc_before) begin
+      $error("fatal errors on one edge, kind %0d offset %0d: descriptor not answered corrupt",
+             kind, offset);
+      errors++;
+    end
+    if (use_fifo) begin
+      if (int'(ecc_report.pages_lost) - lost_before != expect_lost
+          || seen_rebuilds != rebuilds_before) begin
+        $error("fatal errors on one edge, kind %0d offset %0d: %0d more pages lost, expected %0d, and %0d rebuilds",
+               kind, offset, int'(ecc_report.pages_lost) - lost_before, expect_lost,
+               seen_rebuilds - rebuilds_before);
+        errors++;
+      end
+      return;
+    end
+    if (meet_max_lost != expect_lost) begin
+      $error("fatal errors on one edge, kind %0d offset %0d: %0d pages lost at most, expected %0d",
+             kind, offset, meet_max_lost, expect_lost);
+      errors++;
+    end
+    if (seen_rebuilds != rebuilds_before + 1 || meet_free_and_lost != Pages) begin
+      $error("fatal errors on one edge, kind %0d offset %0d: %0d rebuilds, %0d free and lost pages before it",
+             kind, offset, seen_rebuilds - rebuilds_before, meet_free_and_lost);
+      errors++;
+    end
+    if (used_pages != '0 || u_dut.u_page_alloc.free_pages != PageCountW'(Pages)
+        || ecc_report.pages_lost != '0) begin
+      $error("after fatal errors on one edge, kind %0d offset %0d: %0d pages used, %0d free, %0d lost",
+             kind, offset, used_pages, u_dut.u_page_alloc.free_pages, ecc_report.pages_lost);
+      errors++;
+    end
+  endtask
 
   task automatic directed_chain_pair(bit with_loss, int offset, int gap);
     Frag lost_chain;
@@ -1884,7 +2306,7 @@ module tb_gld_frag_buffer;
       pages = ceil_div(int'(lost_chain.true_desc.words), PageLanes);
       expected_uncorrectable++;
       expected_corrupted[3]++;
-      expected_fatal.push_back('{array: 0, address: address});
+      expect_fatal(ArrayDescriptor, address);
       expected_lost += pages;
     end
 
@@ -2139,6 +2561,7 @@ module tb_gld_frag_buffer;
   endtask
 
   task automatic check_ecc(string when);
+    settle_beaten_links();
     if (seen_corrected != expected_corrected || seen_uncorrectable != expected_uncorrectable) begin
       $error("%s: %0d codewords corrected and %0d uncorrectable, expected %0d and %0d", when,
              seen_corrected, seen_uncorrectable, expected_corrected, expected_uncorrectable);
@@ -2152,8 +2575,9 @@ module tb_gld_frag_buffer;
       end
     end
     if (expected_fatal.size() != 0) begin
-      $error("%s: %0d fatal errors not reported, the first in array %0d at %0d", when,
-             expected_fatal.size(), expected_fatal[0].array, expected_fatal[0].address);
+      $error("%s: %0d fatal errors not settled, the first in array %0d at %0d read on edge %0d",
+             when, expected_fatal.size(), expected_fatal[0].array, expected_fatal[0].address,
+             expected_fatal[0].read_edge);
       errors++;
     end
     if (seen_lost != expected_lost) begin
@@ -2172,6 +2596,101 @@ module tb_gld_frag_buffer;
       errors++;
     end
   endtask
+
+  // Fatal errors of one edge. Only the first of descriptor, link table and FIFO is reported when
+  // they meet, and the others are never reported. A descriptor or FIFO error is due a fixed number
+  // of edges after its read. A link entry is reported when its reader decodes it, or is beaten by
+  // a descriptor, which then leaves its codeword in the uncorrectable count of that edge.
+  function automatic void check_fatal_report();
+    int desc_due = -1;
+    int fifo_due = -1;
+    int link = -1;
+    int reported = ecc_report.fatal ? int'(ecc_report.fatal_array) : -1;
+    int address = int'(ecc_report.fatal_address);
+    int due;
+
+    foreach (expected_fatal[i]) begin
+      automatic fatal_t f = expected_fatal[i];
+      if (f.read_edge < 0) continue;
+      if (f.array == ArrayDescriptor && f.read_edge + DescReportEdges == cycle) desc_due = i;
+      if (f.array == ArrayFifo && f.read_edge + FifoReportEdges == cycle) fifo_due = i;
+      if (f.array == ArrayLink && reported == ArrayLink && f.address == address
+          && f.read_edge < cycle) begin
+        link = i;
+      end
+    end
+
+    // The report, with the descriptor first, then the link table, then the FIFO
+    if (desc_due >= 0) begin
+      if (reported != ArrayDescriptor || address != expected_fatal[desc_due].address) begin
+        $error("cycle %0d: descriptor %0d read with a double error, but fatal %0b array %0d at %0d reported",
+               cycle, expected_fatal[desc_due].address, ecc_report.fatal, reported, address);
+        errors++;
+      end
+    end else if (reported == ArrayLink) begin
+      if (link < 0) begin
+        $error("cycle %0d: fatal error in link entry %0d with no double error read there", cycle,
+               address);
+        errors++;
+      end
+    end else if (fifo_due >= 0) begin
+      if (reported != ArrayFifo || address != expected_fatal[fifo_due].address) begin
+        $error("cycle %0d: FIFO slot %0d read with a double error, but fatal %0b array %0d at %0d reported",
+               cycle, expected_fatal[fifo_due].address, ecc_report.fatal, reported, address);
+        errors++;
+      end
+    end else if (reported >= 0) begin
+      $error("cycle %0d: fatal error in array %0d at %0d with no double error due there", cycle,
+             reported, address);
+      errors++;
+    end
+
+    // Every error due here is counted here, reported or not
+    due = int'(desc_due >= 0) + int'(fifo_due >= 0) + int'(link >= 0);
+    if (int'(ecc_report.uncorrectable) < due) begin
+      $error("cycle %0d: %0d uncorrectable codewords counted with %0d fatal errors due", cycle,
+             ecc_report.uncorrectable, due);
+      errors++;
+    end
+    if (desc_due >= 0 && int'(ecc_report.uncorrectable) > due) begin
+      link_beaten.push_back('{cycle: cycle, spare: int'(ecc_report.uncorrectable) - due,
+                              fifo: fifo_due >= 0});
+    end
+    if (desc_due >= 0 && fifo_due >= 0) fatal_meetings[1]++;
+    if (link >= 0 && fifo_due >= 0) fatal_meetings[2]++;
+    if (reported >= 0) fatal_reports[reported]++;
+    for (int i = expected_fatal.size() - 1; i >= 0; i--) begin
+      if (i == desc_due || i == fifo_due || i == link) expected_fatal.delete(i);
+    end
+  endfunction
+
+  // Link errors of chains read to their end and never reported. Each must have met a descriptor
+  // on an edge after its read whose count holds a codeword beside those due. A buffer word decoded
+  // with a double error on that edge would pass for one.
+  function automatic void settle_beaten_links();
+    for (int i = expected_fatal.size() - 1; i >= 0; i--) begin
+      automatic bit settled = 1'b0;
+      if (expected_fatal[i].array != ArrayLink || expected_fatal[i].read_edge < 0) continue;
+      foreach (link_beaten[b]) begin
+        if (link_beaten[b].cycle <= expected_fatal[i].read_edge || link_beaten[b].spare == 0) continue;
+        link_beaten[b].spare--;
+        if (link_beaten[b].fifo) begin
+          fatal_meetings[1]--;
+          fatal_meetings[3]++;
+        end else begin
+          fatal_meetings[0]++;
+        end
+        settled = 1'b1;
+        break;
+      end
+      if (!settled) begin
+        $error("link entry %0d read on edge %0d with a double error, never reported and met by no descriptor",
+               expected_fatal[i].address, expected_fatal[i].read_edge);
+        errors++;
+      end
+      expected_fatal.delete(i);
+    end
+  endfunction
 
   // Error correction monitor, called from the page ownership check on every edge
   task automatic ecc_monitor();
@@ -2208,22 +2727,7 @@ module tb_gld_frag_buffer;
         seen_rebuilds++;
         stranded_pages = 0;
       end
-      if (ecc_report.fatal) begin
-        automatic bit found = 1'b0;
-        foreach (expected_fatal[i]) begin
-          if (expected_fatal[i].array == int'(ecc_report.fatal_array)
-              && expected_fatal[i].address == int'(ecc_report.fatal_address)) begin
-            expected_fatal.delete(i);
-            found = 1'b1;
-            break;
-          end
-        end
-        if (!found) begin
-          $error("fatal error reported in array %0d at %0d with no double error there",
-                 ecc_report.fatal_array, ecc_report.fatal_address);
-          errors++;
-        end
-      end
+      check_fatal_report();
       // Pages lost by errors, leaving out the prefetched pages that a rebuild drains
       if (u_dut.u_page_alloc.lost_pages > last_lost && !last_draining) begin
         seen_lost += longint'(u_dut.u_page_alloc.lost_pages - last_lost);
@@ -2384,6 +2888,14 @@ module tb_gld_frag_buffer;
       // Two chains ending on one edge, with pages lost and with none, then traffic on both
       "chain_pair": begin
         active_readers = 2;
+        frags_per_chip = 40;
+        live_limit = 16;
+      end
+      // Fatal errors of two arrays on one edge, then traffic
+      "ecc_same_edge": begin
+        active_readers = 2;
+        cfg.credit_depth = 16'hFFFF;
+        cfg.credit_rate = 12'hFFF;
         frags_per_chip = 40;
         live_limit = 16;
       end
@@ -2623,6 +3135,7 @@ module tb_gld_frag_buffer;
     desc_pick = null;
     race_watch = 1'b0;
     pair_watch = 1'b0;
+    meet_watch = 1'b0;
     stop_traffic = 1'b0;
     driver_flush = 1'b0;
     midreset_cycle = 0;
@@ -2734,6 +3247,28 @@ module tb_gld_frag_buffer;
       stop_traffic = 1'b0;
     end
 
+    if (mode == "ecc_same_edge") begin
+      stop_traffic = 1'b1;
+      repeat (20) @(negedge clk);
+      for (int kind = 0; kind < 4; kind++) begin
+        if (kind != 0) use_up_fresh_pages();
+        for (int offset = -MeetOffsets; offset <= MeetOffsets; offset++) begin
+          directed_same_edge(kind, offset, (offset + MeetOffsets) % Readers);
+        end
+        if (kind != 0) release_blocker();
+      end
+      $display("fatal errors on one edge: %0d of %0d steps met with a descriptor and a link entry, %0d of %0d with a descriptor and a FIFO entry, %0d of %0d with a link entry and a FIFO entry, %0d of %0d with all three",
+               meet_hits[0], meet_steps[0], meet_hits[1], meet_steps[1], meet_hits[2],
+               meet_steps[2], meet_hits[3], meet_steps[3]);
+      foreach (meet_hits[kind]) begin
+        if (meet_hits[kind] == 0) begin
+          $error("fatal errors on one edge: no step met with kind %0d", kind);
+          errors++;
+        end
+      end
+      stop_traffic = 1'b0;
+    end
+
     if (mode == "truncate_bound") begin
       stop_traffic = 1'b1;
       repeat (20) @(negedge clk);
@@ -2814,6 +3349,10 @@ module tb_gld_frag_buffer;
              injections, seen_corrected, seen_uncorrectable, corrupt_words_checked);
     $display("%0d pages lost, %0d rebuilds, guarantee at risk in %0d cycles", seen_lost,
              seen_rebuilds, at_risk_cycles);
+    $display("fatal errors reported: %0d descriptor, %0d link table, %0d FIFO",
+             fatal_reports[ArrayDescriptor], fatal_reports[ArrayLink], fatal_reports[ArrayFifo]);
+    $display("fatal errors on one edge: %0d descriptor and link, %0d descriptor and FIFO, %0d link and FIFO, %0d all three",
+             fatal_meetings[0], fatal_meetings[1], fatal_meetings[2], fatal_meetings[3]);
     $display("%0d page grants, each checked against the pages out", pages_granted);
     $display("truncation to done: %0d cycles at most, %0d without the waits for the done port (bound %0d), %0d with every write granted (bound %0d)",
              max_truncate_latency, max_truncate_alone, TruncateBound, max_truncate_granted,
@@ -2867,7 +3406,9 @@ module tb_gld_frag_buffer;
       $error("the idle second reader gave %0d words", reader_words[1]);
       errors++;
     end
-    if (active_readers == 2) begin
+    // The fatal error steps take turns on the two readers, and their short traffic afterwards need
+    // not make a reader wait
+    if (active_readers == 2 && mode != "ecc_same_edge") begin
       for (int u = 0; u < Readers; u++) begin
         if (reader_words[u] == 0 || max_reader_wait[u] == 0) begin
           $error("reader %0d read %0d words and never waited for the port", u, reader_words[u]);
