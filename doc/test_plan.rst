@@ -193,7 +193,8 @@ Each test is a line in ``dv/tests.txt`` (``gld_top_NAME``) and runs with ``make 
      - ``TIMEOUT`` 300, chip 2's header landing from 30 cycles before to 40 after the deadline
      - R7, R1 (headers at D-1, D, D+1)
    * - ``silent_chip``
-     - chip 3 silent for 8 single triggers among 20, then silent for the last 3
+     - chip 3 silent for 8 single triggers among 20, the last four of them followed by an empty
+       fragment from chip 3 one event time late, then silent for the last 3
      - target (c), latency growth
    * - ``skip_trigger``
      - chip 1 misses one accept
@@ -585,7 +586,9 @@ and uplink 1 idle.
      - 64 entries allocated across both uplinks, 32-bit L1 ID wrap
      - release pointers passing each other's entries
    * - ``up2_silent_chip``
-     - chip 3 silent for single triggers on each uplink, then for the last three
+     - chip 3 silent for single triggers on each uplink, first with the map at ``0xAAAA`` and
+       then at ``0xCCCC``, where the next event shares the silent event's uplink, then silent
+       for the last three
      - target (c) per uplink
    * - ``up2_released_late``
      - the example of the specification: entry 1001 released on uplink 1 while 1000 waits for
@@ -615,6 +618,40 @@ and uplink 1 idle.
    * - ``up2_monitor_move``
      - ``MONITOR`` moved to uplink 1 inside a readback packet that uplink 0 holds
      - U4
+   * - ``up2_mix``
+     - 2,500 triggers with both uplinks under independent random backpressure and long stalls,
+       and the actions below at random moments
+     - U1 to U4 together
+   * - ``gls_two_uplinks``
+     - six events with the map at ``0xAAAA``, two of them accepted two cycles apart so that
+       both uplinks send at once
+     - the gate-level run, both uplinks
+
+``up2_mix`` deals its actions from a shuffled deck, every kind once in each round and the
+common ones twice. The actions are map commits (``0x0000``, ``0xFFFF``, ``0xAAAA`` and random
+maps, with an accept on the commit edge), disables of either uplink (plain, inside an event
+packet, and while the uplink holds a word), moves of ``MONITOR`` (also inside a monitoring
+packet), long stalls of either uplink, triggers held until some are rejected, a silent chip, a
+babbling chip and readback bursts, with status packets throughout. The test checks every event,
+readback and status packet against the model, the counters of each uplink and their discards,
+and 512 free pages at the end. It fails if any of its 19 kinds of event (the list
+``mix_required``) never happened. Some of its checks are looser than in the directed tests:
+
+* ``EVENTS_DISCARDED`` of each uplink is checked against a range, and only the sum over both
+  uplinks is exact.
+* A disable that cuts a readback packet loses a readback whose chip the testbench cannot always
+  tell, so each chip's ``READBACK_OVERFLOWS`` is a range and only their sum is exact.
+* The babbling chip is not held to strict truncation, and ``HEALTH`` is checked leniently.
+* The common latency check of the testbench is turned off. The test applies its own bound per
+  uplink and leaves out every event for which its uplink was disabled at any time between the
+  previous packet and the event's first word (``up2_mix_latency_max_cycles_uplink0`` and
+  ``_uplink1``).
+
+``gls_two_uplinks`` is the test of the gate-level run (implementation document, section
+Gate-level test). It prints the edges on which each event was sent, because the upsets and
+SRAM errors of that run are timed against them, and it fails unless three events went out on
+each uplink. Its trigger times must therefore stay as they are. It also runs in ``make test``
+on the RTL.
 
 Three more runs put the error correction and the upset protection on the second uplink's
 path. ``gld_top_ecc_up2_random`` flips single and double errors into buffer words and
@@ -753,13 +790,31 @@ rules count it.
      - ``stall_reject``
    * - ``silent_close_after_deadline_cycles``
      - at most 16, (c)
-     - ``silent_chip``
+     - ``silent_chip``, and ``up2_silent_chip`` per uplink
    * - ``silent_other_latency_growth_cycles``, ``skip_latency_growth_cycles``
      - at most 80 (one event time), (c)
      - ``silent_chip``, ``skip_trigger``
+   * - ``up2_silent_other_latency_growth_cycles_uplink0`` and ``_uplink1``
+     - at most 80 on each uplink, (c)
+     - ``up2_silent_chip``
    * - ``babble_good_chip_regions_lost``
      - 0, (d)
      - ``babble_short``, ``babble_long``
+
+The latency growth of an event is the number of edges from its last trailer to its first
+uplink word, less one and less the baseline of 32 cycles. It is taken over the events with all
+four chips present, so a silent or skipping chip's own events stay out, and the figure line
+also prints the number of events measured (``events=``). A test fails if that number is below
+what it expects, because the largest growth could hide in the events left out. ``silent_chip``
+and ``up2_silent_chip`` expect every event with all four chips present, and ``skip_trigger``
+every event accepted before the skipped one or more than 16 cycles after chip 1's rejoining
+header. The events in between lack chip 1 and are not measured. Both silent tests also
+check that the first event behind each silent one on each uplink in use is in the figure. With
+the map at ``0xAAAA`` that event is always on the other uplink, so ``up2_silent_chip`` repeats
+the phase at ``0xCCCC``, where a silent event that is first of its pair of L1 IDs has its
+follower on its own uplink. The late empty fragments after the last four silent triggers make
+the follower complete just as the silent event is released ahead of it, where the silent event
+delays it most.
 
 Cover points
 ------------
