@@ -457,6 +457,14 @@ since a fragment with an intact descriptor shows its record count, and a fragmen
 descriptor failed may have kept anything from its prefix to all of its surviving records. A
 double error that no event showed by the end fails the test.
 
+Every test of ``dv/tb/gld_tb_ecc.f`` also reads ``PAGES_LOST`` in traffic, about every 200
+cycles, against the rule of the lost pages. Only a double error in a descriptor, a link entry or
+a returned-page FIFO entry loses pages, and a rebuild clears the count once the block is idle.
+The count must therefore read zero until such a word has been read since the block was last
+idle with every page free. Where only FIFO entries have failed since then, it may be at most
+their number, since each loses one page. Where a link entry or a descriptor has failed, the read
+is counted but not checked. A test fails if none of its reads came where zero was required.
+
 The tests that reach the macros by name build from ``dv/tb/gld_tb_ecc.f``, which defines
 ``GLD_TB_ECC``, so the gate-level test, whose netlist has no such hierarchy, still builds from
 ``dv/tb/gld_tb.f``.
@@ -551,6 +559,19 @@ asks for its rebuild. It fails if the drain runs while the buffer is not idle, i
 is not done within 2,000 cycles or loses a record, if there is not exactly one rebuild per step,
 if any page is used afterwards, and if no step of the sweep met that cycle. The sweep runs with
 chip 0 losing and chip 3 writing, then chip 3 losing and chip 1 writing.
+
+When fatal errors of two arrays meet on one edge, the buffer reports only the first of them in
+the order descriptor, link table, returned-page FIFO, which is the order in which the interface
+specification (Error correction) records them. The buffer testbench expects exactly one report
+on such an edge in every test. ``gld_frag_buffer_ecc_same_edge`` makes the errors meet. Each
+step flips two of a link entry, a descriptor and a FIFO entry, or all three, and starts their
+reads a set number of cycles apart, and the offset is swept from -12 to 12 for each pair and for
+all three. The test checks the reported array, the count of uncorrectable codewords, the
+corrupted-fragment count of each chip, the words marked corrupt and the lost pages. Free,
+charged and lost pages must sum to 512 on every cycle, and every page must be free again after
+the rebuild. No buffer word is flipped, so the uncorrectable count of the edge shows a link
+entry that a descriptor beat. The test prints how many steps met for each kind and fails if a
+kind never met.
 
 Two uplinks
 ~~~~~~~~~~~
