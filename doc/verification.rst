@@ -565,7 +565,7 @@ README (``dv/formal``). Each property is also a concurrent assertion in simulati
 ``*_sva`` tests of the test list run the unit and top-level testbenches with the checkers bound
 in.
 
-.. list-table:: Results of ``make formal JOBS=3`` on commit ``32178ce``
+.. list-table:: Results of ``make formal JOBS=3`` on commit ``32178ce``, and for the buffer port arbiter's proofs (the last nine rows) of ``make formal JOBS=2`` on commit ``1a3c857``
    :header-rows: 1
    :widths: 22 16 13 21 12 8 8
 
@@ -709,6 +709,69 @@ in.
      - Yices
      - pass
      - 6 s
+   * - ``buf_arbiter``
+     - ``gld_buf_arbiter``
+     - full
+     - unbounded
+     - ABC PDR
+     - pass
+     - 5 s
+   * - ``buf_arbiter_cover``
+     - ``gld_buf_arbiter``
+     - full
+     - cover, depth 20
+     - Yices
+     - pass
+     - 7 s
+   * - ``buf_arbiter_truncate_writer0``
+     - ``gld_frag_writer`` and ``gld_buf_arbiter``
+     - writer 0
+     - unbounded
+     - ABC scorr, then PDR, beside a Yices base case to depth 40
+     - pass
+     - 29 s
+   * - ``buf_arbiter_truncate_writer1``
+     - ``gld_frag_writer`` and ``gld_buf_arbiter``
+     - writer 1
+     - unbounded
+     - as ``writer0``
+     - pass
+     - 18 s
+   * - ``buf_arbiter_truncate_writer2``
+     - ``gld_frag_writer`` and ``gld_buf_arbiter``
+     - writer 2
+     - unbounded
+     - as ``writer0``
+     - pass
+     - 19 s
+   * - ``buf_arbiter_truncate_writer3``
+     - ``gld_frag_writer`` and ``gld_buf_arbiter``
+     - writer 3
+     - unbounded
+     - as ``writer0``
+     - pass
+     - 21 s
+   * - ``buf_arbiter_truncate_closing4``
+     - ``gld_frag_writer`` and ``gld_buf_arbiter``
+     - writer 3, three other done requests
+     - unbounded
+     - as ``writer0``
+     - pass
+     - 27 s
+   * - ``buf_arbiter_truncate_writer0_cover``
+     - ``gld_frag_writer`` and ``gld_buf_arbiter``
+     - writer 0
+     - cover, depth 40 (24 cycles reached at step 37)
+     - Yices
+     - pass
+     - 28 s
+   * - ``buf_arbiter_truncate_closing4_cover``
+     - ``gld_frag_writer`` and ``gld_buf_arbiter``
+     - writer 3, three other done requests
+     - cover, depth 40 (27 cycles reached at step 36)
+     - Yices
+     - pass
+     - 27 s
 
 ``make formal`` took 997 s of wall time with three proofs at a time, on 8 cores loaded by
 other jobs (load average 73 to 90), so the times are longer than on an idle machine. It must
@@ -716,6 +779,36 @@ finish within 20 minutes with three jobs on an idle machine. Each proof of the e
 FIFO and the page allocator reads ``gld_tmr_reg`` unchanged and passes with no assumption on the
 copies. The upset model of ``tmr_reg`` is described in the Formal proofs README, and the engine
 and depth choices in the implementation document (section Formal proofs).
+
+On commit ``1a3c857``, ``make formal JOBS=2`` passed all 28 proofs in 775 s of wall time and
+about 703 processor seconds, at a load average of 16 to 35. Each of the nine new proofs took
+under 10 processor seconds alone, and their times in the table are wall times of that run.
+
+The arbiter proofs drive every input of ``gld_buf_arbiter`` freely, with no contract on the
+requesters. They show that at most one requester is granted in a cycle and only one that asks,
+that the port follows the grant, that each slot goes to its owner whenever it asks, and that a
+slot its owner leaves unused goes to another requester, an urgent writer first. A reader waits
+at most 3 cycles and is granted in the fourth, and a writer at most 7 and is granted in the
+eighth, which is the one access in four and in eight cycles of the interface specification
+(Buffer port). The cover run reaches each of these worst cases.
+
+The truncation proofs put one ``gld_frag_writer`` with its packer, page chain and share credit
+in front of the arbiter, with the round robins of the link table and the descriptor store. They
+prove the 24 cycles of the interface specification (Truncation of a bound fragment) for each of
+the four writers closing alone, and 27 cycles for writer 3 while the three other writers send
+done requests freely, and the covers reach exactly 24 and 27 cycles. These proofs leave open:
+
+* the 27-cycle bound for writers 0 to 2, and the 25 cycles of two writers closing together on
+  their own (the 27-cycle proof covers two closing writers with the larger bound),
+* urgent writers taking the spare slots by turns,
+* the event table, which is assumed to hold its order to stop while the fragment stays open,
+* the descriptor store, of which only its round robin and output register are modelled, as read
+  from the RTL,
+* the descriptor of the done and the words written.
+
+Each proof was seen to fail on copies of the arbiter or of the harness with deliberate test
+bugs, twelve in all for the arbiter and the bound lowered by one for the truncation proofs
+(Formal proofs README, sections Buffer port arbiter and Deliberate test bugs).
 
 Known issues
 ------------
