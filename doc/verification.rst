@@ -557,6 +557,128 @@ one edge on which the reader's mark and a corrupt descriptor of chip 3, 2 and 1 
 rose by two. On a copy of the buffer that ORs the two sources into one count, a deliberate test
 bug, it failed all three seeds with a rise of one on that edge.
 
+PAGES_LOST in traffic
+~~~~~~~~~~~~~~~~~~~~~
+
+The error correction tests read ``PAGES_LOST`` in traffic against the rule of the lost pages
+(test plan, section Error correction). All 20 runs of these tests passed in ``make test`` on
+commit ``f992df6``. Every run had reads where the count had to be zero, and where only FIFO
+entries had failed the count never passed their number. The reads after a link entry or a
+descriptor had failed are not checked, and they are the most in the random tests with two
+uplinks.
+
+.. list-table:: Reads of ``PAGES_LOST`` in traffic in ``make test`` on commit ``f992df6``
+   :header-rows: 1
+   :widths: 32 17 17 17 17
+
+   * - Test and seeds
+     - Reads
+     - Required zero
+     - Bounded by FIFO entries
+     - Largest value
+   * - ``gld_top_ecc_random``, 1 and 2
+     - 138 and 148
+     - 138 and 148
+     - none
+     - 0
+   * - ``gld_top_ecc_inject``, 1 and 2
+     - 54 and 66
+     - 54 and 66
+     - none
+     - 0
+   * - ``gld_top_ecc_double_buffer``, 1 and 2
+     - 163 and 164
+     - 163 and 164
+     - none
+     - 0
+   * - ``gld_top_ecc_double_link``, 1 and 2
+     - 52 and 31
+     - 52 and 31
+     - none
+     - 0
+   * - ``gld_top_ecc_double_fifo``, 1
+     - 209
+     - 74
+     - 135
+     - 2
+   * - ``gld_top_ecc_double_descriptor``, 1 and 2
+     - 36 and 42
+     - 36 and 42
+     - none
+     - 0
+   * - ``gld_top_ecc_reclaim``, 1
+     - 76
+     - 64
+     - 12
+     - 0
+   * - ``gld_top_ecc_clear_lost``, 1
+     - 21
+     - 21
+     - none
+     - 0
+   * - ``gld_top_ecc_release_race``, 1
+     - 67
+     - 18
+     - 49
+     - 4
+   * - ``gld_top_ecc_head_stall``, 1
+     - 83
+     - 83
+     - none
+     - 0
+   * - ``gld_top_ecc_quarantine``, 1
+     - 17
+     - 17
+     - none
+     - 0
+   * - ``gld_top_ecc_up2_random``, 1 to 3
+     - 479, 476 and 458
+     - 10, 15 and 17
+     - none
+     - 3
+   * - ``gld_top_ecc_mixed_map0``, 1
+     - 479
+     - 10
+     - none
+     - 4
+
+Fatal errors on one edge
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The buffer testbench expected every fatal error to be reported on its own. When two arrays
+report on one edge, the buffer reports only the first in the order descriptor, link table,
+returned-page FIFO, as the interface specification (Error correction) records them. In a sweep
+of the buffer's error correction tests over seeds 1 to 40 on commit ``8255e68``, the old
+expectation failed 4 of the 181 runs made (``gld_frag_buffer_ecc`` seeds 4, 8 and 22 and
+``gld_frag_buffer_ecc_pool0`` seed 4), and in each of them the design followed the
+specification. The testbench now expects one report
+in that order, and ``gld_frag_buffer_ecc_same_edge`` makes the errors meet on purpose (test
+plan, section Error correction).
+
+.. list-table:: Buffer tests with the expectation in the specification's order, on commit ``1ff1b51``
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Run
+     - Result
+   * - the six error correction tests of the buffer that existed before
+       (``gld_frag_buffer_ecc`` to ``gld_frag_buffer_ecc_rebuild_race`` in ``dv/tests.txt``),
+       seeds 1 to 40, in the simulator
+     - 240 of 240 passed
+   * - ``gld_frag_buffer_ecc_same_edge``, seeds 1 to 40, in the simulator
+     - 40 of 40 passed
+   * - ``make test`` of the 19 buffer unit tests on their listed seeds
+     - 56 of 56 passed
+   * - the same 56 runs under Verilator (``make verilate-test``)
+     - 56 of 56 passed
+
+In random traffic a link entry that a descriptor beat on one edge is recognized only by the
+uncorrectable count of that edge, not by its address. The top-level testbench takes the
+expected ``ECC_ERROR_INFO`` from the first fatal error in the order in which it handled the
+reads. When two arrays meet on one edge, that order need not be the specification's, so the
+check could fail on a correct design. This was found by reading the testbench. No top-level run
+has failed on it, and no top-level test makes two fatal errors meet on purpose.
+
 Formal proofs
 -------------
 
