@@ -337,8 +337,8 @@ On ``e4626be``, whose RTL is that of ``e3b5ed8``, the first seeds alone missed t
 one branch arm that all seeds had reached. No run with all seeds was made on the present RTL,
 so the lines that only later seeds reach are not known today.
 
-Two uplinks
-~~~~~~~~~~~
+Cover points of the two uplinks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The second uplink adds seven required cover points to the top-level testbench. Packets are
 sampled with the uplink that carried them, and drops on every cycle. A write of ``UPLINK_CTRL``
@@ -678,6 +678,82 @@ expected ``ECC_ERROR_INFO`` from the first fatal error in the order in which it 
 reads. When two arrays meet on one edge, that order need not be the specification's, so the
 check could fail on a correct design. This was found by reading the testbench. No top-level run
 has failed on it, and no top-level test makes two fatal errors meet on purpose.
+
+Two uplinks
+-----------
+
+The tests of the two uplinks (test plan, section Two uplinks) run in ``make test`` with the
+rest of the list. ``gld_top_up2_mix`` puts their stimulus together at random. It passed seeds 1
+to 3 in ``make test`` on commit ``a2dc1e5``, where it was added, and again on ``1e0fb51``. Seeds 4
+to 20 were run outside the test list before the merge and passed, and so did one run under
+Verilator. The commit of those runs was not recorded. Every run met all 19 of its kinds of
+event.
+
+The test found a fault of the reference model, fixed in ``d30e78f``. The model compared the
+event counts of each status packet with those of the last status packet on either uplink and
+failed when they fell. A status packet that the old owner started before a move of ``MONITOR``
+can arrive after a newer one on the new owner, which the interface specification allows
+(Moving the monitoring class). The model now keeps the counts of the last status packet per
+uplink, and the counts must not fall on one uplink.
+
+The looser checks of the mixed test are listed in the test plan. ``EVENTS_DISCARDED`` of each
+uplink and the ``READBACK_OVERFLOWS`` of each chip are checked against ranges with exact sums,
+the babbling chip is not held to strict truncation and ``HEALTH`` is lenient. The testbench's
+common latency check counts an uplink as idle while it drops a packet after a disable, and in
+the first version of the test it reported a false violation of 38 cycles on seed 1. The mixed
+test therefore turns that check off and applies its own bound, leaving out every event whose
+uplink was disabled between the previous packet and the event's first word.
+
+Latency growth
+~~~~~~~~~~~~~~
+
+The growth figures are taken over a counted set of events, and each test fails if fewer were
+measured (test plan, section Targets). The figures below come from ``make test`` on commit
+``f992df6``. The figures of section Requirement targets were measured on ``8255e68``, before
+the silent test gained its late followers and before the events were counted.
+
+.. list-table:: Latency growth and close after the deadline in ``make test`` on commit ``f992df6``
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Figure
+     - Target
+     - Seed 1
+     - Seed 2
+   * - ``silent_other_latency_growth_cycles``
+     - at most 80
+     - 22 (184 events)
+     - 22 (184 events)
+   * - ``silent_close_after_deadline_cycles``
+     - at most 16
+     - 6
+     - 6
+   * - ``skip_latency_growth_cycles``
+     - at most 80
+     - 47 (257 events)
+     - 46 (258 events)
+   * - ``up2_silent_other_latency_growth_cycles_uplink0``
+     - at most 80
+     - 6 (191 events)
+     - 8 (191 events)
+   * - ``up2_silent_other_latency_growth_cycles_uplink1``
+     - at most 80
+     - 5 (190 events)
+     - 16 (190 events)
+   * - ``up2_silent_close_after_deadline_cycles_uplink0`` and ``_uplink1``
+     - at most 16
+     - 6 and 6
+     - 6 and 6
+
+In ``up2_silent_chip`` the event with the next L1 ID after a silent one shares its uplink only
+in the phase at ``0xCCCC``, and there it grew by 5 and 6 cycles (seeds 1 and 2). The other first
+events behind a silent one, on either uplink, stayed 10 or 11 cycles under the baseline.
+
+These tests send silent events of nominal size. A probe outside the test list with 32 regions
+per chip in the silent event, about 140 uplink words, measured a growth of 97 cycles with two
+uplinks and 116 with one, which is more than one event time. The event behind waits for the
+silent event's own packet to be sent, so the growth follows the size of that packet (see Known
+issues).
 
 Formal proofs
 -------------
