@@ -114,7 +114,7 @@ given in their own sections. The coverage step of the same run built its two top
 testbenches for more than 55 minutes. Each spent most of it in one generated file of about 12 MB
 (``Vtb___024root__0.cpp``), which took more than 24 processor minutes at ``-O1`` and compiles
 alone, so with two uplinks the coverage builds set the length of CI. The run was stopped
-there, and no coverage figure of the two-uplink design was measured.
+there. The coverage figures of the two-uplink design come from a later run (section Coverage).
 
 Requirement targets
 -------------------
@@ -209,7 +209,7 @@ The runs start from zeroed state (``+verilator+rand+reset+0``), except a test th
 random start (``random_init``), which gets random values everywhere. The simulator's runs in
 ``make test`` start from unknown values.
 
-Nine tests of the list are left out of ``make coverage``, each with its reason in
+Eleven tests of the list are left out of ``make coverage``, each with its reason in
 ``dv/coverage_skip.txt``, and still run in ``make test``. A line that only these reach shows as
 missed.
 
@@ -221,11 +221,12 @@ missed.
   the proofs' checkers bound in. The checkers lie outside ``rtl/``, so the run adds no RTL line
   or branch, and their assertions are checked in ``make test``. Its own top-level build is the
   most expensive of the step (see the table below).
-* The seven upset tests (``gld_top_upset_units`` and the six tests of ``dv/tb/gld_tb_upset.f``)
-  need two top-level builds of their own, which took 2,400 processor seconds together, and
-  their runs under Verilator took 100 s to 290 s each. Without them ``make coverage`` needs
-  neither build. A line or arm that only they reach would show as missed, and a measurement found
-  none (see below).
+* The nine upset tests (``gld_top_upset_units`` and the eight tests of
+  ``dv/tb/gld_tb_upset.f``) need two top-level builds of their own, which took 2,400 processor
+  seconds together, and their runs under Verilator took 100 s to 290 s each. Without them
+  ``make coverage`` needs neither build. A line or arm that only they reach would show as
+  missed. A measurement with one uplink found none (see below), and the two upset tests with two
+  uplinks were not part of it.
 
 .. list-table:: Processor time of the top-level coverage builds, measured with both tests put back and ``JOBS=3`` on commit ``1e44a5d``, on a machine loaded by other jobs
    :header-rows: 1
@@ -298,36 +299,42 @@ moment. Their nine tests were built and run again with the same build command, a
 coverage data of all 133 runs, merged, gave the same figures as the first column: RTL lines
 2,239 of 2,247, branches 543 of 550 and all 50 required cover points.
 
-.. list-table:: Figures measured by ``make coverage``: in ``bash .ci/run`` on commit ``4cbfa6b`` under ``taskset -c 0,1`` (``JOBS=2``, other jobs on the other six cores), and in ``bash .ci/run`` on ``e3b5ed8``, ``9cdaa3c`` (upset protection before this redesign) and release 1.0 (``59a0281``)
+.. list-table:: Figures measured by ``make coverage``: with two uplinks on commit ``8255e68`` with ``JOBS=8``, in ``bash .ci/run`` on commit ``4cbfa6b`` under ``taskset -c 0,1`` (``JOBS=2``, other jobs on the other six cores), and in ``bash .ci/run`` on ``e3b5ed8``, ``9cdaa3c`` (upset protection before this redesign) and release 1.0 (``59a0281``)
    :header-rows: 1
-   :widths: 24 19 19 19 19
+   :widths: 20 16 16 16 16 16
 
    * - Figure
+     - ``8255e68``
      - ``4cbfa6b``
      - ``e3b5ed8``
      - ``9cdaa3c``
      - Release 1.0
    * - RTL lines
+     - 2,239 of 2,247 (99.6%)
      - 2,107 of 2,115 (99.6%)
      - 1,858 of 1,867 (99.5%)
      - 1,761 of 1,766 (99.7%)
      - 1,889 of 1,904 (99.2%)
    * - RTL branch arms
+     - 543 of 550 (98.7%)
      - 507 of 514 (98.6%)
      - 463 of 472 (98.1%)
      - 451 of 456 (98.9%)
      - 518 of 530 (97.7%)
    * - Required cover points hit
+     - 50 of 50
      - 43 of 43
      - 43 of 43
      - 43 of 43
      - 34 of 34
    * - Runs merged
+     - 133 (the first seed of each test, less the eleven tests of ``dv/coverage_skip.txt``)
      - 97 (the first seed of each test, less the nine tests of ``dv/coverage_skip.txt``)
      - 187 (the list less the two tests of ``dv/coverage_skip.txt``)
      - 175 (the list less the known failure and the same two tests)
      - 158 (all tests and seeds of the list, no known failure)
    * - Wall time
+     - 3,837 s on 8 cores, with other jobs loading the machine (load average 35 to 58)
      - 3,674 s on two cores
      - 1,742 s on 8 cores, beside two layouts and an equivalence run on the same machine
      - 1,407 s on 8 cores, with no other job on the machine
@@ -337,55 +344,9 @@ On ``e4626be``, whose RTL is that of ``e3b5ed8``, the first seeds alone missed t
 one branch arm that all seeds had reached. No run with all seeds was made on the present RTL,
 so the lines that only later seeds reach are not known today.
 
-Cover points of the two uplinks
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The second uplink adds seven required cover points to the top-level testbench. Packets are
-sampled with the uplink that carried them, and drops on every cycle. A write of ``UPLINK_CTRL``
-that moves ``MONITOR`` is sampled with the state of the old owner, where a monitoring packet is
-under way from its first word offered to its last word taken.
-
-.. list-table:: Required cover points of the two uplinks
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Bin
-     - Hit when
-   * - ``packet_cg.uplink_class.uplink[u]_x_event_packet``
-     - an event packet ends on uplink ``u`` (0 and 1)
-   * - ``packet_cg.uplink_class.uplink[u]_x_monitoring``
-     - a readback or status packet ends on uplink ``u`` (0 and 1)
-   * - ``drop_cg.discarded.event_discarded``
-     - a discard pulse of either uplink steps ``EVENTS_DISCARDED``
-   * - ``drop_cg.cut.packet_cut``
-     - the scoreboard drops a packet that a disable cut
-   * - ``monitor_move_cg.packet.under_way``
-     - ``MONITOR`` moves while the old owner has a monitoring packet under way
-
-Under Verilator the buffer unit testbench stopped on a null handle in the waits of the chain
-pair and of the truncation of all four writers. Verilator keeps the automatic arrays of these
-tasks at module scope and evaluates a wait condition on every time step, also before the task
-has filled the array. We reduced it to a task with a local array of two class handles, which
-stops at time 0 on ``wait (pair[0].done_seen && pair[1].done_seen)``, while a wait on a member
-of a single handle is guarded by Verilator itself. The tasks now clear their arrays on entry and
-test each handle in the wait condition.
-
-``make coverage JOBS=3`` was started on commit ``144a798`` under ``taskset -c 2-7``, on a
-machine loaded by other jobs (load average 25 to 70), and was stopped by hand after 31 minutes.
-By then the top-level build of ``dv/tb/gld_tb.f`` had used 499 processor seconds and was not
-finished, and only the unit testbenches of the buffer, the uplink scheduler and the registers
-were built. We had stopped the build of ``dv/tb/gld_tb_ecc.f`` after 12 minutes to give the
-other builds its jobs. No test ran in that attempt, so no line, branch or cover point figure of
-the two-uplink design has been measured yet, and the figures in the table above are still those
-of one uplink.
-
-We then ran the first seed of every test of these three testbenches from the builds of that
-attempt, each with the command that ``dv/coverage.py`` uses, by hand. All 30 passed
-(``gld_frag_buffer_*`` 16, ``gld_uplink_*`` 12 with ``gld_uplink_dual*``, ``_handover`` and
-``_enable``, ``gld_regs_unit`` and ``gld_regs_uplink``). The event unit testbench was built by
-``make verilate-test T=gld_event_alloc``, and the first seed of all 18 event unit tests passed
-from that build with random register values at the start, ``gld_event_uplinks`` included. The top-level tests and the other unit
-testbenches were not run under Verilator.
+The run on ``8255e68`` passed all 133 runs, and the RTL on the present commit is that of
+``8255e68``. ``gld_top_up2_mix``, ``gld_top_gls_two_uplinks`` and
+``gld_frag_buffer_ecc_same_edge`` came to the list later and were not part of it.
 
 The line count is lower than in release 1.0 mostly because the conversion moved the reset and
 load lines of the registers into ``gld_tmr_reg``, whose lines count once for all its instances.
@@ -398,37 +359,48 @@ Exclusions stand in ``dv/coverage_waivers.txt``, each with its reason: the const
 ``gld_crc32`` and of the SECDED encoder and decoder that build their parity masks run only at
 elaboration, ``clear`` of ``gld_crc32`` never comes without ``enable``, and the ``default`` arm
 of the chip health ``case`` decodes no value. The lines and branch arms that no run of ``make
-coverage`` on ``4cbfa6b`` reaches are these, with their line numbers as measured. Where only a
-branch arm is missed and its line is hit, the row says so.
+coverage`` on ``8255e68`` reaches are these, with their line numbers as measured. A branch arm
+is named by the line of its condition.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 16 50
+   :widths: 30 14 14 42
 
    * - File
      - Lines
+     - Arms
      - What they are
    * - ``buffer/gld_frag_writer.sv``
-     - 232 (arm only)
+     - none
+     - 232
      - the headroom of a fragment near its largest size
    * - ``buffer/gld_frag_writer.sv``
-     - 319 to 320
+     - 320
+     - 319
      - the final link written on the close cycle itself
    * - ``buffer/gld_share_credit.sv``
-     - 57 to 58, 61 to 62
+     - 58, 62
+     - 57, 61
      - ``units_after_spend`` saturated high and at zero
    * - ``event/gld_chip_health.sv``
-     - 244 to 245
+     - 245
+     - 244
      - a chip's error total over the window saturated
    * - ``rx/gld_record_unpacker.sv``
-     - 280 (arm only)
+     - none
+     - 280
      - the ``else`` of the truncated region count after a lost fragment
    * - ``uplink/gld_monitor_queue.sv``
-     - 256 (arm only)
+     - none
+     - 258
      - the ``else`` of a readback check in the simulation-only model of the kept readbacks
    * - ``uplink/gld_uplink_formatter.sv``
-     - 268 to 269, 346 to 347
+     - 287 to 288, 371 to 372
+     - none
      - ``default`` arms of fully decoded state ``case`` statements, unreachable by design
+
+These are the cases that ``4cbfa6b`` missed with one uplink, moved by the lines that the second
+uplink added.
 
 To see which lines only the upset tests reach, we ran ``make coverage`` once on ``1bc4c82`` with
 the seven upset lines taken out of ``dv/coverage_skip.txt``, under ``taskset -c 2-7`` beside
@@ -437,6 +409,58 @@ or branch arm is reached only by the upset tests. In that run ``gld_top_upset_ra
 passed the 1,800 s wall-clock limit of a run and was not merged, so its own share was not
 measured. The other six upset tests were merged. The RTL of ``1bc4c82`` differs from that of
 ``4cbfa6b`` only in the two-bit step of ``FRAGMENTS_CORRUPTED``, which adds no line.
+
+Cover points of the two uplinks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second uplink adds seven required cover points to the top-level testbench. Packets are
+sampled with the uplink that carried them, and drops on every cycle. A write of ``UPLINK_CTRL``
+that moves ``MONITOR`` is sampled with the state of the old owner, where a monitoring packet is
+under way from its first word offered to its last word taken. All seven were hit in ``make
+coverage`` on ``8255e68``.
+
+.. list-table:: Required cover points of the two uplinks, with their hits in ``make coverage`` on commit ``8255e68``
+   :header-rows: 1
+   :widths: 40 44 16
+
+   * - Bin
+     - Hit when
+     - Hits
+   * - ``packet_cg.uplink_class.uplink[0]_x_event_packet``
+     - an event packet ends on uplink 0
+     - 23,934
+   * - ``packet_cg.uplink_class.uplink[1]_x_event_packet``
+     - an event packet ends on uplink 1
+     - 5,876
+   * - ``packet_cg.uplink_class.uplink[0]_x_monitoring``
+     - a readback or status packet ends on uplink 0
+     - 510
+   * - ``packet_cg.uplink_class.uplink[1]_x_monitoring``
+     - a readback or status packet ends on uplink 1
+     - 10
+   * - ``drop_cg.discarded.event_discarded``
+     - a discard pulse of either uplink steps ``EVENTS_DISCARDED``
+     - 317
+   * - ``drop_cg.cut.packet_cut``
+     - the scoreboard drops a packet that a disable cut
+     - 6
+   * - ``monitor_move_cg.packet.under_way``
+     - ``MONITOR`` moves while the old owner has a monitoring packet under way
+     - 1
+
+Some of these were hit thinly. The move under way was hit once, and every discard and cut
+packet of that run came on uplink 1 (the bins of ``drop_cg`` per uplink, which are not
+required, show none on uplink 0). ``gld_top_up2_mix`` disables both uplinks and moves
+``MONITOR`` inside monitoring packets in every run, but it was not part of that run, so its
+share of these bins has not been measured.
+
+Under Verilator the buffer unit testbench stopped on a null handle in the waits of the chain
+pair and of the truncation of all four writers. Verilator keeps the automatic arrays of these
+tasks at module scope and evaluates a wait condition on every time step, also before the task
+has filled the array. We reduced it to a task with a local array of two class handles, which
+stops at time 0 on ``wait (pair[0].done_seen && pair[1].done_seen)``, while a wait on a member
+of a single handle is guarded by Verilator itself. The tasks now clear their arrays on entry and
+test each handle in the wait condition.
 
 Upset tests
 -----------
