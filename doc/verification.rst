@@ -1049,6 +1049,27 @@ Known issues
 * Upsets are proved only on a single ``gld_tmr_reg`` with a 4-bit type, as flips of the flops.
   The proofs of the units run without upsets, so the units' handling of an upset, their
   ``tmr_mismatch`` outputs and the ``TMR_CORRECTIONS`` count are checked in simulation only.
+* The truncation bound is proved for each writer closing alone (24 cycles) and for writer 3 with
+  the three others' done requests first (27 cycles). The 27 cycles of writers 0 to 2, the 25
+  cycles of two writers on their own and the turns of urgent writers in the spare slots are not
+  proved, and the event table's order to stop is assumed to hold (section Formal proofs).
+* The latency growth target is met by silent events of nominal size only. A probe outside the
+  test list with a silent event of about 140 uplink words measured 97 cycles of growth with two
+  uplinks and 116 with one, more than one event time (section Two uplinks).
+* ``skip_latency_growth_cycles`` leaves out the events between the skipped accept and chip 1's
+  rejoin, because chip 1 is missing from them. Their latency is not measured.
+* The testbench's common latency check counts an uplink as idle while it drops a packet after a
+  disable, which gave a false violation in the mixed test. Only ``gld_top_up2_mix`` works around
+  it, with its own bound, and the check itself is unchanged.
+* ``gld_top_up2_mix`` checks ``EVENTS_DISCARDED`` of each uplink and ``READBACK_OVERFLOWS`` of
+  each chip against ranges (their sums are exact), does not hold the babbling chip to strict
+  truncation, and checks ``HEALTH`` leniently.
+* The top-level error correction testbench may expect the wrong ``ECC_ERROR_INFO`` when two
+  fatal errors meet on one edge (section Error correction tests). This was found by reading the
+  testbench and has not been seen in a run.
+* The two-uplink cover point of a ``MONITOR`` move under way was hit once in ``make coverage`` on
+  ``8255e68``, and no discard or cut packet came on uplink 0 in that run. The tests added since
+  then, and the two upset tests with two uplinks, have not been run for coverage.
 
 Mutation testing
 ----------------
