@@ -652,10 +652,10 @@ and uplink 1 idle.
 common ones twice. The actions are map commits (``0x0000``, ``0xFFFF``, ``0xAAAA`` and random
 maps, with an accept on the commit edge), disables of either uplink (plain, inside an event
 packet, and while the uplink holds a word), moves of ``MONITOR`` (also inside a monitoring
-packet), long stalls of either uplink, triggers held until some are rejected, a silent chip, a
-babbling chip and readback bursts, with status packets throughout. The test checks every event,
-readback and status packet against the model, the counters of each uplink and their discards,
-and 512 free pages at the end. It fails if any of its 19 kinds of event (the list
+packet), long stalls of either uplink, both uplinks held with ``busy`` ignored until triggers
+are rejected, a silent chip, a babbling chip and readback bursts, with status packets
+throughout. The test checks every event, readback and status packet against the model, the
+counters of each uplink and their discards, and 512 free pages at the end. It fails if any of its 19 kinds of event (the list
 ``mix_required``) never happened. Some of its checks are looser than in the directed tests:
 
 * ``EVENTS_DISCARDED`` of each uplink is checked against a range, and only the sum over both
@@ -669,10 +669,10 @@ and 512 free pages at the end. It fails if any of its 19 kinds of event (the lis
   ``_uplink1``).
 
 ``gls_two_uplinks`` is the test of the gate-level run (implementation document, section
-Gate-level test). It prints the edges on which each event was sent, because the upsets and
-SRAM errors of that run are timed against them, and it fails unless three events went out on
-each uplink. Its trigger times must therefore stay as they are. It also runs in ``make test``
-on the RTL.
+Gate-level test), and it also runs in ``make test`` on the RTL. It fails unless three events
+went out on each uplink, and it prints the edges on which each event was sent. The upsets and
+SRAM errors of the gate-level run are timed against these edges, so its trigger times must stay
+as they are.
 
 Three more runs put the error correction and the upset protection on the second uplink's
 path. ``gld_top_ecc_up2_random`` flips single and double errors into buffer words and
