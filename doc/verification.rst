@@ -787,7 +787,7 @@ README (``dv/formal``). Each property is also a concurrent assertion in simulati
 ``*_sva`` tests of the test list run the unit and top-level testbenches with the checkers bound
 in.
 
-.. list-table:: Results of ``make formal JOBS=3`` on commit ``32178ce``, and for the buffer port arbiter's proofs (the last nine rows) of ``make formal JOBS=2`` on commit ``1a3c857``
+.. list-table:: Results of ``make formal JOBS=2`` on commit ``1a3c857``, with the wall time of each proof
    :header-rows: 1
    :widths: 22 16 13 21 12 8 8
 
@@ -804,133 +804,133 @@ in.
      - unbounded
      - ABC PDR
      - pass
-     - 6 s
+     - 4 s
    * - ``fifo_depth3``
      - ``gld_fifo``
      - 3 slots
      - unbounded
      - ABC PDR
      - pass
-     - 6 s
+     - 1 s
    * - ``fifo_depth12``
      - ``gld_fifo``
      - 12 slots
      - unbounded
      - ABC PDR
      - pass
-     - 240 s
+     - 200 s
    * - ``event_order_entries4``
      - ``gld_event_table``
      - 4 entries
      - unbounded
      - ABC scorr, then PDR
      - pass
-     - 272 s
+     - 63 s
    * - ``event_deadline_entries4``
      - ``gld_event_table``
      - 4 entries
      - unbounded, k-induction over 12 steps
      - Bitwuzla
      - pass
-     - 98 s
+     - 42 s
    * - ``event_wrap_entries4``
      - ``gld_event_table``
      - 4 entries
      - cover, depth 20 (reached at steps 12 to 15)
      - Yices
      - pass
-     - 88 s
+     - 24 s
    * - ``event_order``
      - ``gld_event_table``
      - 64 entries
      - bounded, depth 10
      - ABC BMC3
      - pass
-     - 617 s
+     - 314 s
    * - ``event_deadline``
      - ``gld_event_table``
      - 64 entries
      - bounded, depth 16
      - ABC BMC3
      - pass
-     - 704 s
+     - 357 s
    * - ``page_alloc_8``
      - ``gld_page_alloc``
      - 8 pages
      - unbounded, k-induction over 3 steps
      - Bitwuzla
      - pass
-     - 55 s
+     - 16 s
    * - ``page_alloc_8_cover``
      - ``gld_page_alloc``
      - 8 pages
      - cover, depth 20 (reached at step 19)
      - Yices
      - pass
-     - 23 s
+     - 11 s
    * - ``page_alloc``
      - ``gld_page_alloc``
      - 512 pages
      - bounded, depth 12
      - Yices
      - pass
-     - 64 s
+     - 21 s
    * - ``page_alloc_8_lost``
      - ``gld_page_alloc``
      - 8 pages, lost pages
      - bounded, depth 15
      - Bitwuzla
      - pass
-     - 199 s
+     - 61 s
    * - ``page_alloc_8_lost_cover``
      - ``gld_page_alloc``
      - 8 pages, lost pages
      - cover, depth 24 (reached at steps 6 and 7)
      - Yices
      - pass
-     - 11 s
+     - 5 s
    * - ``tmr_reg``
      - ``gld_tmr_reg``
      - 4-bit type, upsets
      - unbounded
      - ABC PDR
      - pass
-     - 3 s
+     - 1 s
    * - ``tmr_reg_cover``
      - ``gld_tmr_reg``
      - 4-bit type, upsets
      - cover, depth 6 (reached at steps 3 and 4)
      - Yices
      - pass
-     - 4 s
+     - 2 s
    * - ``secded_64``
      - ``gld_secded_enc`` and ``gld_secded_dec``
      - 64 data bits
      - unbounded
      - Yices
      - pass
-     - 229 s
+     - 102 s
    * - ``secded_36``
      - ``gld_secded_enc`` and ``gld_secded_dec``
      - 36 data bits
      - unbounded
      - Bitwuzla
      - pass
-     - 118 s
+     - 39 s
    * - ``secded_11``
      - ``gld_secded_enc`` and ``gld_secded_dec``
      - 11 data bits
      - unbounded
      - Yices
      - pass
-     - 34 s
+     - 14 s
    * - ``secded_9``
      - ``gld_secded_enc`` and ``gld_secded_dec``
      - 9 data bits
      - unbounded
      - Yices
      - pass
-     - 6 s
+     - 3 s
    * - ``buf_arbiter``
      - ``gld_buf_arbiter``
      - full
@@ -995,16 +995,16 @@ in.
      - pass
      - 27 s
 
-``make formal`` took 997 s of wall time with three proofs at a time, on 8 cores loaded by
-other jobs (load average 73 to 90), so the times are longer than on an idle machine. It must
-finish within 20 minutes with three jobs on an idle machine. Each proof of the event table, the
-FIFO and the page allocator reads ``gld_tmr_reg`` unchanged and passes with no assumption on the
-copies. The upset model of ``tmr_reg`` is described in the Formal proofs README, and the engine
-and depth choices in the implementation document (section Formal proofs).
+``make formal JOBS=2`` passed all 28 proofs in 775 s of wall time and about 703 processor
+seconds, with two proofs at a time at a load average of 16 to 35, so the times are longer than
+on an idle machine. The step must finish within 20 minutes with three jobs on an idle machine.
+Each proof of the event table, the FIFO and the page allocator reads ``gld_tmr_reg`` unchanged
+and passes with no assumption on the copies. The upset model of ``tmr_reg`` is described in the
+Formal proofs README, and the engine and depth choices in the implementation document (section
+Formal proofs).
 
-On commit ``1a3c857``, ``make formal JOBS=2`` passed all 28 proofs in 775 s of wall time and
-about 703 processor seconds, at a load average of 16 to 35. Each of the nine new proofs took
-under 10 processor seconds alone, and their times in the table are wall times of that run.
+The nine proofs of the buffer port arbiter and the truncation bound each took under 10
+processor seconds when run alone.
 
 The arbiter proofs drive every input of ``gld_buf_arbiter`` freely, with no contract on the
 requesters. They show that at most one requester is granted in a cycle and only one that asks,
@@ -1028,9 +1028,10 @@ done requests freely, and the covers reach exactly 24 and 27 cycles. These proof
   from the RTL,
 * the descriptor of the done and the words written.
 
-Each proof was seen to fail on copies of the arbiter or of the harness with deliberate test
-bugs, twelve in all for the arbiter and the bound lowered by one for the truncation proofs
-(Formal proofs README, sections Buffer port arbiter and Deliberate test bugs).
+These proofs were also run on copies outside the repository with deliberate test bugs, twelve
+in the arbiter and a bound lowered by one in the checker and in the truncation harness. Each of
+the six proofs with assertions failed on at least one of them (Formal proofs README, sections
+Buffer port arbiter, Truncation bound and Deliberate test bugs).
 
 Known issues
 ------------
