@@ -114,7 +114,7 @@ given in their own sections. The coverage step of the same run built its two top
 testbenches for more than 55 minutes. Each spent most of it in one generated file of about 12 MB
 (``Vtb___024root__0.cpp``), which took more than 24 processor minutes at ``-O1`` and compiles
 alone, so with two uplinks the coverage builds set the length of CI. The run was stopped
-there, and no coverage figure of the two-uplink design was measured.
+there. The coverage figures of the two-uplink design come from a later run (section Coverage).
 
 Requirement targets
 -------------------
@@ -209,7 +209,7 @@ The runs start from zeroed state (``+verilator+rand+reset+0``), except a test th
 random start (``random_init``), which gets random values everywhere. The simulator's runs in
 ``make test`` start from unknown values.
 
-Nine tests of the list are left out of ``make coverage``, each with its reason in
+Eleven tests of the list are left out of ``make coverage``, each with its reason in
 ``dv/coverage_skip.txt``, and still run in ``make test``. A line that only these reach shows as
 missed.
 
@@ -221,11 +221,12 @@ missed.
   the proofs' checkers bound in. The checkers lie outside ``rtl/``, so the run adds no RTL line
   or branch, and their assertions are checked in ``make test``. Its own top-level build is the
   most expensive of the step (see the table below).
-* The seven upset tests (``gld_top_upset_units`` and the six tests of ``dv/tb/gld_tb_upset.f``)
-  need two top-level builds of their own, which took 2,400 processor seconds together, and
-  their runs under Verilator took 100 s to 290 s each. Without them ``make coverage`` needs
-  neither build. A line or arm that only they reach would show as missed, and a measurement found
-  none (see below).
+* The nine upset tests (``gld_top_upset_units`` and the eight tests of
+  ``dv/tb/gld_tb_upset.f``) need two top-level builds of their own, which took 2,400 processor
+  seconds together, and their runs under Verilator took 100 s to 290 s each. Without them
+  ``make coverage`` needs neither build. A line or arm that only they reach would show as
+  missed. A measurement with one uplink found none (see below), and the two upset tests with two
+  uplinks were not part of it.
 
 .. list-table:: Processor time of the top-level coverage builds, measured with both tests put back and ``JOBS=3`` on commit ``1e44a5d``, on a machine loaded by other jobs
    :header-rows: 1
@@ -298,36 +299,42 @@ moment. Their nine tests were built and run again with the same build command, a
 coverage data of all 133 runs, merged, gave the same figures as the first column: RTL lines
 2,239 of 2,247, branches 543 of 550 and all 50 required cover points.
 
-.. list-table:: Figures measured by ``make coverage``: in ``bash .ci/run`` on commit ``4cbfa6b`` under ``taskset -c 0,1`` (``JOBS=2``, other jobs on the other six cores), and in ``bash .ci/run`` on ``e3b5ed8``, ``9cdaa3c`` (upset protection before this redesign) and release 1.0 (``59a0281``)
+.. list-table:: Figures measured by ``make coverage``: with two uplinks on commit ``8255e68`` with ``JOBS=8``, in ``bash .ci/run`` on commit ``4cbfa6b`` under ``taskset -c 0,1`` (``JOBS=2``, other jobs on the other six cores), and in ``bash .ci/run`` on ``e3b5ed8``, ``9cdaa3c`` (upset protection before this redesign) and release 1.0 (``59a0281``)
    :header-rows: 1
-   :widths: 24 19 19 19 19
+   :widths: 20 16 16 16 16 16
 
    * - Figure
+     - ``8255e68``
      - ``4cbfa6b``
      - ``e3b5ed8``
      - ``9cdaa3c``
      - Release 1.0
    * - RTL lines
+     - 2,239 of 2,247 (99.6%)
      - 2,107 of 2,115 (99.6%)
      - 1,858 of 1,867 (99.5%)
      - 1,761 of 1,766 (99.7%)
      - 1,889 of 1,904 (99.2%)
    * - RTL branch arms
+     - 543 of 550 (98.7%)
      - 507 of 514 (98.6%)
      - 463 of 472 (98.1%)
      - 451 of 456 (98.9%)
      - 518 of 530 (97.7%)
    * - Required cover points hit
+     - 50 of 50
      - 43 of 43
      - 43 of 43
      - 43 of 43
      - 34 of 34
    * - Runs merged
+     - 133 (the first seed of each test, less the eleven tests of ``dv/coverage_skip.txt``)
      - 97 (the first seed of each test, less the nine tests of ``dv/coverage_skip.txt``)
      - 187 (the list less the two tests of ``dv/coverage_skip.txt``)
      - 175 (the list less the known failure and the same two tests)
      - 158 (all tests and seeds of the list, no known failure)
    * - Wall time
+     - 3,837 s on 8 cores, with other jobs loading the machine (load average 35 to 58)
      - 3,674 s on two cores
      - 1,742 s on 8 cores, beside two layouts and an equivalence run on the same machine
      - 1,407 s on 8 cores, with no other job on the machine
@@ -337,55 +344,9 @@ On ``e4626be``, whose RTL is that of ``e3b5ed8``, the first seeds alone missed t
 one branch arm that all seeds had reached. No run with all seeds was made on the present RTL,
 so the lines that only later seeds reach are not known today.
 
-Two uplinks
-~~~~~~~~~~~
-
-The second uplink adds seven required cover points to the top-level testbench. Packets are
-sampled with the uplink that carried them, and drops on every cycle. A write of ``UPLINK_CTRL``
-that moves ``MONITOR`` is sampled with the state of the old owner, where a monitoring packet is
-under way from its first word offered to its last word taken.
-
-.. list-table:: Required cover points of the two uplinks
-   :header-rows: 1
-   :widths: 45 55
-
-   * - Bin
-     - Hit when
-   * - ``packet_cg.uplink_class.uplink[u]_x_event_packet``
-     - an event packet ends on uplink ``u`` (0 and 1)
-   * - ``packet_cg.uplink_class.uplink[u]_x_monitoring``
-     - a readback or status packet ends on uplink ``u`` (0 and 1)
-   * - ``drop_cg.discarded.event_discarded``
-     - a discard pulse of either uplink steps ``EVENTS_DISCARDED``
-   * - ``drop_cg.cut.packet_cut``
-     - the scoreboard drops a packet that a disable cut
-   * - ``monitor_move_cg.packet.under_way``
-     - ``MONITOR`` moves while the old owner has a monitoring packet under way
-
-Under Verilator the buffer unit testbench stopped on a null handle in the waits of the chain
-pair and of the truncation of all four writers. Verilator keeps the automatic arrays of these
-tasks at module scope and evaluates a wait condition on every time step, also before the task
-has filled the array. We reduced it to a task with a local array of two class handles, which
-stops at time 0 on ``wait (pair[0].done_seen && pair[1].done_seen)``, while a wait on a member
-of a single handle is guarded by Verilator itself. The tasks now clear their arrays on entry and
-test each handle in the wait condition.
-
-``make coverage JOBS=3`` was started on commit ``144a798`` under ``taskset -c 2-7``, on a
-machine loaded by other jobs (load average 25 to 70), and was stopped by hand after 31 minutes.
-By then the top-level build of ``dv/tb/gld_tb.f`` had used 499 processor seconds and was not
-finished, and only the unit testbenches of the buffer, the uplink scheduler and the registers
-were built. We had stopped the build of ``dv/tb/gld_tb_ecc.f`` after 12 minutes to give the
-other builds its jobs. No test ran in that attempt, so no line, branch or cover point figure of
-the two-uplink design has been measured yet, and the figures in the table above are still those
-of one uplink.
-
-We then ran the first seed of every test of these three testbenches from the builds of that
-attempt, each with the command that ``dv/coverage.py`` uses, by hand. All 30 passed
-(``gld_frag_buffer_*`` 16, ``gld_uplink_*`` 12 with ``gld_uplink_dual*``, ``_handover`` and
-``_enable``, ``gld_regs_unit`` and ``gld_regs_uplink``). The event unit testbench was built by
-``make verilate-test T=gld_event_alloc``, and the first seed of all 18 event unit tests passed
-from that build with random register values at the start, ``gld_event_uplinks`` included. The top-level tests and the other unit
-testbenches were not run under Verilator.
+The run on ``8255e68`` passed all 133 runs, and the RTL on the present commit is that of
+``8255e68``. ``gld_top_up2_mix``, ``gld_top_gls_two_uplinks`` and
+``gld_frag_buffer_ecc_same_edge`` came to the list later and were not part of it.
 
 The line count is lower than in release 1.0 mostly because the conversion moved the reset and
 load lines of the registers into ``gld_tmr_reg``, whose lines count once for all its instances.
@@ -398,37 +359,48 @@ Exclusions stand in ``dv/coverage_waivers.txt``, each with its reason: the const
 ``gld_crc32`` and of the SECDED encoder and decoder that build their parity masks run only at
 elaboration, ``clear`` of ``gld_crc32`` never comes without ``enable``, and the ``default`` arm
 of the chip health ``case`` decodes no value. The lines and branch arms that no run of ``make
-coverage`` on ``4cbfa6b`` reaches are these, with their line numbers as measured. Where only a
-branch arm is missed and its line is hit, the row says so.
+coverage`` on ``8255e68`` reaches are these, with their line numbers as measured. A branch arm
+is named by the line of its condition.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 16 50
+   :widths: 30 14 14 42
 
    * - File
      - Lines
+     - Arms
      - What they are
    * - ``buffer/gld_frag_writer.sv``
-     - 232 (arm only)
+     - none
+     - 232
      - the headroom of a fragment near its largest size
    * - ``buffer/gld_frag_writer.sv``
-     - 319 to 320
+     - 320
+     - 319
      - the final link written on the close cycle itself
    * - ``buffer/gld_share_credit.sv``
-     - 57 to 58, 61 to 62
+     - 58, 62
+     - 57, 61
      - ``units_after_spend`` saturated high and at zero
    * - ``event/gld_chip_health.sv``
-     - 244 to 245
+     - 245
+     - 244
      - a chip's error total over the window saturated
    * - ``rx/gld_record_unpacker.sv``
-     - 280 (arm only)
+     - none
+     - 280
      - the ``else`` of the truncated region count after a lost fragment
    * - ``uplink/gld_monitor_queue.sv``
-     - 256 (arm only)
+     - none
+     - 258
      - the ``else`` of a readback check in the simulation-only model of the kept readbacks
    * - ``uplink/gld_uplink_formatter.sv``
-     - 268 to 269, 346 to 347
+     - 287 to 288, 371 to 372
+     - none
      - ``default`` arms of fully decoded state ``case`` statements, unreachable by design
+
+These are the cases that ``4cbfa6b`` missed with one uplink, moved by the lines that the second
+uplink added.
 
 To see which lines only the upset tests reach, we ran ``make coverage`` once on ``1bc4c82`` with
 the seven upset lines taken out of ``dv/coverage_skip.txt``, under ``taskset -c 2-7`` beside
@@ -437,6 +409,58 @@ or branch arm is reached only by the upset tests. In that run ``gld_top_upset_ra
 passed the 1,800 s wall-clock limit of a run and was not merged, so its own share was not
 measured. The other six upset tests were merged. The RTL of ``1bc4c82`` differs from that of
 ``4cbfa6b`` only in the two-bit step of ``FRAGMENTS_CORRUPTED``, which adds no line.
+
+Cover points of the two uplinks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second uplink adds seven required cover points to the top-level testbench. Packets are
+sampled with the uplink that carried them, and drops on every cycle. A write of ``UPLINK_CTRL``
+that moves ``MONITOR`` is sampled with the state of the old owner, where a monitoring packet is
+under way from its first word offered to its last word taken. All seven were hit in ``make
+coverage`` on ``8255e68``.
+
+.. list-table:: Required cover points of the two uplinks, with their hits in ``make coverage`` on commit ``8255e68``
+   :header-rows: 1
+   :widths: 40 44 16
+
+   * - Bin
+     - Hit when
+     - Hits
+   * - ``packet_cg.uplink_class.uplink[0]_x_event_packet``
+     - an event packet ends on uplink 0
+     - 23,934
+   * - ``packet_cg.uplink_class.uplink[1]_x_event_packet``
+     - an event packet ends on uplink 1
+     - 5,876
+   * - ``packet_cg.uplink_class.uplink[0]_x_monitoring``
+     - a readback or status packet ends on uplink 0
+     - 510
+   * - ``packet_cg.uplink_class.uplink[1]_x_monitoring``
+     - a readback or status packet ends on uplink 1
+     - 10
+   * - ``drop_cg.discarded.event_discarded``
+     - a discard pulse of either uplink steps ``EVENTS_DISCARDED``
+     - 317
+   * - ``drop_cg.cut.packet_cut``
+     - the scoreboard drops a packet that a disable cut
+     - 6
+   * - ``monitor_move_cg.packet.under_way``
+     - ``MONITOR`` moves while the old owner has a monitoring packet under way
+     - 1
+
+Some of these were hit thinly. The move under way was hit once, and every discard and cut
+packet of that run came on uplink 1 (the bins of ``drop_cg`` per uplink, which are not
+required, show none on uplink 0). ``gld_top_up2_mix`` disables both uplinks and moves
+``MONITOR`` inside monitoring packets in every run, but it was not part of that run, so its
+share of these bins has not been measured.
+
+Under Verilator the buffer unit testbench stopped on a null handle in the waits of the chain
+pair and of the truncation of all four writers. Verilator keeps the automatic arrays of these
+tasks at module scope and evaluates a wait condition on every time step, also before the task
+has filled the array. We reduced it to a task with a local array of two class handles, which
+stops at time 0 on ``wait (pair[0].done_seen && pair[1].done_seen)``, while a wait on a member
+of a single handle is guarded by Verilator itself. The tasks now clear their arrays on entry and
+test each handle in the wait condition.
 
 Upset tests
 -----------
@@ -557,6 +581,204 @@ one edge on which the reader's mark and a corrupt descriptor of chip 3, 2 and 1 
 rose by two. On a copy of the buffer that ORs the two sources into one count, a deliberate test
 bug, it failed all three seeds with a rise of one on that edge.
 
+PAGES_LOST in traffic
+~~~~~~~~~~~~~~~~~~~~~
+
+The error correction tests read ``PAGES_LOST`` in traffic against the rule of the lost pages
+(test plan, section Error correction). All 20 runs of these tests passed in ``make test`` on
+commit ``f992df6``. Every run had reads where the count had to be zero, and where only FIFO
+entries had failed the count never passed their number. The reads after a link entry or a
+descriptor had failed are not checked, and they are the most in the random tests with two
+uplinks.
+
+.. list-table:: Reads of ``PAGES_LOST`` in traffic in ``make test`` on commit ``f992df6``
+   :header-rows: 1
+   :widths: 32 17 17 17 17
+
+   * - Test and seeds
+     - Reads
+     - Required zero
+     - Bounded by FIFO entries
+     - Largest value
+   * - ``gld_top_ecc_random``, 1 and 2
+     - 138 and 148
+     - 138 and 148
+     - none
+     - 0
+   * - ``gld_top_ecc_inject``, 1 and 2
+     - 54 and 66
+     - 54 and 66
+     - none
+     - 0
+   * - ``gld_top_ecc_double_buffer``, 1 and 2
+     - 163 and 164
+     - 163 and 164
+     - none
+     - 0
+   * - ``gld_top_ecc_double_link``, 1 and 2
+     - 52 and 31
+     - 52 and 31
+     - none
+     - 0
+   * - ``gld_top_ecc_double_fifo``, 1
+     - 209
+     - 74
+     - 135
+     - 2
+   * - ``gld_top_ecc_double_descriptor``, 1 and 2
+     - 36 and 42
+     - 36 and 42
+     - none
+     - 0
+   * - ``gld_top_ecc_reclaim``, 1
+     - 76
+     - 64
+     - 12
+     - 0
+   * - ``gld_top_ecc_clear_lost``, 1
+     - 21
+     - 21
+     - none
+     - 0
+   * - ``gld_top_ecc_release_race``, 1
+     - 67
+     - 18
+     - 49
+     - 4
+   * - ``gld_top_ecc_head_stall``, 1
+     - 83
+     - 83
+     - none
+     - 0
+   * - ``gld_top_ecc_quarantine``, 1
+     - 17
+     - 17
+     - none
+     - 0
+   * - ``gld_top_ecc_up2_random``, 1 to 3
+     - 479, 476 and 458
+     - 10, 15 and 17
+     - none
+     - 3
+   * - ``gld_top_ecc_mixed_map0``, 1
+     - 479
+     - 10
+     - none
+     - 4
+
+Fatal errors on one edge
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The buffer testbench expected every fatal error to be reported on its own. When two arrays
+report on one edge, the buffer reports only the first in the order descriptor, link table,
+returned-page FIFO, as the interface specification (Error correction) records them. In a sweep
+of the buffer's error correction tests over seeds 1 to 40 on commit ``8255e68``, the old
+expectation failed 4 of the 181 runs made (``gld_frag_buffer_ecc`` seeds 4, 8 and 22 and
+``gld_frag_buffer_ecc_pool0`` seed 4), and in each of them the design followed the
+specification. The testbench now expects one report
+in that order, and ``gld_frag_buffer_ecc_same_edge`` makes the errors meet on purpose (test
+plan, section Error correction).
+
+.. list-table:: Buffer tests with the expectation in the specification's order, on commit ``1ff1b51``
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Run
+     - Result
+   * - the six error correction tests of the buffer that existed before
+       (``gld_frag_buffer_ecc`` to ``gld_frag_buffer_ecc_rebuild_race`` in ``dv/tests.txt``),
+       seeds 1 to 40, in the simulator
+     - 240 of 240 passed
+   * - ``gld_frag_buffer_ecc_same_edge``, seeds 1 to 40, in the simulator
+     - 40 of 40 passed
+   * - ``make test`` of the 19 buffer unit tests on their listed seeds
+     - 56 of 56 passed
+   * - the same 56 runs under Verilator (``make verilate-test``)
+     - 56 of 56 passed
+
+In random traffic a link entry that a descriptor beat on one edge is recognized only by the
+uncorrectable count of that edge, not by its address. The top-level testbench takes the
+expected ``ECC_ERROR_INFO`` from the first fatal error in the order in which it handled the
+reads. When two arrays meet on one edge, that order need not be the specification's, so the
+check could fail on a correct design. This was found by reading the testbench. No top-level run
+has failed on it, and no top-level test makes two fatal errors meet on purpose.
+
+Two uplinks
+-----------
+
+The tests of the two uplinks (test plan, section Two uplinks) run in ``make test`` with the
+rest of the list. ``gld_top_up2_mix`` puts their stimulus together at random. It passed seeds 1
+to 3 in ``make test`` on commit ``a2dc1e5``, where it was added, and again on ``1e0fb51``. Seeds 4
+to 20 were run outside the test list before the merge and passed, and so did one run under
+Verilator. The commit of those runs was not recorded. Every run met all 19 of its kinds of
+event.
+
+The test found a fault of the reference model, fixed in ``d30e78f``. The model compared the
+event counts of each status packet with those of the last status packet on either uplink and
+failed when they fell. A status packet that the old owner started before a move of ``MONITOR``
+can arrive after a newer one on the new owner, which the interface specification allows
+(Moving the monitoring class). The model now keeps the counts of the last status packet per
+uplink, and the counts must not fall on one uplink.
+
+The looser checks of the mixed test are listed in the test plan. ``EVENTS_DISCARDED`` of each
+uplink and the ``READBACK_OVERFLOWS`` of each chip are checked against ranges with exact sums,
+the babbling chip is not held to strict truncation and ``HEALTH`` is lenient. The testbench's
+common latency check counts an uplink as idle while it drops a packet after a disable, and in
+the first version of the test it reported a false violation of 38 cycles on seed 1. The mixed
+test therefore turns that check off and applies its own bound, leaving out every event whose
+uplink was disabled between the previous packet and the event's first word.
+
+Latency growth
+~~~~~~~~~~~~~~
+
+The growth figures are taken over a counted set of events, and each test fails if fewer were
+measured (test plan, section Targets). The figures below come from ``make test`` on commit
+``f992df6``. The figures of section Requirement targets were measured on ``8255e68``, before
+the silent test gained its late followers and before the events were counted.
+
+.. list-table:: Latency growth and close after the deadline in ``make test`` on commit ``f992df6``
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Figure
+     - Target
+     - Seed 1
+     - Seed 2
+   * - ``silent_other_latency_growth_cycles``
+     - at most 80
+     - 22 (184 events)
+     - 22 (184 events)
+   * - ``silent_close_after_deadline_cycles``
+     - at most 16
+     - 6
+     - 6
+   * - ``skip_latency_growth_cycles``
+     - at most 80
+     - 47 (257 events)
+     - 46 (258 events)
+   * - ``up2_silent_other_latency_growth_cycles_uplink0``
+     - at most 80
+     - 6 (191 events)
+     - 8 (191 events)
+   * - ``up2_silent_other_latency_growth_cycles_uplink1``
+     - at most 80
+     - 5 (190 events)
+     - 16 (190 events)
+   * - ``up2_silent_close_after_deadline_cycles_uplink0`` and ``_uplink1``
+     - at most 16
+     - 6 and 6
+     - 6 and 6
+
+In ``up2_silent_chip`` the event with the next L1 ID after a silent one shares its uplink only
+in the phase at ``0xCCCC``, and there it grew by 5 and 6 cycles (seeds 1 and 2). The other first
+events behind a silent one, on either uplink, stayed 10 or 11 cycles under the baseline.
+
+These tests send silent events of nominal size. A probe outside the test list with 32 regions
+per chip in the silent event, about 140 uplink words, measured a growth of 97 cycles with two
+uplinks and 116 with one, which is more than one event time. The event behind waits for the
+silent event's own packet to be sent, so the growth follows the size of that packet (see Known
+issues).
+
 Formal proofs
 -------------
 
@@ -565,7 +787,7 @@ README (``dv/formal``). Each property is also a concurrent assertion in simulati
 ``*_sva`` tests of the test list run the unit and top-level testbenches with the checkers bound
 in.
 
-.. list-table:: Results of ``make formal JOBS=3`` on commit ``32178ce``
+.. list-table:: Results of ``make formal JOBS=2`` on commit ``1a3c857``, with the wall time of each proof
    :header-rows: 1
    :widths: 22 16 13 21 12 8 8
 
@@ -582,140 +804,234 @@ in.
      - unbounded
      - ABC PDR
      - pass
-     - 6 s
+     - 4 s
    * - ``fifo_depth3``
      - ``gld_fifo``
      - 3 slots
      - unbounded
      - ABC PDR
      - pass
-     - 6 s
+     - 1 s
    * - ``fifo_depth12``
      - ``gld_fifo``
      - 12 slots
      - unbounded
      - ABC PDR
      - pass
-     - 240 s
+     - 200 s
    * - ``event_order_entries4``
      - ``gld_event_table``
      - 4 entries
      - unbounded
      - ABC scorr, then PDR
      - pass
-     - 272 s
+     - 63 s
    * - ``event_deadline_entries4``
      - ``gld_event_table``
      - 4 entries
      - unbounded, k-induction over 12 steps
      - Bitwuzla
      - pass
-     - 98 s
+     - 42 s
    * - ``event_wrap_entries4``
      - ``gld_event_table``
      - 4 entries
      - cover, depth 20 (reached at steps 12 to 15)
      - Yices
      - pass
-     - 88 s
+     - 24 s
    * - ``event_order``
      - ``gld_event_table``
      - 64 entries
      - bounded, depth 10
      - ABC BMC3
      - pass
-     - 617 s
+     - 314 s
    * - ``event_deadline``
      - ``gld_event_table``
      - 64 entries
      - bounded, depth 16
      - ABC BMC3
      - pass
-     - 704 s
+     - 357 s
    * - ``page_alloc_8``
      - ``gld_page_alloc``
      - 8 pages
      - unbounded, k-induction over 3 steps
      - Bitwuzla
      - pass
-     - 55 s
+     - 16 s
    * - ``page_alloc_8_cover``
      - ``gld_page_alloc``
      - 8 pages
      - cover, depth 20 (reached at step 19)
      - Yices
      - pass
-     - 23 s
+     - 11 s
    * - ``page_alloc``
      - ``gld_page_alloc``
      - 512 pages
      - bounded, depth 12
      - Yices
      - pass
-     - 64 s
+     - 21 s
    * - ``page_alloc_8_lost``
      - ``gld_page_alloc``
      - 8 pages, lost pages
      - bounded, depth 15
      - Bitwuzla
      - pass
-     - 199 s
+     - 61 s
    * - ``page_alloc_8_lost_cover``
      - ``gld_page_alloc``
      - 8 pages, lost pages
      - cover, depth 24 (reached at steps 6 and 7)
      - Yices
      - pass
-     - 11 s
+     - 5 s
    * - ``tmr_reg``
      - ``gld_tmr_reg``
      - 4-bit type, upsets
      - unbounded
      - ABC PDR
      - pass
-     - 3 s
+     - 1 s
    * - ``tmr_reg_cover``
      - ``gld_tmr_reg``
      - 4-bit type, upsets
      - cover, depth 6 (reached at steps 3 and 4)
      - Yices
      - pass
-     - 4 s
+     - 2 s
    * - ``secded_64``
      - ``gld_secded_enc`` and ``gld_secded_dec``
      - 64 data bits
      - unbounded
      - Yices
      - pass
-     - 229 s
+     - 102 s
    * - ``secded_36``
      - ``gld_secded_enc`` and ``gld_secded_dec``
      - 36 data bits
      - unbounded
      - Bitwuzla
      - pass
-     - 118 s
+     - 39 s
    * - ``secded_11``
      - ``gld_secded_enc`` and ``gld_secded_dec``
      - 11 data bits
      - unbounded
      - Yices
      - pass
-     - 34 s
+     - 14 s
    * - ``secded_9``
      - ``gld_secded_enc`` and ``gld_secded_dec``
      - 9 data bits
      - unbounded
      - Yices
      - pass
-     - 6 s
+     - 3 s
+   * - ``buf_arbiter``
+     - ``gld_buf_arbiter``
+     - full
+     - unbounded
+     - ABC PDR
+     - pass
+     - 5 s
+   * - ``buf_arbiter_cover``
+     - ``gld_buf_arbiter``
+     - full
+     - cover, depth 20
+     - Yices
+     - pass
+     - 7 s
+   * - ``buf_arbiter_truncate_writer0``
+     - ``gld_frag_writer`` and ``gld_buf_arbiter``
+     - writer 0
+     - unbounded
+     - ABC scorr, then PDR, beside a Yices base case to depth 40
+     - pass
+     - 29 s
+   * - ``buf_arbiter_truncate_writer1``
+     - ``gld_frag_writer`` and ``gld_buf_arbiter``
+     - writer 1
+     - unbounded
+     - as ``writer0``
+     - pass
+     - 18 s
+   * - ``buf_arbiter_truncate_writer2``
+     - ``gld_frag_writer`` and ``gld_buf_arbiter``
+     - writer 2
+     - unbounded
+     - as ``writer0``
+     - pass
+     - 19 s
+   * - ``buf_arbiter_truncate_writer3``
+     - ``gld_frag_writer`` and ``gld_buf_arbiter``
+     - writer 3
+     - unbounded
+     - as ``writer0``
+     - pass
+     - 21 s
+   * - ``buf_arbiter_truncate_closing4``
+     - ``gld_frag_writer`` and ``gld_buf_arbiter``
+     - writer 3, three other done requests
+     - unbounded
+     - as ``writer0``
+     - pass
+     - 27 s
+   * - ``buf_arbiter_truncate_writer0_cover``
+     - ``gld_frag_writer`` and ``gld_buf_arbiter``
+     - writer 0
+     - cover, depth 40 (24 cycles reached at step 37)
+     - Yices
+     - pass
+     - 28 s
+   * - ``buf_arbiter_truncate_closing4_cover``
+     - ``gld_frag_writer`` and ``gld_buf_arbiter``
+     - writer 3, three other done requests
+     - cover, depth 40 (27 cycles reached at step 36)
+     - Yices
+     - pass
+     - 27 s
 
-``make formal`` took 997 s of wall time with three proofs at a time, on 8 cores loaded by
-other jobs (load average 73 to 90), so the times are longer than on an idle machine. It must
-finish within 20 minutes with three jobs on an idle machine. Each proof of the event table, the
-FIFO and the page allocator reads ``gld_tmr_reg`` unchanged and passes with no assumption on the
-copies. The upset model of ``tmr_reg`` is described in the Formal proofs README, and the engine
-and depth choices in the implementation document (section Formal proofs).
+``make formal JOBS=2`` passed all 28 proofs in 775 s of wall time and about 703 processor
+seconds, with two proofs at a time at a load average of 16 to 35, so the times are longer than
+on an idle machine. The step must finish within 20 minutes with three jobs on an idle machine.
+Each proof of the event table, the FIFO and the page allocator reads ``gld_tmr_reg`` unchanged
+and passes with no assumption on the copies. The upset model of ``tmr_reg`` is described in the
+Formal proofs README, and the engine and depth choices in the implementation document (section
+Formal proofs).
+
+The nine proofs of the buffer port arbiter and the truncation bound each took under 10
+processor seconds when run alone.
+
+The arbiter proofs drive every input of ``gld_buf_arbiter`` freely, with no contract on the
+requesters. They show that at most one requester is granted in a cycle and only one that asks,
+that the port follows the grant, that each slot goes to its owner whenever it asks, and that a
+slot its owner leaves unused goes to another requester, an urgent writer first. A reader waits
+at most 3 cycles and is granted in the fourth, and a writer at most 7 and is granted in the
+eighth, which is the one access in four and in eight cycles of the interface specification
+(Buffer port). The cover run reaches each of these worst cases.
+
+The truncation proofs put one ``gld_frag_writer`` with its packer, page chain and share credit
+in front of the arbiter, with the round robins of the link table and the descriptor store. They
+prove the 24 cycles of the interface specification (Truncation of a bound fragment) for each of
+the four writers closing alone, and 27 cycles for writer 3 while the three other writers send
+done requests freely, and the covers reach exactly 24 and 27 cycles. These proofs leave open:
+
+* the 27-cycle bound for writers 0 to 2, and the 25 cycles of two writers closing together on
+  their own (the 27-cycle proof covers two closing writers with the larger bound),
+* urgent writers taking the spare slots by turns,
+* the event table, which is assumed to hold its order to stop while the fragment stays open,
+* the descriptor store, of which only its round robin and output register are modelled, as read
+  from the RTL,
+* the descriptor of the done and the words written.
+
+These proofs were also run on copies outside the repository with deliberate test bugs, twelve
+in the arbiter and a bound lowered by one in the checker and in the truncation harness. Each of
+the six proofs with assertions failed on at least one of them (Formal proofs README, sections
+Buffer port arbiter, Truncation bound and Deliberate test bugs).
 
 Known issues
 ------------
@@ -734,6 +1050,27 @@ Known issues
 * Upsets are proved only on a single ``gld_tmr_reg`` with a 4-bit type, as flips of the flops.
   The proofs of the units run without upsets, so the units' handling of an upset, their
   ``tmr_mismatch`` outputs and the ``TMR_CORRECTIONS`` count are checked in simulation only.
+* The truncation bound is proved for each writer closing alone (24 cycles) and for writer 3 with
+  the three others' done requests first (27 cycles). The 27 cycles of writers 0 to 2, the 25
+  cycles of two writers on their own and the turns of urgent writers in the spare slots are not
+  proved, and the event table's order to stop is assumed to hold (section Formal proofs).
+* The latency growth target is met by silent events of nominal size only. A probe outside the
+  test list with a silent event of about 140 uplink words measured 97 cycles of growth with two
+  uplinks and 116 with one, more than one event time (section Two uplinks).
+* ``skip_latency_growth_cycles`` leaves out the events between the skipped accept and chip 1's
+  rejoin, because chip 1 is missing from them. Their latency is not measured.
+* The testbench's common latency check counts an uplink as idle while it drops a packet after a
+  disable, which gave a false violation in the mixed test. Only ``gld_top_up2_mix`` works around
+  it, with its own bound, and the check itself is unchanged.
+* ``gld_top_up2_mix`` checks ``EVENTS_DISCARDED`` of each uplink and ``READBACK_OVERFLOWS`` of
+  each chip against ranges (their sums are exact), does not hold the babbling chip to strict
+  truncation, and checks ``HEALTH`` leniently.
+* The top-level error correction testbench may expect the wrong ``ECC_ERROR_INFO`` when two
+  fatal errors meet on one edge (section Error correction tests). This was found by reading the
+  testbench and has not been seen in a run.
+* The two-uplink cover point of a ``MONITOR`` move under way was hit once in ``make coverage`` on
+  ``8255e68``, and no discard or cut packet came on uplink 0 in that run. The tests added since
+  then, and the two upset tests with two uplinks, have not been run for coverage.
 
 Mutation testing
 ----------------
