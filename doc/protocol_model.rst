@@ -340,8 +340,44 @@ With one thread, ``gld_bind_pipeline_faults`` took 598 processor seconds against
 this loaded one. The other four need between 37% and 69% of a core over their limits, more than
 the load left them. The limits are wall-clock
 times set from runs with eight threads, so they hold only with several threads on a lightly
-loaded machine. We have not raised a limit or cut a size, and we have not measured the step
-with two threads or on an idle machine.
+loaded machine. We have not raised a limit or cut a size for this.
+
+With six threads the step passes. ``make model JOBS=6`` on ``d04a502`` (the same models) under
+``taskset -c 2-7``, beside two test jobs of other work at a load average of about 16, ended with
+exit status 0 after 1,009 s of wall clock, 672 s of them in the checks. Every run found no
+error at the state count of the first table, within its limit:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - States
+     - Time
+     - Limit
+   * - ``gld_events``
+     - 3,377,720
+     - 46 s
+     - 520 s
+   * - ``gld_events_faults``
+     - 843,784
+     - 11 s
+     - 150 s
+   * - ``gld_events_full``
+     - 1,102,361
+     - 26 s
+     - 150 s
+   * - ``gld_bind_pipeline``
+     - 371,302
+     - 212 s
+     - 380 s
+   * - ``gld_bind_pipeline_faults``
+     - 773,062
+     - 377 s
+     - 520 s
+
+The step is therefore not fit for one core, and the limits hold with six threads beside light
+load. It was not measured with two threads or on an idle machine.
 
 Before we cut the sizes, the two-uplink message run with chip faults and stalls together
 (the model as written) took 17,234,288 states and 1,580 s alone at a load average between 50
