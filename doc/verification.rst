@@ -125,10 +125,10 @@ Requirement targets
 runs of ``dv/tests_long.txt`` with a wall-clock limit of 7,200 s each, and prints every
 ``FIGURE`` line. Both long runs send 100,000 triggers with chip 0 babbling and fail if a good
 chip loses a region. ``gld_top_babble_long`` has one uplink, and ``gld_top_up2_babble_long`` has
-the map ``0xAAAA`` and twice the reset credit rate. The step runs none of the two-uplink
-measuring tests (``gld_top_up2_latency``, ``gld_top_up2_silent_chip``,
-``gld_top_up2_stall_reject`` and ``gld_top_up2_babble_short``), so the figures of each uplink
-come from ``make test`` only.
+the map ``0xAAAA`` and twice the reset credit rate. Since ``d794593`` the step also runs the
+two-uplink measuring tests (``gld_top_up2_latency``, ``gld_top_up2_silent_chip``,
+``gld_top_up2_stall_reject`` and ``gld_top_up2_babble_short``). The run below predates that, so
+its figures of each uplink come from ``make test``.
 
 We ran ``make targets JOBS=2`` on ``8255e68`` under ``taskset -c 2-7``, beside ``make model``
 with one verifier thread and other work. The load average rose from 7 to 35 in the first
