@@ -116,6 +116,25 @@ testbenches for more than 55 minutes. Each spent most of it in one generated fil
 alone, so with two uplinks the coverage builds set the length of CI. The run was stopped
 there. The coverage figures of the two-uplink design come from a later run (section Coverage).
 
+A third attempt cut the processor time without taking a run out of any step. The simulator
+now runs with one build and output thread a run (``tools/sim.sh``), which about halved the
+processor time of the runs measured in a full list beside other work, the coverage builds
+compile their generated files over 8 MB at ``-O0`` (``make coverage`` from 6,993 to 3,989
+processor seconds, section Coverage), and coverage and the proofs start beside the tests with a
+quarter of the cores each. From the processor times, CI on eight cores should take 33 to 48
+minutes, an estimate and not a measurement. The last CI run measured on eight cores was that of
+``8255e68``, before these changes, which passed in 4,861 s.
+
+Held to two cores, ``bash .ci/run`` on a clean clone of ``d794593`` with an empty ``HOME``
+(``taskset -c 0,1``, with other work on the other six cores at a load average of about 17) was
+stopped after 60 minutes. By then ``make test`` had passed 141 of its runs (4,442 processor
+seconds) with none failed, ``make lint`` (3 s) and ``make elab`` (73 s) had passed, and ``make
+formal`` with one job beside them had passed all 28 proofs in 2,477 s. ``make coverage`` with
+one job was still in its first top-level build, where one generated file had been compiling for
+53 minutes. The two-core figure is therefore missed again, and a machine with two cores would
+run CI past two hours. It needs less work in the test and coverage steps, which no test may be
+dropped for.
+
 Requirement targets
 -------------------
 
