@@ -1697,8 +1697,9 @@ proofs beside three mutant jobs, and other jobs were loading the machine, whose 
 stood between 34 and 47 when the run ended. The three proofs were then repeated alone with
 ``dv/mutants/prove.sh`` on the same commit, three at a time, and all of them passed within
 292 s. The table therefore holds 48 killed rows, seven proved equivalent (M035, M039, M043, M047,
-M051, M057, M063) and two waived, but ``make mutants-ci`` has not yet passed on it in a single
-run.
+M051, M057, M063) and two waived. The CI run of ``8255e68`` on eight cores passed as a whole,
+``make mutants-ci`` with it, so the step has passed on the full table in one run. That run's log
+is not kept, so its count per row is not given here.
 
 These rows have left the table because their lines are gone:
 

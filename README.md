@@ -90,6 +90,12 @@ measured on the present design (the commit is named with each figure in the veri
 documents), beside those of release 1.0 where they differ, and the known issues below stand
 for it.
 
+The error correction as it first landed carried a fault in the lost-page rebuild. A writer
+could be granted its spare page on the cycle that asked for the rebuild, so the drain ran with a
+page out, held that writer's next grant and never ended, and traffic stopped. Since `626d264`
+the allocator holds grants for a cycle and starts the drain only if the buffer is still idle.
+`gld_frag_buffer_ecc_rebuild_race` fails on the design before the fix.
+
 Release 1.0 carried a fault in the chip health unit. A resyncing chip could rejoin on a header
 whose last word had arrived up to a few edges before its `resync_req` pulse, while the header was
 still inside the block. A chip that counts anew at the request then rejoined with its old tag
@@ -111,61 +117,96 @@ the mutants. The make targets can also be run one by one:
 | `make test` | unit and top-level tests on fixed seeds in the simulator, assertions on |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets, and reads that can pass the end of an array |
 | `make coverage` | the test list under Verilator, each test on its first seed, with line, branch and cover point coverage, less the tests of `dv/coverage_skip.txt` |
-| `make formal` | SymbiYosys proofs of the FIFO, the event table, the page allocator with lost pages and the rebuild, the protected register and the SECDED codec |
+| `make formal` | SymbiYosys proofs of the FIFO, the event table, the page allocator with lost pages and the rebuild, the protected register, the SECDED codec, the buffer port arbiter and the truncation bound |
 | `make mutants-ci` | the deliberate one-line faults of the mutation table, each against its test, and the equivalence proofs of those that no test can catch |
-| `make model` | the two Murphi protocol models (rumur, not run in CI) |
+| `make model` | the two Murphi protocol models (rumur, not run in CI; its limits are wall-clock times that need several verifier threads, `JOBS`) |
 | `make targets` | the tests that measure the requirement targets, with the 100,000-trigger run |
 | `make synth` | full-size synthesis at the slow corner |
 | `make pnr`, `make equiv`, `make gls` | unit-by-unit layout, equivalence part by part, and the gate-level test |
 
-A full run of `bash .ci/run` on a clean clone of `4cbfa6b` passed in 60 minutes on this
-machine's cores (see the known issues for how the cores were shared). The tools behind each step, their versions and their commands are in
+CI starts coverage and the proofs beside the tests, each with a quarter of the cores, and gives
+coverage every core once the tests end. The last CI run before that change, of `8255e68`,
+passed in 4,861 s on this machine's eight cores. The known issues give the CI times against
+their targets. The tools behind each step, their versions and their commands are in
 `tools/README.rst`.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Tests | all pass | 313 runs of 143 tests on `3f03b1d`: 311 pass, and `gld_top_ecc_up2_random` and `gld_top_ecc_mixed_map0` failed on seed 1 by the rebuild fault, listed as known failures there. With the rebuild fix and its test (`626d264`, `a9e060d`) those two pass on all seeds, with every `gld_top_ecc_*` run and every buffer unit test, and the new `gld_frag_buffer_ecc_rebuild_race` fails without the fix. Before two uplinks, 225 runs of 106 tests passed on `4cbfa6b` | `make test` |
-| Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 26 cycles over all tests; with two uplinks 21 to 26 cycles on each (`gld_top_up2_*`, `make test` in `.ci/run` on `910cdd0`) | `make test` |
-| Uplink payload with backlog | at least 95% of cycles | 100%, and 100% on each uplink with both backlogged (`gld_top_up2_stall_reject`) | `make test` |
-| Silent chip, close after the deadline | at most 16 cycles | 6 cycles, and 6 cycles on each uplink (`gld_top_up2_silent_chip`) | `make test` |
-| Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | 22 to 47 cycles; with two uplinks no event of either uplink passed the 32-cycle baseline, so the figure stayed at its floor of -1 | `make test` |
-| Regions lost by good chips with one chip babbling | none | none over 23,000 triggers, also with upsets injected over 1,000 (`make test` on `4cbfa6b`); none over 100,000 triggers (`make targets` on `4cbfa6b`, every target of that step met) | `make test`, `make targets` |
-| Single-copy upsets | no effect at any port, each counted in `TMR_CORRECTIONS` | every event word equal to the reference model and every count exact in all upset runs, every protected register flipped in traffic by `gld_top_upset_sweep` | `make test` |
-| Single SRAM errors | corrected, no effect at any port but `ECC_CORRECTED` | every event word equal to the reference model and `ECC_CORRECTED` exact over flips in every array (`gld_top_ecc_random`, `gld_frag_buffer_ecc`) | `make test` |
-| Double SRAM errors | order, framing and page ownership kept | each outcome of the specification's table checked word for word, free and lost pages summing to 512, every page free again after a rebuild | `make test` |
+| Tests | all pass | @TESTS@ | `make test` |
+| Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 26 cycles over all tests, on each uplink (`gld_top_up2_*`); 22 to 25 in the measuring tests and 25 in both 100,000-trigger runs (`make targets` on `8255e68`) | `make test`, `make targets` |
+| Uplink payload with backlog | at least 95% of cycles | 100%, and 100% on each uplink with both backlogged (`gld_top_up2_stall_reject`) | `make test`, `make targets` |
+| Silent chip, close after the deadline | at most 16 cycles | 6 cycles, and 6 cycles on each uplink (`gld_top_up2_silent_chip`) | `make test`, `make targets` |
+| Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | silent chip 22 cycles over 184 events; skipping chip 46 and 47 cycles over 257 and 258; with two uplinks 6 and 8 cycles on uplink 0 (191 events) and 5 and 16 on uplink 1 (190), with events right behind the silent one on its own uplink and on the other (`make test` on `f992df6`). A larger silent event grows it past the bound (known issues) | `make test` |
+| Regions lost by good chips with one chip babbling | none | none over 100,000 triggers with one uplink, and none over 100,000 with two at the even map and twice the reset credit rate, 50,000 events on each uplink (`make targets` on `8255e68`, every target of that step met); none over 2,000 in `make test` | `make targets`, `make test` |
+| Single-copy upsets | no effect at any port, each counted in `TMR_CORRECTIONS` | every event word equal to the reference model and every count exact in all upset runs, every protected register flipped in traffic by `gld_top_upset_sweep`, and every target of the second uplink's state flipped while uplink 1 sends by `gld_top_upset_up2_sweep` | `make test` |
+| Single SRAM errors | corrected, no effect at any port but `ECC_CORRECTED` | every event word equal to the reference model and `ECC_CORRECTED` exact over flips in every array, also on the second reader's path (`gld_top_ecc_random`, `gld_top_ecc_up2_random`, `gld_frag_buffer_ecc`) | `make test` |
+| Double SRAM errors | order, framing and page ownership kept | each outcome of the specification's table checked word for word, fatal errors that meet on one edge reported in the specification's order (`gld_frag_buffer_ecc_same_edge`), `PAGES_LOST` read in traffic in every top-level ECC test, free and lost pages summing to 512, every page free again after a rebuild | `make test` |
 | ECC counters and status from random SRAM contents, no injection | all zero | all zero (`gld_top_ecc_random_start`) | `make test` |
-| RTL line and branch coverage | at least 90% | not measured with two uplinks (known issues); 99.6% of lines (2,107 of 2,115), 98.6% of branch arms (507 of 514), 43 of 43 cover points on `4cbfa6b` with one | `make coverage` |
-| Mutants | every one killed, at most two waived | 57 rows with the 12 of the second uplink's draw (M059 to M070): 48 killed, 7 proved equivalent, 2 waived. In one `make mutants-ci` on `68471d9` with three jobs under load, 48 were killed and 4 proved, and the proofs of M035, M039 and M057 passed the 900 s limit and passed alone on the same commit (292 s), so the step has not passed in one run with two uplinks (known issues) | `make mutants-ci` |
-| Proofs | all pass | 19 of 19 on `32178ce` (997 s with three jobs under load) and again after the rebuild fix on `626d264`, with the event table's two release pointers (each release on its epoch's uplink, with its accept's L1 ID, slots freed in order and only when released), the SECDED codec at all four widths and the page allocator with lost pages and the rebuild | `make formal` |
-| Setup slack, full-size synthesis at the slow corner | not negative | +1.59 ns (layout estimate), -0.82 ns (ideal clocks) on `f4f7279` with two uplinks, missed (known issues); +1.41 ns and -0.44 ns on `e6cab94` with one | `make synth` |
-| Copies of every protected bit in the netlist | three | three for all 17,408 bits (52,224 flops) on `f4f7279` | `make synth` |
-| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units; the event core, the fragment buffer with its seven macros (2200 x 1800 um), the uplink scheduler and the registers on `f4f7279`, the other three on `9ad6fb2` | `make pnr` |
+| RTL line and branch coverage | at least 90% | 99.6% of lines (2,239 of 2,247), 98.7% of branch arms (543 of 550), 50 of 50 required cover points, the seven of the two uplinks among them (`make coverage` on `8255e68`, whose RTL is that of main; the same figures with the CI changes on `fba823a`) | `make coverage` |
+| Mutants | every one killed, at most two waived | 57 rows with the 12 of the second uplink's draw (M059 to M070): 48 killed, 7 proved equivalent, 2 waived. The step passed in one run in the CI run of `8255e68` on eight cores, which passed as a whole (its log is not kept, so no count per row from that run is given here). Before, on `68471d9` with three jobs under load, the proofs of M035, M039 and M057 had passed the 900 s limit (known issues) | `make mutants-ci` |
+| Proofs | all pass | 28 of 28 on `1a3c857` (775 s with two jobs), with the event table's two release pointers, the SECDED codec at all four widths, the page allocator with lost pages and the rebuild, and now the buffer port arbiter (one grant a cycle, each reader granted within 4 cycles and each writer within 8, unused slots to other requesters) and the truncation bound of each writer (24 cycles alone, 27 with the other writers' done requests first), with covers that reach each bound | `make formal` |
+| Setup slack, full-size synthesis at the slow corner | not negative | +0.89 ns (layout estimate), -0.30 ns (ideal clocks) on `8255e68`, missed (known issues) | `make synth` |
+| Copies of every protected bit in the netlist | three | three for all 17,409 bits (52,227 flops) on `8255e68` | `make synth` |
+| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units; the fragment buffer with its seven macros (2200 x 1800 um) on `8255e68`, the event core, the uplink scheduler and the registers on `f4f7279`, the other three on `9ad6fb2` | `make pnr` |
 | Smallest distance between two copies of one bit | reported | 7.56 um (two rows), no copies abutting | `make pnr` |
-| Equivalence of synthesized and routed netlists | proved | all twelve parts of the full-size design on `f4f7279`, eleven in one `make equiv` and the event core, which ran out of the checker's time there, in `make equiv-part` with two threads; every routed unit proved; the flat netlist not proved (known issues) | `make equiv`, `make equiv-part`, `make pnr` |
-| Gate-level test with upsets and SRAM errors | passes | passed on the netlist of `f4f7279`, 10 of 10 copy upsets repaired (two on uplink 1 and reader 1, idle in that test), one single error corrected and one double error flagged, control outputs of both uplinks known on all 582 edges after reset | `make gls` |
+| Equivalence of synthesized and routed netlists | proved | all twelve parts of the full-size design in one `make equiv` on `8255e68` (two jobs, one thread a tool; the event core in 2,002 s); every routed unit proved, the fragment buffer on `8255e68`; the flat netlist not proved (known issues) | `make equiv`, `make pnr` |
+| Gate-level test with upsets and SRAM errors | passes | passed on the netlist of `8255e68` with `gld_top_gls_two_uplinks` (`0f27471`): three events on each uplink, 17 of 17 copy upsets repaired, each while its uplink or reader was in use, five SRAM errors each read by the reader planned for it (three corrected, two flagged), control outputs of both uplinks known on all 1,418 edges after reset | `make gls` |
+| Protocol models | no invariant violated | five runs of the two models with two uplinks, each to the end of its state space with no error: `make model JOBS=6` passed on `d04a502` in 1,009 s (protocol model document). With one verifier thread on a loaded machine every run reached its wall-clock limit | `make model` |
 
 The verification and implementation documents give the details and say what was not run.
 
 ## Known issues
 
-- `make synth` misses the clock with ideal clocks, after two attempts with two uplinks. The
-  first gave -0.82 ns on `f4f7279` (layout estimate +1.59 ns, 25 endpoints), at the page
-  allocator's lost-page count, from a chip's chain register through the strand choice and a
-  ripple sum, and at the bit-mask pins of the check-bit macro (-0.18 ns), whose path meets
-  after layout. The second formed each chip's sum beside the choice, a change proved
-  equivalent to the allocator it replaced. It gave the best figure, -0.55 ns (estimate
-  +1.07 ns), but moved the worst path into the event table's deadline adder, whose RTL had not
-  changed, and the total negative slack grew from -7.6 ns to -181.5 ns, so we did not take it.
-  With one uplink the miss was -0.44 ns on `e6cab94`, in chip 2's record unpacker. Every
-  unit meets both corners after layout.
+- `make synth` misses the clock with ideal clocks. After two attempts with two uplinks the miss
+  is listed with its best figure, -0.30 ns (layout estimate +0.89 ns, total negative slack
+  -8.13 ns over 42 endpoints), measured on `8255e68`, whose RTL is that of main. Its worst
+  path runs 42 levels from fragment writer 0's protected entry register into chip 0's hot-pixel
+  CAM entries, a path between two units that the port budgets of the unit layouts do not bound
+  and that no layout of the whole top level has checked. The lost-page count (-0.14 ns) and the
+  check-bit macro's half select (-0.06 ns) follow. The first attempt gave -0.82 ns on
+  `f4f7279`. The second formed each chip's lost-page sum beside the strand choice, a change
+  proved equivalent, and gave -0.55 ns but moved the worst path into the event table's deadline
+  adder and grew the total negative slack to -181.5 ns, so we did not take it. Every unit
+  meets both corners after layout.
 - The flat full-size netlist with upset protection is not proved equivalent. The check's
   control rule finds no partner for copy flops whose reset value is 1: synthesis stores them
   inverted in flops with a clear, and at the top level that clear comes from the vote of the
   reset synchronizer chains, not from a port. `make equiv` therefore proves the design part by
   part (every unit alone, the hit filter for each chip, the trigger throttle, and the top level
-  with these as boxes), and fails unless every part is proved.
+  with these as boxes), and fails unless every part is proved. The event core's check used
+  about 1,577 s of its 1,800 s budget with one thread, so on a busier machine it can end
+  undecided, as it did once on `f4f7279`.
+- CI misses both of its times after a third attempt. The attempt cut processor time without
+  dropping a run: one simulator build thread a run, the largest generated coverage files at
+  `-O0` (`make coverage` from 6,993 to 3,989 processor seconds), and coverage and the proofs
+  beside the tests. From processor times CI on eight cores should take 33 to 48 minutes
+  against 30, an estimate; the last measured CI run, of `8255e68` before these changes, took
+  4,861 s. Held to two cores (`taskset -c 0,1`, a clean clone of `d794593`, empty `HOME`) the
+  run was stopped after 60 minutes with 141 of about 320 test runs passed and coverage still in
+  its first top-level build, so a machine with two cores would run CI past two hours
+  (verification document, section Run order).
+- The equivalence proofs of `make mutants-ci` run beside its mutant runs with a 900 s limit
+  each. With three jobs on a loaded machine three of them passed that limit on `68471d9` and
+  passed alone afterwards, so under load the step can fail without a fault. It passed in the CI
+  run of `8255e68`.
+- Events larger than one event time break the latency-growth bound behind a silent chip. The
+  growth is the wait for the silent event's own packet, which the design releases on the next
+  header as specified. A probe outside the test list with 32 regions from each answering chip
+  in the silent event (about 140 words) grew the next event's latency by 97 cycles with two
+  uplinks and 116 with one, against 80. The measuring tests send nominal occupancy, where it is
+  at most 47 cycles.
+- The testbench's latency check counted an uplink that drops events after a disable as idle,
+  so it could report an event after a cut packet over the 32-cycle bound (seen once in
+  `gld_top_up2_mix`, which applies the bound itself). @LATCHECK@
+- The reference model checks `EVENTS_DISCARDED` per uplink only within a range in the mixed
+  test, because rejected triggers are not counted per uplink, and checks the totals exactly.
+  The mixed test runs the babbling chip without strict truncation and with lenient health
+  checks, so quarantine and resync are not exercised there.
+- In random buffer traffic a link entry beaten by another fatal error on its edge is
+  recognised only from `ECC_UNCORRECTABLE`, and only `gld_frag_buffer_ecc_same_edge`, with
+  fixed timing, checks that it is never reported. @ECCINFO@
 - The bind-answer case of the directed upset test holds its request in the queue by forcing the
   filter's output ready and the writer's token valid low for up to 24 cycles, because no
   stimulus at the ports was found that holds a bind answer there.
@@ -177,44 +218,28 @@ The verification and implementation documents give the details and say what was 
   there can spoil one read. The error correction does not cover three or more flips in one
   codeword, the flop arrays, or faults of a macro's address decoder (specification, section
   Error correction).
-- `PAGES_LOST` is checked during traffic only in two top-level tests, and at idle at the end of
-  every other top-level test. Two chains ending on adjacent edges with pages lost are tested in
-  the buffer unit (`gld_frag_buffer_chain_pair`), not at the top level.
-- The 24-cycle truncation bound is derived by hand from the RTL and checked in simulation only.
-  The buffer test checks every truncation against it, and against the 5 cycles where every
-  write was granted. `make test T=gld_frag_buffer_truncate_bound` sweeps each writer over the
-  frame phases with the port full and reaches 24 cycles, but no formal proof covers the bound.
-- The error correction as it first landed carried a fault in the lost-page rebuild. A writer
-  could be granted its spare page on the cycle that asked for the rebuild, so the drain ran with
-  a page out, held that writer's next grant and never ended, and traffic stopped. The allocator
-  now holds grants for a cycle and starts the drain only if the buffer is still idle.
-  `gld_frag_buffer_ecc_rebuild_race` fails on the design before the fix, also on `d524b1a`, and
-  `gld_top_ecc_up2_random` seed 1 found it at the top level. The layout, the routed-netlist
-  proof and the part-by-part equivalence of the fragment buffer were run on the design before
-  this fix, which added one protected bit.
-- The buffer unit test `gld_frag_buffer_ecc` expects every fatal SRAM error to be reported on
-  its own, while the specification reports only the descriptor when a descriptor and a link
-  entry fail on one edge. A changed random stream showed this on seed 2. The present seeds do
-  not meet it, so the testbench fault is hidden, not fixed.
-- The two-uplink babbling-chip run of `make targets` (`gld_top_up2_babble_long`, 100,000
-  triggers with the even map and twice the reset credit rate) was not run to its end. Its
-  2,000-trigger form `gld_top_up2_babble_short` passes in `make test` with no region lost by
-  the good chips.
-- `make model` was not run end to end with its final run sizes and limits. Each of its five
-  runs passed on its own at those sizes under load (protocol model document), and the smaller
-  sizes leave out chip faults together with stalls, and rejects in the cycle model.
-- The gate-level test sends no event on uplink 1, so its upsets of uplink 1's and reader 1's
-  state only show that an idle copy is repaired. The upset tests at the RTL flip every target
-  of the new state while uplink 1 sends (`gld_top_upset_up2_sweep`).
-- `make equiv` did not prove the event core in one call with one thread a part: the checker
-  ran out of its 1,800 s there, and `make equiv-part PART=gld_event_core` with two threads
-  proved it in 1,037 s.
+- The truncation bound is proved with the fragment writer and the port arbiter, on the
+  assumptions that the event table keeps its stop order while a fragment is open and that the
+  descriptor store acts as its round robin with an output register, with valid tokens. The
+  25-cycle case of two closing writers alone, urgent writers taking turns, and the 27-cycle
+  bound for writers 0 to 2 are not proved, and the proof's checker fixes the planned slot
+  layout from reset, which is more than the specification states.
+- The gate-level test's upsets and SRAM errors are timed to the simulator's run of seed 1, and
+  the target checks which reader reads each SRAM error but not that each upset lands while its
+  uplink or reader is in use. From `144a798` until `c1e35b9` the gate-level build failed,
+  because the testbench read a name inside the top level that the netlist lacks.
+- Fast-corner hold of the routed fragment buffer is +0.116 ns (`8255e68`), from writer 0's
+  write-data register into data macro 1, below the 0.2 ns that the hold repair aims at but not
+  negative, and its global placement ends at an overflow of 0.108 against 0.10.
 - The top level has not been laid out as a whole. Each unit is laid out alone from one
   configuration and one constraint file, and the paths between units are covered only by the
   port budgets of that file. No DRC or LVS beyond the router's checks has been run.
 - The fragment buffer synthesized alone grew from 45,222 to about 75,600 cells with the writer
   split and the error correction, for 7,898 flops against 7,212, while the full-size netlist
-  grew by only about 18,000 cells. Where the unit's synthesis spends them was not examined.
+  grew by only about 18,000 cells. With the second reader it has about 84,600 cells and 9,086
+  flops. Where the unit's synthesis spends them was not examined.
+- Two chains ending on adjacent edges with pages lost are tested in the buffer unit
+  (`gld_frag_buffer_chain_pair`), not at the top level.
 - A header that a chip sent before it saw a resync request but that arrives after it can set a
   wrong tag offset at rejoin. The specification puts the remedy on the chip (keep the tag
   counter for queued fragments). Headers that arrived before the request no longer count.
@@ -229,27 +254,13 @@ The verification and implementation documents give the details and say what was 
   no row was drawn in its place. Two mutants are waived with their reasons in the verification
   document (section Waivers), and the rest that survive are proved equivalent by eqy in each
   run.
-- CI misses both of its times, after a second attempt. `bash .ci/run` on a clean clone of
-  `4cbfa6b` passed in 60 minutes with up to 8 cores against the half hour (tests 1,176 s on six
-  cores, coverage 1,262 s, then the mutants beside the proofs, whose 8-page allocator proof took
-  1,157 s alone). Held to two cores (`taskset -c 0,1`) it had run 114 minutes when its coverage
-  step ended (tests 3,188 s, coverage 3,674 s) and was stopped there, against 100. The tests
-  and coverage need 93 minutes of two fully busy cores, so a machine with two cores would run
-  CI past two hours (verification document, section Run order). With two uplinks no complete `bash .ci/run`
-  was timed. The test list grew to 313 runs of 143 tests, and a run on a loaded machine was
-  stopped in its test step (verification document, section Run order).
-- `make mutants-ci` with two uplinks has not passed in one run. With three jobs on a loaded
-  machine, three equivalence proofs passed the step's 900 s limit and passed alone afterwards.
-  The step runs its proofs beside its mutant runs, so under load they share the cores.
-- `make coverage` was not measured on the two-uplink design. A run on `910cdd0` was still
-  compiling its top-level testbenches when the figures were written, because the two-uplink
-  design makes Verilator's largest generated file (about 12 MB) take more than 20 processor
-  minutes at `-O1`. The new tests' unit testbenches pass under Verilator (the buffer, uplink,
-  event and register tests); the top-level two-uplink tests have not been run under it, and
-  the seven new cover points of the two uplinks have not been seen hit.
 - Coverage runs each test on its first seed and starts from zeroed registers except in the
-  random-start tests. `gld_top_babble_rejoin`, `gld_top_random_traffic_sva` and the seven
+  random-start tests. `gld_top_babble_rejoin`, `gld_top_random_traffic_sva` and the nine
   upset tests stay out of coverage for their run time (`dv/coverage_skip.txt`). A coverage run on
   `1bc4c82` with the upset tests put back missed the same lines and arms, so none is reached
-  only by them, but `gld_top_upset_random` passed the wall-clock limit there and its share was
-  not measured. No run with all seeds was made on the present RTL.
+  only by them there; the two-uplink upset tests were not run under coverage.
+- The simulator restarted three runs on its own during the CI measurements, after an internal
+  fault it reported, and each then passed. A wall-clock limit of one hour a run now stops a
+  hung run, beside each test's cycle watchdog.
+- The long runs of `make targets` finished 391 s and 593 s inside their two-hour wall-clock
+  limit at about a third of a core each on a loaded machine, so a busier machine can stop them.
