@@ -77,6 +77,15 @@ module tb;
   longint last_trailer[int unsigned];
   int     trailer_count[int unsigned];
   bit     latency_idle[int unsigned];
+  // Disable windows per uplink (the writes that cleared and set ENABLE) and the edges of packets cut
+  longint latency_off_from[NumUplinks][$];
+  longint latency_off_to[NumUplinks][$];
+  bit     latency_off[NumUplinks];
+  longint latency_cut_at[NumUplinks][$];
+  longint latency_cuts_seen[NumUplinks];
+  // Runs of edges with up_valid high, per uplink
+  longint latency_shown_from[NumUplinks][$];
+  longint latency_shown_to[NumUplinks][$];
   int     latency_max = -1;
   int     latency_count;
   bit     measure_latency = 1;
@@ -204,6 +213,28 @@ module tb;
         if (!last_trailer.exists(f.l1id) || last_trailer[f.l1id] < f.trailer_cycle)
           last_trailer[f.l1id] = f.trailer_cycle;
         trailer_count[f.l1id] = trailer_count.exists(f.l1id) ? trailer_count[f.l1id] + 1 : 1;
+      end
+    end
+
+    // Disable windows, cut packets and edges with up_valid high, for the latency figure
+    foreach (boards[u]) begin
+      if (!boards[u].enabled && !latency_off[u]) begin
+        latency_off[u] = 1;
+        latency_off_from[u].push_back(cycle);
+      end else if (boards[u].enabled && latency_off[u]) begin
+        latency_off[u] = 0;
+        latency_off_to[u].push_back(cycle);
+      end
+      if (boards[u].cut_packets != latency_cuts_seen[u]) begin
+        latency_cuts_seen[u] = boards[u].cut_packets;
+        latency_cut_at[u].push_back(cycle);
+      end
+      if (vif.up_valid[u] === 1'b1) begin
+        if (latency_shown_to[u].size() > 0 && latency_shown_to[u][$] == cycle - 1) latency_shown_to[u][$] = cycle;
+        else begin
+          latency_shown_from[u].push_back(cycle);
+          latency_shown_to[u].push_back(cycle);
+        end
       end
     end
     if (cycle >= max_cycles) begin
@@ -532,8 +563,65 @@ module tb;
   int latency_max_uplink[NumUplinks] = '{default: -1};
   int latency_count_uplink[NumUplinks];
   int latency_over_uplink[NumUplinks];
+  int latency_left_out_uplink[NumUplinks];
+  int latency_accept_index[int unsigned];
 
+  // Accepts of this uplink between its previous event sent and this one, which were
+  // discarded or rejected
+  function automatic bit latency_unsent_before(int uplink, int index);
+    gld_scoreboard b = boards[uplink];
+    int unsigned id = b.event_ids[index];
+    int from = -1;
+    if (!latency_accept_index.exists(id)) return 1;
+    if (index > 0) begin
+      if (!latency_accept_index.exists(b.event_ids[index-1])) return 1;
+      from = latency_accept_index[b.event_ids[index-1]];
+    end
+    if (from >= latency_accept_index[id]) return 1;
+    for (int k = from + 1; k < latency_accept_index[id]; k++)
+      if (gm_uplink_of(int'(accept_ids[k])) == uplink) return 1;
+    return 0;
+  endfunction
+
+  // Whether the uplink showed a word on any edge from the trailer up to the one before the first word
+  function automatic bit latency_shown_between(int uplink, longint trailer, longint first);
+    int low = 0, high = latency_shown_to[uplink].size();
+    while (low < high) begin
+      int middle = (low + high) / 2;
+      if (latency_shown_to[uplink][middle] < trailer) low = middle + 1;
+      else high = middle;
+    end
+    return low < latency_shown_to[uplink].size() && latency_shown_from[uplink][low] < first;
+  endfunction
+
+  // The uplink is busy while it shows or holds another packet, while it is off, and while it
+  // drops events, which is not seen at the ports. An event counts as busy when another packet
+  // was shown between its trailer and its first word, when a packet was cut after the previous
+  // packet left, when the uplink was off at the trailer or before the first word was due, or
+  // when the uplink was off between the previous packet and the first word and an accept of
+  // this uplink in between went unsent.
+  function automatic bit latency_uplink_off(int uplink, int index, longint trailer, longint first, longint bound,
+                                            longint previous_done);
+    longint due = first < bound ? first : bound;
+    if (latency_shown_between(uplink, trailer, first)) return 1;
+    foreach (latency_cut_at[uplink][k])
+      if (latency_cut_at[uplink][k] > previous_done && latency_cut_at[uplink][k] <= first) return 1;
+    foreach (latency_off_from[uplink][k]) begin
+      longint from = latency_off_from[uplink][k];
+      bit still_off = k >= latency_off_to[uplink].size();
+      longint to = still_off ? first : latency_off_to[uplink][k];
+      if (from <= due && to >= trailer) return 1;
+      if (from <= first && to >= previous_done && latency_unsent_before(uplink, index)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // The bound counts from the edge that takes the last trailer word to the edge on which
+  // up_valid first shows the event, so a first word 32 edges later is just in time.
   function automatic void latency_figures();
+    latency_left_out_uplink = '{default: 0};
+    latency_accept_index.delete();
+    foreach (accept_ids[k]) latency_accept_index[accept_ids[k]] = k;
     foreach (boards[u]) begin
       gld_scoreboard b = boards[u];
       foreach (b.event_ids[i]) begin
@@ -547,9 +635,17 @@ module tb;
         bound = last_trailer[id] + 32;
         if (i > 0 && b.event_first_cycle[b.event_ids[i-1]] + (id - b.event_ids[i-1] - 1) + 16 > bound)
           bound = b.event_first_cycle[b.event_ids[i-1]] + (id - b.event_ids[i-1] - 1) + 16;
+        if (latency_uplink_off(u, i, last_trailer[id], first, bound, previous_done)) begin
+          latency_left_out_uplink[u]++;
+          continue;
+        end
         if (first - last_trailer[id] > latency_max) latency_max = int'(first - last_trailer[id]);
         if (first - last_trailer[id] > latency_max_uplink[u]) latency_max_uplink[u] = int'(first - last_trailer[id]);
-        if (first > bound) latency_over_uplink[u]++;
+        if (first > bound) begin
+          latency_over_uplink[u]++;
+          $display("uplink %0d: event 0x%08h first offered on %0d, %0d cycles after its last trailer on %0d, bound %0d",
+                   u, id, first, first - last_trailer[id], last_trailer[id], bound);
+        end
         latency_count++;
         latency_count_uplink[u]++;
       end
@@ -572,8 +668,9 @@ module tb;
       if (UplinksBuilt > 1)
         foreach (boards[u]) begin
           if (latency_count_uplink[u] > 0)
-            $display("FIGURE latency_max_cycles_uplink%0d=%0d events=%0d over_bound=%0d", u, latency_max_uplink[u],
-                     latency_count_uplink[u], latency_over_uplink[u]);
+            $display("FIGURE latency_max_cycles_uplink%0d=%0d events=%0d over_bound=%0d left_out=%0d", u,
+                     latency_max_uplink[u], latency_count_uplink[u], latency_over_uplink[u],
+                     latency_left_out_uplink[u]);
           if (latency_over_uplink[u] > 0)
             tb_error($sformatf("uplink %0d: %0d events later than 32 cycles after their last trailer and the release bound",
                                u, latency_over_uplink[u]));
