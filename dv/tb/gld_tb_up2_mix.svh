@@ -44,10 +44,6 @@ int unsigned mix_readback_serial;
 int mix_cut_readbacks[NumChips];
 int mix_cut_unknown;
 
-// Edges of the writes that turned each uplink off and on again
-longint mix_off_from[NumUplinks][$];
-longint mix_off_to[NumUplinks][$];
-
 // Each uplink's scoreboard as it stood after the previous edge
 int          mix_snap_size[NumUplinks];
 int unsigned mix_snap_first[NumUplinks];
@@ -133,7 +129,6 @@ endtask
 
 task automatic mix_enable(int uplink);
   reg_write(RegUplinkCtrl, uplink_ctrl | (1 << (8 + uplink)));
-  mix_off_to[uplink].push_back(cycle);
 endtask
 
 task automatic mix_wait(int count);
@@ -184,7 +179,6 @@ task automatic mix_disable(int uplink, mix_action_t kind);
     while (!(vif.up_valid[uplink] === 1'b1 && serializers[uplink].hold) && cycle - start < 3000) wait_cycles(1);
   end
   reg_write(RegUplinkCtrl, uplink_ctrl & ~(1 << (8 + uplink)));
-  mix_off_from[uplink].push_back(cycle);
   mix_note($sformatf("disable of uplink %0d", uplink));
   // A word held by a stalled serializer on the edge of the write
   if (boards[uplink].last_valid && !boards[uplink].last_ready && serializers[uplink].hold)
@@ -293,48 +287,6 @@ function automatic void mix_deal(ref mix_action_t deck[$]);
   deck.shuffle();
 endfunction
 
-// Latency from the last trailer with the uplink idle, by the rule that finish() applies elsewhere.
-// An event is left out where the uplink was off at any time between its previous packet and its
-// first word, because a discarded packet keeps the uplink busy with nothing seen at the ports.
-function automatic bit mix_off_between(int uplink, longint from, longint to);
-  foreach (mix_off_from[uplink][k]) begin
-    longint back_on = k < mix_off_to[uplink].size() ? mix_off_to[uplink][k] : to;
-    if (mix_off_from[uplink][k] <= to && back_on >= from) return 1;
-  end
-  return 0;
-endfunction
-
-function automatic void mix_latency();
-  foreach (boards[u]) begin
-    gld_scoreboard b = boards[u];
-    int worst = -1, measured = 0, over = 0, left_out = 0;
-    foreach (b.event_ids[i]) begin
-      int unsigned id = b.event_ids[i];
-      longint first = b.event_first_cycle[id];
-      longint previous_done = b.event_previous_done.exists(id) ? b.event_previous_done[id] : 0;
-      longint bound;
-      if (!last_trailer.exists(id) || !b.event_all_present[id] || trailer_count[id] != NumChips) continue;
-      if (previous_done >= last_trailer[id]) continue;
-      if (mix_off_between(u, previous_done, first)) begin
-        left_out++;
-        continue;
-      end
-      bound = last_trailer[id] + 32;
-      if (i > 0 && b.event_first_cycle[b.event_ids[i-1]] + (id - b.event_ids[i-1] - 1) + 16 > bound)
-        bound = b.event_first_cycle[b.event_ids[i-1]] + (id - b.event_ids[i-1] - 1) + 16;
-      if (first - last_trailer[id] > worst) worst = int'(first - last_trailer[id]);
-      if (first > bound) begin
-        over++;
-        tb_error($sformatf("uplink %0d: event 0x%08h first offered on %0d, %0d cycles after its last trailer and after the release bound %0d",
-                           u, id, first, first - last_trailer[id], bound));
-      end
-      measured++;
-    end
-    $display("FIGURE up2_mix_latency_max_cycles_uplink%0d=%0d events=%0d over_bound=%0d left_out=%0d", u, worst,
-             measured, over, left_out);
-  end
-endfunction
-
 // Random traffic on both uplinks with map commits, disables, moves of the monitoring class,
 // stalls, rejected triggers and misbehaving chips at random moments
 task automatic test_up2_mix();
@@ -343,7 +295,6 @@ task automatic test_up2_mix();
   int overflows_all, missing_all;
   mix_action_t deck[$];
   void'($value$plusargs("triggers=%d", triggers));
-  measure_latency = 0;
   bring_up();
   lenient_health();
   mix_babbler = $urandom_range(NumChips - 1);
@@ -402,7 +353,6 @@ task automatic test_up2_mix();
   foreach (boards[u]) mix_note("status packet", boards[u].status_packets);
   check_counters();
   expect_events_on(2'b11, "mixed test");
-  mix_latency();
 
   foreach (mix_count[name]) $display("mix: %0d %s", mix_count[name], name);
   $display("mix: readbacks lost in cut packets %p, %0d of no known chip", mix_cut_readbacks, mix_cut_unknown);
