@@ -76,7 +76,6 @@ module tb;
   longint accept_cycles[int unsigned];
   longint last_trailer[int unsigned];
   int     trailer_count[int unsigned];
-  bit     latency_idle[int unsigned];
   // Disable windows per uplink (the writes that cleared and set ENABLE) and the edges of packets cut
   longint latency_off_from[NumUplinks][$];
   longint latency_off_to[NumUplinks][$];
