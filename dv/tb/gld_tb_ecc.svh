@@ -62,13 +62,18 @@ longint ecc_uncorrectable_base;
 int     ecc_link_ids[$];
 bit     ecc_link_double[$];
 
-// Fatal errors in read order, with the link entry's model id or -1
+// Fatal errors in read order, with the link entry's model id or -1, and
+// the place of the first later one read after this one's event went out
 typedef struct {
   int target;
   int address;
   int link_id;
+  int out_by;
 } ecc_fatal_t;
 ecc_fatal_t ecc_fatals[$];
+
+// Values that ECC_ERROR_INFO may hold at the end of the test
+int unsigned ecc_info_allowed[$];
 
 int     ecc_flips_read[EccTargets];
 int     ecc_flips_made[EccTargets];
@@ -216,12 +221,39 @@ function automatic bit ecc_flip_random(int target, int count, bit across, int ad
   return 1;
 endfunction
 
+// A fatal error is recorded when it is decoded, which for a link entry can
+// be some edges after its read, so we cannot take the first one read. We
+// only know that a decode comes after its read and before the uplink words
+// that it changes. An earlier error whose event was out before this read was
+// therefore reported first.
 function automatic void ecc_fatal(int target, int address, int link_id = -1);
   ecc_fatal_t f;
+  int shown = 0;
+  int earlier_descriptors = ecc_doubles_read[EccDescriptor] - (target == EccDescriptor);
+  for (int u = 0; u < NumUplinks; u++) shown += gm_ecc_flips_shown(u, FollowedDoubleDescriptor);
+  foreach (ecc_fatals[i]) begin
+    if (ecc_fatals[i].out_by >= 0) continue;
+    if (ecc_fatals[i].target == EccLink && gm_ecc_link_outcome(ecc_fatals[i].link_id) >= 0)
+      ecc_fatals[i].out_by = ecc_fatals.size();
+    if (ecc_fatals[i].target == EccDescriptor && shown == earlier_descriptors) ecc_fatals[i].out_by = ecc_fatals.size();
+  end
   f.target = target;
   f.address = address;
   f.link_id = link_id;
+  f.out_by = -1;
   ecc_fatals.push_back(f);
+endfunction
+
+function automatic bit ecc_fatal_acted(int i);
+  return ecc_fatals[i].link_id < 0 || gm_ecc_link_outcome(ecc_fatals[i].link_id) == 1;
+endfunction
+
+// Whether fatal error `first`, read before `second`, was surely reported
+// before it. The allocator takes returned-page FIFO entries one at a time in
+// ring order, so those keep their read order.
+function automatic bit ecc_reported_before(int first, int second);
+  if (ecc_fatals[first].out_by >= 0 && ecc_fatals[first].out_by <= second) return 1;
+  return ecc_fatals[first].target == EccFifo && ecc_fatals[second].target == EccFifo;
 endfunction
 
 // The expectations of check_ecc from what was read and what the model saw
@@ -244,13 +276,33 @@ function automatic void ecc_settle();
   ecc_uncorrectable_high = uncorrectable;
   ecc_fatal_expected = 0;
   ecc_info_expected = 0;
+  ecc_info_allowed.delete();
+
+  // Any fatal error that no other one was surely reported before
   foreach (ecc_fatals[i]) begin
-    if (ecc_fatals[i].link_id >= 0 && gm_ecc_link_outcome(ecc_fatals[i].link_id) != 1) continue;
+    bit preceded = 0;
+    if (!ecc_fatal_acted(i)) continue;
     ecc_fatal_expected = 1;
-    ecc_info_expected = (EccInfoArray[ecc_fatals[i].target] << 16) | ecc_fatals[i].address;
-    break;
+    for (int j = 0; j < i; j++)
+      if (ecc_fatal_acted(j) && ecc_reported_before(j, i)) preceded = 1;
+    if (!preceded) ecc_info_allowed.push_back((EccInfoArray[ecc_fatals[i].target] << 16) | ecc_fatals[i].address);
   end
+  if (ecc_info_allowed.size() > 0) ecc_info_expected = ecc_info_allowed[0];
 endfunction
+
+// ECC_ERROR_INFO may hold any of the allowed values, and check_ecc then
+// expects the one it holds
+task automatic ecc_accept_info();
+  int unsigned info;
+  string allowed = "";
+  if (!ecc_fatal_expected) return;
+  reg_read(RegEccErrorInfo, info);
+  foreach (ecc_info_allowed[i]) begin
+    allowed = {allowed, $sformatf(" 0x%08h", ecc_info_allowed[i])};
+    if (info == ecc_info_allowed[i]) ecc_info_expected = info;
+  end
+  $display("ecc: ECC_ERROR_INFO 0x%08h, allowed of %0d fatal errors:%s", info, ecc_fatals.size(), allowed);
+endtask
 
 // A counter clear with the block quiet: nothing read so far counts
 function automatic void ecc_cleared();
@@ -503,6 +555,7 @@ task automatic ecc_end();
   drain();
   ecc_report();
   ecc_settle();
+  ecc_accept_info();
   check_counters();
   if (ecc_lost_watched) begin
     $display("ecc: PAGES_LOST read %0d times in traffic, %0d where it must be zero, %0d bounded by the FIFO entries lost, %0d with a chain or descriptor lost, largest value %0d",
