@@ -834,7 +834,13 @@ task automatic test_ecc_double_fifo();
   end
   ecc_traffic();
   ecc_drain();
-  ecc_run_triggers(100);
+
+  // When the FIFO is empty, the slot after the last one read can hold a
+  // stale entry from before a rebuild, which is written again unread. Each
+  // flip lost that way is made again in the last triggers.
+  trig.start(100);
+  repeat (ecc_overwritten) ecc_fifo_double_ahead();
+  ecc_traffic();
   ecc_end();
   if (ecc_doubles_read[EccFifo] != 6) tb_error($sformatf("%0d of 6 flipped FIFO entries were read", ecc_doubles_read[EccFifo]));
 endtask
