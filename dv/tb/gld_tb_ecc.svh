@@ -440,17 +440,22 @@ endtask
 // which the allocator takes next, since the FIFO is a ring. Pages that were
 // never used come from a count and not from the FIFO, so the FIFO has
 // entries only once pages have come back.
+function automatic int ecc_fifo_ahead();
+  if (`GLD_ECC_FIFO.last_read_address() < 0) return -1;
+  for (int i = 1; i < EccWords[EccFifo]; i++) begin
+    int address = (`GLD_ECC_FIFO.last_read_address() + i) % EccWords[EccFifo];
+    if (ecc_unread(EccFifo, address) && !ecc_is_pending(EccFifo, address)) return address;
+  end
+  return -1;
+endfunction
+
 task automatic ecc_fifo_double_ahead(int limit = 40000);
   longint start = cycle;
   forever begin
     ecc_wait_flip_point();
-    if (`GLD_ECC_FIFO.last_read_address() >= 0) begin
-      for (int i = 1; i < EccWords[EccFifo]; i++) begin
-        int address = (`GLD_ECC_FIFO.last_read_address() + i) % EccWords[EccFifo];
-        if (!ecc_unread(EccFifo, address) || ecc_is_pending(EccFifo, address)) continue;
-        void'(ecc_flip_random(EccFifo, 2, 0, address));
-        return;
-      end
+    if (ecc_fifo_ahead() >= 0) begin
+      void'(ecc_flip_random(EccFifo, 2, 0, ecc_fifo_ahead()));
+      return;
     end
     if (cycle - start > limit) begin
       tb_error($sformatf("no unread FIFO entry ahead of the allocator within %0d cycles", limit));
@@ -1104,7 +1109,8 @@ endtask
 
 // Single and double flips in buffer words and descriptors, `double_percent`
 // of them double, with a flip due about every `every` cycles
-task automatic ecc_mixed_loop(int every, int double_percent, int across_percent, bit buffer = 1, bit descriptor = 1);
+task automatic ecc_mixed_loop(int every, int double_percent, int across_percent, bit buffer = 1, bit descriptor = 1,
+                              bit link = 0, bit fifo = 0);
   forever begin
     int target, count;
     bit across;
@@ -1115,9 +1121,13 @@ task automatic ecc_mixed_loop(int every, int double_percent, int across_percent,
     target = $urandom_range(1) ? EccBuffer : EccDescriptor;
     if (!buffer) target = EccDescriptor;
     if (!descriptor) target = EccBuffer;
+    if ((link || fifo) && $urandom_range(2) == 0) target = link && (!fifo || $urandom_range(1)) ? EccLink : EccFifo;
     count = $urandom_range(99) < double_percent ? 2 : 1;
     across = target == EccBuffer && count == 1 && $urandom_range(99) < across_percent;
-    void'(ecc_flip_random(target, count, across));
+    // A random FIFO entry is seldom read before it is written again, so
+    // take the one the allocator reads next
+    if (target == EccFifo && ecc_fifo_ahead() >= 0) void'(ecc_flip_random(target, count, 0, ecc_fifo_ahead()));
+    else if (target != EccFifo) void'(ecc_flip_random(target, count, across));
   end
 endtask
 
@@ -1127,7 +1137,7 @@ endtask
 task automatic test_ecc_up2_random();
   int every = 120, double_percent = 30, across = 15, triggers = 1200;
   int unsigned map = 32'hAAAA;
-  int buffer = 1, descriptor = 1;
+  int buffer = 1, descriptor = 1, link = 0, fifo = 0;
   int shown[NumUplinks][4];
   int kinds[4] = '{FollowedSingleBuffer, FollowedDoubleBuffer, FollowedSingleDescriptor, FollowedDoubleDescriptor};
   string kind_names[4] = '{"corrected buffer words", "double errors in buffer words", "corrected descriptors",
@@ -1138,6 +1148,8 @@ task automatic test_ecc_up2_random();
   void'($value$plusargs("ecc_map=%h", map));
   void'($value$plusargs("ecc_buffer=%d", buffer));
   void'($value$plusargs("ecc_descriptor=%d", descriptor));
+  void'($value$plusargs("ecc_link=%d", link));
+  void'($value$plusargs("ecc_fifo=%d", fifo));
   bring_up();
   set_map(map);
   uplinks_random(60, 45);
@@ -1152,7 +1164,7 @@ task automatic test_ecc_up2_random();
   ecc_wait_reading(1000, 100);
   ecc_random_on = 1;
   fork
-    ecc_mixed_loop(every, double_percent, across, buffer != 0, descriptor != 0);
+    ecc_mixed_loop(every, double_percent, across, buffer != 0, descriptor != 0, link != 0, fifo != 0);
   join_none
   ecc_traffic();
   ecc_random_on = 0;
@@ -1172,4 +1184,6 @@ task automatic test_ecc_up2_random();
   foreach (kinds[k])
     if (shown[0][k] + shown[1][k] == 0 && (k < 2 ? buffer : descriptor) != 0)
       tb_error($sformatf("no %s reached an event", kind_names[k]));
+  if (link != 0 && ecc_doubles_read[EccLink] == 0) tb_error("no double error in a link entry was read");
+  if (fifo != 0 && ecc_doubles_read[EccFifo] == 0) tb_error("no double error in a returned-page FIFO entry was read");
 endtask
