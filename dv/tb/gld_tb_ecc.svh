@@ -62,13 +62,18 @@ longint ecc_uncorrectable_base;
 int     ecc_link_ids[$];
 bit     ecc_link_double[$];
 
-// Fatal errors in read order, with the link entry's model id or -1
+// Fatal errors in read order, with the link entry's model id or -1, and
+// the place of the first later one read after this one's event went out
 typedef struct {
   int target;
   int address;
   int link_id;
+  int out_by;
 } ecc_fatal_t;
 ecc_fatal_t ecc_fatals[$];
+
+// Values that ECC_ERROR_INFO may hold at the end of the test
+int unsigned ecc_info_allowed[$];
 
 int     ecc_flips_read[EccTargets];
 int     ecc_flips_made[EccTargets];
@@ -216,12 +221,39 @@ function automatic bit ecc_flip_random(int target, int count, bit across, int ad
   return 1;
 endfunction
 
+// A fatal error is recorded when it is decoded, which for a link entry can
+// be some edges after its read, so we cannot take the first one read. We
+// only know that a decode comes after its read and before the uplink words
+// that it changes. An earlier error whose event was out before this read was
+// therefore reported first.
 function automatic void ecc_fatal(int target, int address, int link_id = -1);
   ecc_fatal_t f;
+  int shown = 0;
+  int earlier_descriptors = ecc_doubles_read[EccDescriptor] - (target == EccDescriptor);
+  for (int u = 0; u < NumUplinks; u++) shown += gm_ecc_flips_shown(u, FollowedDoubleDescriptor);
+  foreach (ecc_fatals[i]) begin
+    if (ecc_fatals[i].out_by >= 0) continue;
+    if (ecc_fatals[i].target == EccLink && gm_ecc_link_outcome(ecc_fatals[i].link_id) >= 0)
+      ecc_fatals[i].out_by = ecc_fatals.size();
+    if (ecc_fatals[i].target == EccDescriptor && shown == earlier_descriptors) ecc_fatals[i].out_by = ecc_fatals.size();
+  end
   f.target = target;
   f.address = address;
   f.link_id = link_id;
+  f.out_by = -1;
   ecc_fatals.push_back(f);
+endfunction
+
+function automatic bit ecc_fatal_acted(int i);
+  return ecc_fatals[i].link_id < 0 || gm_ecc_link_outcome(ecc_fatals[i].link_id) == 1;
+endfunction
+
+// Whether fatal error `first`, read before `second`, was surely reported
+// before it. The allocator takes returned-page FIFO entries one at a time in
+// ring order, so those keep their read order.
+function automatic bit ecc_reported_before(int first, int second);
+  if (ecc_fatals[first].out_by >= 0 && ecc_fatals[first].out_by <= second) return 1;
+  return ecc_fatals[first].target == EccFifo && ecc_fatals[second].target == EccFifo;
 endfunction
 
 // The expectations of check_ecc from what was read and what the model saw
@@ -244,13 +276,33 @@ function automatic void ecc_settle();
   ecc_uncorrectable_high = uncorrectable;
   ecc_fatal_expected = 0;
   ecc_info_expected = 0;
+  ecc_info_allowed.delete();
+
+  // Any fatal error that no other one was surely reported before
   foreach (ecc_fatals[i]) begin
-    if (ecc_fatals[i].link_id >= 0 && gm_ecc_link_outcome(ecc_fatals[i].link_id) != 1) continue;
+    bit preceded = 0;
+    if (!ecc_fatal_acted(i)) continue;
     ecc_fatal_expected = 1;
-    ecc_info_expected = (EccInfoArray[ecc_fatals[i].target] << 16) | ecc_fatals[i].address;
-    break;
+    for (int j = 0; j < i; j++)
+      if (ecc_fatal_acted(j) && ecc_reported_before(j, i)) preceded = 1;
+    if (!preceded) ecc_info_allowed.push_back((EccInfoArray[ecc_fatals[i].target] << 16) | ecc_fatals[i].address);
   end
+  if (ecc_info_allowed.size() > 0) ecc_info_expected = ecc_info_allowed[0];
 endfunction
+
+// ECC_ERROR_INFO may hold any of the allowed values, and check_ecc then
+// expects the one it holds
+task automatic ecc_accept_info();
+  int unsigned info;
+  string allowed = "";
+  if (!ecc_fatal_expected) return;
+  reg_read(RegEccErrorInfo, info);
+  foreach (ecc_info_allowed[i]) begin
+    allowed = {allowed, $sformatf(" 0x%08h", ecc_info_allowed[i])};
+    if (info == ecc_info_allowed[i]) ecc_info_expected = info;
+  end
+  $display("ecc: ECC_ERROR_INFO 0x%08h, allowed of %0d fatal errors:%s", info, ecc_fatals.size(), allowed);
+endtask
 
 // A counter clear with the block quiet: nothing read so far counts
 function automatic void ecc_cleared();
@@ -388,17 +440,22 @@ endtask
 // which the allocator takes next, since the FIFO is a ring. Pages that were
 // never used come from a count and not from the FIFO, so the FIFO has
 // entries only once pages have come back.
+function automatic int ecc_fifo_ahead();
+  if (`GLD_ECC_FIFO.last_read_address() < 0) return -1;
+  for (int i = 1; i < EccWords[EccFifo]; i++) begin
+    int address = (`GLD_ECC_FIFO.last_read_address() + i) % EccWords[EccFifo];
+    if (ecc_unread(EccFifo, address) && !ecc_is_pending(EccFifo, address)) return address;
+  end
+  return -1;
+endfunction
+
 task automatic ecc_fifo_double_ahead(int limit = 40000);
   longint start = cycle;
   forever begin
     ecc_wait_flip_point();
-    if (`GLD_ECC_FIFO.last_read_address() >= 0) begin
-      for (int i = 1; i < EccWords[EccFifo]; i++) begin
-        int address = (`GLD_ECC_FIFO.last_read_address() + i) % EccWords[EccFifo];
-        if (!ecc_unread(EccFifo, address) || ecc_is_pending(EccFifo, address)) continue;
-        void'(ecc_flip_random(EccFifo, 2, 0, address));
-        return;
-      end
+    if (ecc_fifo_ahead() >= 0) begin
+      void'(ecc_flip_random(EccFifo, 2, 0, ecc_fifo_ahead()));
+      return;
     end
     if (cycle - start > limit) begin
       tb_error($sformatf("no unread FIFO entry ahead of the allocator within %0d cycles", limit));
@@ -503,6 +560,7 @@ task automatic ecc_end();
   drain();
   ecc_report();
   ecc_settle();
+  ecc_accept_info();
   check_counters();
   if (ecc_lost_watched) begin
     $display("ecc: PAGES_LOST read %0d times in traffic, %0d where it must be zero, %0d bounded by the FIFO entries lost, %0d with a chain or descriptor lost, largest value %0d",
@@ -781,7 +839,13 @@ task automatic test_ecc_double_fifo();
   end
   ecc_traffic();
   ecc_drain();
-  ecc_run_triggers(100);
+
+  // When the FIFO is empty, the slot after the last one read can hold a
+  // stale entry from before a rebuild, which is written again unread. Each
+  // flip lost that way is made again in the last triggers.
+  trig.start(100);
+  repeat (ecc_overwritten) ecc_fifo_double_ahead();
+  ecc_traffic();
   ecc_end();
   if (ecc_doubles_read[EccFifo] != 6) tb_error($sformatf("%0d of 6 flipped FIFO entries were read", ecc_doubles_read[EccFifo]));
 endtask
@@ -1045,7 +1109,8 @@ endtask
 
 // Single and double flips in buffer words and descriptors, `double_percent`
 // of them double, with a flip due about every `every` cycles
-task automatic ecc_mixed_loop(int every, int double_percent, int across_percent, bit buffer = 1, bit descriptor = 1);
+task automatic ecc_mixed_loop(int every, int double_percent, int across_percent, bit buffer = 1, bit descriptor = 1,
+                              bit link = 0, bit fifo = 0);
   forever begin
     int target, count;
     bit across;
@@ -1056,9 +1121,13 @@ task automatic ecc_mixed_loop(int every, int double_percent, int across_percent,
     target = $urandom_range(1) ? EccBuffer : EccDescriptor;
     if (!buffer) target = EccDescriptor;
     if (!descriptor) target = EccBuffer;
+    if ((link || fifo) && $urandom_range(2) == 0) target = link && (!fifo || $urandom_range(1)) ? EccLink : EccFifo;
     count = $urandom_range(99) < double_percent ? 2 : 1;
     across = target == EccBuffer && count == 1 && $urandom_range(99) < across_percent;
-    void'(ecc_flip_random(target, count, across));
+    // A random FIFO entry is seldom read before it is written again, so
+    // take the one the allocator reads next
+    if (target == EccFifo && ecc_fifo_ahead() >= 0) void'(ecc_flip_random(target, count, 0, ecc_fifo_ahead()));
+    else if (target != EccFifo) void'(ecc_flip_random(target, count, across));
   end
 endtask
 
@@ -1068,7 +1137,7 @@ endtask
 task automatic test_ecc_up2_random();
   int every = 120, double_percent = 30, across = 15, triggers = 1200;
   int unsigned map = 32'hAAAA;
-  int buffer = 1, descriptor = 1;
+  int buffer = 1, descriptor = 1, link = 0, fifo = 0;
   int shown[NumUplinks][4];
   int kinds[4] = '{FollowedSingleBuffer, FollowedDoubleBuffer, FollowedSingleDescriptor, FollowedDoubleDescriptor};
   string kind_names[4] = '{"corrected buffer words", "double errors in buffer words", "corrected descriptors",
@@ -1079,6 +1148,8 @@ task automatic test_ecc_up2_random();
   void'($value$plusargs("ecc_map=%h", map));
   void'($value$plusargs("ecc_buffer=%d", buffer));
   void'($value$plusargs("ecc_descriptor=%d", descriptor));
+  void'($value$plusargs("ecc_link=%d", link));
+  void'($value$plusargs("ecc_fifo=%d", fifo));
   bring_up();
   set_map(map);
   uplinks_random(60, 45);
@@ -1093,7 +1164,7 @@ task automatic test_ecc_up2_random();
   ecc_wait_reading(1000, 100);
   ecc_random_on = 1;
   fork
-    ecc_mixed_loop(every, double_percent, across, buffer != 0, descriptor != 0);
+    ecc_mixed_loop(every, double_percent, across, buffer != 0, descriptor != 0, link != 0, fifo != 0);
   join_none
   ecc_traffic();
   ecc_random_on = 0;
@@ -1113,4 +1184,6 @@ task automatic test_ecc_up2_random();
   foreach (kinds[k])
     if (shown[0][k] + shown[1][k] == 0 && (k < 2 ? buffer : descriptor) != 0)
       tb_error($sformatf("no %s reached an event", kind_names[k]));
+  if (link != 0 && ecc_doubles_read[EccLink] == 0) tb_error("no double error in a link entry was read");
+  if (fifo != 0 && ecc_doubles_read[EccFifo] == 0) tb_error("no double error in a returned-page FIFO entry was read");
 endtask
