@@ -663,10 +663,13 @@ counters of each uplink and their discards, and 512 free pages at the end. It fa
 * A disable that cuts a readback packet loses a readback whose chip the testbench cannot always
   tell, so each chip's ``READBACK_OVERFLOWS`` is a range and only their sum is exact.
 * The babbling chip is not held to strict truncation, and ``HEALTH`` is checked leniently.
-* The common latency check of the testbench is turned off. The test applies its own bound per
-  uplink and leaves out every event for which its uplink was disabled at any time between the
-  previous packet and the event's first word (``up2_mix_latency_max_cycles_uplink0`` and
-  ``_uplink1``).
+* The common latency check of the testbench holds an event to the 32-cycle bound only while its
+  uplink was idle. It leaves out, and counts as ``left_out``, an event when another packet showed
+  a word between its last trailer and its first word, when a packet was cut after the previous
+  one finished, when its uplink was off at the trailer or before the first word was due, or when
+  the uplink was off between the previous packet and the first word while an accept of that
+  uplink went unsent. The ports do not tell a rejected trigger from a discarded event, so near a
+  disable an event behind a rejected trigger is left out though its uplink may have been idle.
 
 ``gls_two_uplinks`` is the test of the gate-level run (implementation document, section
 Gate-level test), and it also runs in ``make test`` on the RTL. It fails unless three events
@@ -678,7 +681,11 @@ Three more runs put the error correction and the upset protection on the second 
 path. ``gld_top_ecc_up2_random`` flips single and double errors into buffer words and
 descriptors with the even map and both uplinks under random backpressure, and fails unless
 each uplink's events took flips of each kind. ``gld_top_ecc_mixed_map0`` is the same at the
-reset map. ``gld_top_upset_up2_sweep`` sweeps every protected register with the even map
+reset map. ``gld_top_ecc_mixed_fatal`` puts double errors into descriptors, link entries and
+returned-page FIFO entries in one run with both uplinks busy. Where fatal errors of different
+arrays come close, the ECC tests accept in ``ECC_ERROR_INFO`` any of them that no other was
+surely reported before: one whose event had left on the uplink before the other's read, or an
+earlier FIFO entry, which the allocator takes in ring order. ``gld_top_upset_up2_sweep`` sweeps every protected register with the even map
 (``+upset_even_map``) and fails unless each of the 57 targets of uplink 1's scheduler,
 formatter, reader and release pointer was flipped while ``up_valid[1]`` was high, and
 ``gld_top_upset_up2_random`` adds random upsets to 800 triggers with both uplinks busy.

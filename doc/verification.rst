@@ -719,8 +719,9 @@ In random traffic a link entry that a descriptor beat on one edge is recognized 
 uncorrectable count of that edge, not by its address. The top-level testbench takes the
 expected ``ECC_ERROR_INFO`` from the first fatal error in the order in which it handled the
 reads. When two arrays meet on one edge, that order need not be the specification's, so the
-check could fail on a correct design. This was found by reading the testbench. No top-level run
-has failed on it, and no top-level test makes two fatal errors meet on purpose.
+check could fail on a correct design. This was found by reading the testbench, and the check
+now accepts any fatal error that no other was surely reported before (known issues below). No
+top-level run has failed on it, and no top-level test makes two fatal errors meet on purpose.
 
 Two uplinks
 -----------
@@ -742,10 +743,13 @@ uplink, and the counts must not fall on one uplink.
 The looser checks of the mixed test are listed in the test plan. ``EVENTS_DISCARDED`` of each
 uplink and the ``READBACK_OVERFLOWS`` of each chip are checked against ranges with exact sums,
 the babbling chip is not held to strict truncation and ``HEALTH`` is lenient. The testbench's
-common latency check counts an uplink as idle while it drops a packet after a disable, and in
-the first version of the test it reported a false violation of 38 cycles on seed 1. The mixed
-test therefore turns that check off and applies its own bound, leaving out every event whose
-uplink was disabled between the previous packet and the event's first word.
+common latency check counted an uplink as idle while it dropped a packet after a disable, and
+in the first version of the test it reported a false violation of 38 cycles on seed 1. The
+check now counts an uplink as busy while it holds, drops or is off (``7ae5285``, test plan,
+section Two uplinks), and the mixed test uses it. Seeds 1 to 6 of the mixed test passed with it,
+each leaving out 6 to 10 events of each uplink, and the figures of ``gld_top_up2_disable_midpacket``,
+``gld_top_up2_stall_disable``, ``gld_top_up2_latency`` and the reset and monitoring tests were
+unchanged, with 6 and 1 events left out in the two disable tests.
 
 Latency growth
 ~~~~~~~~~~~~~~
@@ -1078,15 +1082,23 @@ Known issues
   uplinks and 116 with one, more than one event time (section Two uplinks).
 * ``skip_latency_growth_cycles`` leaves out the events between the skipped accept and chip 1's
   rejoin, because chip 1 is missing from them. Their latency is not measured.
-* The testbench's common latency check counts an uplink as idle while it drops a packet after a
-  disable, which gave a false violation in the mixed test. Only ``gld_top_up2_mix`` works around
-  it, with its own bound, and the check itself is unchanged.
+* The common latency check leaves out an event behind a rejected trigger near a disable, since
+  the ports do not tell a rejected trigger from a discarded event. The growth helpers count the
+  first word one edge later than the specification's wording of the bound, so a growth figure
+  can pass one cycle high.
 * ``gld_top_up2_mix`` checks ``EVENTS_DISCARDED`` of each uplink and ``READBACK_OVERFLOWS`` of
   each chip against ranges (their sums are exact), does not hold the babbling chip to strict
   truncation, and checks ``HEALTH`` leniently.
-* The top-level error correction testbench may expect the wrong ``ECC_ERROR_INFO`` when two
-  fatal errors meet on one edge (section Error correction tests). This was found by reading the
-  testbench and has not been seen in a run.
+* The top-level error correction tests expected ``ECC_ERROR_INFO`` to hold the first fatal
+  error read rather than the first decoded, and within one edge in the reverse of the
+  specification's order. They now accept any fatal error that no other was surely reported
+  before (``ad91f3c``). No run had failed on it, because each test but
+  ``gld_top_ecc_mixed_fatal`` makes fatal errors in one array only, and in that test the first
+  fatal error was always an isolated descriptor. No top-level test puts a link and a
+  descriptor double error close together, and the one-edge rule is checked only in the buffer
+  unit test. A sweep of seeds 3 to 10 also found ``gld_top_ecc_double_fifo`` failing on seeds
+  6 and 7, where a flipped FIFO entry was written again before it was read, which the
+  specification allows. The test now flips such an entry again (``c5a226f``).
 * The two-uplink cover point of a ``MONITOR`` move under way was hit once in ``make coverage`` on
   ``8255e68``, and no discard or cut packet came on uplink 0 in that run. The tests added since
   then, and the two upset tests with two uplinks, have not been run for coverage.

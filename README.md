@@ -197,16 +197,22 @@ The verification and implementation documents give the details and say what was 
   in the silent event (about 140 words) grew the next event's latency by 97 cycles with two
   uplinks and 116 with one, against 80. The measuring tests send nominal occupancy, where it is
   at most 47 cycles.
-- The testbench's latency check counted an uplink that drops events after a disable as idle,
-  so it could report an event after a cut packet over the 32-cycle bound (seen once in
-  `gld_top_up2_mix`, which applies the bound itself). @LATCHECK@
+- The testbench's latency check holds an event to the 32-cycle bound only while its uplink was
+  idle, and leaves out events after a disable or a cut packet. The ports do not tell a rejected
+  trigger from a discarded event, so near a disable an event behind a rejected trigger is left
+  out though its uplink may have been idle. The growth figures count the first word one edge
+  later than the specification's wording of the bound, so they can pass one cycle high.
 - The reference model checks `EVENTS_DISCARDED` per uplink only within a range in the mixed
   test, because rejected triggers are not counted per uplink, and checks the totals exactly.
   The mixed test runs the babbling chip without strict truncation and with lenient health
   checks, so quarantine and resync are not exercised there.
 - In random buffer traffic a link entry beaten by another fatal error on its edge is
   recognised only from `ECC_UNCORRECTABLE`, and only `gld_frag_buffer_ecc_same_edge`, with
-  fixed timing, checks that it is never reported. @ECCINFO@
+  fixed timing, checks that it is never reported. At the top level the ECC tests accept in
+  `ECC_ERROR_INFO` any fatal error that no other was surely reported before, because the
+  specification gives no time from a read to its decode. No top-level test puts a link and a
+  descriptor double error close together, and the one-edge order is checked only in the buffer
+  unit.
 - The bind-answer case of the directed upset test holds its request in the queue by forcing the
   filter's output ready and the writer's token valid low for up to 24 cycles, because no
   stimulus at the ports was found that holds a bind answer there.
