@@ -135,6 +135,12 @@ one job was still in its first top-level build, where one generated file had bee
 run CI past two hours. It needs less work in the test and coverage steps, which no test may be
 dropped for.
 
+The whole list passed on ``69e9334`` in ``make test JOBS=6`` under ``taskset -c 2-7``, whose
+mask was widened to all eight cores after 14 minutes when the two-core run above was stopped:
+323 of 323 runs in 1,612 s of wall clock and 8,402 processor seconds, beside two test jobs of
+other work for its first part. ``e59a747`` changed only the error correction testbench and added
+``gld_top_ecc_mixed_fatal``, and all 24 runs of the ``gld_top_ecc_*`` tests passed on it.
+
 Requirement targets
 -------------------
 
