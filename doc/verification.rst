@@ -132,8 +132,7 @@ seconds) with none failed, ``make lint`` (3 s) and ``make elab`` (73 s) had pass
 formal`` with one job beside them had passed all 28 proofs in 2,477 s. ``make coverage`` with
 one job was still in its first top-level build, where one generated file had been compiling for
 53 minutes. The two-core figure is therefore missed again, and a machine with two cores would
-run CI past two hours. It needs less work in the test and coverage steps, which no test may be
-dropped for.
+run CI past two hours. It needs less work in the test and coverage steps, without a test dropped.
 
 The whole list passed on ``69e9334`` in ``make test JOBS=6`` under ``taskset -c 2-7``, whose
 mask was widened to all eight cores after 14 minutes when the two-core run above was stopped:
