@@ -139,6 +139,10 @@ mask was widened to all eight cores after 14 minutes when the two-core run above
 323 of 323 runs in 1,612 s of wall clock and 8,402 processor seconds, beside two test jobs of
 other work for its first part. ``e59a747`` changed only the error correction testbench and added
 ``gld_top_ecc_mixed_fatal``, and all 24 runs of the ``gld_top_ecc_*`` tests passed on it.
+``make coverage JOBS=8`` on ``1dafb89``, alone on the idle machine, passed all 137 runs under
+Verilator, the new tests among them, in 619 s of wall clock (the two top-level builds 189 s and
+225 s on four jobs each), with the coverage figures of ``8255e68``: lines 2,239 of 2,247, branch
+arms 543 of 550 and 50 of 50 required cover points.
 
 Requirement targets
 -------------------

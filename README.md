@@ -144,7 +144,7 @@ their targets. The tools behind each step, their versions and their commands are
 | Single SRAM errors | corrected, no effect at any port but `ECC_CORRECTED` | every event word equal to the reference model and `ECC_CORRECTED` exact over flips in every array, also on the second reader's path (`gld_top_ecc_random`, `gld_top_ecc_up2_random`, `gld_frag_buffer_ecc`) | `make test` |
 | Double SRAM errors | order, framing and page ownership kept | each outcome of the specification's table checked word for word, fatal errors that meet on one edge reported in the specification's order (`gld_frag_buffer_ecc_same_edge`), `PAGES_LOST` read in traffic in every top-level ECC test, free and lost pages summing to 512, every page free again after a rebuild | `make test` |
 | ECC counters and status from random SRAM contents, no injection | all zero | all zero (`gld_top_ecc_random_start`) | `make test` |
-| RTL line and branch coverage | at least 90% | 99.6% of lines (2,239 of 2,247), 98.7% of branch arms (543 of 550), 50 of 50 required cover points, the seven of the two uplinks among them (`make coverage` on `8255e68`, whose RTL is that of main; the same figures with the CI changes on `fba823a`) | `make coverage` |
+| RTL line and branch coverage | at least 90% | 99.6% of lines (2,239 of 2,247), 98.7% of branch arms (543 of 550), 50 of 50 required cover points, the seven of the two uplinks among them (`make coverage` on `1dafb89`, 137 runs with the new tests, in 619 s on eight idle cores; the same figures on `8255e68` before the CI changes) | `make coverage` |
 | Mutants | every one killed, at most two waived | 57 rows with the 12 of the second uplink's draw (M059 to M070): 48 killed, 7 proved equivalent, 2 waived. The step passed in one run in the CI run of `8255e68` on eight cores, which passed as a whole (its log is not kept, so no count per row from that run is given here). Before, on `68471d9` with three jobs under load, the proofs of M035, M039 and M057 had passed the 900 s limit (known issues) | `make mutants-ci` |
 | Proofs | all pass | 28 of 28 on `1a3c857` (775 s with two jobs), with the event table's two release pointers, the SECDED codec at all four widths, the page allocator with lost pages and the rebuild, and now the buffer port arbiter (one grant a cycle, each reader granted within 4 cycles and each writer within 8, unused slots to other requesters) and the truncation bound of each writer (24 cycles alone, 27 with the other writers' done requests first), with covers that reach each bound | `make formal` |
 | Setup slack, full-size synthesis at the slow corner | not negative | +0.89 ns (layout estimate), -0.30 ns (ideal clocks) on `8255e68`, missed (known issues) | `make synth` |
@@ -181,7 +181,8 @@ The verification and implementation documents give the details and say what was 
 - CI misses both of its times after a third attempt. The attempt cut processor time without
   dropping a run: one simulator build thread a run, the largest generated coverage files at
   `-O0` (`make coverage` from 6,993 to 3,989 processor seconds), and coverage and the proofs
-  beside the tests. From processor times CI on eight cores should take 33 to 48 minutes
+  beside the tests. `make coverage` alone then took 619 s on eight idle cores (`1dafb89`) and
+  `make test` 8,402 processor seconds, so CI on eight cores should take 33 to 48 minutes
   against 30, an estimate; the last measured CI run, of `8255e68` before these changes, took
   4,861 s. Held to two cores (`taskset -c 0,1`, a clean clone of `d794593`, empty `HOME`) the
   run was stopped after 60 minutes with 141 of about 320 test runs passed and coverage still in
