@@ -1109,8 +1109,9 @@ Known issues
   6 and 7, where a flipped FIFO entry was written again before it was read, which the
   specification allows. The test now flips such an entry again (``c5a226f``).
 * The two-uplink cover point of a ``MONITOR`` move under way was hit once in ``make coverage`` on
-  ``8255e68``, and no discard or cut packet came on uplink 0 in that run. The tests added since
-  then, and the two upset tests with two uplinks, have not been run for coverage.
+  ``8255e68``, and no discard or cut packet came on uplink 0 in that run. The two upset tests
+  with two uplinks have not been run for coverage. The tests added since then were, on
+  ``1dafb89`` (section Run order), with the same line, arm and cover point figures.
 
 Mutation testing
 ----------------
