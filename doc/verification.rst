@@ -322,7 +322,7 @@ whose builds did not change, took 27% more processor time in the second one.
      - 188 s
      - 240 s
 
-In the second run seven unit builds failed because the machine's ``/tmp`` was full for a
+In the second run seven unit builds failed because the machine's scratch disk was full for a
 moment. Their nine tests were built and run again with the same build command, and the
 coverage data of all 133 runs, merged, gave the same figures as the first column: RTL lines
 2,239 of 2,247, branches 543 of 550 and all 50 required cover points.
