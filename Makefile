@@ -125,6 +125,10 @@ check-filelists:
 	exit $$missing
 
 lint: check-tools check-filelists
+	@echo "lint: Verible format of every RTL file"
+	@bad=0; for f in $$(find rtl -name '*.sv' | sort); do \
+	  verible-verilog-format --verify "$$f" > /dev/null 2>&1 || { echo "ERROR: $$f differs from its formatted text"; bad=1; }; \
+	done; [ "$$bad" -eq 0 ]
 	@echo "lint: Verilator on $(TOP)"
 	$(LINT_VERILATOR) --top-module $(TOP) $(LINT_WAIVERS) -f $(RTL_FILES) $(MACRO_MODELS) \
 	  dv/macros/gld_sram_model.sv

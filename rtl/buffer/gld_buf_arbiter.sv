@@ -153,8 +153,9 @@ module gld_buf_arbiter
 
 `ifndef SYNTHESIS
   one_access_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({reader_grant, writer_grant}) && (ram_enable == ({reader_grant, writer_grant} != '0)));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {reader_grant, writer_grant}
+  ) && (ram_enable == ({reader_grant, writer_grant} != '0)));
 
   for (genvar uplink = 0; uplink < NumUplinks; uplink++) begin : g_reader_check
     reader_hold_a :
@@ -181,8 +182,7 @@ module gld_buf_arbiter
     ));
 
     writer_grant_asked_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        writer_grant[chip] |-> writer_valid[chip]);
+    assert property (@(posedge clk) disable iff (!rst_n) writer_grant[chip] |-> writer_valid[chip]);
 
     // One access in every eight cycles, urgent or not
     writer_wait_a :

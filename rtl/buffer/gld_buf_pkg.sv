@@ -78,12 +78,12 @@ package gld_buf_pkg;
   // Chain page to read. A fill page stands for words lost behind a broken link and is sent as
   // zero words without a buffer read.
   typedef struct packed {
-    logic [PageW-1:0]      page;
-    logic [ChipW-1:0]      owner;
-    logic [PageLaneW-1:0]  last_lane;
-    logic                  fill;
-    logic                  fragment_start;
-    logic                  chain_end;
+    logic [PageW-1:0]     page;
+    logic [ChipW-1:0]     owner;
+    logic [PageLaneW-1:0] last_lane;
+    logic                 fill;
+    logic                 fragment_start;
+    logic                 chain_end;
   } gld_read_page_t;
 
   // Buffer word on its way from the SRAM to the prefetch FIFO

@@ -35,7 +35,7 @@ module gld_desc_store
     // Error report, with the response
     output logic                    desc_corrected,
     output logic                    chain_stranded,
-    output logic [   ChipW-1:0]     desc_rsp_chip,
+    output logic [       ChipW-1:0] desc_rsp_chip,
     output logic [EntryW+ChipW-1:0] desc_rsp_address,
 
     // Upset report
@@ -132,8 +132,9 @@ module gld_desc_store
   );
 
   assign write_holds_chain = (done_request_desc[grant_index].words != '0);
-  assign write_word = {{ChainCopies{write_holds_chain}}, write_check,
-      DescW'(done_request_desc[grant_index])};
+  assign write_word = {
+    {ChainCopies{write_holds_chain}}, write_check, DescW'(done_request_desc[grant_index])
+  };
 
   gld_ram_2p #(
       .WIDTH(StoredW),
@@ -332,7 +333,9 @@ module gld_desc_store
 
   decode_known_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      decode_counts && expected_known_read |-> !$isunknown({decode_single, decode_double}));
+      decode_counts && expected_known_read |-> !$isunknown(
+      {decode_single, decode_double}
+  ));
 `endif
 
 endmodule

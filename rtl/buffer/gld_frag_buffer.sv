@@ -37,18 +37,18 @@ module gld_frag_buffer
     output done_t                            done,
 
     // Uplink schedulers, one descriptor port and a reader per uplink
-    input  logic                                  desc_req_valid,
-    input  desc_req_t                             desc_req,
-    output logic                                  desc_rsp_valid,
-    output desc_t                                 desc_rsp,
-    output logic                                  desc_rsp_corrupt,
-    input  logic      [NumUplinks-1:0]            read_cmd_valid,
-    output logic      [NumUplinks-1:0]            read_cmd_ready,
-    input  read_cmd_t [NumUplinks-1:0]            read_cmd,
-    output logic      [NumUplinks-1:0]            read_valid,
-    input  logic      [NumUplinks-1:0]            read_ready,
-    output logic      [NumUplinks-1:0][UpW-1:0]   read_data,
-    output logic      [NumUplinks-1:0]            read_corrupt,
+    input  logic                                desc_req_valid,
+    input  desc_req_t                           desc_req,
+    output logic                                desc_rsp_valid,
+    output desc_t                               desc_rsp,
+    output logic                                desc_rsp_corrupt,
+    input  logic      [NumUplinks-1:0]          read_cmd_valid,
+    output logic      [NumUplinks-1:0]          read_cmd_ready,
+    input  read_cmd_t [NumUplinks-1:0]          read_cmd,
+    output logic      [NumUplinks-1:0]          read_valid,
+    input  logic      [NumUplinks-1:0]          read_ready,
+    output logic      [NumUplinks-1:0][UpW-1:0] read_data,
+    output logic      [NumUplinks-1:0]          read_corrupt,
 
     // Counter increments: writers and reader 0, reader 1, descriptors
     output logic    [PageCountW-1:0] used_pages,
@@ -383,7 +383,7 @@ module gld_frag_buffer
     if (ecc_inject.armed) begin
       inject_flip[{ecc_inject.codeword, ecc_inject.check_bit}] = 1'b1;
       if (ecc_inject.double_flip) begin
-        inject_flip[{ecc_inject.codeword, ecc_inject.check_bit + 3'd1}] = 1'b1;
+        inject_flip[{ecc_inject.codeword, ecc_inject.check_bit+3'd1}] = 1'b1;
       end
     end
   end
@@ -515,16 +515,16 @@ module gld_frag_buffer
         + 3'(free_uncorrectable);
     report_next.fatal = desc_rsp_corrupt || (link_uncorrectable != '0) || free_uncorrectable;
     if (desc_rsp_corrupt) begin
-      report_next.fatal_array = 2'd0;
+      report_next.fatal_array   = 2'd0;
       report_next.fatal_address = 9'(desc_rsp_address);
     end else if (link_uncorrectable[0]) begin
-      report_next.fatal_array = 2'd1;
+      report_next.fatal_array   = 2'd1;
       report_next.fatal_address = link_error_page[0];
     end else if (link_uncorrectable[1]) begin
-      report_next.fatal_array = 2'd1;
+      report_next.fatal_array   = 2'd1;
       report_next.fatal_address = link_error_page[1];
     end else if (free_uncorrectable) begin
-      report_next.fatal_array = 2'd2;
+      report_next.fatal_array   = 2'd2;
       report_next.fatal_address = free_error_slot;
     end
     report_next.rebuild = rebuild;

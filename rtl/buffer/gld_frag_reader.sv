@@ -25,10 +25,10 @@ module gld_frag_reader
     output logic                read_corrupt,
 
     // Link table, entry and check bits
-    output logic                                  link_read_request,
-    output logic [                     PageW-1:0] link_read_page,
-    input  logic                                  link_read_grant,
-    input  logic [LinkCheckW+LinkDataW-1:0]       link_read_data,
+    output logic                            link_read_request,
+    output logic [               PageW-1:0] link_read_page,
+    input  logic                            link_read_grant,
+    input  logic [LinkCheckW+LinkDataW-1:0] link_read_data,
 
     // Buffer SRAM
     output logic                  buf_read_request,
@@ -38,13 +38,13 @@ module gld_frag_reader
     input  logic [WordCheckW-1:0] buf_read_check,
 
     // Page release, and the pages of a chain given up behind a broken link
-    output logic           release_valid,
-    input  logic           release_ready,
-    output gld_page_free_t release_page,
-    output logic                  abandon_valid,
-    input  logic                  abandon_ready,
-    output logic [     ChipW-1:0] abandon_owner,
-    output logic [PageCountW-1:0] abandon_pages,
+    output logic                            release_valid,
+    input  logic                            release_ready,
+    output gld_page_free_t                  release_page,
+    output logic                            abandon_valid,
+    input  logic                            abandon_ready,
+    output logic           [     ChipW-1:0] abandon_owner,
+    output logic           [PageCountW-1:0] abandon_pages,
 
     // Error report
     output logic [         1:0] word_corrected,
@@ -199,8 +199,7 @@ module gld_frag_reader
   assign link_checked = (walk.state == WalkDecode) && !walk.broken && !walk_last_page;
   assign link_broken = link_checked && link_double;
   // The pages behind a broken link are given up as the walk stops, one chain at a time
-  assign page_push = (walk.state == WalkDecode) && page_in_ready
-      && (!link_broken || abandon_ready);
+  assign page_push = (walk.state == WalkDecode) && page_in_ready && (!link_broken || abandon_ready);
   assign abandon_valid = (walk.state == WalkDecode) && page_in_ready && link_broken;
   assign abandon_owner = walk.owner;
   assign abandon_pages = PageCountW'((walk.lanes_left - 1'b1) >> PageShift);
@@ -372,7 +371,7 @@ module gld_frag_reader
   );
 
   assign release_valid = pending_release.valid;
-  assign release_page = pending_release.page;
+  assign release_page  = pending_release.page;
 
   // Decoder, codeword 0 over the even bits and codeword 1 over the odd bits
   always_comb begin
@@ -556,12 +555,14 @@ module gld_frag_reader
 
   // Decodes only of words written for this read
   decode_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      word_checked |-> !$isunknown({half_single, half_double}));
+  assert property (@(posedge clk) disable iff (!rst_n) word_checked |-> !$isunknown(
+      {half_single, half_double}
+  ));
 
   link_decode_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      link_checked |-> !$isunknown({link_single, link_double}));
+  assert property (@(posedge clk) disable iff (!rst_n) link_checked |-> !$isunknown(
+      {link_single, link_double}
+  ));
 `endif
 
 endmodule

@@ -42,15 +42,15 @@ module gld_page_alloc
     input  logic [NumChips-1:0][PageW-1:0] spare_return_page,
 
     // Chains stored and stranded, writers' pages
-    input  logic [NumChips-1:0]                 chain_stored,
-    input  logic [NumChips-1:0][PageCountW-1:0] chain_pages,
-    input  logic [NumChips-1:0]                 chain_stranded,
-    input  logic                                reader_idle,
-    input  logic                                abandon_valid,
-    output logic                                abandon_ready,
-    input  logic [   ChipW-1:0]                 abandon_owner,
-    input  logic [PageCountW-1:0]               abandon_pages,
-    input  logic                                reclaim,
+    input  logic [  NumChips-1:0]                 chain_stored,
+    input  logic [  NumChips-1:0][PageCountW-1:0] chain_pages,
+    input  logic [  NumChips-1:0]                 chain_stranded,
+    input  logic                                  reader_idle,
+    input  logic                                  abandon_valid,
+    output logic                                  abandon_ready,
+    input  logic [     ChipW-1:0]                 abandon_owner,
+    input  logic [PageCountW-1:0]                 abandon_pages,
+    input  logic                                  reclaim,
 
     output logic [PageCountW-1:0] used_pages,
     output logic [PageCountW-1:0] free_pages,
@@ -497,13 +497,17 @@ module gld_page_alloc
         charged_rise[chip] = charged_up[chip];
         charged_fall[chip] = charged_down[chip];
       end
-      case ({page_grant[chip], uncharge[chip]})
+      case ({
+        page_grant[chip], uncharge[chip]
+      })
         2'b10:   quota_next[chip].charged = charged_rise[chip];
         2'b01:   quota_next[chip].charged = charged_fall[chip];
         default: quota_next[chip].charged = charged_stay[chip];
       endcase
-      quota_next[chip].recent = {quota[chip].recent[1:0],
-          page_grant[chip] || uncharge[chip] || strand[chip] || transfer[chip] || rebuild};
+      quota_next[chip].recent = {
+        quota[chip].recent[1:0],
+        page_grant[chip] || uncharge[chip] || strand[chip] || transfer[chip] || rebuild
+      };
       quota_next[chip].below_guarantee = (quota[chip].charged < guarantee);
       if (quota[chip].charged >= guarantee) begin
         quota_next[chip].pool_used = quota[chip].charged - guarantee;
@@ -532,7 +536,7 @@ module gld_page_alloc
     );
   end
 
-  assign pool_next.pool_total = pool_total_next;
+  assign pool_next.pool_total  = pool_total_next;
   assign pool_next.pool_recent = {pool.pool_recent[1:0], pool_grant};
 
   gld_tmr_reg #(
@@ -546,7 +550,7 @@ module gld_page_alloc
       .mismatch(pool_mismatch)
   );
 
-  assign pool_total = pool.pool_total;
+  assign pool_total  = pool.pool_total;
 
   // Writers' pages and stored chains
   assign spare_taken = spare_return_valid & spare_return_ready;
@@ -586,8 +590,8 @@ module gld_page_alloc
       abandon_next.valid = 1'b0;
     end
     if (abandon_valid && abandon_ready && (abandon_pages != '0)) begin
-      abandon_next.valid = 1'b1;
-      abandon_next.owner = abandon_owner;
+      abandon_next.valid  = 1'b1;
+      abandon_next.owner  = abandon_owner;
       abandon_next.amount = abandon_pages[CountW-1:0];
     end
   end
@@ -783,8 +787,9 @@ module gld_page_alloc
   end
 
   pool_within_size_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !guarantee_moved && !$changed(cfg_now.guarantee_pages) |-> pool_held <= pool_size);
+  assert property (@(posedge clk) disable iff (!rst_n) !guarantee_moved && !$changed(
+      cfg_now.guarantee_pages
+  ) |-> pool_held <= pool_size);
 
   release_hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -38,8 +38,11 @@ module gld_pair_arb (
 `ifndef SYNTHESIS
   // A refused grant stays, whatever the other side asks
   grant_kept_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (grant != '0) && !taken ##1 request[$past(grant_index)] |-> grant_index == $past(grant_index));
+  assert property (@(posedge clk) disable iff (!rst_n) (grant != '0) && !taken ##1 request[$past(
+      grant_index
+  )] |-> grant_index == $past(
+      grant_index
+  ));
 `endif
 
 endmodule

@@ -35,13 +35,13 @@ module gld_fifo #(
     logic [CountWidth-1:0]   count;
   } control_t;
 
-  control_t           control;
-  control_t           control_next;
-  logic               control_mismatch;
-  logic [DEPTH-1:0]   slot_mismatch;
-  T                   storage          [DEPTH];
-  logic               push;
-  logic               pop;
+  control_t             control;
+  control_t             control_next;
+  logic                 control_mismatch;
+  logic     [DEPTH-1:0] slot_mismatch;
+  T                     storage          [DEPTH];
+  logic                 push;
+  logic                 pop;
 
   assign count = control.count;
   assign in_ready = (control.count != FullCount);

@@ -19,10 +19,10 @@ module gld_reset_sync (
 
   always_ff @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
-      first_stage <= '0;
+      first_stage  <= '0;
       second_stage <= '0;
     end else begin
-      first_stage <= '1;
+      first_stage  <= '1;
       second_stage <= first_stage;
     end
   end

@@ -92,12 +92,16 @@ module gld_tmr_reg #(
   // because disable iff sees the released value there while the copies were still held.
   load_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && load |=> reset_since_edge || value == $past(next));
+      rst_n && load |=> reset_since_edge || value == $past(
+      next
+  ));
 
   // Holds through an upset of one copy
   hold_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && !load |=> reset_since_edge || value == $past(value));
+      rst_n && !load |=> reset_since_edge || value == $past(
+      value
+  ));
 `endif
 
 endmodule

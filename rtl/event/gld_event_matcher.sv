@@ -221,16 +221,16 @@ module gld_event_matcher
   // entries that missed the clock.
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      node_hit[Entries+e] = match[e];
+      node_hit[Entries+e]   = match[e];
       node_entry[Entries+e] = EntryW'(e);
     end
     for (int unsigned n = Entries - 1; n > 0; n--) begin
-      node_hit[n] = node_hit[2*n] || node_hit[2*n+1];
+      node_hit[n]   = node_hit[2*n] || node_hit[2*n+1];
       node_entry[n] = node_hit[2*n] ? node_entry[2*n] : node_entry[2*n+1];
     end
   end
 
-  assign match_hit = node_hit[1];
+  assign match_hit   = node_hit[1];
   assign match_entry = match_hit ? node_entry[1] : '0;
 
   // Stale flag for released entries

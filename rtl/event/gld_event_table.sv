@@ -41,15 +41,15 @@ module gld_event_table
     output logic     [CountW-1:0] open_entries,
 
     // Matcher view of the entries
-    output logic [NumEntries-1:0]                   entry_open,
-    output logic [NumEntries-1:0]                   entry_released,
-    output logic [NumEntries-1:0][       L1IdW-1:0] entry_l1id,
-    output logic [NumEntries-1:0][       BcidW-1:0] entry_bcid,
-    output logic [    IndexW-1:0]                   tail_entry,
-    output logic                                    allocate,
-    output logic [NumUplinks-1:0]                   release_fire,
-    output logic [NumUplinks-1:0][      IndexW-1:0] release_entry,
-    output logic [     L1IdW-1:0]                   newest_l1id,
+    output logic [NumEntries-1:0]             entry_open,
+    output logic [NumEntries-1:0]             entry_released,
+    output logic [NumEntries-1:0][ L1IdW-1:0] entry_l1id,
+    output logic [NumEntries-1:0][ BcidW-1:0] entry_bcid,
+    output logic [    IndexW-1:0]             tail_entry,
+    output logic                              allocate,
+    output logic [NumUplinks-1:0]             release_fire,
+    output logic [NumUplinks-1:0][IndexW-1:0] release_entry,
+    output logic [     L1IdW-1:0]             newest_l1id,
 
     // Bind lookup, one cycle ahead of the apply
     input logic [IndexW-1:0] lookup_entry,
@@ -352,8 +352,7 @@ module gld_event_table
   assign new_deadline = now_q + TimeW'(new_timeout) - TimeW'(1'b1);
 
   // Uplink of a new entry, by its epoch's map
-  assign new_uplink = uplink_of(cfg_epoch[new_epoch].uplink_map,
-                                trigger.l1id[UplinkMapIndexW-1:0]);
+  assign new_uplink = uplink_of(cfg_epoch[new_epoch].uplink_map, trigger.l1id[UplinkMapIndexW-1:0]);
 
   // Deadline compare in every entry
   always_comb begin
@@ -688,11 +687,14 @@ module gld_event_table
       release_epoch = 1'b0;
       release_state = '0;
       for (int unsigned e = 0; e < NumEntries; e++) begin
-        release_l1id  |= {L1IdW{pointer_at[u][e]}} & l1id_q[e];
-        release_bcid  |= {BcidW{pointer_at[u][e]}} & bcid_q[e];
+        release_l1id |= {L1IdW{pointer_at[u][e]}} & l1id_q[e];
+        release_bcid |= {BcidW{pointer_at[u][e]}} & bcid_q[e];
         release_epoch |= pointer_at[u][e] & epoch_bit_q[e];
-        release_state |= {$bits(release_state){pointer_at[u][e]}} &
-            $bits(release_state)'(state_q[e]);
+        release_state |= {$bits(
+            release_state
+        ) {pointer_at[u][e]}} & $bits(
+            release_state
+        )'(state_q[e]);
       end
     end
 
@@ -876,7 +878,7 @@ module gld_event_table
   );
 
   // A released entry of the old epoch is counted by the scheduler instead
-  assign old_epoch_open = |(open_q & ~released_q & (epoch_bit_q ^ {NumEntries{epoch_q}}));
+  assign old_epoch_open = |(open_q & ~released_q & (epoch_bit_q ^{NumEntries{epoch_q}}));
 
   // Several entries can time out on one edge, so we count them and report one per cycle.
   always_comb begin
@@ -1010,12 +1012,12 @@ module gld_event_table
         pointer_at[u] == (NumEntries'(1) << pointer_q[u]));
 
     pointer_range_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        full || (CountW'(position) <= count_q));
+    assert property (@(posedge clk) disable iff (!rst_n) full || (CountW'(position) <= count_q));
 
     pointer_order_a :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (ring_before(head_q, pointer_q[u]) & waiting_own) == '0);
+    assert property (@(posedge clk) disable iff (!rst_n) (ring_before(
+        head_q, pointer_q[u]
+    ) & waiting_own) == '0);
 
     release_offer_a :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -403,21 +403,21 @@ module gld_regs
   // through reset completes on the first edge after it and must find them loaded. They are not
   // protected, since they are reloaded on every edge and hold nothing beyond one transfer.
   typedef struct packed {
-    logic                      id;
-    logic                      ctrl;
-    logic                      status;
-    logic                      occupancy;
-    logic                      ecc_inject;
-    logic                      ecc_error_info;
-    logic                      pages_lost;
-    logic                      uplink_ctrl;
-    logic                      cam;
-    logic [CfgWords-1:0]       cfg;
-    logic [AllGlobal-1:0]      global_counter;
-    logic [NumChips-1:0]       counter_chip;
-    logic [ChipCounters-1:0]   chip_counter;
-    logic [ChipW-1:0]          cam_chip;
-    logic [CamIndexW-1:0]      cam_index;
+    logic                    id;
+    logic                    ctrl;
+    logic                    status;
+    logic                    occupancy;
+    logic                    ecc_inject;
+    logic                    ecc_error_info;
+    logic                    pages_lost;
+    logic                    uplink_ctrl;
+    logic                    cam;
+    logic [CfgWords-1:0]     cfg;
+    logic [AllGlobal-1:0]    global_counter;
+    logic [NumChips-1:0]     counter_chip;
+    logic [ChipCounters-1:0] chip_counter;
+    logic [ChipW-1:0]        cam_chip;
+    logic [CamIndexW-1:0]    cam_index;
   } read_select_t;
 
   read_select_t read_select;
@@ -444,7 +444,7 @@ module gld_regs
     for (int unsigned counter = 0; counter < ChipCounters; counter++) begin
       read_select_next.chip_counter[counter] = counter_index == CounterIndexW'(counter);
     end
-    read_select_next.cam_chip = cam_chip;
+    read_select_next.cam_chip  = cam_chip;
     read_select_next.cam_index = cam_index;
   end
 
@@ -796,7 +796,7 @@ module gld_regs
   // The report is staged for one edge like the counter steps, so a fatal error reported in the
   // cycle of a clear write meets the clear pulse in the stage and is kept.
   typedef struct packed {
-    logic                                fatal;
+    logic                                       fatal;
     logic [$bits(ecc_report.fatal_array)-1:0]   array;
     logic [$bits(ecc_report.fatal_address)-1:0] address;
   } fatal_t;
@@ -809,8 +809,8 @@ module gld_regs
   logic   fatal_record_mismatch;
 
   always_comb begin
-    fatal_stage_next.fatal = ecc_report.fatal;
-    fatal_stage_next.array = ecc_report.fatal_array;
+    fatal_stage_next.fatal   = ecc_report.fatal;
+    fatal_stage_next.array   = ecc_report.fatal_array;
     fatal_stage_next.address = ecc_report.fatal_address;
   end
 

@@ -19,16 +19,16 @@ module gld_regs_counters
     parameter int unsigned EccCounters = 2,
     parameter int unsigned EccStepW = 3
 ) (
-    input  logic                                                                clk,
-    input  logic                                                                rst_n,
-    input  counts_t        [  CountSources-1:0][    NumChips-1:0]               chip_counts,
-    input  global_counts_t                                                      global_counts,
-    input  logic           [   EccCounters-1:0][    EccStepW-1:0]               ecc_counts,
-    input  uplink_counts_t [    NumUplinks-1:0]                                 uplink_counts,
-    input  logic                                                                clear,
-    output logic           [      NumChips-1:0][ChipCounters-1:0][CounterW-1:0] chip_value,
-    output logic [GlobalCounters+EccCounters+3*NumUplinks-1:0][CounterW-1:0]    global_value,
-    output logic                                                                tmr_upset
+    input logic clk,
+    input logic rst_n,
+    input counts_t [CountSources-1:0][NumChips-1:0] chip_counts,
+    input global_counts_t global_counts,
+    input logic [EccCounters-1:0][EccStepW-1:0] ecc_counts,
+    input uplink_counts_t [NumUplinks-1:0] uplink_counts,
+    input logic clear,
+    output logic [NumChips-1:0][ChipCounters-1:0][CounterW-1:0] chip_value,
+    output logic [GlobalCounters+EccCounters+3*NumUplinks-1:0][CounterW-1:0] global_value,
+    output logic tmr_upset
 );
 
   localparam int unsigned SourceW = $clog2(CountSources);
@@ -121,7 +121,7 @@ module gld_regs_counters
         global_step[EccFirst+counter] <= ecc_counts[counter];
       end
       for (int unsigned uplink = 1; uplink < NumUplinks; uplink++) begin
-        global_step[OtherUplinks+2*(uplink-1)] <= EccStepW'(uplink_counts[uplink].event_sent);
+        global_step[OtherUplinks+2*(uplink-1)]   <= EccStepW'(uplink_counts[uplink].event_sent);
         global_step[OtherUplinks+2*(uplink-1)+1] <= EccStepW'(uplink_counts[uplink].uplink_word);
       end
       for (int unsigned uplink = 0; uplink < NumUplinks; uplink++) begin
@@ -182,8 +182,9 @@ module gld_regs_counters
       end
     end
     for (int unsigned counter = 0; counter < AllGlobal; counter++) begin
-      global_value[counter] = {global_high[counter] + HighW'(global_carry[counter]),
-                               global_low[counter]};
+      global_value[counter] = {
+        global_high[counter] + HighW'(global_carry[counter]), global_low[counter]
+      };
     end
   end
 

@@ -12,21 +12,21 @@ module gld_monitor_queue
     parameter type counts_t   = gld_chip_counts_t,
     parameter type monitor_t  = gld_monitor_packet_t
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic        [StatusPeriodW-1:0] status_period,
-    input  logic        [     NumChips-1:0] readback_valid,
-    input  readback_t   [     NumChips-1:0] readback,
-    input  gld_health_e [     NumChips-1:0] health,
-    input  logic        [     NumChips-1:0] link_locked,
-    input  logic                            busy,
-    input  logic        [   PageCountW-1:0] used_pages,
-    input  logic        [  EntryCountW-1:0] open_entries,
+    input  logic                                          clk,
+    input  logic                                          rst_n,
+    input  logic        [StatusPeriodW-1:0]               status_period,
+    input  logic        [     NumChips-1:0]               readback_valid,
+    input  readback_t   [     NumChips-1:0]               readback,
+    input  gld_health_e [     NumChips-1:0]               health,
+    input  logic        [     NumChips-1:0]               link_locked,
+    input  logic                                          busy,
+    input  logic        [   PageCountW-1:0]               used_pages,
+    input  logic        [  EntryCountW-1:0]               open_entries,
     input  logic        [   NumUplinks-1:0][CounterW-1:0] events_sent,
-    output logic                            packet_valid,
-    input  logic                            packet_ready,
-    output monitor_t                        packet,
-    output counts_t     [     NumChips-1:0] counts,
+    output logic                                          packet_valid,
+    input  logic                                          packet_ready,
+    output monitor_t                                      packet,
+    output counts_t     [     NumChips-1:0]               counts,
 
     // Upset report
     output logic tmr_mismatch
@@ -73,19 +73,19 @@ module gld_monitor_queue
   end
 
   // Status period
-  logic [StatusPeriodW-1:0] status_count;
-  logic [StatusPeriodW-1:0] status_count_next;
-  logic                     status_due;
-  logic                     status_pending;
-  logic                     status_pending_next;
-  logic                     status_taken;
-  logic [          UpW-1:0] status_state;
-  logic [          UpW-1:0] status_occupancy;
-  logic [NumUplinks-1:0][UpW-1:0] status_events;
-  logic [          UpW-1:0] state_now;
-  logic [          UpW-1:0] occupancy_now;
-  logic                     count_mismatch;
-  logic                     pending_mismatch;
+  logic [StatusPeriodW-1:0]          status_count;
+  logic [StatusPeriodW-1:0]          status_count_next;
+  logic                              status_due;
+  logic                              status_pending;
+  logic                              status_pending_next;
+  logic                              status_taken;
+  logic [          UpW-1:0]          status_state;
+  logic [          UpW-1:0]          status_occupancy;
+  logic [   NumUplinks-1:0][UpW-1:0] status_events;
+  logic [          UpW-1:0]          state_now;
+  logic [          UpW-1:0]          occupancy_now;
+  logic                              count_mismatch;
+  logic                              pending_mismatch;
 
   assign status_due = (status_period != '0) && (status_count >= status_period - 1'b1);
 

@@ -240,7 +240,7 @@ module gld_uplink_formatter
   // Next word
   always_comb begin
     next_word = '0;
-    produce = 1'b0;
+    produce   = 1'b0;
     word_last = 1'b0;
     if (!active) begin
       produce = load && pick_valid;
@@ -272,7 +272,7 @@ module gld_uplink_formatter
         end
         StepPayload: begin
           next_word = payload;
-          produce = load && payload_valid;
+          produce   = load && payload_valid;
         end
         StepLength: begin
           next_word = UpW'(packet_length);
@@ -581,8 +581,7 @@ module gld_uplink_formatter
     !(discard_made && discard_held) && !(event_sent && event_discarded));
 
   monitor_only_owner_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    monitor_take |-> monitor_owner && enable);
+  assert property (@(posedge clk) disable iff (!rst_n) monitor_take |-> monitor_owner && enable);
 
   // A disabled uplink walks its packet at full rate, waiting only for payload
   disabled_full_rate_a :

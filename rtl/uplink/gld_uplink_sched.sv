@@ -18,42 +18,42 @@ module gld_uplink_sched
     parameter type cfg_t = gld_cfg_t,
     parameter type counts_t = gld_chip_counts_t
 ) (
-    input  logic                                             clk,
-    input  logic                                             rst_n,
+    input  logic                                          clk,
+    input  logic                                          rst_n,
     // Only the status period is used here
     // verilator lint_off UNUSEDSIGNAL
-    input  cfg_t                                             cfg_now,
+    input  cfg_t                                          cfg_now,
     // verilator lint_on UNUSEDSIGNAL
-    input  gld_uplink_ctrl_t                                 uplink_ctrl,
-    input  logic               [NumUplinks-1:0]              release_valid,
-    output logic               [NumUplinks-1:0]              release_ready,
-    input  release_t           [NumUplinks-1:0]              release_event,
-    output logic                                             desc_req_valid,
-    output desc_req_t                                        desc_req,
-    input  logic                                             desc_rsp_valid,
-    input  desc_t                                            desc_rsp,
-    input  logic                                             desc_rsp_corrupt,
-    output logic               [NumUplinks-1:0]              read_cmd_valid,
-    input  logic               [NumUplinks-1:0]              read_cmd_ready,
-    output read_cmd_t          [NumUplinks-1:0]              read_cmd,
-    input  logic               [NumUplinks-1:0]              read_valid,
-    output logic               [NumUplinks-1:0]              read_ready,
-    input  logic               [NumUplinks-1:0][    UpW-1:0] read_data,
-    input  logic               [NumUplinks-1:0]              read_corrupt,
-    input  logic               [  NumChips-1:0]              readback_valid,
-    input  readback_t          [  NumChips-1:0]              readback,
-    input  gld_health_e        [  NumChips-1:0]              health,
-    input  logic               [  NumChips-1:0]              link_locked,
-    input  logic                                             busy,
-    input  logic               [PageCountW-1:0]              used_pages,
-    input  logic               [EntryCountW-1:0]             open_entries,
-    output logic               [NumUplinks-1:0][    UpW-1:0] up_data,
-    output logic               [NumUplinks-1:0]              up_valid,
-    input  logic               [NumUplinks-1:0]              up_ready,
-    output logic               [    Epochs-1:0]              epoch_busy,
-    output gld_uplink_counts_t [NumUplinks-1:0]              uplink_counts,
-    output logic                                             monitor_packet,
-    output counts_t            [  NumChips-1:0]              counts,
+    input  gld_uplink_ctrl_t                              uplink_ctrl,
+    input  logic               [ NumUplinks-1:0]          release_valid,
+    output logic               [ NumUplinks-1:0]          release_ready,
+    input  release_t           [ NumUplinks-1:0]          release_event,
+    output logic                                          desc_req_valid,
+    output desc_req_t                                     desc_req,
+    input  logic                                          desc_rsp_valid,
+    input  desc_t                                         desc_rsp,
+    input  logic                                          desc_rsp_corrupt,
+    output logic               [ NumUplinks-1:0]          read_cmd_valid,
+    input  logic               [ NumUplinks-1:0]          read_cmd_ready,
+    output read_cmd_t          [ NumUplinks-1:0]          read_cmd,
+    input  logic               [ NumUplinks-1:0]          read_valid,
+    output logic               [ NumUplinks-1:0]          read_ready,
+    input  logic               [ NumUplinks-1:0][UpW-1:0] read_data,
+    input  logic               [ NumUplinks-1:0]          read_corrupt,
+    input  logic               [   NumChips-1:0]          readback_valid,
+    input  readback_t          [   NumChips-1:0]          readback,
+    input  gld_health_e        [   NumChips-1:0]          health,
+    input  logic               [   NumChips-1:0]          link_locked,
+    input  logic                                          busy,
+    input  logic               [ PageCountW-1:0]          used_pages,
+    input  logic               [EntryCountW-1:0]          open_entries,
+    output logic               [ NumUplinks-1:0][UpW-1:0] up_data,
+    output logic               [ NumUplinks-1:0]          up_valid,
+    input  logic               [ NumUplinks-1:0]          up_ready,
+    output logic               [     Epochs-1:0]          epoch_busy,
+    output gld_uplink_counts_t [ NumUplinks-1:0]          uplink_counts,
+    output logic                                          monitor_packet,
+    output counts_t            [   NumChips-1:0]          counts,
 
     // Upset report
     output logic tmr_mismatch
@@ -97,13 +97,13 @@ module gld_uplink_sched
   assign desc_req = desc_req_of[desc_grant_index];
 
   // Monitoring class
-  logic                                       monitor_valid;
-  logic                                       monitor_ready;
-  gld_monitor_packet_t                        monitor;
-  logic                [  NumUplinks-1:0]     monitor_take;
-  logic                [  NumUplinks-1:0]     monitor_sent;
-  logic [NumUplinks-1:0][CounterW-1:0]        events_sent;
-  logic                                       monitor_mismatch;
+  logic                                               monitor_valid;
+  logic                                               monitor_ready;
+  gld_monitor_packet_t                                monitor;
+  logic                [NumUplinks-1:0]               monitor_take;
+  logic                [NumUplinks-1:0]               monitor_sent;
+  logic                [NumUplinks-1:0][CounterW-1:0] events_sent;
+  logic                                               monitor_mismatch;
 
   assign monitor_ready = (monitor_take != '0);
 
@@ -131,12 +131,12 @@ module gld_uplink_sched
   );
 
   // One scheduler, job queue, read queues and formatter per uplink
-  logic [NumUplinks-1:0]              uplink_mismatch;
-  logic [NumUplinks-1:0][Epochs-1:0]  uplink_epoch_busy;
+  logic [NumUplinks-1:0]             uplink_mismatch;
+  logic [NumUplinks-1:0][Epochs-1:0] uplink_epoch_busy;
 
   for (genvar u = 0; u < NumUplinks; u++) begin : g_uplink
-    release_t            release_here;
-    logic                release_here_valid;
+    release_t release_here;
+    logic     release_here_valid;
 
     assign release_here = release_event[u];
     assign release_here_valid = release_valid[u];
@@ -377,17 +377,17 @@ module gld_uplink_sched
     // read multiplexer sits in front of the CRC. It sees a job only from there, because a bypass
     // in the accept cycle would chain the descriptor answer, the length sum and the class pick
     // into the CRC.
-    logic                                            job_pop;
-    gld_uplink_job_t [JobDepth-1:0]                  job_slot;
-    gld_uplink_job_t [JobDepth-1:0]                  job_slot_next;
-    logic            [JobDepth-1:0]                  job_slot_load;
-    logic            [JobDepth-1:0]                  job_slot_mismatch;
-    logic            [JobCountW-1:0]                 job_count;
-    logic            [JobCountW-1:0]                 job_count_next;
-    logic            [JobCountW-1:0]                 job_landing;
-    logic                                            job_count_mismatch;
-    logic                                            head_valid;
-    gld_uplink_job_t                                 job_head;
+    logic                            job_pop;
+    gld_uplink_job_t [ JobDepth-1:0] job_slot;
+    gld_uplink_job_t [ JobDepth-1:0] job_slot_next;
+    logic            [ JobDepth-1:0] job_slot_load;
+    logic            [ JobDepth-1:0] job_slot_mismatch;
+    logic            [JobCountW-1:0] job_count;
+    logic            [JobCountW-1:0] job_count_next;
+    logic            [JobCountW-1:0] job_landing;
+    logic                            job_count_mismatch;
+    logic                            head_valid;
+    gld_uplink_job_t                 job_head;
 
     assign head_valid = (job_count != '0);
     assign job_head = job_slot[0];
@@ -421,8 +421,7 @@ module gld_uplink_sched
 
       if (slot + 1 < JobDepth) begin : g_shift
         assign job_slot_next[slot] = lands ? job_in : job_slot[slot+1];
-        assign job_slot_load[slot] = lands ||
-            (job_pop && (JobCountW'(slot + 1) < job_count));
+        assign job_slot_load[slot] = lands || (job_pop && (JobCountW'(slot + 1) < job_count));
       end else begin : g_last
         assign job_slot_next[slot] = job_in;
         assign job_slot_load[slot] = lands;
@@ -758,8 +757,7 @@ module gld_uplink_sched
   logic carry_mismatch;
 
   assign monitor_packet = (monitor_sent != '0) || monitor_carry;
-  assign monitor_carry_next = (monitor_sent == '1) ||
-      (monitor_carry && (monitor_sent != '0));
+  assign monitor_carry_next = (monitor_sent == '1) || (monitor_carry && (monitor_sent != '0));
 
   gld_tmr_reg #(
       .T(logic)
