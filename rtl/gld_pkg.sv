@@ -392,11 +392,12 @@ package gld_pkg;
   localparam int unsigned SourceCore = 3;
   localparam int unsigned SourceBuffer = 4;
   localparam int unsigned SourceUplink = 5;
-  localparam int unsigned CounterSources = 6;
-  // Two more sources once the second reader is wired, so that no two fragments share one
-  // increment bit in a cycle. CounterSources then becomes 8.
+  // The second reader and the descriptor store carry only corrupted-fragment counts. They are
+  // sources of their own so that no two fragments share one increment bit in a cycle.
   localparam int unsigned SourceSecondReader = 6;
   localparam int unsigned SourceDescriptors = 7;
+  localparam int unsigned CounterSources = SourceDescriptors + 1;
+  localparam int unsigned FullCounterSources = SourceSecondReader;
 
   // Helpers
   function automatic gld_uplink_t uplink_of(input logic [UplinkMapW-1:0] uplink_map,

@@ -39,8 +39,6 @@ module gld_top
     output logic                  pslverr
 );
 
-  localparam int unsigned CountSources = SourceDescriptors + 1;
-
   // Reset
   logic core_rst_n;
 
@@ -126,7 +124,7 @@ module gld_top
   gld_ecc_report_t ecc_report;
 
   // Counters
-  gld_chip_counts_t [CountSources-1:0][NumChips-1:0] chip_counts;
+  gld_chip_counts_t [CounterSources-1:0][NumChips-1:0] chip_counts;
   gld_global_counts_t global_counts;
 
   // Upset flags
@@ -206,7 +204,7 @@ module gld_top
         .token         (parse_token[chip]),
         .readback_valid(readback_valid[chip]),
         .readback      (readback[chip]),
-        .counts        (chip_counts[1][chip]),
+        .counts        (chip_counts[SourceParser][chip]),
         .tmr_mismatch  (parser_mismatch[chip])
     );
 
@@ -229,23 +227,23 @@ module gld_top
         .out_valid     (filter_token_valid[chip]),
         .out_ready     (filter_token_ready[chip]),
         .out_token     (filter_token[chip]),
-        .counts        (chip_counts[2][chip]),
+        .counts        (chip_counts[SourceFilter][chip]),
         .tmr_mismatch  (filter_mismatch[chip])
     );
 
     assign link_locked[chip] = link_status[chip].locked;
-    assign crc_error_seen[chip] = chip_counts[1][chip].crc_error;
+    assign crc_error_seen[chip] = chip_counts[SourceParser][chip].crc_error;
 
     // Unknown control blocks count as bit errors for the chip's health too
     always_comb begin
       health_status[chip] = link_status[chip];
-      health_status[chip].bit_error = link_status[chip].bit_error || chip_counts[1][chip].bit_error;
+      health_status[chip].bit_error = link_status[chip].bit_error || chip_counts[SourceParser][chip].bit_error;
     end
 
     always_comb begin
-      chip_counts[0][chip] = '0;
-      chip_counts[0][chip].lock_loss = link_status[chip].lock_lost;
-      chip_counts[0][chip].bit_error = link_status[chip].bit_error;
+      chip_counts[SourceLink][chip] = '0;
+      chip_counts[SourceLink][chip].lock_loss = link_status[chip].lock_lost;
+      chip_counts[SourceLink][chip].bit_error = link_status[chip].bit_error;
     end
   end
 
@@ -284,7 +282,7 @@ module gld_top
       .open_entries    (open_entries),
       .trigger_accepted(trigger_accepted),
       .trigger_rejected(trigger_rejected),
-      .counts          (chip_counts[3]),
+      .counts          (chip_counts[SourceCore]),
       .tmr_mismatch    (event_core_mismatch)
   );
 
@@ -359,7 +357,7 @@ module gld_top
       .uplink_counts   (uplink_counts),
       .epoch_busy      (sched_epoch_busy),
       .monitor_packet  (monitor_packet),
-      .counts          (chip_counts[5]),
+      .counts          (chip_counts[SourceUplink]),
       .tmr_mismatch    (uplink_mismatch)
   );
 
@@ -398,8 +396,8 @@ module gld_top
 
   // Registers and counters
   gld_regs #(
-      .CountSources(CountSources),
-      .FullSources (SourceSecondReader)
+      .CountSources(CounterSources),
+      .FullSources (FullCounterSources)
   ) u_regs (
       .clk               (clk),
       .rst_n             (core_rst_n),
