@@ -9,7 +9,7 @@ smtbmc --basecase yices
 
 [script]
 # SYNTHESIS leaves out the RTL's own assertions, which the frontend does not read
-read_slang -D SYNTHESIS -D FORMAL --top buf_arbiter_truncate_top -G Chip=2 gld_pkg.sv gld_buf_pkg.sv gld_tmr_reg.sv gld_rr_arb.sv gld_fifo.sv gld_record_packer.sv gld_page_chain.sv gld_share_credit.sv gld_frag_writer.sv gld_buf_arbiter.sv buf_arbiter_truncate_top.sv
+read_slang -D SYNTHESIS -D FORMAL --top buf_arbiter_truncate_top -G Chip=2 gld_pkg.sv gld_buf_pkg.sv gld_tmr_reg.sv gld_rr_arb.sv gld_fifo.sv gld_skid.sv gld_record_packer.sv gld_page_chain.sv gld_share_credit.sv gld_frag_writer.sv gld_buf_arbiter.sv buf_arbiter_truncate_top.sv
 prep -top buf_arbiter_truncate_top
 
 [files]
@@ -18,6 +18,7 @@ prep -top buf_arbiter_truncate_top
 ../../rtl/common/gld_tmr_reg.sv
 ../../rtl/common/gld_rr_arb.sv
 ../../rtl/common/gld_fifo.sv
+../../rtl/common/gld_skid.sv
 ../../rtl/buffer/gld_record_packer.sv
 ../../rtl/buffer/gld_page_chain.sv
 ../../rtl/buffer/gld_share_credit.sv

@@ -4,8 +4,9 @@
 // the next header or at its deadline. A record is kept when the share credit, a spare page (if it
 // needs one) and the descriptor's size limit allow it, and the done request goes up once the last
 // word and link entry are written. Packing, the page chain and the share credit sit in modules of
-// their own below this one. A chip reset keeps the fragment open and cuts its records, because
-// the parser still sends the trailer.
+// their own below this one. Tokens enter through a two-entry skid buffer, so the filter sees a
+// registered ready. A chip reset keeps the fragment open and cuts its records, because the parser
+// still sends the trailer.
 module gld_frag_writer
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -95,6 +96,14 @@ module gld_frag_writer
     logic [EntryW-1:0] pending_entry;
   } queued_t;
 
+  // Token fields that the writer reads, but the region
+  typedef struct packed {
+    gld_token_kind_e kind;
+    logic [EntryW-1:0] entry;
+    logic crc_error;
+    logic truncated;
+  } intake_control_t;
+
   // Units of the descriptor's size limit
   localparam int unsigned SizeLowW = RecordLenW + 1;
   localparam logic [FragBitsW-1:0] SizeNear = MaxFragBits - FragBitsW'({RecordLenW{1'b1}});
@@ -137,6 +146,13 @@ module gld_frag_writer
   // Share credit
   logic credit_ok;
   logic credit_stale;
+
+  // Token skid buffer
+  intake_control_t token_control;
+  intake_control_t intake_control;
+  gld_region_t intake_region;
+  logic intake_valid;
+  logic intake_ready;
 
   // Record decode
   logic is_header;
@@ -183,6 +199,7 @@ module gld_frag_writer
   logic done_accept;
 
   // Copy mismatches
+  logic intake_mismatch;
   logic fsm_mismatch;
   logic length_mismatch;
   logic frag_entry_mismatch;
@@ -192,24 +209,53 @@ module gld_frag_writer
   logic credit_mismatch;
   logic packer_mismatch;
 
-  assign is_header = (token.kind == TokenHeader);
-  assign is_record = (token.kind == TokenRecord);
-  assign is_trailer = (token.kind == TokenTrailer);
-  assign token_taken = token_valid && token_ready;
+  // Token intake
+  // The filter's stage handshakes and its CAM load wait on this ready, so we take it from a
+  // register. A token held here meets stop orders on the edge the writer takes it, as a token
+  // that arrives later would.
+  always_comb begin
+    token_control = '0;
+    token_control.kind = token.kind;
+    token_control.entry = token.entry;
+    token_control.crc_error = token.crc_error;
+    token_control.truncated = token.truncated;
+  end
 
-  assign record_len = record_length(token.region.hit_map);
-  assign hit_count = (HitCountW + 1)'($countones(token.region.hit_map));
+  gld_skid #(
+      .control_t(intake_control_t),
+      .payload_t(gld_region_t)
+  ) u_intake (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (token_valid),
+      .in_ready    (token_ready),
+      .in_control  (token_control),
+      .in_payload  (token.region),
+      .out_valid   (intake_valid),
+      .out_ready   (intake_ready),
+      .out_control (intake_control),
+      .out_payload (intake_region),
+      .tmr_mismatch(intake_mismatch)
+  );
+
+  assign is_header = (intake_control.kind == TokenHeader);
+  assign is_record = (intake_control.kind == TokenRecord);
+  assign is_trailer = (intake_control.kind == TokenTrailer);
+  assign token_taken = intake_valid && intake_ready;
+
+  assign record_len = record_length(intake_region.hit_map);
+  assign hit_count = (HitCountW + 1)'($countones(intake_region.hit_map));
 
   // Truncation order
   assign close_deadline = (state == WriterOpen) && truncate_armed && writer_truncate;
 
   always_comb begin
     case (state)
-      WriterIdle: token_ready = 1'b1;
+      WriterIdle: intake_ready = 1'b1;
       WriterOpen:
-      token_ready = !close_deadline && queue_room && link_room && !spare_wait && !credit_stale;
-      WriterClose: token_ready = 1'b0;
-      default: token_ready = 1'b0;
+      intake_ready = !close_deadline && queue_room && link_room && !spare_wait && !credit_stale;
+      WriterClose: intake_ready = 1'b0;
+      default: intake_ready = 1'b0;
     endcase
   end
 
@@ -251,10 +297,10 @@ module gld_frag_writer
 
   // Truncated fragment count
   // A chip reset waits for the trailer because the parser counts the fragments it closes.
-  assign count_now = (close_trailer && frag_cut && !token.truncated) || close_header;
+  assign count_now = (close_trailer && frag_cut && !intake_control.truncated) || close_header;
   assign count_clear = count_pending && (state == WriterIdle) && token_taken
       && (is_header || is_trailer);
-  assign count_resolve = count_clear && !(is_trailer && token.truncated);
+  assign count_resolve = count_clear && !(is_trailer && intake_control.truncated);
 
   // Closing descriptor
   always_comb begin
@@ -263,8 +309,8 @@ module gld_frag_writer
     desc_at_close.words = FragWordsW'((frag_bits + FragBitsW'(UpW - 1)) >> UpShift);
     desc_at_close.regions = frag_regions;
     desc_at_close.truncated = frag_cut || close_deadline || close_header
-        || (close_trailer && token.truncated);
-    desc_at_close.crc_error = close_trailer && token.crc_error;
+        || (close_trailer && intake_control.truncated);
+    desc_at_close.crc_error = close_trailer && intake_control.crc_error;
   end
 
   assign done_request_valid = (state == WriterClose) && !flush_due && !final_link_due
@@ -307,7 +353,7 @@ module gld_frag_writer
       fsm_next.flush_due = partial_word && !flush_issue;
       fsm_next.final_link_due = chain_valid && !link_final_issue;
       queued_next.header_pending = close_header;
-      queued_next.pending_entry = token.entry;
+      queued_next.pending_entry = intake_control.entry;
       close_desc_next = desc_at_close;
       if (close_deadline) begin
         fsm_next.count_pending = 1'b1;
@@ -326,7 +372,7 @@ module gld_frag_writer
     // Open
     if (fragment_start) begin
       fsm_next.state = WriterOpen;
-      frag_entry_next = (state == WriterIdle) ? token.entry : pending_entry;
+      frag_entry_next = (state == WriterIdle) ? intake_control.entry : pending_entry;
       fsm_next.truncate_armed = 1'b0;
       length_next.frag_bits = '0;
       length_next.frag_regions = '0;
@@ -463,7 +509,7 @@ module gld_frag_writer
   ) u_packer (
       .clk             (clk),
       .rst_n           (rst_n),
-      .region          (token.region),
+      .region          (intake_region),
       .keep_record     (keep_record),
       .flush_issue     (flush_issue),
       .word_offset     (word_offset),
@@ -492,7 +538,7 @@ module gld_frag_writer
   end
 
   // Upset report
-  assign tmr_mismatch = fsm_mismatch || length_mismatch || frag_entry_mismatch || queued_mismatch
+  assign tmr_mismatch = intake_mismatch || fsm_mismatch || length_mismatch || frag_entry_mismatch || queued_mismatch
       || done_request_mismatch || chain_mismatch || credit_mismatch || packer_mismatch;
 
 `ifndef SYNTHESIS
@@ -541,7 +587,7 @@ module gld_frag_writer
   // Deadline stops intake, marks descriptor
   deadline_truncates_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      close_deadline |=> !token_ready && done_request_desc.truncated);
+      close_deadline |=> !intake_ready && done_request_desc.truncated);
 
   zero_words_no_chain_a :
   assert property (@(posedge clk) disable iff (!rst_n)
