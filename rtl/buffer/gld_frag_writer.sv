@@ -3,10 +3,9 @@
 // We take the chip's tokens, keep or cut each record, and close the fragment on its trailer, on
 // the next header or at its deadline. A record is kept when the share credit, a spare page (if it
 // needs one) and the descriptor's size limit allow it, and the done request goes up once the last
-// word and link entry are written. Packing, the page chain and the share credit sit in modules of
-// their own below this one. Tokens enter through a two-entry skid buffer, so the filter sees a
-// registered ready. A chip reset keeps the fragment open and cuts its records, because the parser
-// still sends the trailer.
+// word and link entry are written. Tokens enter through a two-entry skid buffer, and packing, the
+// page chain and the share credit sit in modules of their own below this one. A chip reset keeps
+// the fragment open and cuts its records, because the parser still sends the trailer.
 module gld_frag_writer
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -96,12 +95,14 @@ module gld_frag_writer
     logic [EntryW-1:0] pending_entry;
   } queued_t;
 
-  // Token fields that the writer reads, but the region
+  // Token fields that the writer reads, but the region, and the record's length and hit count
   typedef struct packed {
     gld_token_kind_e kind;
     logic [EntryW-1:0] entry;
     logic crc_error;
     logic truncated;
+    logic [RecordLenW-1:0] record_len;
+    logic signed [HitCountW:0] hit_count;
   } intake_control_t;
 
   // Units of the descriptor's size limit
@@ -212,13 +213,15 @@ module gld_frag_writer
   // Token intake
   // The filter's stage handshakes and its CAM load wait on this ready, so we take it from a
   // register. A token held here meets stop orders on the edge the writer takes it, as a token
-  // that arrives later would.
+  // that arrives later would. The record's length and hit count are counted on the way in, which
+  // keeps the population count out of the keep decision.
   always_comb begin
-    token_control = '0;
     token_control.kind = token.kind;
     token_control.entry = token.entry;
     token_control.crc_error = token.crc_error;
     token_control.truncated = token.truncated;
+    token_control.record_len = record_length(token.region.hit_map);
+    token_control.hit_count = (HitCountW + 1)'($countones(token.region.hit_map));
   end
 
   gld_skid #(
@@ -243,8 +246,8 @@ module gld_frag_writer
   assign is_trailer = (intake_control.kind == TokenTrailer);
   assign token_taken = intake_valid && intake_ready;
 
-  assign record_len = record_length(intake_region.hit_map);
-  assign hit_count = (HitCountW + 1)'($countones(intake_region.hit_map));
+  assign record_len = intake_control.record_len;
+  assign hit_count = intake_control.hit_count;
 
   // Truncation order
   assign close_deadline = (state == WriterOpen) && truncate_armed && writer_truncate;
@@ -558,6 +561,15 @@ module gld_frag_writer
       done_request_desc
   ) && $stable(
       done_request_entry
+  ));
+
+  // Counts taken on the way in
+  intake_counts_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake_valid && is_record |-> record_len == record_length(
+      intake_region.hit_map
+  ) && 32'(hit_count) == $countones(
+      intake_region.hit_map
   ));
 
   // Hit-count compares give the length compares

@@ -95,11 +95,17 @@ module gld_skid #(
       .mismatch(skid_mismatch)
   );
 
-  // Payload, not reset
-  always_ff @(posedge clk) begin
-    if (output_load) begin
+  // Payload. The output entry is reset because a consumer may register it on every edge, valid
+  // or not, and would otherwise hold an unknown value after reset.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_payload <= '0;
+    end else if (output_load) begin
       out_payload <= output_payload_next;
     end
+  end
+
+  always_ff @(posedge clk) begin
     if (skid_load) begin
       skid_payload <= in_payload;
     end
