@@ -12,7 +12,8 @@ module tb_gld_frag_buffer;
   localparam int unsigned NoZeroFill = 1 << 30;
 
   // Truncation bounds of the specification: a lone closing writer with the buffer port full,
-  // built up as the specification derives it, and one that is granted every write it asks for
+  // built up as the specification derives it, and one that is granted every write it asks for,
+  // to the buffer and to the link table
   localparam int unsigned FrameSlots = 8;
   localparam int unsigned HeldWords = 3;
   localparam int unsigned FirstOwnSlot = 6;
@@ -131,6 +132,27 @@ module tb_gld_frag_buffer;
   initial begin
     ecc_inject = '0;
     reclaim = 1'b0;
+  end
+
+  // Writer intake behind each token skid buffer, where the writer takes its tokens. A token is
+  // pending while the driver offers it or a skid buffer holds it.
+  wire [Chips-1:0] intake_valid;
+  wire [Chips-1:0] intake_taken;
+  wire [Chips-1:0] token_pending = token_valid | intake_valid;
+  gld_token_t intake_token[Chips];
+
+  for (genvar c = 0; c < Chips; c++) begin : gen_intake
+    assign intake_valid[c] = u_dut.gen_writer[c].u_writer.intake_valid;
+    assign intake_taken[c] = u_dut.gen_writer[c].u_writer.token_taken;
+
+    always_comb begin
+      intake_token[c] = '0;
+      intake_token[c].kind = u_dut.gen_writer[c].u_writer.intake_control.kind;
+      intake_token[c].entry = u_dut.gen_writer[c].u_writer.intake_control.entry;
+      intake_token[c].crc_error = u_dut.gen_writer[c].u_writer.intake_control.crc_error;
+      intake_token[c].truncated = u_dut.gen_writer[c].u_writer.intake_control.truncated;
+      intake_token[c].region = u_dut.gen_writer[c].u_writer.intake_region;
+    end
   end
 
   gld_frag_buffer #(
@@ -525,8 +547,8 @@ module tb_gld_frag_buffer;
     if (rst_n) begin
       for (int c = 0; c < Chips; c++) begin
         automatic Frag f = open_frag[c];
-        automatic bit  handshake = token_valid[c] && token_ready[c];
-        taken[c] = handshake;
+        automatic bit  handshake = intake_taken[c];
+        taken[c] = token_valid[c] && token_ready[c];
         if (counts[c].regions_truncated > 1) begin
           $error("chip %0d: regions_truncated increment %0d", c, counts[c].regions_truncated);
           errors++;
@@ -560,12 +582,13 @@ module tb_gld_frag_buffer;
           close_frag(f, CloseTruncate);
           trunc_cycle[c] = f.order_cycle;
           done_wait[c] = 0;
-          write_refused[c] = u_dut.buf_write_valid[c] && !u_dut.buf_write_ready[c];
+          write_refused[c] = (u_dut.buf_write_valid[c] && !u_dut.buf_write_ready[c])
+              || (u_dut.link_write_valid[c] && !u_dut.link_write_ready[c]);
           f = null;
         end
 
         if (handshake) begin
-          case (token[c].kind)
+          case (intake_token[c].kind)
             TokenHeader: begin
               automatic Frag next = sent_frags[c].pop_front();
               if (f != null) close_frag(f, CloseHeader);
@@ -573,7 +596,7 @@ module tb_gld_frag_buffer;
                 expected_fragment_truncated[c]++;
                 count_pending[c] = 1'b0;
               end
-              if (next == null || token[c].entry != EntryW'(next.entry)) begin
+              if (next == null || intake_token[c].entry != EntryW'(next.entry)) begin
                 $error("chip %0d: testbench lost track of its headers", c);
                 errors++;
               end else begin
@@ -586,7 +609,7 @@ module tb_gld_frag_buffer;
             TokenRecord: begin
               records_taken[c]++;
               if (f != null) begin
-                automatic int len = record_length(token[c].region.hit_map);
+                automatic int len = record_length(intake_token[c].region.hit_map);
                 f.accepted++;
                 f.accepted_bits += len;
                 // A chip reset cuts the fragment but leaves it open for its trailer
@@ -603,12 +626,12 @@ module tb_gld_frag_buffer;
             end
             default: begin
               // The sender counted every trailer it marked
-              if (token[c].truncated) sender_marked[c]++;
+              if (intake_token[c].truncated) sender_marked[c]++;
               if (f != null) begin
                 close_frag(f, CloseTrailer);
                 trailers++;
               end else if (count_pending[c]) begin
-                if (!token[c].truncated) expected_fragment_truncated[c]++;
+                if (!intake_token[c].truncated) expected_fragment_truncated[c]++;
                 count_pending[c] = 1'b0;
               end
             end
@@ -990,6 +1013,7 @@ module tb_gld_frag_buffer;
         end
         if (u_dut.done_request_valid[c] && !u_dut.done_request_ready[c]) done_wait[c]++;
         if (u_dut.buf_write_valid[c] && !u_dut.buf_write_ready[c]) write_refused[c] = 1'b1;
+        if (u_dut.link_write_valid[c] && !u_dut.link_write_ready[c]) write_refused[c] = 1'b1;
       end
     end
   end
@@ -1616,7 +1640,7 @@ module tb_gld_frag_buffer;
     ecc_inject.armed = 1'b0;
     while (!f.desc_checked || live_frags[Chip] != 0 || quiet < 8) begin
       @(negedge clk);
-      quiet = token_valid[Chip] ? 0 : quiet + 1;
+      quiet = token_pending[Chip] ? 0 : quiet + 1;
     end
     $display("inject codeword %0d bit %0d %s: fragment of %0d words read back", codeword,
              check_bit, double_flip ? "double" : "single", f.total_words);
@@ -2433,7 +2457,7 @@ module tb_gld_frag_buffer;
 
     // Backlog from the other writers, written with the reads held, once the target is idle
     hold_reads = 1'b1;
-    while (writer_active[target] || token_valid[target] || directed_records[target] >= 0) begin
+    while (writer_active[target] || token_pending[target] || directed_records[target] >= 0) begin
       @(negedge clk);
     end
     for (int c = 0; c < Chips; c++) begin
@@ -2468,7 +2492,7 @@ module tb_gld_frag_buffer;
         wait (f.done_seen);
         while (quiet < 2) begin
           @(negedge clk);
-          quiet = token_valid[target] ? 0 : quiet + 1;
+          quiet = token_pending[target] ? 0 : quiet + 1;
         end
 
         if (f.close_kind != CloseTruncate) begin
@@ -2511,7 +2535,7 @@ module tb_gld_frag_buffer;
   task automatic directed_truncate_together();
     int most_waited = 0;
     int worst = 0;
-    while (writer_active != '0 || token_valid != '0) @(negedge clk);
+    while (writer_active != '0 || token_pending != '0) @(negedge clk);
     for (int c = 0; c < Chips; c++) begin
       directed_frag[c] = null;
       record_hits[c] = HitMapW;
@@ -2537,7 +2561,7 @@ module tb_gld_frag_buffer;
       for (int c = 0; c < Chips; c++) wait (group[c] != null && group[c].done_seen);
       while (quiet < 2) begin
         @(negedge clk);
-        quiet = (token_valid != '0) ? 0 : quiet + 1;
+        quiet = (token_pending != '0) ? 0 : quiet + 1;
       end
       for (int c = 0; c < Chips; c++) begin
         if (group[c].close_kind != CloseTruncate) begin
@@ -2983,13 +3007,13 @@ module tb_gld_frag_buffer;
     while (quiet < 50) begin
       @(negedge clk);
       for (int c = 0; c < Chips; c++) begin
-        if (open_frag[c] != null && !token_valid[c] && !trunc_request[c]
+        if (open_frag[c] != null && !token_pending[c] && !trunc_request[c]
             && cycle - open_frag[c].header_cycle > 100) begin
           trunc_entry[c]   = EntryW'(open_frag[c].entry);
           trunc_request[c] = 1'b1;
         end
       end
-      if (token_valid == '0 && writer_active == '0 && done_pool.size() == 0
+      if (token_pending == '0 && writer_active == '0 && done_pool.size() == 0
           && read_pool.size() == 0 && reading.size() == 0 && desc_inflight.size() == 0
           && read_cmd_valid == '0 && !done_valid)
         quiet++;
@@ -3081,7 +3105,7 @@ module tb_gld_frag_buffer;
     // Wait for the descriptor, the last token and the read back
     while (!f.desc_checked || live_frags[Chip] != 0 || quiet < 8) begin
       @(negedge clk);
-      quiet = token_valid[Chip] ? 0 : quiet + 1;
+      quiet = token_pending[Chip] ? 0 : quiet + 1;
     end
     $display(
         "%s: %0d records accepted, %0d kept, truncated %0b, counted %0d by the buffer and %0d by the sender",
@@ -3317,7 +3341,7 @@ module tb_gld_frag_buffer;
           && sent_counter[3] >= (chip_enabled[3] ? frags_per_chip : 0));
     if (mode == "quota") begin
       repeat (20) @(negedge clk);
-      wait (writer_active == '0 && token_valid == '0 && done_pool.size() == 0
+      wait (writer_active == '0 && token_pending == '0 && done_pool.size() == 0
             && desc_inflight.size() == 0);
       repeat (5) @(negedge clk);
       $display("quota: %0d pages held by chip 0, model %0d", used_pages, chip_pages[0]);

@@ -105,6 +105,7 @@ module tb_gld_top_upset;
       '{"hit filter 3", "u_dut.g_chip[3].u_filter.u_tmr_binding", 0, 0},
       '{"event core", "u_dut.u_event_core.u_table.u_tmr_tail", 0, 0},
       '{"event core release pointer 1", "u_dut.u_event_core.u_table.g_pointer[1].u_tmr_pointer", 0, 0},
+      '{"fragment writer 0 token input", "u_dut.u_frag_buffer.gen_writer[0].u_writer.u_intake.u_tmr_valid", 0, 0},
       '{"fragment buffer reader 0", "u_dut.u_frag_buffer.gen_reader[0].u_reader.u_prefetch.u_tmr_control", 0, 0},
       '{"fragment buffer reader 1", "u_dut.u_frag_buffer.gen_reader[1].u_reader.u_prefetch.u_tmr_control", 0, 0},
       '{"uplink 0", "u_dut.u_uplink_sched.g_uplink[0].u_payload_queue.u_tmr_control", 0, 0},
