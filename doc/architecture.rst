@@ -113,6 +113,26 @@ its done request. The four writers' done requests drain by round robin into the 
 store, and the table hears of a done only after the descriptor is written. The scheduler
 therefore cannot read a stale descriptor.
 
+A writer takes its tokens through a two-entry skid buffer (``gld_skid``). The writer decides
+whether it can take a token from its state, the deadline order, the room in its write queue and
+link port, the wait for its spare page and the age of its share credit. The filter's last two
+stages advance on that ready, and the second one also decides whether a header lets the
+hot-pixel CAM take its staged entries. Without the buffer this chain ran from the writer's
+registers into the CAM entries in one cycle and was the worst path of the full-size synthesis.
+The buffer's ready is its empty skid entry and its output is its output entry, both registers,
+so neither unit waits on the other's logic. A token passes in one cycle when the writer takes
+every token, and the writer still takes one token a cycle. When the writer stops, the output
+entry holds the token it did not take and the skid entry catches the one the filter sent on the
+same edge, after which the filter sees the ready low.
+
+The buffer adds one cycle between the filter and the writer. The writer treats a token that
+waited in the buffer as one that arrived on the cycle it is taken. A deadline or quarantine
+order that comes while a token waits stops the writer before it takes that token, and a record
+taken during a chip reset is cut, wherever it waited. The writer counts a record's length and
+hits as the record enters the buffer, which keeps the population count of the hit map off the
+path to the keep decision. The valid bits, the token's kind, entry and trailer flags and the two
+counts sit in protected registers, and the region is payload, as in the filter's stages.
+
 A chip reset does not close the writer's fragment. The parser still ends it with a trailer,
 marked truncated when the parser had the fragment open, and the writer keeps taking tokens but
 cuts each record it takes meanwhile. The fragment then closes on its trailer like any other,
