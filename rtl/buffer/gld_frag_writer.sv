@@ -105,6 +105,16 @@ module gld_frag_writer
     logic signed [HitCountW:0] hit_count;
   } intake_control_t;
 
+  // The counts of the empty region that the skid buffer's payload resets to
+  localparam intake_control_t IntakeReset = '{
+      kind: TokenHeader,
+      entry: '0,
+      crc_error: 1'b0,
+      truncated: 1'b0,
+      record_len: record_length('0),
+      hit_count: '0
+  };
+
   // Units of the descriptor's size limit
   localparam int unsigned SizeLowW = RecordLenW + 1;
   localparam logic [FragBitsW-1:0] SizeNear = MaxFragBits - FragBitsW'({RecordLenW{1'b1}});
@@ -225,8 +235,9 @@ module gld_frag_writer
   end
 
   gld_skid #(
-      .control_t(intake_control_t),
-      .payload_t(gld_region_t)
+      .control_t    (intake_control_t),
+      .payload_t    (gld_region_t),
+      .RESET_CONTROL(IntakeReset)
   ) u_intake (
       .clk         (clk),
       .rst_n       (rst_n),

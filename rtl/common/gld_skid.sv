@@ -7,7 +7,8 @@
 // registers, the payload is plain.
 module gld_skid #(
     parameter type control_t = logic,
-    parameter type payload_t = logic
+    parameter type payload_t = logic,
+    parameter control_t RESET_CONTROL = control_t'(0)
 ) (
     input  logic     clk,
     input  logic     rst_n,
@@ -74,7 +75,8 @@ module gld_skid #(
   );
 
   gld_tmr_reg #(
-      .T(control_t)
+      .T          (control_t),
+      .RESET_VALUE(RESET_CONTROL)
   ) u_tmr_output (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -85,7 +87,8 @@ module gld_skid #(
   );
 
   gld_tmr_reg #(
-      .T(control_t)
+      .T          (control_t),
+      .RESET_VALUE(RESET_CONTROL)
   ) u_tmr_skid (
       .clk     (clk),
       .rst_n   (rst_n),
