@@ -983,22 +983,22 @@ four threads. The wall-clock times below are therefore long.
 Synthesis
 ~~~~~~~~~
 
-==========================================  ================  ================  ================  =======
-Figure (``make synth``, full size, slow)    ``e6cab94``       ``f4f7279``       ``8255e68``       Target
-                                            one uplink        two uplinks       rebuild fix
-==========================================  ================  ================  ================  =======
-Cells                                       580,675           623,182           624,858
-Registers (flip-flops)                      66,198            73,533            73,536
-SRAM macros                                 7                 7                 7
-Area, cells and macros                                        10,141,027 um2    10,160,932 um2
-Worst setup slack, layout estimate          +1.41 ns          +1.59 ns          +0.89 ns          >= 0
-Worst setup slack, ideal clocks             -0.44 ns          -0.82 ns          -0.30 ns          >= 0
-Total negative slack, ideal clocks          -3.13 ns          -7.56 ns          -8.13 ns
-Negative endpoints                                            25                42
-Protected bits (``tmr_bits``)               15,401 of 15,401  17,408 of 17,408  17,409 of 17,409
-Copy flops (``tmr_flops``)                  46,203            52,224            52,227
-Short groups (``tmr_groups_short``)         0                 0                 0                 0
-==========================================  ================  ================  ================  =======
+==========================================  ================  ================  ================  ================  =======
+Figure (``make synth``, full size, slow)    ``e6cab94``       ``f4f7279``       ``8255e68``       ``9077917``       Target
+                                            one uplink        two uplinks       rebuild fix       skid buffer
+==========================================  ================  ================  ================  ================  =======
+Cells                                       580,675           623,182           624,858           783,052
+Registers (flip-flops)                      66,198            73,533            73,536            74,696
+SRAM macros                                 7                 7                 7                 7
+Area, cells and macros                                        10,141,027 um2    10,160,932 um2    11,804,305 um2
+Worst setup slack, layout estimate          +1.41 ns          +1.59 ns          +0.89 ns          +0.55 ns          >= 0
+Worst setup slack, ideal clocks             -0.44 ns          -0.82 ns          -0.30 ns          -0.06 ns          >= 0
+Total negative slack, ideal clocks          -3.13 ns          -7.56 ns          -8.13 ns          -0.06 ns
+Negative endpoints                                            25                42                1
+Protected bits (``tmr_bits``)               15,401 of 15,401  17,408 of 17,408  17,409 of 17,409  17,585 of 17,585
+Copy flops (``tmr_flops``)                  46,203            52,224            52,227            52,755
+Short groups (``tmr_groups_short``)         0                 0                 0                 0                 0
+==========================================  ================  ================  ================  ================  =======
 
 The layout estimate meets the clock, but the ideal-clock figure misses it, so ``make synth``
 fails on ``f4f7279``. Both groups of negative endpoints are in the fragment buffer.
@@ -1061,6 +1061,26 @@ path between two units, which the unit layouts cover only through the 2.5 ns por
 was not among the 200 worst endpoints on ``f4f7279``, where the lost-page count led with
 -0.82 ns. By the layout estimate the worst path now runs from chip 0's quota register into the
 lost-page count (+0.89 ns, 40 cells).
+
+The fourth column is the change that gives each writer a two-entry skid buffer with a registered
+ready at its token input (architecture, section Fragment buffer). ``make synth`` ran on
+``9077917`` in about 10 minutes of wall clock beside the tests of the change. It still fails on
+the ideal-clock figure, by -0.06 ns on one endpoint, the check-bit macro's half select, which
+is now reached from writer 1's state in 30 levels. As before, the path spends 3.7 ns in its last
+two cells, an ``a221oi_1`` that drives 19 pins and an ``inv_1`` that drives 17, which
+placement buffers. No CAM entry and no lost-page count is among the 200 worst endpoints. These
+reach +0.45 ns and are mostly the event table's entry fields and the descriptor store's bypass
+register (+0.04 ns).
+
+The netlist grew by 158,194 cells, although the skid buffers add only 1,160 flops. Synthesis
+gave the copies of 538 protected registers gates of their own, against 392 on ``8255e68``, among
+them registers of the filters, the parsers, the front ends and the health unit, whose copies
+shared their next-state gates there. We read this as synthesis spending the slack that the cut
+freed on separate gates for the copies, and have not looked into it further. A first run of the
+change, in which the writer still counted the hit map behind the buffer, grew the same way and
+missed by -1.53 ns on a path from the buffer's hit map through the population count into
+writer 3's link register. The writer therefore counts a record's length and hits as the record
+enters the buffer.
 
 Layout
 ~~~~~~

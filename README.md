@@ -147,8 +147,8 @@ their targets. The tools behind each step, their versions and their commands are
 | RTL line and branch coverage | at least 90% | 99.6% of lines (2,239 of 2,247), 98.7% of branch arms (543 of 550), 50 of 50 required cover points, the seven of the two uplinks among them (`make coverage` on `1dafb89`, 137 runs with the new tests, in 619 s on eight idle cores; the same figures on `8255e68` before the CI changes) | `make coverage` |
 | Mutants | every one killed, at most two waived | 57 rows with the 12 of the second uplink's draw (M059 to M070): 48 killed, 7 proved equivalent, 2 waived. The step passed in one run in the CI run of `8255e68` on eight cores, which passed as a whole (its log is not kept, so no count per row from that run is given here). Before, on `68471d9` with three jobs under load, the proofs of M035, M039 and M057 had passed the 900 s limit (known issues) | `make mutants-ci` |
 | Proofs | all pass | 28 of 28 on `1a3c857` (775 s with two jobs), with the event table's two release pointers, the SECDED codec at all four widths, the page allocator with lost pages and the rebuild, and now the buffer port arbiter (one grant a cycle, each reader granted within 4 cycles and each writer within 8, unused slots to other requesters) and the truncation bound of each writer (24 cycles alone, 27 with the other writers' done requests first), with covers that reach each bound | `make formal` |
-| Setup slack, full-size synthesis at the slow corner | not negative | +0.89 ns (layout estimate), -0.30 ns (ideal clocks) on `8255e68`, missed (known issues) | `make synth` |
-| Copies of every protected bit in the netlist | three | three for all 17,409 bits (52,227 flops) on `8255e68` | `make synth` |
+| Setup slack, full-size synthesis at the slow corner | not negative | +0.55 ns (layout estimate), -0.06 ns (ideal clocks) on `9077917`, missed (known issues); +0.89 ns and -0.30 ns on `8255e68` | `make synth` |
+| Copies of every protected bit in the netlist | three | three for all 17,585 bits (52,755 flops) on `9077917` | `make synth` |
 | Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units; the fragment buffer with its seven macros (2200 x 1800 um) on `8255e68`, the event core, the uplink scheduler and the registers on `f4f7279`, the other three on `9ad6fb2` | `make pnr` |
 | Smallest distance between two copies of one bit | reported | 7.56 um (two rows), no copies abutting | `make pnr` |
 | Equivalence of synthesized and routed netlists | proved | all twelve parts of the full-size design in one `make equiv` on `8255e68` (two jobs, one thread a tool; the event core in 2,002 s); every routed unit proved, the fragment buffer on `8255e68`; the flat netlist not proved (known issues) | `make equiv`, `make pnr` |
@@ -159,17 +159,19 @@ The verification and implementation documents give the details and say what was 
 
 ## Known issues
 
-- `make synth` misses the clock with ideal clocks. After two attempts with two uplinks the miss
-  is listed with its best figure, -0.30 ns (layout estimate +0.89 ns, total negative slack
-  -8.13 ns over 42 endpoints), measured on `8255e68`, whose RTL is that of main. Its worst
-  path runs 42 levels from fragment writer 0's protected entry register into chip 0's hot-pixel
-  CAM entries, a path between two units that the port budgets of the unit layouts do not bound
-  and that no layout of the whole top level has checked. The lost-page count (-0.14 ns) and the
-  check-bit macro's half select (-0.06 ns) follow. The first attempt gave -0.82 ns on
-  `f4f7279`. The second formed each chip's lost-page sum beside the strand choice, a change
-  proved equivalent, and gave -0.55 ns but moved the worst path into the event table's deadline
-  adder and grew the total negative slack to -181.5 ns, so we did not take it. Every unit
-  meets both corners after layout.
+- `make synth` misses the clock with ideal clocks, by -0.06 ns on one endpoint (layout
+  estimate +0.55 ns), measured on `9077917`. The endpoint is the check-bit macro's half select,
+  reached from writer 1's state through a cell that drives 19 pins, which placement buffers.
+  Before, the worst path ran 42 levels from fragment writer 0's entry register into chip 0's
+  hot-pixel CAM entries (-0.30 ns, total negative slack -8.13 ns over 42 endpoints, on
+  `8255e68`). Each writer now takes its tokens through a skid buffer with a registered ready,
+  and no CAM entry is among the 200 worst endpoints. The netlist grew from 624,858 to 783,052
+  cells, because synthesis gave more protected registers' copies gates of their own
+  (implementation document, section Synthesis). The fragment buffer has not been laid out,
+  proved equivalent or run at gate level since this change. Earlier attempts gave -0.82 ns on
+  `f4f7279`, and -0.55 ns with the lost-page sums formed beside the strand choice, which moved
+  the worst path into the event table and grew the total negative slack to -181.5 ns, so we did
+  not take it. Every unit met both corners after layout on the commits named above.
 - The flat full-size netlist with upset protection is not proved equivalent. The check's
   control rule finds no partner for copy flops whose reset value is 1: synthesis stores them
   inverted in flops with a clear, and at the top level that clear comes from the vote of the
