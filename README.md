@@ -146,7 +146,7 @@ their targets. The tools behind each step, their versions and their commands are
 | ECC counters and status from random SRAM contents, no injection | all zero | all zero (`gld_top_ecc_random_start`) | `make test` |
 | RTL line and branch coverage | at least 90% | 99.6% of lines (2,239 of 2,247), 98.7% of branch arms (543 of 550), 50 of 50 required cover points, the seven of the two uplinks among them (`make coverage` on `1dafb89`, 137 runs with the new tests, in 619 s on eight idle cores; the same figures on `8255e68` before the CI changes) | `make coverage` |
 | Mutants | every one killed, at most two waived | 57 rows with the 12 of the second uplink's draw (M059 to M070): 48 killed, 7 proved equivalent, 2 waived. The step passed in one run in the CI run of `8255e68` on eight cores, which passed as a whole (its log is not kept, so no count per row from that run is given here). Before, on `68471d9` with three jobs under load, the proofs of M035, M039 and M057 had passed the 900 s limit (known issues) | `make mutants-ci` |
-| Proofs | all pass | 28 of 28 on `1a3c857` (775 s with two jobs), with the event table's two release pointers, the SECDED codec at all four widths, the page allocator with lost pages and the rebuild, and now the buffer port arbiter (one grant a cycle, each reader granted within 4 cycles and each writer within 8, unused slots to other requesters) and the truncation bound of each writer (24 cycles alone, 27 with the other writers' done requests first), with covers that reach each bound | `make formal` |
+| Proofs | all pass | 28 of 28 on `1a3c857` (775 s with two jobs), with the event table's two release pointers, the SECDED codec at all four widths, the page allocator with lost pages and the rebuild, and now the buffer port arbiter (one grant a cycle, each reader granted within 4 cycles and each writer within 8, unused slots to other requesters) and the truncation bound of each writer (24 cycles alone, 27 with the other writers' done requests first), with covers that reach each bound. On `56c61aa`, with the writer's token skid buffer, the new proof of that buffer and the seven truncation proofs and covers passed (run one at a time, not through `make formal`) | `make formal` |
 | Setup slack, full-size synthesis at the slow corner | not negative | +0.55 ns (layout estimate), -0.06 ns (ideal clocks) on `9077917`, missed (known issues); +0.89 ns and -0.30 ns on `8255e68` | `make synth` |
 | Copies of every protected bit in the netlist | three | three for all 17,585 bits (52,755 flops) on `9077917` | `make synth` |
 | Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units; the fragment buffer with its seven macros (2200 x 1800 um) on `8255e68`, the event core, the uplink scheduler and the registers on `f4f7279`, the other three on `9ad6fb2` | `make pnr` |
