@@ -134,7 +134,7 @@ their targets. The tools behind each step, their versions and their commands are
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Tests | all pass | 325 runs of 148 tests. On `69e9334` all 323 runs of its 147 tests passed (`make test`, 1,612 s with six jobs, 8,402 processor seconds); `e59a747` then changed only the error correction testbench and added `gld_top_ecc_mixed_fatal`, and all 24 runs of the 15 `gld_top_ecc_*` tests passed on it. `dv/known_failures.txt` is empty. Before two uplinks, 225 runs of 106 tests passed on `4cbfa6b`. With the writer's token skid buffer, 105 runs of 44 tests passed on `56c61aa` (the buffer and hit filter unit tests and 21 top-level tests, among them the upset sweeps, `make test T=...` with two jobs, 1,556 s); the rest of the list was not run on it | `make test` |
+| Tests | all pass | 325 runs of 148 tests. On `69e9334` all 323 runs of its 147 tests passed (`make test`, 1,612 s with six jobs, 8,402 processor seconds); `e59a747` then changed only the error correction testbench and added `gld_top_ecc_mixed_fatal`, and all 24 runs of the 15 `gld_top_ecc_*` tests passed on it. `dv/known_failures.txt` is empty. Before two uplinks, 225 runs of 106 tests passed on `4cbfa6b`. With the writer's token skid buffer, 105 runs of 44 tests passed on `56c61aa` (the buffer and hit filter unit tests and 21 top-level tests, among them the upset sweeps, `make test T=...` with two jobs, 1,556 s). The rest of the list was not run on it | `make test` |
 | Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 26 cycles over all tests, on each uplink (`gld_top_up2_*`); 22 to 25 in the measuring tests and 25 in both 100,000-trigger runs (`make targets` on `8255e68`). With the skid buffer, 22 to 27 cycles over the 42 top-level runs on `56c61aa`, the measuring tests of `make targets` among them but not its two long runs | `make test`, `make targets` |
 | Uplink payload with backlog | at least 95% of cycles | 100%, and 100% on each uplink with both backlogged (`gld_top_up2_stall_reject`) | `make test`, `make targets` |
 | Silent chip, close after the deadline | at most 16 cycles | 6 cycles, and 6 cycles on each uplink (`gld_top_up2_silent_chip`) | `make test`, `make targets` |
