@@ -216,7 +216,10 @@ module gld_page_alloc
   logic [NumChips-1:0] strand_ready;
   logic [NumChips-1:0] strand;
   logic strand_any;
-  logic [CountW-1:0] strand_amount;
+  logic [CountW-1:0] lost_base;
+  (* keep *) logic [NumChips-1:0][CountW-1:0] lost_stranded;
+  (* keep *) logic [CountW-1:0] lost_abandoned;
+  logic [CountW-1:0] lost_moved;
   logic [NumChips-1:0] transfer;
   logic idle;
   logic drain_pop;
@@ -615,7 +618,6 @@ module gld_page_alloc
   always_comb begin
     strand = '0;
     strand_any = 1'b0;
-    strand_amount = '0;
     transfer = '0;
     for (int unsigned chip = 0; chip < NumChips; chip++) begin
       strand_ready[chip] = (chains[chip].stored == '0) && !abandon.valid && !loss.draining
@@ -624,8 +626,7 @@ module gld_page_alloc
           && (quota[chip].charged != chains[chip].held);
       if (strand_ready[chip] && !strand_any) begin
         strand[chip] = 1'b1;
-        strand_any = 1'b1;
-        strand_amount = quota[chip].charged - chains[chip].held;
+        strand_any   = 1'b1;
       end
       transfer[chip] = abandon_apply && (abandon.owner == ChipW'(chip));
     end
@@ -644,13 +645,35 @@ module gld_page_alloc
   assign rebuild = loss.draining && idle && !prefetch_valid && !queue.fetch_inflight
       && !drop_pending;
 
+  // Lost count
+  // Each candidate sum is formed from registers beside the strand decision, which only selects
+  // one, to keep the compare, the priority and a carry chain out of series. A strand waits for
+  // the abandon register to empty, so the two never move a charge on the same edge.
+  assign lost_base = loss.lost + CountW'(drop_pending) + CountW'(drain_pop);
+  assign lost_abandoned = lost_base + abandon.amount;
+
+  for (genvar chip = 0; chip < NumChips; chip++) begin : gen_lost_stranded
+    assign lost_stranded[chip] = lost_base + quota[chip].charged - chains[chip].held;
+  end
+
+  always_comb begin
+    lost_moved = (strand_any || abandon_apply) ? '0 : lost_base;
+    if (abandon_apply) begin
+      lost_moved = lost_moved | lost_abandoned;
+    end
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      if (strand[chip]) begin
+        lost_moved = lost_moved | lost_stranded[chip];
+      end
+    end
+  end
+
   always_comb begin
     loss_next = loss;
     if (rebuild) begin
       loss_next = '0;
     end else begin
-      loss_next.lost = loss.lost + CountW'(drop_pending) + CountW'(drain_pop) + strand_amount
-          + (abandon_apply ? abandon.amount : '0);
+      loss_next.lost = lost_moved;
       // Counts settle for three cycles after a rebuild, which also gives the registers time to
       // clear the reclaim request before it could start a second one
       if (!loss.hold) begin
@@ -746,6 +769,9 @@ module gld_page_alloc
     assert property (@(posedge clk) disable iff (!rst_n)
         last_freed[chip] || chain_stranded[chip] |-> chains[chip].stored != '0);
   end
+
+  strand_apart_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(strand_any && abandon_apply));
 
   abandon_within_charge_a :
   assert property (@(posedge clk) disable iff (!rst_n)
