@@ -143,10 +143,13 @@ module gld_buf_arbiter
     writer_grant[slot_writer] = writer_grant[slot_writer] || writer_owns;
   end
 
+  // The port is steered by the reader's win, which the writers' round robin does not reach. A
+  // read then never waits on that arbiter, nor does the check-bit macro's half select, which is
+  // loaded on reads only. The two wins exclude each other, so the port is as before.
   assign ram_enable = reader_wins || writer_wins;
-  assign ram_write = writer_wins;
-  assign ram_address = writer_wins ? writer_write[writer_index].address
-      : reader_address[reader_index];
+  assign ram_write = ram_enable && !reader_wins;
+  assign ram_address = reader_wins ? reader_address[reader_index]
+      : writer_write[writer_index].address;
   assign ram_write_data = writer_write[writer_index].data;
 
   assign tmr_mismatch = slot_mismatch || writer_arb_mismatch;
@@ -156,6 +159,9 @@ module gld_buf_arbiter
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {reader_grant, writer_grant}
   ) && (ram_enable == ({reader_grant, writer_grant} != '0)));
+
+  wins_apart_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(reader_wins && writer_wins));
 
   for (genvar uplink = 0; uplink < NumUplinks; uplink++) begin : g_reader_check
     reader_hold_a :
