@@ -91,6 +91,14 @@ Three earlier misses were fixed in the RTL:
 * The counters keep the registered step, and the upper 12 bits take the carry of the lower sum
   bit by bit, which leaves no 32-bit carry chain in the cycle.
 
+Two later misses in the fragment buffer, -0.14 ns and -0.06 ns with ideal clocks in ``make synth``,
+were fixed in the same way and gave +2.65 ns and +1.98 ns on commit ``f5455aa``. The page
+allocator forms each candidate of the next lost count from registers beside the strand decision,
+which then only selects one, where the compare, the chip priority and a carry chain had run in
+series. The buffer port arbiter steers the SRAM address and write by the reader's win, which
+does not wait on the writers' round robin as the writer's win does, and since the two wins
+exclude each other the port behaves as before.
+
 
 Layout
 ------
