@@ -1122,21 +1122,21 @@ module tb_gld_regs;
     logic [  NumChips-1:0] reset_before;
     @(negedge clk);
     reset_before = chip_reset;
-    copy_bits = u_dut.u_tmr_ctrl.copies[1];
+    copy_bits = u_dut.u_control.u_tmr_ctrl.copies[1];
     copy_bits[2*NumChips-1] = !copy_bits[2*NumChips-1];
-    u_dut.u_tmr_ctrl.copies[1] <= copy_bits;
+    u_dut.u_control.u_tmr_ctrl.copies[1] <= copy_bits;
     own_flips++;
     #1ns;
-    if (u_dut.u_tmr_ctrl.mismatch !== 1'b1 || chip_reset !== reset_before) begin
+    if (u_dut.u_control.u_tmr_ctrl.mismatch !== 1'b1 || chip_reset !== reset_before) begin
       $error("flipped CTRL copy: mismatch %b, chip_reset %b, expected 1 and %b",
-             u_dut.u_tmr_ctrl.mismatch, chip_reset, reset_before);
+             u_dut.u_control.u_tmr_ctrl.mismatch, chip_reset, reset_before);
       errors++;
     end
     @(posedge clk);
     #1ns;
-    if (tmr_mismatch !== 1'b1 || u_dut.u_tmr_ctrl.mismatch !== 1'b0) begin
+    if (tmr_mismatch !== 1'b1 || u_dut.u_control.u_tmr_ctrl.mismatch !== 1'b0) begin
       $error("flipped CTRL copy: tmr_mismatch %b and copy mismatch %b after the edge",
-             tmr_mismatch, u_dut.u_tmr_ctrl.mismatch);
+             tmr_mismatch, u_dut.u_control.u_tmr_ctrl.mismatch);
       errors++;
     end
     @(posedge clk);
@@ -1574,21 +1574,21 @@ module tb_gld_regs;
   task automatic uplink_control_flip();
     gld_uplink_ctrl_t copy;
     @(negedge clk);
-    copy = u_dut.u_tmr_uplink_ctrl.copies[2];
+    copy = u_dut.u_control.u_tmr_uplink_ctrl.copies[2];
     copy.enable[1] = !copy.enable[1];
-    u_dut.u_tmr_uplink_ctrl.copies[2] <= copy;
+    u_dut.u_control.u_tmr_uplink_ctrl.copies[2] <= copy;
     own_flips++;
     #1ns;
-    if (u_dut.u_tmr_uplink_ctrl.mismatch !== 1'b1) begin
+    if (u_dut.u_control.u_tmr_uplink_ctrl.mismatch !== 1'b1) begin
       $error("flipped UPLINK_CTRL copy: no mismatch");
       errors++;
     end
     expect_control(1'b0, 2'b11, "one copy flipped");
     @(posedge clk);
     #1ns;
-    if (tmr_mismatch !== 1'b1 || u_dut.u_tmr_uplink_ctrl.mismatch !== 1'b0) begin
+    if (tmr_mismatch !== 1'b1 || u_dut.u_control.u_tmr_uplink_ctrl.mismatch !== 1'b0) begin
       $error("flipped UPLINK_CTRL copy: tmr_mismatch %b and copy mismatch %b after the edge",
-             tmr_mismatch, u_dut.u_tmr_uplink_ctrl.mismatch);
+             tmr_mismatch, u_dut.u_control.u_tmr_uplink_ctrl.mismatch);
       errors++;
     end
     expect_control(1'b0, 2'b11, "copy repaired");
