@@ -238,6 +238,22 @@ returns the entry with the pending and staged writes laid over it.
 Each unit reports counter increments in one ``gld_chip_counts_t`` per chip, and the registers
 sum the increments of all sources. No unit needs to know where its counts end up.
 
+``gld_regs`` itself decodes the APB address, merges the write data under the strobes, decides
+whether an access is refused and reads through the one-hot selects. Its registers sit in four
+parts, and the register map is the package ``gld_regs_pkg``.
+
+=========================  ======================  ==============================================
+Module                     Instance                Contents
+=========================  ======================  ==============================================
+``gld_regs_config``        ``u_config``            configuration shadow, epoch banks, commit
+``gld_regs_cam_staging``   ``u_cam_staging``       CAM staging queue
+``gld_regs_control``       ``u_control``           ``CTRL``, its pulses, ``UPLINK_CTRL``,
+                                                   ``ECC_INJECT``
+``gld_regs_status``        ``u_status``            event counters (``gld_regs_counters``,
+                                                   ``u_counters``), fatal error record, status
+                                                   words
+=========================  ======================  ==============================================
+
 The throttle raises ``busy`` on page or entry occupancy with hysteresis, and ``CTRL.RECLAIM``
 counts as a reached high mark until the buffer's rebuild clears it. The chip health state
 decides which chips the table waits for.

@@ -109,7 +109,9 @@ Unit                       Contents
 ``gld_hit_filter``         hot-pixel CAM, ToT threshold, region cap, one chip
 ``gld_event_core``         event table, matcher and chip health
 ``gld_uplink_sched``       scheduler, monitoring queue and formatter
-``gld_regs``               registers, counters, CAM staging
+``gld_regs``               registers, counters, CAM staging, in ``gld_regs_config``,
+                           ``gld_regs_cam_staging``, ``gld_regs_control``,
+                           ``gld_regs_status`` and ``gld_regs_counters``
 ``gld_frag_buffer``        four writers, page allocator, reader, descriptors and all seven
                            SRAM macros
 =========================  ==============================================================
