@@ -1,9 +1,10 @@
 // Event matcher
 //
 // Binds one fragment header a cycle to its table entry, taking the chips by round robin.
-// We extend the tag to a full L1 ID, compare it with the open entries and read the BCIDs
-// in three register stages, and the table applies the result in the fourth.
-// Control state is held in protected registers.
+// A request that loses the round robin waits in a skid register per chip, so the ready to the
+// parsers leaves a register. We extend the tag to a full L1 ID, compare it with the open
+// entries and read the BCIDs in three register stages, and the table applies the result in the
+// fourth. Control state is held in protected registers.
 module gld_event_matcher
   import gld_pkg::*;
   import gld_event_pkg::*;
@@ -68,7 +69,20 @@ module gld_event_matcher
   localparam int unsigned HighW = L1IdW - TagW;
   localparam int unsigned ApplyLatency = 4;
 
+  // Skid registers
+  typedef struct packed {
+    logic valid;
+    bind_req_t request;
+  } skid_t;
+
+  skid_t [NumChips-1:0] skid;
+  skid_t [NumChips-1:0] skid_next;
+  logic [NumChips-1:0] skid_mismatch;
+  logic [NumChips-1:0] request_valid;
+  bind_req_t [NumChips-1:0] request;
+
   // Arbitration and extension
+  logic [NumChips-1:0] grant;
   logic [ChipW-1:0] grant_chip;
   logic grant_valid;
   bind_req_t granted;
@@ -153,15 +167,46 @@ module gld_event_matcher
   logic answer_mismatch;
   logic [NumChips-1:0] bind_rsp_mismatch;
 
+  // Request skid
+  // A parser's request comes from its queue's register and goes straight to the round robin.
+  // If another chip wins, the skid register keeps it. The ready is only the register's empty
+  // flag, so the grant never reaches the parser in the same cycle.
+  for (genvar c = 0; c < NumChips; c++) begin : g_skid
+    assign request_valid[c] = skid[c].valid || bind_req_valid[c];
+    assign request[c] = skid[c].valid ? skid[c].request : bind_req[c];
+    assign bind_req_ready[c] = !skid[c].valid;
+
+    always_comb begin
+      skid_next[c] = skid[c];
+      if (bind_req_valid[c] && !skid[c].valid && !grant[c]) begin
+        skid_next[c].valid   = 1'b1;
+        skid_next[c].request = bind_req[c];
+      end else if (grant[c]) begin
+        skid_next[c].valid = 1'b0;
+      end
+    end
+
+    gld_tmr_reg #(
+        .T(skid_t)
+    ) u_tmr_skid (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (1'b1),
+        .next    (skid_next[c]),
+        .value   (skid[c]),
+        .mismatch(skid_mismatch[c])
+    );
+  end
+
   // Chip round robin
   gld_rr_arb #(
       .N(NumChips)
   ) u_arb (
       .clk         (clk),
       .rst_n       (rst_n),
-      .request     (bind_req_valid),
+      .request     (request_valid),
       .advance     (1'b1),
-      .grant       (bind_req_ready),
+      .grant       (grant),
       .grant_index (grant_chip),
       .grant_valid (grant_valid),
       .tmr_mismatch(arb_mismatch)
@@ -172,7 +217,7 @@ module gld_event_matcher
   // newest trigger. Both candidates for the high part are registered and chosen after the
   // register, because synthesis otherwise merges the choice into a borrow that ripples
   // through every high bit behind the arbiter and misses the clock.
-  assign granted = bind_req[grant_chip];
+  assign granted = request[grant_chip];
   assign relative_tag = granted.tag - tag_offset[grant_chip];
   assign newest_high = newest_l1id[L1IdW-1:TagW];
   assign newest_low = newest_l1id[TagW-1:0];
@@ -375,8 +420,8 @@ module gld_event_matcher
     );
   end
 
-  assign tmr_mismatch = arb_mismatch || stage1_mismatch || stage2_mismatch || stage3_mismatch ||
-      answer_mismatch || (bind_rsp_mismatch != '0);
+  assign tmr_mismatch = arb_mismatch || (skid_mismatch != '0) || stage1_mismatch ||
+      stage2_mismatch || stage3_mismatch || answer_mismatch || (bind_rsp_mismatch != '0);
 
   // Header for rejoin
   assign header_valid = stage1.valid;
@@ -397,7 +442,7 @@ module gld_event_matcher
     // Round robin wait bound
     request_served_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        bind_req_valid[c] |-> ##[0:NumChips-1] bind_req_ready[c]);
+        request_valid[c] |-> ##[0:NumChips-1] grant[c]);
 
     // Excluded chip answered quarantined
     excluded_quarantined_a :

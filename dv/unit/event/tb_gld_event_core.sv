@@ -542,22 +542,25 @@ module tb_gld_event_core;
       x_rsp_valid[c] = 1'b0;
     end
 
-    // Headers taken on this edge
+    // Headers granted on this edge. A header that loses the round robin waits in the
+    // matcher's skid register after the handshake, so the model starts at the grant.
     for (int c = 0; c < NumChips; c++) begin
-      if (bind_req_valid[c] && bind_req_ready[c]) begin
+      if (u_dut.u_matcher.grant[c]) begin
         pending_t p;
         rejoin_t  r;
+        gld_bind_req_t granted;
+        granted = u_dut.u_matcher.request[c];
         p.chip = c;
-        p.tag = bind_req[c].tag;
-        p.bcid = bind_req[c].bcid;
-        p.l1id = m_extend(bind_req[c].tag - m_offset[c]);
+        p.tag = granted.tag;
+        p.bcid = granted.bcid;
+        p.l1id = m_extend(granted.tag - m_offset[c]);
         p.excluded = excluded_before[c];
         p.apply_edge = k + ApplyDelay;
         m_pipe.push_back(p);
         r.chip = c;
         r.tag = p.tag;
         r.bcid = p.bcid;
-        r.resync_count = bind_req[c].resync_count;
+        r.resync_count = granted.resync_count;
         r.check_edge = k + 1;
         m_rejoin.push_back(r);
       end
