@@ -5,7 +5,9 @@
 // decoder before they enter the prefetch FIFO. A link entry with a double error ends the walk, and
 // the rest of the fragment goes out as zero words marked corrupt, so its length holds. The link
 // table, the buffer port and the page release path may be shared with another reader, so each
-// request is held until it is granted. Control state is held in protected registers.
+// request is held until it is granted. A command that the walker cannot take at once waits in
+// a skid register, so the ready to the scheduler leaves a register. Control state is held in
+// protected registers.
 module gld_frag_reader
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -87,6 +89,18 @@ module gld_frag_reader
     gld_page_free_t page;
   } pending_release_t;
 
+  // Command skid register
+  typedef struct packed {
+    logic      valid;
+    read_cmd_t command;
+  } command_hold_t;
+
+  command_hold_t command_hold;
+  command_hold_t command_hold_next;
+  logic command_valid;
+  read_cmd_t command;
+  logic command_load;
+
   // Chain walker
   walk_t walk;
   walk_t walk_next;
@@ -153,6 +167,7 @@ module gld_frag_reader
   logic [LaneW-1:0] out_lane_next;
 
   // Upset flags
+  logic command_mismatch;
   logic walk_mismatch;
   logic page_queue_mismatch;
   logic fetch_word_mismatch;
@@ -164,15 +179,44 @@ module gld_frag_reader
   logic prefetch_data_mismatch;
   logic out_lane_mismatch;
 
+  // Command skid
+  // The scheduler's command leaves its queue's register and goes straight to the walker when the
+  // link port grants its head page. Otherwise the skid register keeps it. The ready is only the
+  // register's empty flag, so the port's grant never reaches the scheduler in the same cycle.
+  assign command_valid = command_hold.valid || read_cmd_valid;
+  assign command = command_hold.valid ? command_hold.command : read_cmd;
+  assign read_cmd_ready = !command_hold.valid;
+  assign command_load = read_cmd_valid && !command_hold.valid && !command_accept;
+
+  always_comb begin
+    command_hold_next = command_hold;
+    if (command_load) begin
+      command_hold_next.valid   = 1'b1;
+      command_hold_next.command = read_cmd;
+    end else if (command_accept) begin
+      command_hold_next.valid = 1'b0;
+    end
+  end
+
+  gld_tmr_reg #(
+      .T(command_hold_t)
+  ) u_tmr_command (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (command_hold_next),
+      .value   (command_hold),
+      .mismatch(command_mismatch)
+  );
+
   // Chain walker, three cycles a page. The link entry goes into a register as it leaves the
   // macro and is decoded in the next cycle, since the macro's read data arrives too late for
   // the decoder and the page queue in one cycle. A command is taken with the grant of its head
-  // page's link read, so a walker waiting for the shared port holds the command.
-  assign link_read_request = ((walk.state == WalkIdle) && read_cmd_valid)
+  // page's link read.
+  assign link_read_request = ((walk.state == WalkIdle) && command_valid)
       || ((walk.state == WalkRead) && !walk.broken);
-  assign link_read_page = (walk.state == WalkIdle) ? read_cmd.head_page : walk.page;
-  assign read_cmd_ready = (walk.state == WalkIdle) && link_read_grant;
-  assign command_accept = read_cmd_valid && read_cmd_ready;
+  assign link_read_page = (walk.state == WalkIdle) ? command.head_page : walk.page;
+  assign command_accept = (walk.state == WalkIdle) && command_valid && link_read_grant;
 
   // Payload like the buffer's read flops, whose upsets the decoder corrects
   always_ff @(posedge clk) begin
@@ -219,9 +263,9 @@ module gld_frag_reader
       WalkIdle: begin
         if (command_accept) begin
           walk_next.state = WalkWait;
-          walk_next.page = read_cmd.head_page;
-          walk_next.lanes_left = read_cmd.words;
-          walk_next.owner = read_cmd.chip;
+          walk_next.page = command.head_page;
+          walk_next.lanes_left = command.words;
+          walk_next.owner = command.chip;
           walk_next.first = 1'b1;
           walk_next.broken = 1'b0;
         end
@@ -484,9 +528,9 @@ module gld_frag_reader
   assign idle = (walk.state == WalkIdle) && (page_count == '0) && !inflight.valid
       && !read_tag.valid && (prefetch_count == '0) && !pending_release.valid;
 
-  assign tmr_mismatch = walk_mismatch || page_queue_mismatch || fetch_word_mismatch
-      || inflight_mismatch || read_tag_mismatch || marked_mismatch || release_mismatch
-      || prefetch_mismatch || prefetch_data_mismatch || out_lane_mismatch;
+  assign tmr_mismatch = command_mismatch || walk_mismatch || page_queue_mismatch
+      || fetch_word_mismatch || inflight_mismatch || read_tag_mismatch || marked_mismatch
+      || release_mismatch || prefetch_mismatch || prefetch_data_mismatch || out_lane_mismatch;
 
 `ifndef SYNTHESIS
   // Prefetch room bound
@@ -506,6 +550,13 @@ module gld_frag_reader
   assert property (@(posedge clk) disable iff (!rst_n)
       read_cmd_valid && !read_cmd_ready |=> read_cmd_valid && $stable(
       read_cmd
+  ));
+
+  // A held command stays until the walker takes it
+  command_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command_hold.valid && !command_accept |=> command_hold.valid && $stable(
+      command_hold.command
   ));
 
   read_hold_a :

@@ -560,7 +560,8 @@ module tb_gld_frag_buffer;
           close_frag(f, CloseTruncate);
           trunc_cycle[c] = f.order_cycle;
           done_wait[c] = 0;
-          write_refused[c] = u_dut.buf_write_valid[c] && !u_dut.buf_write_ready[c];
+          write_refused[c] = (u_dut.buf_write_valid[c] && !u_dut.buf_write_ready[c])
+              || (u_dut.link_write_valid[c] && !u_dut.link_write_ready[c]);
           f = null;
         end
 
@@ -990,6 +991,8 @@ module tb_gld_frag_buffer;
         end
         if (u_dut.done_request_valid[c] && !u_dut.done_request_ready[c]) done_wait[c]++;
         if (u_dut.buf_write_valid[c] && !u_dut.buf_write_ready[c]) write_refused[c] = 1'b1;
+        // A link entry is a write too, and the other writers' link entries can hold it
+        if (u_dut.link_write_valid[c] && !u_dut.link_write_ready[c]) write_refused[c] = 1'b1;
       end
     end
   end
