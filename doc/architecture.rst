@@ -305,10 +305,11 @@ Event core to the uplink unit
      - core
      - allocated entries, released or not (same name and width)
 
-Each scheduler keeps today's rule: it reads descriptors while ``release_valid[u]`` is high,
-with ``release_event[u].entry`` stable, and raises ``release_ready[u]`` in the cycle its last
-answer is in and the job queue has room. The table marks the entry released on that edge and
-moves the pointer on the next cycle. Inside the core, the matcher takes ``release_fire`` as
+Each scheduler reads descriptors while ``release_valid[u]`` is high, with
+``release_event[u].entry`` stable, working on a copy of the offer registered one edge earlier.
+It takes the event in the cycle its last answer is in and the job queue has room, queues the
+job then, and raises ``release_ready[u]`` from a register on the next edge. The table marks the
+entry released on that edge and moves the pointer on the next cycle. Inside the core, the matcher takes ``release_fire`` as
 ``[NumUplinks-1:0]`` and a new ``entry_released [NumEntries-1:0]`` beside ``entry_open``, which
 keeps its meaning of an allocated slot. A hit on an entry with ``entry_released`` set is late.
 The core's configuration ports are unchanged, because the table already receives both epoch
@@ -320,8 +321,8 @@ Uplink unit to the fragment buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The descriptor port stays single. The uplink unit arbitrates its two schedulers by round robin,
-issues at most one ``desc_req`` a cycle, and routes each answer to the scheduler that asked by
-its own lookup pipeline, whose latency of two cycles is unchanged. The buffer therefore does not
+issues at most one ``desc_req`` a cycle from a register, and routes each answer to the scheduler
+that asked by its own lookup pipeline, three cycles from the choice of the request. The buffer therefore does not
 know which uplink asked, and ``desc_rsp_corrupt`` keeps its timing. The read command and word
 ports become one per uplink, each with today's handshake:
 

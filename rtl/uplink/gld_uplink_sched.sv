@@ -1,11 +1,13 @@
 // Uplink scheduler
 //
 // Each uplink has its own scheduler, which reads the descriptors of the oldest complete event
-// at its release pointer and queues one buffer read per fragment with payload. A job queue of
-// four events lets the next events' reads go out while the formatter of that uplink sends the
-// current one. The two schedulers share the descriptor port by round robin, and the monitoring
-// queue offers its packets to the formatter of the uplink that MONITOR names. Control state is
-// held in protected registers.
+// at its release pointer and queues one buffer read per fragment with payload. It works on a
+// registered copy of the table's offer and answers with a registered ready, and the descriptor
+// port takes its requests from a register, so no path runs through the table or the buffer in
+// the same cycle. A job queue of four events lets the next events' reads go out while the
+// formatter of that uplink sends the current one. The two schedulers share the descriptor port
+// by round robin, and the monitoring queue offers its packets to the formatter of the uplink
+// that MONITOR names. Control state is held in protected registers.
 module gld_uplink_sched
   import gld_pkg::*;
   import gld_uplink_pkg::*;
@@ -68,7 +70,8 @@ module gld_uplink_sched
   // Queued jobs and one last word in the output register
   localparam int unsigned EpochEvents = JobDepth + 1;
   localparam int unsigned EpochCountW = $clog2(EpochEvents + 1);
-  localparam int unsigned DescLatency = 2;
+  // Request register and the store's two stages
+  localparam int unsigned DescLatency = 3;
   localparam logic [PacketLengthW-1:0] BaseLength = PacketLengthW'(EventBaseWords);
 
   // Descriptor port sharing
@@ -79,6 +82,16 @@ module gld_uplink_sched
   desc_req_t [NumUplinks-1:0] desc_req_of;
   logic      [NumUplinks-1:0] desc_answer;
   logic                       desc_arbiter_mismatch;
+  logic                       desc_port_mismatch;
+
+  typedef struct packed {
+    logic               valid;
+    logic [UplinkW-1:0] uplink;
+    desc_req_t          request;
+  } desc_port_t;
+
+  desc_port_t desc_port;
+  desc_port_t desc_port_next;
 
   gld_rr_arb #(
       .N(NumUplinks)
@@ -93,8 +106,25 @@ module gld_uplink_sched
       .tmr_mismatch(desc_arbiter_mismatch)
   );
 
-  assign desc_req_valid = desc_grant_valid;
-  assign desc_req = desc_req_of[desc_grant_index];
+  always_comb begin
+    desc_port_next.valid   = desc_grant_valid;
+    desc_port_next.uplink  = desc_grant_index;
+    desc_port_next.request = desc_req_of[desc_grant_index];
+  end
+
+  gld_tmr_reg #(
+      .T(desc_port_t)
+  ) u_tmr_desc_port (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (desc_port_next),
+      .value   (desc_port),
+      .mismatch(desc_port_mismatch)
+  );
+
+  assign desc_req_valid = desc_port.valid;
+  assign desc_req = desc_port.request;
 
   // Monitoring class
   logic                                               monitor_valid;
@@ -138,8 +168,43 @@ module gld_uplink_sched
     release_t release_here;
     logic     release_here_valid;
 
-    assign release_here = release_event[u];
-    assign release_here_valid = release_valid[u];
+    // Release register
+    // The table holds its offer until it sees the ready, so the copy of the last edge is the
+    // offer of this one unless the ready fired on that edge. The job is queued on the accept,
+    // and the ready goes out from a register on the next edge. In that cycle the copy still
+    // shows the accepted event, so it is not valid here. The event enters its epoch count with
+    // the handshake, while the table still counts it as open until then.
+    typedef struct packed {
+      logic     valid;
+      logic     accepted;
+      release_t offer;
+    } release_copy_t;
+
+    release_copy_t release_copy;
+    release_copy_t release_copy_next;
+    logic          release_copy_mismatch;
+    logic          accept;
+
+    always_comb begin
+      release_copy_next.valid    = release_valid[u] && !release_ready[u];
+      release_copy_next.accepted = accept;
+      release_copy_next.offer    = release_event[u];
+    end
+
+    gld_tmr_reg #(
+        .T(release_copy_t)
+    ) u_tmr_release_copy (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (1'b1),
+        .next    (release_copy_next),
+        .value   (release_copy),
+        .mismatch(release_copy_mismatch)
+    );
+
+    assign release_ready[u] = release_copy.accepted;
+    assign release_here = release_copy.offer;
+    assign release_here_valid = release_copy.valid && !release_copy.accepted;
 
     // Chips to read
     logic [NumChips-1:0] done_mask;
@@ -237,7 +302,6 @@ module gld_uplink_sched
     request_state_t request_state;
     request_state_t request_state_next;
     logic           request_mismatch;
-    logic           accept;
     logic           job_in_ready;
 
     assign requested = request_state.requested;
@@ -250,8 +314,7 @@ module gld_uplink_sched
       end
     end
 
-    assign release_ready[u] = release_here_valid && (answered_now == done_mask) && job_in_ready;
-    assign accept = release_here_valid && release_ready[u];
+    assign accept = release_here_valid && (answered_now == done_mask) && job_in_ready;
 
     always_comb begin
       request_state_next = request_state;
@@ -595,7 +658,7 @@ module gld_uplink_sched
       logic                   epoch_out;
       logic [EpochCountW-1:0] count_next;
 
-      assign epoch_in  = accept && (release_here.epoch == e[0]);
+      assign epoch_in  = release_ready[u] && (release_here.epoch == e[0]);
       assign epoch_out = event_done && (sent_epoch == e[0]);
 
       always_comb begin
@@ -626,14 +689,15 @@ module gld_uplink_sched
         epoch_in && !epoch_out |-> epoch_count[e] != '1);
 
       epoch_out_counted_a :
-      assert property (@(posedge clk) disable iff (!rst_n) epoch_out |-> epoch_count[e] != '0);
+      assert property (@(posedge clk) disable iff (!rst_n)
+        epoch_out |-> epoch_count[e] != '0 || epoch_in);
 `endif
     end
 
-    assign uplink_mismatch[u] = lookup_mismatch || request_mismatch || (stored_mismatch != '0) ||
-        length_mismatch || job_count_mismatch || (job_slot_mismatch != '0) ||
-        command_queue_mismatch || payload_queue_mismatch || corrupt_queue_mismatch ||
-        formatter_mismatch || (epoch_mismatch != '0);
+    assign uplink_mismatch[u] = release_copy_mismatch || lookup_mismatch || request_mismatch ||
+        (stored_mismatch != '0) || length_mismatch || job_count_mismatch ||
+        (job_slot_mismatch != '0) || command_queue_mismatch || payload_queue_mismatch ||
+        corrupt_queue_mismatch || formatter_mismatch || (epoch_mismatch != '0);
 
 `ifndef SYNTHESIS
     // Conditions and values of the previous edge for the hold and order checks. Verilator
@@ -684,6 +748,11 @@ module gld_uplink_sched
     assert property (@(posedge clk) disable iff (!rst_n)
       release_waited |-> release_valid[u] && release_event[u] == release_before);
 
+    // The ready answers only the offer that was copied and accepted
+    ready_offered_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      release_ready[u] |-> release_valid[u] && release_event[u] == release_copy.offer);
+
     // The corrupt marks move with the payload words
     corrupt_queue_in_step_a :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -712,11 +781,11 @@ module gld_uplink_sched
     job_pop_held_a :
     assert property (@(posedge clk) disable iff (!rst_n) job_pop |-> head_valid);
 
-    // Queued jobs counted in their epochs
+    // Queued jobs counted in their epochs, the job of this handshake from the next edge
     epoch_covers_jobs_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       (EpochCountW + 1)'(job_count) <= (EpochCountW + 1)'(epoch_count[0]) +
-        (EpochCountW + 1)'(epoch_count[1]));
+        (EpochCountW + 1)'(epoch_count[1]) + (EpochCountW + 1)'(release_ready[u]));
 
     // Payload only under a job, queued or offered. With the descriptor port shared, the first
     // fragment's words can arrive before the last descriptor answer.
@@ -773,8 +842,8 @@ module gld_uplink_sched
   // Upset report
   logic mismatch_any;
 
-  assign mismatch_any = (uplink_mismatch != '0) || desc_arbiter_mismatch || monitor_mismatch ||
-      carry_mismatch;
+  assign mismatch_any = (uplink_mismatch != '0) || desc_arbiter_mismatch || desc_port_mismatch
+      || monitor_mismatch || carry_mismatch;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -794,7 +863,7 @@ module gld_uplink_sched
 
   desc_request_offered_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    desc_req_valid |-> release_valid[desc_grant_index]);
+    desc_req_valid |-> release_valid[desc_port.uplink]);
 
   // Only the owner takes a monitoring packet
   monitor_take_owner_a :

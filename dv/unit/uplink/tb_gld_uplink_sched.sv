@@ -599,8 +599,10 @@ module tb_gld_uplink_sched;
           int bound;
           latency = visible_cycle - ev.rise_cycle;
           // Four cycles, or the descriptor reads and the job queue where they take longer. Each
-          // read can lose one cycle to the other uplink's scheduler on the shared port.
-          bound   = (ev.done_count + 3 > 4) ? ev.done_count + 3 : 4;
+          // read can lose one cycle to the other uplink's scheduler on the shared port. The
+          // registered copy of the offer adds one cycle, and the descriptor request register
+          // one more where there are reads.
+          bound   = (ev.done_count != 0) ? ev.done_count + 5 : 5;
           if (uplink_map != 16'h0000 || balance_uplinks) bound += ev.done_count;
           if (latency > bound) begin
             fail($sformatf(
