@@ -1249,6 +1249,160 @@ netlist, because a cover point read ``dut.uplink_counts``, which the netlist lac
 above build with that fix.
 
 
+Unit boundaries
+---------------
+
+The layouts of the units meet their port budgets, but nothing bounds a path that starts in one
+unit and ends in another. Full-size synthesis found such a path: a writer formed its
+``token_ready`` from its own state in the same cycle, and the hit filter's second stage advanced
+on it, so one path ran through the logic of both units. We therefore keep one rule at every
+valid/ready and request/answer crossing of ``gld_top``. In each direction the signal either
+leaves a register of the sending unit or goes straight into a register of the receiving unit,
+so neither unit's logic waits on the other's in the same cycle.
+
+A signal counts as leaving a register when it is the vote of a protected register, the head of a
+FIFO (its read select) or a flag decoded from one register, such as a FIFO's count compared
+with full. Signals without a handshake (link status, health, occupancy, ``busy`` and the counter
+pulses) are not listed, and neither are the crossings inside the fragment buffer and the event
+core, for example between a writer and the page allocator. The table was drawn up by reading
+the port logic of both sides of each crossing. The 200 worst endpoints of ``make synth`` on
+``1d82988``, before the changes below, hold three paths between units. Two of them cross
+boundaries that the table marks as fixed: writer 0's entry into chip 0's CAM entries through
+``token_ready`` (-0.30 ns), and the event table's entry states into the scheduler's job slots
+through the release handshake (+0.28 ns). The third runs from the parser's bind FIFO into the
+matcher's first stage (+0.19 ns). It leaves the parser's registers directly, which the rule
+allows, and it remains.
+
+==================  ==================  ==================  ==============================  ============================  ======================
+Crossing            From                To                  Signals                         Register                      Result
+==================  ==================  ==================  ==============================  ============================  ======================
+Blocks              link front end      parser              ``block_valid``, ``block``      front end's block register    registered
+Bind request        parser              event core          ``bind_req_valid``,             parser's bind FIFO            registered
+                                        (matcher)           ``bind_req``
+Bind ready          event core          parser              ``bind_req_ready``              matcher's skid registers      fixed, was the
+                    (matcher)                                                                                             round-robin grant
+Bind answer         event core          hit filter          ``bind_rsp_valid``,             matcher's answer registers    registered
+                    (matcher)                               ``bind_rsp``
+Tokens              parser              hit filter          ``token_valid``, ``token``      unpacker's token register     registered
+Filtered tokens     hit filter          writer              ``out_valid``, ``out_token``    filter's output register      registered
+Token ready         writer              hit filter          ``token_ready``                 writer's registered ready at  fixed, was formed from
+                                                                                            its token input               the writer's state
+Truncation request  writer              event core (table)  ``writer_active``,              writer's fragment registers   registered
+                                                            ``writer_entry``
+Truncation order    event core (table)  writer              ``writer_truncate``             none                          through both units
+Done                fragment buffer     event core (table)  ``done_valid``, ``done``        descriptor store's done       registered
+                                                                                            register
+Release             event core (table)  uplink scheduler    ``release_valid``,              scheduler's release copy      fixed, was used by the
+                                                            ``release_event``                                             scheduler's logic
+Release ready       uplink scheduler    event core (table)  ``release_ready``               scheduler's accept register   fixed, was formed from
+                                                                                                                          the offer
+Descriptor request  uplink scheduler    fragment buffer     ``desc_req_valid``,             scheduler's request register  fixed, was the
+                                                            ``desc_req``                                                  uplinks' round robin
+Descriptor answer   fragment buffer     uplink scheduler    ``desc_rsp_valid``,             descriptor store's response   registered
+                                                            ``desc_rsp``,                   registers
+                                                            ``desc_rsp_corrupt``
+Read command        uplink scheduler    fragment buffer     ``read_cmd_valid``,             scheduler's command FIFO      registered
+                                        (reader)            ``read_cmd``
+Read command ready  fragment buffer     uplink scheduler    ``read_cmd_ready``              reader's command skid         fixed, was the link
+                    (reader)                                                                register                      port's grant
+Payload             fragment buffer     uplink scheduler    ``read_valid``, ``read_data``,  reader's prefetch FIFOs       registered
+                    (reader)                                ``read_corrupt``
+Payload ready       uplink scheduler    fragment buffer     ``read_ready``                  scheduler's payload FIFO      registered
+                                        (reader)
+Readback            parser              uplink scheduler    ``readback_valid``,             parser's readback register    registered
+                                                            ``readback``
+CAM read index      registers           hit filter          ``cam_read_index``              registers' read select        registered
+CAM read entry      hit filter          registers           ``cam_read_entry``              none                          through both units
+CAM load            registers           hit filter          ``cam_load_valid``,             registers' staging registers  registered
+                                                            ``cam_load``,
+                                                            ``commit_pending``
+Commit request      registers           event core (table)  ``commit_request``              registers' pulse register     registered
+Commit epoch        event core (table)  registers           ``epoch``                       table's epoch register        registered
+Old epoch open      event core (table)  registers           ``old_epoch_open``              none                          through both units
+Epoch busy          uplink scheduler    registers           ``sched_epoch_busy``            scheduler's epoch counts      registered
+Error injection     registers           fragment buffer     ``ecc_inject``                  registers' inject register    registered
+Injection taken     fragment buffer     registers           ``ecc_inject_taken``            none                          through both units
+Rebuild request     registers           fragment buffer     ``reclaim``                     registers' control register   registered
+Rebuild report      fragment buffer     registers           ``ecc_report``                  buffer's report register      registered
+Trigger             top level           event core,         ``trigger_valid``, ``trigger``  top level's trigger register  registered
+                                        throttle
+Reset               reset synchronizer  every unit          ``core_rst_n``                  vote of the three chains'     registered
+                                                                                            last flops
+==================  ==================  ==================  ==============================  ============================  ======================
+
+Four of the crossings that passed through both units are now registered, and none of them
+changes what the ports show beyond the latencies given below.
+
+* The matcher keeps a skid register per chip. A parser's request goes straight to the round
+  robin, and one that loses waits in the skid register, whose empty flag is the ready. A
+  request is granted on the same edge as before, and the parser's queue frees its head when the
+  skid register takes it. The unit testbench of the event core now starts its model of a header
+  at the matcher's grant rather than at the port handshake, because the two no longer coincide.
+* The fragment reader keeps a command skid register in the same way. A command goes to the
+  walker when the link port grants its head page and waits in the register otherwise, so no
+  cycle is added.
+* The uplink scheduler works on a registered copy of the table's offer and answers with a
+  registered ready on the edge after its accept. The table holds its offer until it sees the
+  ready, so the copy always matches the offer. An event enters its epoch count with the
+  handshake, while the table counts it as open until then, so the commit always finds it in
+  one of the two. This adds one cycle from the offer to the first descriptor request, and an uplink
+  takes an event at most every third cycle instead of every cycle.
+* The scheduler sends its descriptor requests from a register, so an answer comes three
+  cycles after the request is chosen instead of two.
+
+Together the scheduler's two registers add two cycles from a complete event to its job for an
+event with descriptors to read, and one for an event without. The specification allows 32
+cycles from the last trailer to the first uplink word and 16 from the deadline. The scheduler's
+unit testbench holds the time from ``release_valid`` to the first word to a budget of the
+pipeline, which grew by the same two cycles.
+
+The buffer's unit testbench checks the five-cycle case of a truncated writer only while every
+write of that writer is granted. With the changed read traffic, ``gld_frag_buffer_truncate_bound``
+met a truncation in which writer 0's link entry was refused for three cycles by the other
+writers' link entries, and its done came after six cycles. The check now also leaves out a
+writer whose link write was refused, because that write was not granted either.
+
+Every unit test of the event core, the fragment buffer and the uplink scheduler passed with
+``make test`` (132 runs, of which the scheduler's 31 and the truncation bound's 3 ran again on
+``f970544``, and the rest ran before the last comment and line-wrap edits of the matcher and the
+scheduler). Of the top-level tests, 39 that cross these units passed on ``f970544`` in 79 runs,
+among them the latency, silent chip, backlog, two-uplink random and upset tests. They measured
+at most 28 cycles from the last trailer to the first uplink word (21 to 26 before), 8 cycles
+from the deadline to a silent chip's close (6 before), and 100% payload with backlog on each
+uplink.
+
+Four crossings still pass through both units, and each needs a change in a file that is being
+rewritten. The truncation order is formed in the event table from the writer's entry, and it
+can be registered in the table from the next value of the expired bits, because a writer ignores
+the order in the first cycle of a fragment. The CAM read can answer from a register if the
+registers send the index from their decode of ``paddr`` one edge earlier. ``old_epoch_open``
+can be registered in the table from the next values of the entry bits. ``ecc_inject_taken`` is
+used only as the select of the next value of the registers' inject register, and it can be
+registered in the buffer once the registers ignore it after a write of ``ECC_INJECT``.
+
+``make synth`` on ``f970544``, with the fixes above but without the registered ready at the
+writer's token input, gave the figures below beside those of ``1d82988``. It ran with one
+thread (``TOOL_THREADS=1``) on a shared machine.
+
+==========================================  ================  ================  =======
+Figure (``make synth``, full size, slow)    ``1d82988``       ``f970544``       Target
+==========================================  ================  ================  =======
+Cells                                       624,858           632,355
+Registers (flip-flops)                      73,536            74,412
+Protected bits, each in three copies        17,409            17,701            all
+Worst setup slack, layout estimate          +0.89 ns          +1.05 ns          >= 0
+Worst setup slack, ideal clocks             -0.30 ns          -0.10 ns          >= 0
+Total negative slack, ideal clocks          -8.13 ns          -3.47 ns
+==========================================  ================  ================  =======
+
+The ideal-clock figure still misses the clock, so the target fails. Its worst path now stays
+inside writer 0, 38 cells from its length register to its page chain's link register
+(-0.10 ns). Writer 0's entry into chip 0's CAM entries follows at -0.05 ns, the crossing that
+the writer's registered ready removes. No endpoint of the event core or the uplink scheduler
+is among the 200 worst, where the release handshake gave +0.28 ns before. By the layout
+estimate the worst path runs from the returned-page FIFO's macro into the buffer's error report
+register (+1.05 ns).
+
 Not run
 -------
 
@@ -1272,3 +1426,7 @@ Not run
 * DRC and LVS of the merged GDS with the kit's sign-off rule decks. Only the router's DRC was
   read.
 * Timing at the typical corner.
+* On the unit boundary changes (``7281fd7`` to ``f970544``): the whole test list, ``make
+  coverage``, ``make formal``, ``make mutants-ci``, ``make pnr``, ``make equiv`` and ``make gls``.
+  The gate-level test's upset and SRAM error windows were timed to the old release latency and
+  were not retimed.
