@@ -1382,7 +1382,7 @@ registered in the buffer once the registers ignore it after a write of ``ECC_INJ
 
 ``make synth`` on ``f970544``, with the fixes above but without the registered ready at the
 writer's token input, gave the figures below beside those of ``1d82988``. It ran with one
-thread (``TOOL_THREADS=1``) on a shared machine.
+thread on a shared machine.
 
 ==========================================  ================  ================  =======
 Figure (``make synth``, full size, slow)    ``1d82988``       ``f970544``       Target
