@@ -160,6 +160,8 @@ module gld_frag_buffer
   logic rebuild;
   logic guarantee_at_risk;
   gld_ecc_report_t report_next;
+  logic [2:0] corrected_early;
+  logic [2:0] uncorrectable_early;
   logic report_mismatch;
 
   // Counter increments
@@ -507,12 +509,16 @@ module gld_frag_buffer
   // decode a link entry in the same cycle. The sum stays within the three-bit counts.
   always_comb begin
     report_next = '0;
-    report_next.corrected = 3'(word_corrected[0]) + 3'(word_corrected[1])
-        + 3'(link_corrected[0]) + 3'(link_corrected[1]) + 3'(desc_corrected)
-        + 3'(free_corrected);
-    report_next.uncorrectable = 3'(word_uncorrectable[0]) + 3'(word_uncorrectable[1])
-        + 3'(link_uncorrectable[0]) + 3'(link_uncorrectable[1]) + 3'(desc_rsp_corrupt)
-        + 3'(free_uncorrectable);
+    corrected_early = 3'(word_corrected[0]) + 3'(word_corrected[1])
+        + 3'(link_corrected[0]) + 3'(link_corrected[1]) + 3'(desc_corrected);
+    uncorrectable_early = 3'(word_uncorrectable[0]) + 3'(word_uncorrectable[1])
+        + 3'(link_uncorrectable[0]) + 3'(link_uncorrectable[1]) + 3'(desc_rsp_corrupt);
+
+    // The FIFO's decode comes straight from its macro late in the cycle, so it only picks
+    // between two sums formed ahead of it
+    report_next.corrected = free_corrected ? corrected_early + 3'd1 : corrected_early;
+    report_next.uncorrectable = free_uncorrectable ? uncorrectable_early + 3'd1
+        : uncorrectable_early;
     report_next.fatal = desc_rsp_corrupt || (link_uncorrectable != '0) || free_uncorrectable;
     if (desc_rsp_corrupt) begin
       report_next.fatal_array   = 2'd0;
