@@ -64,12 +64,12 @@ GLS_UPSET_NET := delayed_D
 GLS_UPSETS := \
   'g_chip\[0\]\.u_parser\.u_cmd_fifo\.u_tmr_control\.copies@5' \
   'u_reset_sync\.second_stage@15' \
-  'u_event_core\.u_table\.u_tmr_tail\.copies@25' \
+  'u_event_core\.u_table\.u_ring\.u_tmr_tail\.copies@25' \
   'u_frag_buffer\.gen_writer\[1\]\.u_writer\.u_packer\.u_write_queue\.u_tmr_control\.copies@80' \
   'u_frag_buffer\.gen_reader\[0\]\.u_reader\.u_prefetch\.u_tmr_control\.copies@106' \
   'u_uplink_sched\.g_uplink\[0\]\.u_payload_queue\.u_tmr_control\.copies@115' \
   'u_uplink_sched\.g_uplink\[0\]\.u_command_queue\.u_tmr_control\.copies@122' \
-  'u_event_core\.u_table\.u_tmr_head\.copies@128' \
+  'u_event_core\.u_table\.u_ring\.u_tmr_head\.copies@128' \
   'u_frag_buffer\.gen_reader\[1\]\.u_reader\.u_tmr_walk\.copies@309' \
   'u_uplink_sched\.g_uplink\[1\]\.u_tmr_job_count\.copies@315' \
   'u_uplink_sched\.g_uplink\[1\]\.u_payload_queue\.u_tmr_control\.copies@322' \

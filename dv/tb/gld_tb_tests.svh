@@ -1723,7 +1723,7 @@ endtask
 string upset_second_uplink_patterns[$] = '{
   "tb.dut.u_uplink_sched.g_uplink[1].*",
   "tb.dut.u_frag_buffer.gen_reader[1].*",
-  "tb.dut.u_event_core.u_table.g_pointer[1].*"
+  "tb.dut.u_event_core.u_table.u_release.g_pointer[1].*"
 };
 
 function automatic void upset_mark_second_uplink();
