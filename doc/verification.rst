@@ -1161,7 +1161,9 @@ their register assignment, with the same fault as before.
 ``MUTANT_JOBS=3 make mutants-ci`` on commit ``d0f440d`` reports 29 rows killed, three proved
 equivalent and two waived, with no row left that is neither killed nor accepted. The run took
 329 s of wall clock, of which the proofs took 124 s, while other jobs were loading the machine.
-The lines in the table are those of that run. In ``bash .ci/run`` on commit ``e3b5ed8``,
+The lines in the table are those of that run. The split of the event table into modules
+(microarchitecture document, section Event table and matcher) later moved M008, M033, M061 and
+M064, and the tables here give their new files and lines. In ``bash .ci/run`` on commit ``e3b5ed8``,
 after the fragment writer's redesign took out the line of M034, the step reported 28 rows
 killed, three proved equivalent and two waived in 249 s, and the rows follow their lines as
 they stand there.
@@ -1193,7 +1195,7 @@ they stand there.
      - killed
    * - M008
      - event
-     - event/gld_event_table.sv:502
+     - event/gld_event_ring.sv:100
      - ``count_next = count_q + 1'b1;``
      - ``count_next = count_q - 1'b1;``
      - gld_event_alloc
@@ -1319,7 +1321,7 @@ they stand there.
      - killed
    * - M033
      - event
-     - event/gld_event_table.sv:370
+     - event/gld_event_merge.sv:223
      - ``for (int unsigned c = 0; c < NumChips; c++) begin``
      - ``for (int unsigned c = 0; c <= NumChips; c++) begin``
      - gld_event_random
@@ -1607,7 +1609,7 @@ M063 survived and is proved equivalent (see Equivalent mutants below).
      - killed
    * - M061
      - event
-     - event/gld_event_table.sv:543
+     - event/gld_event_ring.sv:99
      - ``if (allocate && !free) begin``
      - ``if (allocate && free) begin``
      - gld_event_alloc
@@ -1628,7 +1630,7 @@ M063 survived and is proved equivalent (see Equivalent mutants below).
      - proved equivalent
    * - M064
      - event
-     - event/gld_event_table.sv:703
+     - event/gld_event_release.sv:167
      - ``release_event[u].epoch = release_epoch;``
      - ``release_event[u + 1].epoch = release_epoch;``
      - gld_event_random_uplinks
