@@ -89,6 +89,31 @@ entry a cycle, but a swept entry past its deadline could be marked skipped or qu
 before the sweep reached it, and its timeout would be lost. Sixty-four equality compares of 17
 bits cost less than the bookkeeping that would avoid that.
 
+``gld_event_table`` holds the entry registers, the time counter with the deadline compares, the
+epoch and the trigger history, and places three modules of its own for the rest. Each carries
+the assertions on its own logic. The upset tests and the gate-level upset list reach the
+protected registers of these modules by their instance names, for example
+``u_event_core.u_table.u_ring.u_tmr_tail``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Module
+     - Instance
+     - Contents
+   * - ``gld_event_ring``
+     - ``u_ring``
+     - head, tail, count, full and empty flags, head mask, and the free of a released head slot
+   * - ``gld_event_release``
+     - ``u_release``
+     - one pointer per uplink with its offer, the fields at the pointer, and the entries
+       released on each edge
+   * - ``gld_event_merge``
+     - ``u_merge``
+     - bind classification and answer, the chip state read a cycle ahead, the same-cycle merge
+       into the chip states, and the timeout count of each chip
+
 
 Fragment buffer
 ---------------
