@@ -3,7 +3,9 @@
 // Each chip's readbacks wait in a short queue and are dropped and counted when it is full.
 // The queues and the periodic status record share the formatter by round robin, and a status
 // record still waiting only has its contents refreshed at the next period end. The record
-// holds the events sent on each uplink. Control state is held in protected registers.
+// holds the events sent on each uplink. The packet offered to the formatters waits in an offer
+// register, so neither the formatters' pick nor the queues' pop crosses the other in one cycle.
+// Control state is held in protected registers.
 module gld_monitor_queue
   import gld_pkg::*;
   import gld_uplink_pkg::*;
@@ -78,7 +80,7 @@ module gld_monitor_queue
   logic                              status_due;
   logic                              status_pending;
   logic                              status_pending_next;
-  logic                              status_taken;
+  logic                              status_offered_next;
   logic [          UpW-1:0]          status_state;
   logic [          UpW-1:0]          status_occupancy;
   logic [   NumUplinks-1:0][UpW-1:0] status_events;
@@ -121,12 +123,14 @@ module gld_monitor_queue
   end
 
   // Status record refresh
+  // A record in the offer register is still waiting, so a period end refreshes it in place and
+  // raises no second record.
   always_comb begin
     status_pending_next = status_pending;
-    if (status_due) begin
-      status_pending_next = 1'b1;
-    end else if (status_taken) begin
+    if (status_offered_next) begin
       status_pending_next = 1'b0;
+    end else if (status_due) begin
+      status_pending_next = 1'b1;
     end
   end
 
@@ -159,11 +163,11 @@ module gld_monitor_queue
   logic [Sources-1:0] grant;
   logic [SourceW-1:0] grant_index;
   logic               grant_valid;
+  logic               load_offer;
   logic               take;
   logic               arbiter_mismatch;
 
   assign request = {status_pending, queue_out_valid};
-  assign take = packet_valid && packet_ready;
 
   gld_rr_arb #(
       .N(Sources)
@@ -171,25 +175,68 @@ module gld_monitor_queue
       .clk         (clk),
       .rst_n       (rst_n),
       .request     (request),
-      .advance     (take),
+      .advance     (load_offer),
       .grant       (grant),
       .grant_index (grant_index),
       .grant_valid (grant_valid),
       .tmr_mismatch(arbiter_mismatch)
   );
 
-  assign queue_pop = take ? grant[NumChips-1:0] : '0;
-  assign status_taken = take && grant[NumChips];
+  // Offer register
+  // It loads only while empty, which costs one idle cycle after each take. A packet is at least
+  // three words long, so the next offer is always ready before a formatter can take it.
+  typedef struct packed {
+    logic               valid;
+    logic [SourceW-1:0] source;
+  } offer_control_t;
+
+  offer_control_t offer;
+  offer_control_t offer_next;
+  readback_t      offer_readback;
+  logic           offer_mismatch;
+
+  assign load_offer = !offer.valid && grant_valid;
+  assign take = offer.valid && packet_ready;
+  assign queue_pop = load_offer ? grant[NumChips-1:0] : '0;
+  assign status_offered_next = (offer.valid && !take && (offer.source == StatusSource))
+      || (load_offer && grant[NumChips]);
+
+  always_comb begin
+    offer_next = offer;
+    if (load_offer) begin
+      offer_next.valid  = 1'b1;
+      offer_next.source = grant_index;
+    end else if (take) begin
+      offer_next.valid = 1'b0;
+    end
+  end
+
+  gld_tmr_reg #(
+      .T(offer_control_t)
+  ) u_tmr_offer (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (offer_next),
+      .value   (offer),
+      .mismatch(offer_mismatch)
+  );
+
+  // Readback payload
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_readback <= '0;
+    end else if (load_offer) begin
+      offer_readback <= queue_head[grant_index[ChipW-1:0]];
+    end
+  end
 
   // Offered packet
-  readback_t chosen_readback;
-
-  assign chosen_readback = queue_head[grant_index[ChipW-1:0]];
-  assign packet_valid = grant_valid;
+  assign packet_valid = offer.valid;
 
   always_comb begin
     packet = '0;
-    if (grant_index == StatusSource) begin
+    if (offer.source == StatusSource) begin
       packet.kind = PacketStatus;
       packet.body[0] = status_state;
       packet.body[1] = status_occupancy;
@@ -198,15 +245,15 @@ module gld_monitor_queue
       end
     end else begin
       packet.kind = PacketReadback;
-      packet.body[0][ReadbackAddrW+:ChipW] = grant_index[ChipW-1:0];
-      packet.body[0][0+:ReadbackAddrW] = chosen_readback.address;
-      packet.body[1] = chosen_readback.data;
+      packet.body[0][ReadbackAddrW+:ChipW] = offer.source[ChipW-1:0];
+      packet.body[0][0+:ReadbackAddrW] = offer_readback.address;
+      packet.body[1] = offer_readback.data;
     end
   end
 
   // Upset report
   assign tmr_mismatch = (queue_mismatch != '0) || count_mismatch || pending_mismatch ||
-      arbiter_mismatch;
+      arbiter_mismatch || offer_mismatch;
 
 `ifndef SYNTHESIS
   // Source wait bound
@@ -219,9 +266,9 @@ module gld_monitor_queue
       passed_over <= '0;
     end else begin
       for (int unsigned source = 0; source < Sources; source++) begin
-        if (!request[source] || (take && grant[source])) begin
+        if (!request[source] || (load_offer && grant[source])) begin
           passed_over[source] <= '0;
-        end else if (take) begin
+        end else if (load_offer) begin
           passed_over[source] <= passed_over[source] + 1'b1;
         end
       end
@@ -253,8 +300,7 @@ module gld_monitor_queue
 
         if (queue_pop[chip]) begin
           readback_order_a :
-          assert ((kept[chip].size() != 0) && (packet.body[1] == kept[chip][0].data) &&
-                  (packet.body[0][0+:ReadbackAddrW] == kept[chip][0].address));
+          assert ((kept[chip].size() != 0) && (queue_head[chip] == kept[chip][0]));
           if (kept[chip].size() != 0) begin
             void'(kept[chip].pop_front());
           end
@@ -266,6 +312,13 @@ module gld_monitor_queue
       end
     end
   end
+
+  // Offer held until taken
+  offer_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    packet_valid && !packet_ready |=> packet_valid && $stable(
+      offer.source
+  ));
 `endif
 
 endmodule
