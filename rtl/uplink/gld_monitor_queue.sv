@@ -47,6 +47,8 @@ module gld_monitor_queue
   readback_t [NumChips-1:0]                  queue_head;
   logic      [NumChips-1:0][QueueCountW-1:0] queue_count;
   logic      [NumChips-1:0]                  overflow;
+  logic      [NumChips-1:0]                  room;
+  logic      [NumChips-1:0]                  offered;
   logic      [NumChips-1:0]                  queue_mismatch;
 
   for (genvar chip = 0; chip < NumChips; chip++) begin : g_queue
@@ -56,7 +58,7 @@ module gld_monitor_queue
     ) u_queue (
         .clk         (clk),
         .rst_n       (rst_n),
-        .in_valid    (readback_valid[chip]),
+        .in_valid    (readback_valid[chip] && room[chip]),
         .in_ready    (queue_in_ready[chip]),
         .in_data     (readback[chip]),
         .out_valid   (queue_out_valid[chip]),
@@ -66,7 +68,10 @@ module gld_monitor_queue
         .tmr_mismatch(queue_mismatch[chip])
     );
 
-    assign overflow[chip] = readback_valid[chip] && !queue_in_ready[chip];
+    // A readback keeps its place in the queue until its packet is taken from the offer register
+    assign room[chip] = (queue_count[chip] + QueueCountW'(offered[chip]))
+        < QueueCountW'(QueueDepth);
+    assign overflow[chip] = readback_valid[chip] && !room[chip];
 
     always_comb begin
       counts[chip] = '0;
@@ -198,6 +203,12 @@ module gld_monitor_queue
   assign load_offer = !offer.valid && grant_valid;
   assign take = offer.valid && packet_ready;
   assign queue_pop = load_offer ? grant[NumChips-1:0] : '0;
+
+  always_comb begin
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      offered[chip] = offer.valid && (offer.source == SourceW'(chip));
+    end
+  end
   assign status_offered_next = (offer.valid && !take && (offer.source == StatusSource))
       || (load_offer && grant[NumChips]);
 
@@ -295,8 +306,11 @@ module gld_monitor_queue
       for (int unsigned chip = 0; chip < NumChips; chip++) begin
         occupancy_model_a : assert (kept[chip].size() == int'(queue_count[chip]));
 
+        room_kept_a : assert (!(readback_valid[chip] && room[chip]) || queue_in_ready[chip]);
+
         overflow_full_a :
-        assert (overflow[chip] == (readback_valid[chip] && (kept[chip].size() >= QueueDepth)));
+        assert (overflow[chip] == (readback_valid[chip]
+                                   && (kept[chip].size() + int'(offered[chip]) >= QueueDepth)));
 
         if (queue_pop[chip]) begin
           readback_order_a :

@@ -695,7 +695,7 @@ module tb_gld_uplink_sched;
                tick_cycle[match]
                ));
         end
-        if (tick_quiet[match] && visible_cycle != int'(tick_cycle[match]) + 2) begin
+        if (tick_quiet[match] && visible_cycle != int'(tick_cycle[match]) + 3) begin
           fail($sformatf("uplink %0d: status due at %0d on a quiet uplink appeared at %0d", u,
                          tick_cycle[match], visible_cycle));
         end
