@@ -119,6 +119,7 @@ module gld_top
 
   // Error correction
   gld_ecc_inject_t ecc_inject;
+  logic ecc_inject_written;
   logic ecc_inject_taken;
   logic reclaim;
   gld_ecc_report_t ecc_report;
@@ -317,6 +318,7 @@ module gld_top
       .second_reader_counts(chip_counts[SourceSecondReader]),
       .descriptor_counts   (chip_counts[SourceDescriptors]),
       .ecc_inject          (ecc_inject),
+      .ecc_inject_written  (ecc_inject_written),
       .ecc_inject_taken    (ecc_inject_taken),
       .reclaim             (reclaim),
       .ecc_report          (ecc_report),
@@ -432,6 +434,7 @@ module gld_top
       .chip_counts       (chip_counts),
       .global_counts     (global_counts),
       .ecc_inject        (ecc_inject),
+      .ecc_inject_written(ecc_inject_written),
       .ecc_inject_taken  (ecc_inject_taken),
       .reclaim           (reclaim),
       .ecc_report        (ecc_report),

@@ -58,6 +58,7 @@ module gld_frag_buffer
 
     // Error correction
     input  gld_ecc_inject_t ecc_inject,
+    input  logic            ecc_inject_written,
     output logic            ecc_inject_taken,
     input  logic            reclaim,
     output gld_ecc_report_t ecc_report,
@@ -376,11 +377,31 @@ module gld_frag_buffer
   end
 
   // Injected flips go into the first word written while armed
-  assign ecc_inject_taken = ecc_inject.armed && ram_enable && ram_write;
+  //
+  // The take is reported from a register, and ARMED clears in the register file on the edge
+  // after the report. We treat the request as spent while the report is up, unless ECC_INJECT
+  // was written on the edge of the take, because that write holds a new request.
+  logic inject_armed;
+  logic inject_take;
+  logic inject_taken_mismatch;
+
+  assign inject_armed = ecc_inject.armed && !(ecc_inject_taken && !ecc_inject_written);
+  assign inject_take  = inject_armed && ram_enable && ram_write;
+
+  gld_tmr_reg #(
+      .T(logic)
+  ) u_tmr_inject_taken (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (inject_take),
+      .value   (ecc_inject_taken),
+      .mismatch(inject_taken_mismatch)
+  );
 
   always_comb begin
     inject_flip = '0;
-    if (ecc_inject.armed) begin
+    if (inject_armed) begin
       inject_flip[{ecc_inject.codeword, ecc_inject.check_bit}] = 1'b1;
       if (ecc_inject.double_flip) begin
         inject_flip[{ecc_inject.codeword, ecc_inject.check_bit+3'd1}] = 1'b1;
@@ -546,7 +567,8 @@ module gld_frag_buffer
   // Upset report, a statistic and not protected
   assign mismatch_any = (writer_mismatch != '0) || alloc_mismatch || link_arb_mismatch
       || link_read_arb_mismatch || release_arb_mismatch || abandon_arb_mismatch
-      || arbiter_mismatch || (reader_mismatch != '0) || desc_mismatch || report_mismatch;
+      || arbiter_mismatch || (reader_mismatch != '0) || desc_mismatch || report_mismatch
+      || inject_taken_mismatch;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

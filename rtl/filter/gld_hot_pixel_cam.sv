@@ -4,7 +4,7 @@
 // matches are ORed. Writes loaded at a commit wait in pending slots until the first header of
 // the new epoch passes, or until the old epoch drains if the chip sends none. Control state is
 // held in protected registers. The entries, pending ones included, are not, because software can
-// read them back and rewrite them.
+// read them back and rewrite them. A register read is answered one edge after its index.
 module gld_hot_pixel_cam
   import gld_pkg::*;
 #(
@@ -117,13 +117,33 @@ module gld_hot_pixel_cam
     end
   end
 
-  // Read with the pending writes laid over
+  // Register read
+  //
+  // The read is registered here so that the answer to the register file leaves a flop. We look
+  // up the entry as it will stand after this edge: a load replaces the pending writes, and an
+  // apply moves them into the entries without changing what a read returns. The flop resets
+  // with the entries, which read as zero then.
+  cam_entry_t read_next;
+
   always_comb begin
-    read_entry = entries[read_index];
+    read_next = entries[read_index];
     for (int unsigned slot = 0; slot < CamStaged; slot++) begin
-      if (pending_valid[slot] && (pending_index[slot] == read_index)) begin
-        read_entry = pending_entry[slot];
+      if (load_valid) begin
+        if (load.writes[slot].valid && (load.writes[slot].chip == ChipW'(Chip))
+            && (load.writes[slot].index == read_index)) begin
+          read_next = load.writes[slot].entry;
+        end
+      end else if (pending_valid[slot] && (pending_index[slot] == read_index)) begin
+        read_next = pending_entry[slot];
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_entry <= '0;
+    end else begin
+      read_entry <= read_next;
     end
   end
 
@@ -169,10 +189,13 @@ module gld_hot_pixel_cam
     return mask;
   endfunction
 
+  // The read answers the index of the cycle before
   read_matches_written_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      $past(read_index)
+  ) |-> read_entry == written[$past(
       read_index
-  ) |-> read_entry == written[read_index]);
+  )]);
 
   // Lookups see the last commit once its writes are applied
   lookup_matches_written_a :

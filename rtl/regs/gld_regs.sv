@@ -57,6 +57,7 @@ module gld_regs
 
     // Error correction
     output ecc_inject_t ecc_inject,
+    output logic        ecc_inject_written,
     input  logic        ecc_inject_taken,
     output logic        reclaim,
     input  ecc_report_t ecc_report,
@@ -177,9 +178,11 @@ module gld_regs
   //
   // APB holds paddr from the setup phase through the access phase, so we decode it on every edge
   // into one-hot selects and read through them. This keeps the input delay of paddr and its
-  // decode off prdata and off the CAM read. The selects have no reset, because an access held
-  // through reset completes on the first edge after it and must find them loaded. They are not
-  // protected, since they are reloaded on every edge and hold nothing beyond one transfer.
+  // decode off prdata. The CAMs take the index in the setup phase instead and answer from a
+  // register of their own in the access phase, so no path runs through a CAM and the read mux in
+  // one cycle. The selects have no reset, because an access held through reset completes on the
+  // first edge after it and must find them loaded. They are not protected, since they are
+  // reloaded on every edge and hold nothing beyond one transfer.
   typedef struct packed {
     logic                    id;
     logic                    ctrl;
@@ -230,7 +233,7 @@ module gld_regs
     read_select <= read_select_next;
   end
 
-  assign cam_read_index = read_select.cam_index;
+  assign cam_read_index = read_select_next.cam_index;
 
   // Configuration and commit
   logic config_mismatch;
@@ -317,6 +320,7 @@ module gld_regs
       .counter_clear   (counter_clear),
       .commit_request  (commit_request),
       .ecc_inject      (ecc_inject),
+      .inject_written  (ecc_inject_written),
       .uplink_ctrl     (uplink_ctrl),
       .mismatch        (control_mismatch)
   );

@@ -32,9 +32,12 @@ module gld_regs_control
     output logic                        counter_clear,
     output logic                        commit_request,
     output ecc_inject_t                 ecc_inject,
+    output logic                        inject_written,
     output uplink_ctrl_t                uplink_ctrl,
     output logic                        mismatch
 );
+
+  logic inject_spent;
 
   // Read words
   always_comb begin
@@ -49,7 +52,7 @@ module gld_regs_control
     inject_word[InjectCheckBitW-1:0] = ecc_inject.check_bit;
     inject_word[InjectCodewordBit] = ecc_inject.codeword;
     inject_word[InjectDoubleBit] = ecc_inject.double_flip;
-    inject_word[InjectArmedBit] = ecc_inject.armed;
+    inject_word[InjectArmedBit] = ecc_inject.armed && !inject_spent;
   end
 
   always_comb begin
@@ -147,9 +150,17 @@ module gld_regs_control
       .mismatch(uplink_ctrl_mismatch)
   );
 
-  // Error injection, a write wins over the buffer taking the old request
+  // Error injection
+  //
+  // The buffer reports a take from a register, so ARMED clears one edge late. While the report
+  // is up, ARMED is spent, and the buffer and the read of ECC_INJECT both treat it as clear. A
+  // report that follows a write to ECC_INJECT belongs to the old request, and we ignore it, so a
+  // write still wins over a take on the same edge.
   ecc_inject_t inject_next;
   logic        inject_mismatch;
+  logic        written_mismatch;
+
+  assign inject_spent = ecc_inject_taken && !inject_written;
 
   always_comb begin
     inject_next = ecc_inject;
@@ -158,7 +169,7 @@ module gld_regs_control
       inject_next.codeword = written_word[InjectCodewordBit];
       inject_next.double_flip = written_word[InjectDoubleBit];
       inject_next.armed = written_word[InjectArmedBit];
-    end else if (ecc_inject_taken) begin
+    end else if (inject_spent) begin
       inject_next.armed = 1'b0;
     end
   end
@@ -174,7 +185,19 @@ module gld_regs_control
       .mismatch(inject_mismatch)
   );
 
-  assign mismatch = ctrl_mismatch || pulses_mismatch || uplink_ctrl_mismatch || inject_mismatch;
+  gld_tmr_reg #(
+      .T(logic)
+  ) u_tmr_inject_written (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (write_ok && is_ecc_inject),
+      .value   (inject_written),
+      .mismatch(written_mismatch)
+  );
+
+  assign mismatch = ctrl_mismatch || pulses_mismatch || uplink_ctrl_mismatch || inject_mismatch
+      || written_mismatch;
 
 `ifndef SYNTHESIS
   // A refused access changes no register and starts no pulse

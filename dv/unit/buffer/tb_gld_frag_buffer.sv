@@ -125,12 +125,14 @@ module tb_gld_frag_buffer;
   gld_chip_counts_t [Chips-1:0] second_reader_counts;
   gld_chip_counts_t [Chips-1:0] descriptor_counts;
   gld_ecc_inject_t ecc_inject;
+  logic ecc_inject_written;
   logic ecc_inject_taken;
   logic reclaim;
   gld_ecc_report_t ecc_report;
 
   initial begin
     ecc_inject = '0;
+    ecc_inject_written = 1'b0;
     reclaim = 1'b0;
   end
 
@@ -193,6 +195,7 @@ module tb_gld_frag_buffer;
       .second_reader_counts(second_reader_counts),
       .descriptor_counts(descriptor_counts),
       .ecc_inject     (ecc_inject),
+      .ecc_inject_written(ecc_inject_written),
       .ecc_inject_taken(ecc_inject_taken),
       .reclaim        (reclaim),
       .ecc_report     (ecc_report)

@@ -52,6 +52,7 @@ module tb_gld_hit_filter;
   gld_cam_load_t                    cam_load = '0;
   logic                             commit_pending = 1'b0;
   logic             [CamIndexW-1:0] cam_read_index = '0;
+  logic             [CamIndexW-1:0] cam_read_index_last = '0;
   gld_cam_entry_t                   cam_read_entry;
   logic                             in_valid = 1'b0;
   gld_token_t                       in_token = '0;
@@ -370,9 +371,10 @@ module tb_gld_hit_filter;
         resets_seen++;
       end
       chip_reset_seen <= chip_reset;
-      if (cam_read_entry !== cam_latest[cam_read_index]) begin
-        $error("cycle %0d: CAM read of entry %0d %p, expected %p", cycle, cam_read_index,
-               cam_read_entry, cam_latest[cam_read_index]);
+      // The CAM answers the index of the cycle before
+      if (cam_read_entry !== cam_latest[cam_read_index_last]) begin
+        $error("cycle %0d: CAM read of entry %0d %p, expected %p", cycle, cam_read_index_last,
+               cam_read_entry, cam_latest[cam_read_index_last]);
         errors++;
       end
       cam_reads++;
@@ -509,6 +511,7 @@ module tb_gld_hit_filter;
           drain_delay--;
         end
       end
+      cam_read_index_last = cam_read_index;
       cam_read_index = CamIndexW'($urandom());
 
       // Chip reset in mid-traffic

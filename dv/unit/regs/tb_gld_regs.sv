@@ -148,7 +148,8 @@ module tb_gld_regs;
   logic                                                tmr_mismatch_units = 1'b0;
   logic                                                tmr_mismatch;
   gld_ecc_inject_t                                     ecc_inject;
-  logic                                                ecc_inject_taken = 1'b0;
+  logic                                                ecc_inject_written;
+  logic                                                ecc_inject_taken;
   logic                                                reclaim;
   gld_ecc_report_t                                     ecc_report = '0;
   gld_uplink_ctrl_t                                    uplink_ctrl;
@@ -196,6 +197,7 @@ module tb_gld_regs;
       .chip_counts       (chip_counts),
       .global_counts     (global_counts),
       .ecc_inject        (ecc_inject),
+      .ecc_inject_written(ecc_inject_written),
       .ecc_inject_taken  (ecc_inject_taken),
       .reclaim           (reclaim),
       .ecc_report        (ecc_report),
@@ -369,12 +371,12 @@ module tb_gld_regs;
     return entry;
   endfunction
 
-  // The filters answer reads with their CAM
-  always_comb begin
-    for (int unsigned c = 0; c < NumChips; c++) begin
-      cam_read_entry[c] = filter_cam[c][cam_read_index];
-    end
-  end
+  // The buffer takes a request it sees armed, and reports the take from a register. It treats
+  // the request as spent while its report is up, unless ECC_INJECT was written on that edge.
+  logic buffer_take = 1'b0;
+  logic inject_armed_seen;
+
+  assign inject_armed_seen = ecc_inject.armed && !(ecc_inject_taken && !ecc_inject_written);
 
   // Expected result of an access at this edge, from the model before the edge
   function automatic void expect_access(output logic [31:0] read_value, output logic error,
@@ -481,6 +483,8 @@ module tb_gld_regs;
         global_step[n]  = 0;
       end
       inject_rw = '0;
+      cam_read_entry <= '0;
+      ecc_inject_taken <= 1'b0;
       fatal_set = 1'b0;
       error_info = '0;
       fatal_step = 1'b0;
@@ -519,7 +523,7 @@ module tb_gld_regs;
         $error("cycle %0d: configuration banks differ from the model", cycle);
         errors++;
       end
-      if (ecc_inject.armed !== inject_rw[16] || ecc_inject.double_flip !== inject_rw[9] ||
+      if (inject_armed_seen !== inject_rw[16] || ecc_inject.double_flip !== inject_rw[9] ||
           ecc_inject.codeword !== inject_rw[8] || ecc_inject.check_bit !== inject_rw[2:0]) begin
         $error("cycle %0d: ecc_inject %p, expected ECC_INJECT %h", cycle, ecc_inject, inject_rw);
         errors++;
@@ -577,6 +581,12 @@ module tb_gld_regs;
       end
       load_due = 1'b0;
 
+      // The filters answer a CAM read from a register, one edge after its index
+      for (int unsigned c = 0; c < NumChips; c++) begin
+        cam_read_entry[c] <= filter_cam[c][cam_read_index];
+      end
+      ecc_inject_taken <= buffer_take;
+
       // Access completing on this edge
       if (psel && penable) begin
         accesses++;
@@ -618,7 +628,7 @@ module tb_gld_regs;
             uplink_ctrl_writes++;
           end else if (paddr == AddrEccInject) begin
             injects_replaced += inject_rw[16];
-            inject_write_wins += ecc_inject_taken;
+            inject_write_wins += buffer_take;
             inject_rw = ((inject_rw & ~mask) | (pwdata & mask)) & InjectMask;
           end else if (paddr == AddrCtrl) begin
             automatic logic [31:0] word = (ctrl_rw & ~mask) | (pwdata & mask);
@@ -647,7 +657,7 @@ module tb_gld_regs;
       end
 
       // The buffer's take and rebuild lose to a write on the same edge
-      if (!(psel && penable && pwrite && !error && paddr == AddrEccInject) && ecc_inject_taken) begin
+      if (!(psel && penable && pwrite && !error && paddr == AddrEccInject) && buffer_take) begin
         injects_taken += inject_rw[16];
         inject_rw[16] = 1'b0;
       end
@@ -803,7 +813,7 @@ module tb_gld_regs;
       ecc_report.fatal_array = 2'($urandom_range(2));
       ecc_report.fatal_address = 9'($urandom());
       ecc_report.rebuild = ($urandom_range(15) == 0);
-      ecc_inject_taken = ecc_inject.armed && ($urandom_range(15) == 0);
+      buffer_take = inject_armed_seen && ($urandom_range(15) == 0);
     end
     if (corrupt_pulse) begin
       chip_counts[SourceBuffer][2].fragment_corrupted = 1'b1;
@@ -1154,7 +1164,7 @@ module tb_gld_regs;
     directed_ecc = 1'b1;
     @(negedge clk);
     ecc_report = '0;
-    ecc_inject_taken = 1'b0;
+    buffer_take = 1'b0;
     // Injection: armed until taken, a write while armed replaces the request, ARMED clear cancels
     write_reg(AddrEccInject, 32'hFFFF_FFFF);
     expect_value(AddrEccInject, '1, 32'h0001_0307, "armed with every field");
@@ -1164,9 +1174,9 @@ module tb_gld_regs;
     expect_value(AddrEccInject, '1, 32'h0000_0105, "cancelled");
     write_reg(AddrEccInject, 32'h0001_0202);
     @(negedge clk);
-    ecc_inject_taken = 1'b1;
+    buffer_take = 1'b1;
     @(negedge clk);
-    ecc_inject_taken = 1'b0;
+    buffer_take = 1'b0;
     expect_value(AddrEccInject, '1, 32'h0000_0202, "taken");
     // A take on the edge of a write loses to the write
     write_reg(AddrEccInject, 32'h0001_0001);
@@ -1178,12 +1188,31 @@ module tb_gld_regs;
     pstrb = 4'hF;
     @(negedge clk);
     penable = 1'b1;
-    ecc_inject_taken = 1'b1;
+    buffer_take = 1'b1;
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
-    ecc_inject_taken = 1'b0;
+    buffer_take = 1'b0;
     expect_value(AddrEccInject, '1, 32'h0001_0306, "write on the edge of a take");
+    // A read whose access phase follows the take finds ARMED clear
+    write_reg(AddrEccInject, 32'h0001_0203);
+    @(negedge clk);
+    psel = 1'b1;
+    pwrite = 1'b0;
+    paddr = AddrEccInject;
+    buffer_take = 1'b1;
+    @(negedge clk);
+    penable = 1'b1;
+    buffer_take = 1'b0;
+    #1ns;
+    if (prdata !== 32'h0000_0203) begin
+      $error("cycle %0d: ECC_INJECT read %h in the cycle after a take, expected 00000203", cycle,
+             prdata);
+      errors++;
+    end
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
     write_reg(AddrEccInject, 32'h0);
 
     // Reclaim: set by software, cleared by the rebuild, and a set on the rebuild edge stays
@@ -1665,7 +1694,7 @@ module tb_gld_regs;
     quiet_inputs = 1'b1;
     directed_ecc = 1'b1;
     ecc_report = '0;
-    ecc_inject_taken = 1'b0;
+    buffer_take = 1'b0;
     header_sweep();
     uplink_control();
     uplink_control_flip();
