@@ -253,7 +253,8 @@ eight in the registers, and the commit broadcasts them to the four filters, whic
 pending writes. A filter applies its pending writes on the edge where the first header of the
 new epoch enters its mask stage, which keeps them from records of old-epoch fragments. A chip
 that sends nothing in the new epoch applies them once the old epoch has drained. A CAM read
-returns the entry with the pending and staged writes laid over it.
+returns the entry with the pending and staged writes laid over it. The CAM takes the read
+index from ``paddr`` in the setup phase and answers from a register in the access phase.
 
 Each unit reports counter increments in one ``gld_chip_counts_t`` per chip, and the registers
 sum the increments of all sources. No unit needs to know where its counts end up.
@@ -283,7 +284,11 @@ and uncorrectable codeword counts feed two more counters that can step by up to 
 and the lost-page count and the guarantee warning are read straight from the report. A fatal
 error passes one protected stage before it is recorded, the same delay as a counter step, so
 that the counter clear meets it there and keeps it rather than dropping it like an increment.
-``ECC_INJECT`` is a protected register that the buffer clears through ``ecc_inject_taken``.
+``ECC_INJECT`` is a protected register that the buffer clears through ``ecc_inject_taken``,
+which leaves a register of the buffer. ``ARMED`` therefore clears on the edge after the report,
+and while the report is up, both the buffer and a read of ``ECC_INJECT`` treat it as clear. A
+report in the cycle after a write of ``ECC_INJECT`` belongs to the old request and is ignored,
+which the registers signal to the buffer with ``ecc_inject_written``.
 
 A resyncing chip rejoins on the first header that came after its resync request, and the
 health unit only sees headers when they reach the matcher, 4 to 16 cycles after the link. To

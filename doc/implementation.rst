@@ -1341,8 +1341,9 @@ Payload ready       uplink scheduler    fragment buffer     ``read_ready``      
                                         (reader)
 Readback            parser              uplink scheduler    ``readback_valid``,             parser's readback register    registered
                                                             ``readback``
-CAM read index      registers           hit filter          ``cam_read_index``              registers' read select        registered
-CAM read entry      hit filter          registers           ``cam_read_entry``              none                          through both units
+CAM read index      registers           hit filter          ``cam_read_index``              CAM's read register           registered
+CAM read entry      hit filter          registers           ``cam_read_entry``              CAM's read register           fixed, was the CAM's
+                                                                                                                          read mux
 CAM load            registers           hit filter          ``cam_load_valid``,             registers' staging registers  registered
                                                             ``cam_load``,
                                                             ``commit_pending``
@@ -1350,8 +1351,10 @@ Commit request      registers           event core (table)  ``commit_request``  
 Commit epoch        event core (table)  registers           ``epoch``                       table's epoch register        registered
 Old epoch open      event core (table)  registers           ``old_epoch_open``              none                          through both units
 Epoch busy          uplink scheduler    registers           ``sched_epoch_busy``            scheduler's epoch counts      registered
-Error injection     registers           fragment buffer     ``ecc_inject``                  registers' inject register    registered
-Injection taken     fragment buffer     registers           ``ecc_inject_taken``            none                          through both units
+Error injection     registers           fragment buffer     ``ecc_inject``,                 registers' inject and write   registered
+                                                            ``ecc_inject_written``          registers
+Injection taken     fragment buffer     registers           ``ecc_inject_taken``            buffer's take register        fixed, was formed from
+                                                                                                                          the arbiter's write
 Rebuild request     registers           fragment buffer     ``reclaim``                     registers' control register   registered
 Rebuild report      fragment buffer     registers           ``ecc_report``                  buffer's report register      registered
 Trigger             top level           event core,         ``trigger_valid``, ``trigger``  top level's trigger register  registered
@@ -1401,14 +1404,29 @@ at most 28 cycles from the last trailer to the first uplink word (21 to 26 befor
 from the deadline to a silent chip's close (6 before), and 100% payload with backlog on each
 uplink.
 
-Four crossings still pass through both units, and each needs a change in a file that is being
-rewritten. The truncation order is formed in the event table from the writer's entry, and it
-can be registered in the table from the next value of the expired bits, because a writer ignores
-the order in the first cycle of a fragment. The CAM read can answer from a register if the
-registers send the index from their decode of ``paddr`` one edge earlier. ``old_epoch_open``
-can be registered in the table from the next values of the entry bits. ``ecc_inject_taken`` is
-used only as the select of the next value of the registers' inject register, and it can be
-registered in the buffer once the registers ignore it after a write of ``ECC_INJECT``.
+Two more crossings are registered since, and neither changes what the APB port shows.
+
+* The registers send the CAM index straight from ``paddr`` in the setup phase, and each CAM
+  registers its read. The CAM looks the entry up as it will stand after the edge, with a load
+  taking the place of the pending writes, so the access phase reads the same word as before and
+  the transfer still completes without a wait state. The path now runs from ``paddr`` through
+  the CAM's read mux into its read register, and from that register through the staging
+  overlay and the read mux to ``prdata``.
+* The buffer reports a take from a protected register, and ``ARMED`` clears one edge later than
+  before. While the report is up, the buffer treats the request as spent, and a read of
+  ``ECC_INJECT`` shows ``ARMED`` clear. A protected register in the registers marks the cycle
+  after a write of ``ECC_INJECT`` and goes to the buffer as ``ecc_inject_written``. In that
+  cycle the report belongs to the old request, so the registers ignore it and the buffer keeps
+  the new one armed. The flip still goes into the first word stored on or after the edge after
+  the write, and a write on the edge of a take still wins.
+
+The unit testbenches of the registers, the hit filter and the buffer model the registered CAM
+read and take. The registers' testbench also reads ``ECC_INJECT`` in the cycle after a take.
+
+Two crossings still pass through both units. The truncation order is formed in the event
+table from the writer's entry, and it can be registered in the table from the next value of the
+expired bits, because a writer ignores the order in the first cycle of a fragment.
+``old_epoch_open`` can be registered in the table from the next values of the entry bits.
 
 ``make synth`` on ``f970544``, with the fixes above but without the registered ready at the
 writer's token input, gave the figures below beside those of ``1d82988``. It ran with one
@@ -1457,6 +1475,8 @@ Not run
   read.
 * Timing at the typical corner.
 * On the unit boundary changes (``7281fd7`` to ``f970544``): the whole test list, ``make
+  coverage``, ``make formal``, ``make mutants-ci``, ``make pnr``, ``make equiv`` and ``make gls``.
+* On the registered CAM read and injection take: ``make synth``, the whole test list, ``make
   coverage``, ``make formal``, ``make mutants-ci``, ``make pnr``, ``make equiv`` and ``make gls``.
   The gate-level test's upset and SRAM error windows were timed to the old release latency and
   were not retimed.
