@@ -46,6 +46,7 @@ module gld_chip_health
     // State
     output gld_health_e [NumChips-1:0]                   health,
     output logic        [NumChips-1:0]                   chip_excluded,
+    output logic        [NumChips-1:0]                   chip_excluded_next,
     output logic        [NumChips-1:0][        TagW-1:0] tag_offset,
     output logic        [NumChips-1:0]                   resync_req,
     output logic        [NumChips-1:0][ResyncCountW-1:0] resync_count,
@@ -412,6 +413,15 @@ module gld_chip_health
     for (int unsigned c = 0; c < NumChips; c++) begin
       chip_excluded[c] = (health_q[c] == HealthQuarantined) ||
           (health_q[c] == HealthResyncing) || force_quarantine[c];
+    end
+  end
+
+  // Next value of chip_excluded, but for the first cycle of a forced quarantine. From the next
+  // cycle on the forced chip is quarantined in health_q.
+  always_comb begin
+    for (int unsigned c = 0; c < NumChips; c++) begin
+      chip_excluded_next[c] = (health_next[c] == HealthQuarantined) ||
+          (health_next[c] == HealthResyncing);
     end
   end
 

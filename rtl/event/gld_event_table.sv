@@ -60,6 +60,7 @@ module gld_event_table
 
     // Health
     input  logic [NumChips-1:0] chip_excluded,
+    input  logic [NumChips-1:0] chip_excluded_next,
     output logic [NumChips-1:0] slip,
     output logic [NumChips-1:0] timeout,
 
@@ -150,6 +151,10 @@ module gld_event_table
   logic [TimeW-1:0] new_deadline;
   gld_uplink_t new_uplink;
   logic unreleased;
+  logic old_epoch_open_next;
+
+  // Writer truncation
+  logic [NumChips-1:0] truncate_next;
 
   // Deadline
   logic [NumEntries-1:0] deadline_hit;
@@ -170,6 +175,8 @@ module gld_event_table
   logic head_l1id_mismatch;
   logic epoch_mismatch;
   logic commit_pending_mismatch;
+  logic old_epoch_mismatch;
+  logic truncate_mismatch;
   logic release_mismatch;
   logic merge_mismatch;
 
@@ -478,15 +485,45 @@ module gld_event_table
       .mismatch(commit_pending_mismatch)
   );
 
-  // A released entry of the old epoch is counted by the scheduler instead
-  assign old_epoch_open = |(open_q & ~released_q & (epoch_bit_q ^{NumEntries{epoch_q}}));
+  // A released entry of the old epoch is counted by the scheduler instead. We store the flag
+  // from the next entry bits, which keeps the register file's commit off the entry decode and
+  // gives it the flag on the same edge as before.
+  assign old_epoch_open_next = |(open_next & ~released_next &
+      (epoch_bit_next ^ {NumEntries{epoch_d}}));
+
+  gld_tmr_reg #(
+      .T(logic)
+  ) u_tmr_old_epoch_open (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (old_epoch_open_next),
+      .value   (old_epoch_open),
+      .mismatch(old_epoch_mismatch)
+  );
 
   // Writer truncation
+  // The order is stored from the writer's entry of this cycle and the next expired and excluded
+  // bits. After the writer opens a fragment the order still holds the old entry's value for one
+  // cycle, and the writer ignores it in that cycle. A forced quarantine reaches the order one
+  // cycle after the control bit, on the edge that moves the chip's health.
   always_comb begin
     for (int unsigned c = 0; c < NumChips; c++) begin
-      writer_truncate[c] = writer_active[c] && (expired_q[writer_entry[c]] || chip_excluded[c]);
+      truncate_next[c] = writer_active[c] &&
+          (expired_next[writer_entry[c]] || chip_excluded_next[c]);
     end
   end
+
+  gld_tmr_reg #(
+      .T(logic [NumChips-1:0])
+  ) u_tmr_writer_truncate (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (truncate_next),
+      .value   (writer_truncate),
+      .mismatch(truncate_mismatch)
+  );
 
   // Outputs
   assign epoch = epoch_q;
@@ -510,6 +547,8 @@ module gld_event_table
     head_l1id_mismatch,
     epoch_mismatch,
     commit_pending_mismatch,
+    old_epoch_mismatch,
+    truncate_mismatch,
     release_mismatch,
     merge_mismatch
   };
@@ -526,6 +565,33 @@ module gld_event_table
   // Commits are refused upstream while one is pending
   commit_single_a :
   assert property (@(posedge clk) disable iff (!rst_n) commit_request |-> !commit_pending_q);
+
+  // Stored epoch flag against a decode of the entry registers
+  old_epoch_open_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      old_epoch_open == |(open_q & ~released_q & (epoch_bit_q ^ {NumEntries{epoch_q}})));
+
+  // Writer's entry one cycle back
+  logic [NumChips-1:0] check_active_q;
+  logic [NumChips-1:0][IndexW-1:0] check_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_active_q <= '0;
+      check_entry_q  <= '0;
+    end else begin
+      check_active_q <= writer_active;
+      check_entry_q  <= writer_entry;
+    end
+  end
+
+  // An expired entry orders its writer to stop from the writer's second cycle on it
+  for (genvar c = 0; c < NumChips; c++) begin : g_truncate_check
+    truncate_expired_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        writer_active[c] && check_active_q[c] && (writer_entry[c] == check_entry_q[c]) &&
+        expired_q[writer_entry[c]] |-> writer_truncate[c]);
+  end
 `endif
 
 endmodule

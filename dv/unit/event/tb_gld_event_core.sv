@@ -40,6 +40,9 @@ module tb_gld_event_core;
   gld_bind_rsp_t [NumChips-1:0] bind_rsp;
   logic [NumChips-1:0] writer_active;
   logic [NumChips-1:0][EntryW-1:0] writer_entry;
+  logic [NumChips-1:0] seen_active;
+  logic [NumChips-1:0][EntryW-1:0] seen_entry;
+  logic [NumChips-1:0] seen_force;
   logic [NumChips-1:0] writer_truncate;
   logic done_valid;
   gld_done_t done;
@@ -316,6 +319,9 @@ module tb_gld_event_core;
   endfunction
 
   function automatic void m_reset();
+    seen_active = '0;
+    seen_entry  = '0;
+    seen_force  = '0;
     for (int e = 0; e < Entries; e++) begin
       m_open[e] = 1'b0;
       m_released[e] = 1'b0;
@@ -420,13 +426,18 @@ module tb_gld_event_core;
     for (int c = 0; c < NumChips; c++) begin
       bit expect_truncate;
       bit expect_excluded;
-      expect_excluded = m_excluded(c) || force_quarantine[c];
-      expect_truncate = writer_active[c] &&
-          ((m_deadline[writer_entry[c]] <= edge_count - 1) || expect_excluded);
+      // The order is a register loaded from the writer's previous cycle, and a forced
+      // quarantine reaches it together with the health state
+      expect_excluded = m_excluded(c) || seen_force[c];
+      expect_truncate = seen_active[c] &&
+          ((m_deadline[seen_entry[c]] <= edge_count - 1) || expect_excluded);
       if (writer_truncate[c] !== expect_truncate) begin
         fail($sformatf("writer_truncate[%0d] %b, model %b", c, writer_truncate[c], expect_truncate
              ));
       end
+      seen_active[c] = writer_active[c];
+      seen_entry[c]  = writer_entry[c];
+      seen_force[c]  = force_quarantine[c];
       if (m_health_full) begin
         if (health[c] !== m_health[c]) begin
           fail($sformatf("health[%0d] %s, model %s", c, health[c].name(), m_health[c].name()));
