@@ -1319,7 +1319,8 @@ Token ready         writer              hit filter          ``token_ready``     
                                                                                             its token input               the writer's state
 Truncation request  writer              event core (table)  ``writer_active``,              writer's fragment registers   registered
                                                             ``writer_entry``
-Truncation order    event core (table)  writer              ``writer_truncate``             none                          through both units
+Truncation order    event core (table)  writer              ``writer_truncate``             table's truncation register   fixed, was formed from
+                                                                                                                          the writer's entry
 Done                fragment buffer     event core (table)  ``done_valid``, ``done``        descriptor store's done       registered
                                                                                             register
 Release             event core (table)  uplink scheduler    ``release_valid``,              scheduler's release copy      fixed, was used by the
@@ -1348,7 +1349,8 @@ CAM load            registers           hit filter          ``cam_load_valid``, 
                                                             ``commit_pending``
 Commit request      registers           event core (table)  ``commit_request``              registers' pulse register     registered
 Commit epoch        event core (table)  registers           ``epoch``                       table's epoch register        registered
-Old epoch open      event core (table)  registers           ``old_epoch_open``              none                          through both units
+Old epoch open      event core (table)  registers           ``old_epoch_open``              table's old-epoch register    fixed, was decoded
+                                                                                                                          from the entry bits
 Epoch busy          uplink scheduler    registers           ``sched_epoch_busy``            scheduler's epoch counts      registered
 Error injection     registers           fragment buffer     ``ecc_inject``                  registers' inject register    registered
 Injection taken     fragment buffer     registers           ``ecc_inject_taken``            none                          through both units
@@ -1360,7 +1362,7 @@ Reset               reset synchronizer  every unit          ``core_rst_n``      
                                                                                             last flops
 ==================  ==================  ==================  ==============================  ============================  ======================
 
-Four of the crossings that passed through both units are now registered, and none of them
+Six of the crossings that passed through both units are now registered, and none of them
 changes what the ports show beyond the latencies given below.
 
 * The matcher keeps a skid register per chip. A parser's request goes straight to the round
@@ -1379,6 +1381,17 @@ changes what the ports show beyond the latencies given below.
   takes an event at most every third cycle instead of every cycle.
 * The scheduler sends its descriptor requests from a register, so an answer comes three
   cycles after the request is chosen instead of two.
+* The event table keeps the truncation order in a register, loaded from the writer's entry and
+  the next values of the expired bits and of the chip's health. When a writer opens a fragment,
+  the register holds the order for the previous entry for one more cycle, and the writer
+  ignores the order in its first open cycle. A deadline therefore reaches the writer on the same
+  edge as before, and a silent chip's close keeps its timing. A set ``FORCE_QUARANTINE`` bit
+  now reaches the order with the chip's move to quarantined, one cycle later than before. The
+  specification counts the truncation bound from the first cycle of the order and sets no
+  latency from the control write to the order, so the bound still holds.
+* The table also stores ``old_epoch_open`` in a register loaded from the next values of the
+  entry bits and of the epoch. The register file sees the same value on the same edge as
+  before.
 
 Together the scheduler's two registers add two cycles from a complete event to its job for an
 event with descriptors to read, and one for an event without. The specification allows 32
@@ -1401,17 +1414,20 @@ at most 28 cycles from the last trailer to the first uplink word (21 to 26 befor
 from the deadline to a silent chip's close (6 before), and 100% payload with backlog on each
 uplink.
 
-Four crossings still pass through both units, and each needs a change in a file that is being
-rewritten. The truncation order is formed in the event table from the writer's entry, and it
-can be registered in the table from the next value of the expired bits, because a writer ignores
-the order in the first cycle of a fragment. The CAM read can answer from a register if the
-registers send the index from their decode of ``paddr`` one edge earlier. ``old_epoch_open``
-can be registered in the table from the next values of the entry bits. ``ecc_inject_taken`` is
-used only as the select of the next value of the registers' inject register, and it can be
-registered in the buffer once the registers ignore it after a write of ``ECC_INJECT``.
+Two crossings still pass through both units. The CAM read can answer from a register if the
+registers send the index from their decode of ``paddr`` one edge earlier.
+``ecc_inject_taken`` is used only as the select of the next value of the registers' inject
+register, and it can be registered in the buffer once the registers ignore it after a write of
+``ECC_INJECT``.
 
-``make synth`` on ``f970544``, with the fixes above but without the registered ready at the
-writer's token input, gave the figures below beside those of ``1d82988``. It ran with one
+The two registers of the event table were checked on ``00778fd``. The event core's unit tests
+(42 runs) and 24 runs of ``make test`` on the buffer's truncation tests and on the top-level
+silent chip, commit, quarantine, tag wrap, random traffic and upset tests passed, and so did the
+five event table proofs of ``make formal``. ``gld_top_upset_sweep`` hit all 670 protected
+registers. Synthesis was not run with them, so the figures below do not include them.
+
+``make synth`` on ``f970544``, with the first four fixes above but without the registered ready
+at the writer's token input, gave the figures below beside those of ``1d82988``. It ran with one
 thread on a shared machine.
 
 ==========================================  ================  ================  =======

@@ -495,7 +495,7 @@ Upset tests
 
 The upset tests of the test plan (section Upsets) run in ``make test`` with the upset file list,
 which binds the injector's access module into every ``gld_tmr_reg`` and into the reset
-synchronizer. The block has 545 protected registers and one reset synchronizer, 546 targets in
+synchronizer. The block has 670 protected registers and one reset synchronizer, 671 targets in
 all. The random tests draw their bits over all protected bits and so leave many registers
 unflipped, which ``gld_top_upset_sweep`` makes up for in traffic. Every test compares each
 uplink word with the reference model and checks ``TMR_CORRECTIONS`` against the cycles in
