@@ -1319,7 +1319,8 @@ Token ready         writer              hit filter          ``token_ready``     
                                                                                             its token input               the writer's state
 Truncation request  writer              event core (table)  ``writer_active``,              writer's fragment registers   registered
                                                             ``writer_entry``
-Truncation order    event core (table)  writer              ``writer_truncate``             none                          through both units
+Truncation order    event core (table)  writer              ``writer_truncate``             table's truncation register   fixed, was formed from
+                                                                                                                          the writer's entry
 Done                fragment buffer     event core (table)  ``done_valid``, ``done``        descriptor store's done       registered
                                                                                             register
 Release             event core (table)  uplink scheduler    ``release_valid``,              scheduler's release copy      fixed, was used by the
@@ -1349,7 +1350,8 @@ CAM load            registers           hit filter          ``cam_load_valid``, 
                                                             ``commit_pending``
 Commit request      registers           event core (table)  ``commit_request``              registers' pulse register     registered
 Commit epoch        event core (table)  registers           ``epoch``                       table's epoch register        registered
-Old epoch open      event core (table)  registers           ``old_epoch_open``              none                          through both units
+Old epoch open      event core (table)  registers           ``old_epoch_open``              table's old-epoch register    fixed, was decoded
+                                                                                                                          from the entry bits
 Epoch busy          uplink scheduler    registers           ``sched_epoch_busy``            scheduler's epoch counts      registered
 Error injection     registers           fragment buffer     ``ecc_inject``,                 registers' inject and write   registered
                                                             ``ecc_inject_written``          registers
@@ -1363,7 +1365,7 @@ Reset               reset synchronizer  every unit          ``core_rst_n``      
                                                                                             last flops
 ==================  ==================  ==================  ==============================  ============================  ======================
 
-Four of the crossings that passed through both units are now registered, and none of them
+Six of the crossings that passed through both units are now registered, and none of them
 changes what the ports show beyond the latencies given below.
 
 * The matcher keeps a skid register per chip. A parser's request goes straight to the round
@@ -1382,6 +1384,17 @@ changes what the ports show beyond the latencies given below.
   takes an event at most every third cycle instead of every cycle.
 * The scheduler sends its descriptor requests from a register, so an answer comes three
   cycles after the request is chosen instead of two.
+* The event table keeps the truncation order in a register, loaded from the writer's entry and
+  the next values of the expired bits and of the chip's health. When a writer opens a fragment,
+  the register holds the order for the previous entry for one more cycle, and the writer
+  ignores the order in its first open cycle. A deadline therefore reaches the writer on the same
+  edge as before, and a silent chip's close keeps its timing. A set ``FORCE_QUARANTINE`` bit
+  now reaches the order with the chip's move to quarantined, one cycle later than before. The
+  specification counts the truncation bound from the first cycle of the order and sets no
+  latency from the control write to the order, so the bound still holds.
+* The table also stores ``old_epoch_open`` in a register loaded from the next values of the
+  entry bits and of the epoch. The register file sees the same value on the same edge as
+  before.
 
 Together the scheduler's two registers add two cycles from a complete event to its job for an
 event with descriptors to read, and one for an event without. The specification allows 32
@@ -1423,13 +1436,21 @@ Two more crossings are registered since, and neither changes what the APB port s
 The unit testbenches of the registers, the hit filter and the buffer model the registered CAM
 read and take. The registers' testbench also reads ``ECC_INJECT`` in the cycle after a take.
 
-Two crossings still pass through both units. The truncation order is formed in the event
-table from the writer's entry, and it can be registered in the table from the next value of the
-expired bits, because a writer ignores the order in the first cycle of a fragment.
-``old_epoch_open`` can be registered in the table from the next values of the entry bits.
+The last two, the truncation order and ``old_epoch_open``, are registered in the event table
+from the next values of the expired bits, the health unit's next exclusion and the entry bits,
+so they reach the writers and the registers on the same edges as before. A forced quarantine
+(``FORCE_QUARANTINE``) now reaches a writer one cycle later, together with the move to
+quarantined, which the specification's truncation bound allows because it counts from the
+first cycle of the order. No crossing of the table above passes through both units now.
 
-``make synth`` on ``f970544``, with the fixes above but without the registered ready at the
-writer's token input, gave the figures below beside those of ``1d82988``. It ran with one
+The two registers of the event table were checked on ``00778fd``. The event core's unit tests
+(42 runs) and 24 runs of ``make test`` on the buffer's truncation tests and on the top-level
+silent chip, commit, quarantine, tag wrap, random traffic and upset tests passed, and so did the
+five event table proofs of ``make formal``. ``gld_top_upset_sweep`` hit all 670 protected
+registers. Synthesis was not run with them, so the figures below do not include them.
+
+``make synth`` on ``f970544``, with the first four fixes above but without the registered ready
+at the writer's token input, gave the figures below beside those of ``1d82988``. It ran with one
 thread on a shared machine.
 
 ==========================================  ================  ================  =======
