@@ -51,12 +51,14 @@ GLS_DEFINES := GLD_TB_NETLIST
 # Upsets in the gate-level test. Each entry names a copy flop by a regular
 # expression of its netlist name and the edge, counted from the first L1
 # accept, after which that copy loads the complement of its next value. The
-# test prints the edges on which each uplink sends: uplink 0 from 105 to 134,
-# 513 to 555 and 707 to 740, uplink 1 from 308 to 337, 534 to 565 and 909 to
-# 939. Reader 0 reads the SRAM on edges 104 to 114, 512 to 538 and 706 to 723,
-# and reader 1 on 307 to 318, 533 to 546 and 908 to 920. The test's trigger
-# cycles and seed fix these windows in the simulator, so a change to either
-# must retime the entries. The force goes on delayed_D inside the kit's flop model and not on
+# test prints the edges on which each uplink sends: uplink 0 from 108 to 137,
+# 516 to 558 and 710 to 743, uplink 1 from 311 to 340, 537 to 568 and 912 to
+# 942. Before the registers at the unit boundaries these came three edges
+# earlier, when reader 0 read the SRAM on edges 104 to 114, 512 to 538 and 706
+# to 723, and reader 1 on 307 to 318, 533 to 546 and 908 to 920. The reader
+# windows were not measured again since. The test's trigger cycles and seed fix
+# these windows in the simulator, so a change to either must retime the
+# entries. The force goes on delayed_D inside the kit's flop model and not on
 # the D pin, because a force on a pin whose net the copies share was seen to
 # reach the other copies too.
 GLS_UPSET_ANCHOR := tb.vif.l1a_valid

@@ -544,8 +544,9 @@ first cycle of the order to the cycle in which the done reaches the table.
 A closing writer is urgent at the buffer port, as is one whose write queue is full. Urgent
 writers take the slots that their owners leave unused ahead of the readers and the other
 writers, by turns among themselves. A writer that is the only one closing and is granted every
-write it asks for is done within 5 cycles. This is the usual case while the readers and the
-other writers leave slots unused.
+write it asks for, buffer words and link-table entries alike, is done within 5 cycles. This is
+the usual case while the readers and the other writers leave slots unused. The link table takes
+one entry a cycle from the writers by turns, so another writer's entry can hold it too.
 
 When both readers and the other writers ask for every slot of their own, the closing writer has
 only its own access once in every eight cycles (see Buffer port). In the worst case it holds

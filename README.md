@@ -90,6 +90,18 @@ measured on the present design (the commit is named with each figure in the veri
 documents), beside those of release 1.0 where they differ, and the known issues below stand
 for it.
 
+Since then every valid/ready and request/answer crossing between the units of `gld_top` starts
+or ends at a register of one side, so no path runs through the logic of two units in one cycle
+(implementation document, section Unit boundaries). Each writer takes its tokens through a
+two-entry skid buffer with a registered ready, the matcher, the fragment reader and the uplink
+scheduler take their requests through skid registers, the monitoring class offers its packet
+from a register, and the CAM read, the injection take, the truncation order and
+`old_epoch_open` are registered. At the ports this adds up to three cycles from an event's last
+trailer to its first uplink word and two from the deadline to a silent chip's close, within the
+specification's 32 and 16, and a forced quarantine reaches a bound writer one cycle later. The
+event table and the register file are split into modules of their own with no change of
+behaviour, and every RTL file is in Verible's format, which `make lint` checks.
+
 The error correction as it first landed carried a fault in the lost-page rebuild. A writer
 could be granted its spare page on the cycle that asked for the rebuild, so the drain ran with a
 page out, held that writer's next grant and never ended, and traffic stopped. Since `626d264`
@@ -147,31 +159,18 @@ their targets. The tools behind each step, their versions and their commands are
 | RTL line and branch coverage | at least 90% | 99.6% of lines (2,239 of 2,247), 98.7% of branch arms (543 of 550), 50 of 50 required cover points, the seven of the two uplinks among them (`make coverage` on `1dafb89`, 137 runs with the new tests, in 619 s on eight idle cores; the same figures on `8255e68` before the CI changes) | `make coverage` |
 | Mutants | every one killed, at most two waived | 57 rows with the 12 of the second uplink's draw (M059 to M070): 48 killed, 7 proved equivalent, 2 waived. The step passed in one run in the CI run of `8255e68` on eight cores, which passed as a whole (its log is not kept, so no count per row from that run is given here). Before, on `68471d9` with three jobs under load, the proofs of M035, M039 and M057 had passed the 900 s limit (known issues) | `make mutants-ci` |
 | Proofs | all pass | 28 of 28 on `1a3c857` (775 s with two jobs), with the event table's two release pointers, the SECDED codec at all four widths, the page allocator with lost pages and the rebuild, and now the buffer port arbiter (one grant a cycle, each reader granted within 4 cycles and each writer within 8, unused slots to other requesters) and the truncation bound of each writer (24 cycles alone, 27 with the other writers' done requests first), with covers that reach each bound. On `56c61aa`, with the writer's token skid buffer, the new proof of that buffer and the seven truncation proofs and covers passed (run one at a time, not through `make formal`) | `make formal` |
-| Setup slack, full-size synthesis at the slow corner | not negative | +0.55 ns (layout estimate), -0.06 ns (ideal clocks) on `9077917`, missed (known issues); +0.89 ns and -0.30 ns on `8255e68` | `make synth` |
-| Copies of every protected bit in the netlist | three | three for all 17,585 bits (52,755 flops) on `9077917` | `make synth` |
-| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units; the fragment buffer with its seven macros (2200 x 1800 um) on `8255e68`, the event core, the uplink scheduler and the registers on `f4f7279`, the other three on `9ad6fb2` | `make pnr` |
+| Setup slack, full-size synthesis at the slow corner | not negative | +1.58 ns (layout estimate), +0.26 ns (ideal clocks, total negative slack 0) on `73a5869`, met; +0.89 ns and -0.30 ns on `8255e68` before the unit boundaries were registered | `make synth` |
+| Copies of every protected bit in the netlist | three | three for all 17,888 bits (53,664 flops) on `73a5869` | `make synth` |
+| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units; on `73a5869` the fragment buffer with its seven macros (2200 x 1800 um), the event core, the uplink scheduler, the registers and the hit filter, all of which changed with the registered unit boundaries; the link front end and the fragment parser on `9ad6fb2`, whose RTL has not changed since | `make pnr` |
 | Smallest distance between two copies of one bit | reported | 7.56 um (two rows), no copies abutting | `make pnr` |
-| Equivalence of synthesized and routed netlists | proved | all twelve parts of the full-size design in one `make equiv` on `8255e68` (two jobs, one thread a tool; the event core in 2,002 s); every routed unit proved, the fragment buffer on `8255e68`; the flat netlist not proved (known issues) | `make equiv`, `make pnr` |
-| Gate-level test with upsets and SRAM errors | passes | passed on the netlist of `8255e68` with `gld_top_gls_two_uplinks` (`0f27471`): three events on each uplink, 17 of 17 copy upsets repaired, each while its uplink or reader was in use, five SRAM errors each read by the reader planned for it (three corrected, two flagged), control outputs of both uplinks known on all 1,418 edges after reset | `make gls` |
+| Equivalence of synthesized and routed netlists | proved | all twelve parts of the full-size design in one `make equiv` on `73a5869` (four jobs, one thread a tool; the event core in 1,280 s); every routed unit proved, five of them on `73a5869`; the flat netlist not proved (known issues) | `make equiv`, `make pnr` |
+| Gate-level test with upsets and SRAM errors | passes | passed on the netlist of `73a5869` with `gld_top_gls_two_uplinks`: three events on each uplink, 17 of 17 copy upsets repaired, five SRAM errors each read by the reader planned for it (two by reader 0, three by reader 1), control outputs of both uplinks known on all 1,418 edges after reset. The uplink windows moved three edges later with the boundary registers and still hold their upsets; the readers' windows were not measured again (known issues) | `make gls` |
 | Protocol models | no invariant violated | five runs of the two models with two uplinks, each to the end of its state space with no error: `make model JOBS=6` passed on `d04a502` in 1,009 s (protocol model document). With one verifier thread on a loaded machine every run reached its wall-clock limit | `make model` |
 
 The verification and implementation documents give the details and say what was not run.
 
 ## Known issues
 
-- `make synth` misses the clock with ideal clocks, by -0.06 ns on one endpoint (layout
-  estimate +0.55 ns), measured on `9077917`. The endpoint is the check-bit macro's half select,
-  reached from writer 1's state through a cell that drives 19 pins, which placement buffers.
-  Before, the worst path ran 42 levels from fragment writer 0's entry register into chip 0's
-  hot-pixel CAM entries (-0.30 ns, total negative slack -8.13 ns over 42 endpoints, on
-  `8255e68`). Each writer now takes its tokens through a skid buffer with a registered ready,
-  and no CAM entry is among the 200 worst endpoints. The netlist grew from 624,858 to 783,052
-  cells, because synthesis gave more protected registers' copies gates of their own
-  (implementation document, section Synthesis). The fragment buffer has not been laid out,
-  proved equivalent or run at gate level since this change. Earlier attempts gave -0.82 ns on
-  `f4f7279`, and -0.55 ns with the lost-page sums formed beside the strand choice, which moved
-  the worst path into the event table and grew the total negative slack to -181.5 ns, so we did
-  not take it. Every unit met both corners after layout on the commits named above.
 - The flat full-size netlist with upset protection is not proved equivalent. The check's
   control rule finds no partner for copy flops whose reset value is 1: synthesis stores them
   inverted in flops with a clear, and at the top level that clear comes from the vote of the
@@ -190,6 +189,11 @@ The verification and implementation documents give the details and say what was 
   run was stopped after 60 minutes with 141 of about 320 test runs passed and coverage still in
   its first top-level build, so a machine with two cores would run CI past two hours
   (verification document, section Run order).
+- The gate-level test's upsets of the readers' state (edges 106, 309 and 910) were timed into
+  the readers' SRAM windows before the registers at the unit boundaries, which moved the
+  uplink windows three edges later. The readers' windows were not measured again, so whether
+  those three still fall while their reader reads is not known. All 17 upsets were still
+  stored and repaired.
 - The equivalence proofs of `make mutants-ci` run beside its mutant runs with a 900 s limit
   each. With three jobs on a loaded machine three of them passed that limit on `68471d9` and
   passed alone afterwards, so under load the step can fail without a fault. It passed in the CI
