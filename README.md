@@ -85,10 +85,10 @@ The second uplink then came as the third feature after release 1.0. It raised th
 register's version to 3, made the status packet 7 words long with the events sent on each
 uplink, split `EVENTS_SENT` and `UPLINK_WORDS` per uplink and added `UPLINK_MAP`,
 `UPLINK_CTRL` and `EVENTS_DISCARDED`. At the reset map every event goes to uplink 0,
-with `up_valid[1]` low. The figures below were
-measured on the present design (the commit is named with each figure in the verification and implementation
-documents), beside those of release 1.0 where they differ, and the known issues below stand
-for it.
+with `up_valid[1]` low. Each figure below names the commit it was measured on. Those of
+`73a5869` and later hold the registered unit boundaries described next, and the others were
+measured before them and were not repeated, among them the 100,000-trigger runs of `make
+targets`. The known issues below stand for the present design.
 
 Since then every valid/ready and request/answer crossing between the units of `gld_top` starts
 or ends at a register of one side, so no path runs through the logic of two units in one cycle
