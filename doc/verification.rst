@@ -73,66 +73,44 @@ proofs beside its mutant runs, so there each has ``JOBS`` jobs and the cores are
 them.
 
 CI aims at half an hour on 8 cores, and it must also pass within 100 minutes on a machine that
-has only two. Most of its processor time went into coverage, so ``make coverage`` now runs each
-test on its first seed only, leaves out the upset tests and compiles its builds at ``-O1`` (see
-Coverage below). Nothing was taken out of ``make test``.
+has only two. Most of its processor time goes into the tests and the coverage builds, so ``make
+coverage`` runs each test on its first seed only, leaves out the upset tests and compiles its
+builds at ``-O1``, with the generated files over 8 MB at ``-O0`` (see Coverage below). Nothing
+is taken out of ``make test``. CI figures count only from a run with nothing else on the
+machine, because a run's processor seconds beside other heavy work were about two and a half
+times those of an idle machine.
 
-On commit ``e4626be`` under ``taskset -c 0,1``, with other jobs on the other six cores, ``make
-coverage`` took 1,348 s of wall clock and 2,399 processor seconds, of which the top-level build
-took 733 s. In the CI run of ``0473e47`` on 8 idle cores the same step took 1,516 s.
+A run of ``bash .ci/run`` on a clean clone of ``813cd0c`` with an empty ``HOME`` on an otherwise
+idle machine was reported to pass in 14 min 39 s on eight cores (``make test`` 535 s, ``make
+coverage`` 725 s beside it) and in 52 min 27 s held to two cores (``taskset -c 0,1``). We did
+not repeat it. Those figures met both targets, and the earlier statement that CI missed them
+had come from runs beside other work.
 
-With the error correction, the two-core figure is missed. ``bash .ci/run`` on a clean clone of
-``4cbfa6b`` with an empty ``HOME`` under ``taskset -c 0,1``, while other jobs loaded the other six
-cores (load average 20 to 100), passed ``make test`` in 3,188 s (225 runs, lint and elaboration
-beside it) and ``make coverage`` in 3,674 s, so it had run 114 minutes when the coverage step
-ended. We stopped it there, in the mutant and proof step, whose two-core time was therefore not
-measured. ``make test`` used 5,626 processor seconds and ``make coverage`` 5,534 (builds
-included), 93 minutes of two fully busy cores before the mutants and proofs, so two cores
-cannot finish CI in 100 minutes without less work in these two steps. The error correction
-added a third top-level testbench to coverage (``dv/tb/gld_tb_ecc.f``, 1,838 processor seconds
-to build) and the error correction runs to ``make test``.
-The 8-core figure is missed as well. ``bash .ci/run`` on a clean clone of ``4cbfa6b`` with an
-empty ``HOME``, with the long run of ``make targets`` beside it on one core, passed in 3,609 s
-(60 minutes). Its ``make test`` (1,176 s, 225 runs) ran on six cores with six jobs, because the
-shell that started it had inherited the mask of cores 2 to 7. We widened the mask of the
-running steps to all eight cores as ``make coverage`` began, which kept the six jobs it had
-taken (1,262 s). ``make mutants-ci`` took 497 s with eight jobs, and ``make formal`` beside it
-1,171 s, of which the 8-page allocator proof took 1,157 s and ran alone for the last 11 minutes.
-Both figures were the second attempt at these times. The proof's slowdown with Yices set the
-end of CI on a machine with many cores. It now runs with Bitwuzla and takes seconds
-(implementation document, section Formal proofs).
+On a clean clone of ``1611667`` (RTL of ``73a5869``) with an empty ``HOME``, alone on the
+eight cores of an idle machine (load average 0.08 at the start), ``bash .ci/run`` passed in
+71 min 42 s and used 21,199 processor seconds. Both targets are missed.
 
-The second uplink added 14 top-level tests (31 runs) and four error correction and
-upset tests with two uplinks (9 runs). No complete ``bash .ci/run`` of the two-uplink design was timed.
-On a clean clone of ``910cdd0`` with an empty ``HOME`` and all eight cores, while other jobs kept
-the load average between 40 and 80, ``make lint`` passed in 143 s and ``make elab`` in 5 s beside
-the tests. We stopped ``make test`` after 2,010 s with 134 of its runs done, because the load
-made it useless as a time figure: ``gld_top_babble_rejoin`` had passed the 1,800 s wall-clock
-limit of the runner, which it meets alone (493 s of wall clock, 627 processor seconds, beside
-three other jobs). The later steps of that run and the test results on the final commit are
-given in their own sections. The coverage step of the same run built its two top-level
-testbenches for more than 55 minutes. Each spent most of it in one generated file of about 12 MB
-(``Vtb___024root__0.cpp``), which took more than 24 processor minutes at ``-O1`` and compiles
-alone, so with two uplinks the coverage builds set the length of CI. The run was stopped
-there. The coverage figures of the two-uplink design come from a later run (section Coverage).
+============================  ===========  ==========================================
+Step (``bash .ci/run``)       Wall clock   Result
+============================  ===========  ==========================================
+``make test`` (eight jobs)    1,647 s      325 of 325 runs passed
+``make lint``                 79 s         passed, beside the tests
+``make elab``                 2 s          passed, beside the tests
+``make coverage``             3,963 s      137 runs, lines 99.7%, branch arms 98.6%,
+                                           50 of 50 cover points, beside the tests
+``make formal`` (two jobs)    1,454 s      29 of 29, beside the tests and coverage
+``make mutants-ci``           339 s        48 killed, 7 proved equivalent, 2 waived
+============================  ===========  ==========================================
 
-A third attempt cut the processor time without taking a run out of any step. The simulator
-now runs with one build and output thread a run (``tools/sim.sh``), which about halved the
-processor time of the runs measured in a full list beside other work, the coverage builds
-compile their generated files over 8 MB at ``-O0`` (``make coverage`` from 6,993 to 3,989
-processor seconds, section Coverage), and coverage and the proofs start beside the tests with a
-quarter of the cores each. From the processor times, CI on eight cores should take 33 to 48
-minutes, an estimate and not a measurement. The last CI run measured on eight cores was that of
-``8255e68``, before these changes, which passed in 4,861 s.
-
-Held to two cores, ``bash .ci/run`` on a clean clone of ``d794593`` with an empty ``HOME``
-(``taskset -c 0,1``, with other work on the other six cores at a load average of about 17) was
-stopped after 60 minutes. By then ``make test`` had passed 141 of its runs (4,442 processor
-seconds) with none failed, ``make lint`` (3 s) and ``make elab`` (73 s) had passed, and ``make
-formal`` with one job beside them had passed all 28 proofs in 2,477 s. ``make coverage`` with
-one job was still in its first top-level build, where one generated file had been compiling for
-53 minutes. The two-core figure is therefore missed again, and a machine with two cores would
-run CI past two hours. It needs less work in the test and coverage steps, without a test dropped.
+Coverage set the length of the run. Its top-level build of ``dv/tb/gld_tb.f`` took 2,361 s of
+wall clock, most of it one GCC compile of ``Vtb_vm_classes_0.cpp``. Verilator writes such
+files, which include several generated files each, when a build has few jobs, and this one
+includes the 13 MB ``Vtb___024root__1.cpp``. ``dv/coverage_large.mk`` compiles the files over
+8 MB at ``-O0`` by name, so it does not reach that file inside the group, which compiled at
+``-O1``. The error correction testbench's build took 1,498 s. The run
+held to two cores was not made, for lack of time. From the processor seconds above it would
+take about three hours, past both its target and the two hours that CI may take. The runs
+reported on ``813cd0c`` took about a third of these times, which we have not explained.
 
 The whole list passed on ``69e9334`` in ``make test JOBS=6`` under ``taskset -c 2-7``, whose
 mask was widened to all eight cores after 14 minutes when the two-core run above was stopped:

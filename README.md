@@ -137,28 +137,27 @@ the mutants. The make targets can also be run one by one:
 | `make pnr`, `make equiv`, `make gls` | unit-by-unit layout, equivalence part by part, and the gate-level test |
 
 CI starts coverage and the proofs beside the tests, each with a quarter of the cores, and gives
-coverage every core once the tests end. The last CI run before that change, of `8255e68`,
-passed in 4,861 s on this machine's eight cores. The known issues give the CI times against
-their targets. The tools behind each step, their versions and their commands are in
-`tools/README.rst`.
+coverage every core once the tests end. On a clean clone of `1611667` with an empty `HOME` and
+all eight cores of an idle machine, `bash .ci/run` passed in 71 min 42 s (known issues). The
+tools behind each step, their versions and their commands are in `tools/README.rst`.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Tests | all pass | 325 runs of 148 tests. On `69e9334` all 323 runs of its 147 tests passed (`make test`, 1,612 s with six jobs, 8,402 processor seconds); `e59a747` then changed only the error correction testbench and added `gld_top_ecc_mixed_fatal`, and all 24 runs of the 15 `gld_top_ecc_*` tests passed on it. `dv/known_failures.txt` is empty. Before two uplinks, 225 runs of 106 tests passed on `4cbfa6b`. With the writer's token skid buffer, 105 runs of 44 tests passed on `56c61aa` (the buffer and hit filter unit tests and 21 top-level tests, among them the upset sweeps, `make test T=...` with two jobs, 1,556 s). The rest of the list was not run on it | `make test` |
-| Trailer to first uplink word, uplink idle | at most 32 cycles | 21 to 26 cycles over all tests, on each uplink (`gld_top_up2_*`); 22 to 25 in the measuring tests and 25 in both 100,000-trigger runs (`make targets` on `8255e68`). With the skid buffer, 22 to 27 cycles over the 42 top-level runs on `56c61aa`, the measuring tests of `make targets` among them but not its two long runs | `make test`, `make targets` |
-| Uplink payload with backlog | at least 95% of cycles | 100%, and 100% on each uplink with both backlogged (`gld_top_up2_stall_reject`) | `make test`, `make targets` |
-| Silent chip, close after the deadline | at most 16 cycles | 6 cycles, and 6 cycles on each uplink (`gld_top_up2_silent_chip`) | `make test`, `make targets` |
-| Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | silent chip 22 cycles over 184 events; skipping chip 46 and 47 cycles over 257 and 258; with two uplinks 6 and 8 cycles on uplink 0 (191 events) and 5 and 16 on uplink 1 (190), with events right behind the silent one on its own uplink and on the other (`make test` on `f992df6`). A larger silent event grows it past the bound (known issues) | `make test` |
-| Regions lost by good chips with one chip babbling | none | none over 100,000 triggers with one uplink, and none over 100,000 with two at the even map and twice the reset credit rate, 50,000 events on each uplink (`make targets` on `8255e68`, every target of that step met); none over 2,000 in `make test` | `make targets`, `make test` |
+| Tests | all pass | 325 of 325 runs of 148 tests passed in `make test` in the CI run of `1611667` (RTL of `73a5869`), eight jobs on an idle machine, 1,647 s beside coverage and the proofs. `dv/known_failures.txt` is empty | `make test` |
+| Trailer to first uplink word, uplink idle | at most 32 cycles | 24 to 29 cycles over all tests, on each uplink (`make test` on `1611667`); 21 to 26 before the registered unit boundaries, and 25 in both 100,000-trigger runs (`make targets` on `8255e68`) | `make test`, `make targets` |
+| Uplink payload with backlog | at least 95% of cycles | 100%, and 100% on each uplink with both backlogged (`gld_top_up2_stall_reject`), on `1611667` | `make test`, `make targets` |
+| Silent chip, close after the deadline | at most 16 cycles | 8 cycles, and 8 cycles on each uplink (`gld_top_up2_silent_chip`), on `1611667`; 6 before the registered unit boundaries | `make test`, `make targets` |
+| Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | silent chip 25 and 26 cycles over 184 events; skipping chip 47 and 50 cycles over 258 and 257; with two uplinks 9 and 11 cycles on uplink 0 (191 events) and 7 and 19 on uplink 1 (190), with events right behind the silent one on its own uplink and on the other (`make test` on `1611667`). A larger silent event grows it past the bound (known issues) | `make test` |
+| Regions lost by good chips with one chip babbling | none | none over 100,000 triggers with one uplink, and none over 100,000 with two at the even map and twice the reset credit rate, 50,000 events on each uplink (`make targets` on `8255e68`, every target of that step met); none over 2,000 and 23,000 in `make test` on `1611667` | `make targets`, `make test` |
 | Single-copy upsets | no effect at any port, each counted in `TMR_CORRECTIONS` | every event word equal to the reference model and every count exact in all upset runs, every protected register flipped in traffic by `gld_top_upset_sweep`, and every target of the second uplink's state flipped while uplink 1 sends by `gld_top_upset_up2_sweep` | `make test` |
 | Single SRAM errors | corrected, no effect at any port but `ECC_CORRECTED` | every event word equal to the reference model and `ECC_CORRECTED` exact over flips in every array, also on the second reader's path (`gld_top_ecc_random`, `gld_top_ecc_up2_random`, `gld_frag_buffer_ecc`) | `make test` |
 | Double SRAM errors | order, framing and page ownership kept | each outcome of the specification's table checked word for word, fatal errors that meet on one edge reported in the specification's order (`gld_frag_buffer_ecc_same_edge`), `PAGES_LOST` read in traffic in every top-level ECC test, free and lost pages summing to 512, every page free again after a rebuild | `make test` |
 | ECC counters and status from random SRAM contents, no injection | all zero | all zero (`gld_top_ecc_random_start`) | `make test` |
-| RTL line and branch coverage | at least 90% | 99.6% of lines (2,239 of 2,247), 98.7% of branch arms (543 of 550), 50 of 50 required cover points, the seven of the two uplinks among them (`make coverage` on `1dafb89`, 137 runs with the new tests, in 619 s on eight idle cores; the same figures on `8255e68` before the CI changes) | `make coverage` |
-| Mutants | every one killed, at most two waived | 57 rows with the 12 of the second uplink's draw (M059 to M070): 48 killed, 7 proved equivalent, 2 waived. The step passed in one run in the CI run of `8255e68` on eight cores, which passed as a whole (its log is not kept, so no count per row from that run is given here). Before, on `68471d9` with three jobs under load, the proofs of M035, M039 and M057 had passed the 900 s limit (known issues) | `make mutants-ci` |
-| Proofs | all pass | 28 of 28 on `1a3c857` (775 s with two jobs), with the event table's two release pointers, the SECDED codec at all four widths, the page allocator with lost pages and the rebuild, and now the buffer port arbiter (one grant a cycle, each reader granted within 4 cycles and each writer within 8, unused slots to other requesters) and the truncation bound of each writer (24 cycles alone, 27 with the other writers' done requests first), with covers that reach each bound. On `56c61aa`, with the writer's token skid buffer, the new proof of that buffer and the seven truncation proofs and covers passed (run one at a time, not through `make formal`) | `make formal` |
+| RTL line and branch coverage | at least 90% | 99.7% of lines (2,346 of 2,354), 98.6% of branch arms (584 of 592), 50 of 50 required cover points, in the CI run of `1611667` (137 runs, 3,963 s beside the tests) | `make coverage` |
+| Mutants | every one killed, at most two waived | 57 rows with the 12 of the second uplink's draw (M059 to M070): 48 killed, 7 proved equivalent, 2 waived, in the CI run of `1611667` (339 s with eight jobs, the proofs 250 s beside the mutant runs) | `make mutants-ci` |
+| Proofs | all pass | 29 of 29 in the CI run of `1611667` (1,454 s with two jobs beside the tests), with the event table's two release pointers, the SECDED codec at all four widths, the page allocator with lost pages and the rebuild, the buffer port arbiter (one grant a cycle, each reader granted within 4 cycles and each writer within 8, unused slots to other requesters), the truncation bound of each writer (24 cycles alone, 27 with the other writers' done requests first) with the writers' token skid buffers, and the skid buffer as a two-entry FIFO, with covers that reach each bound | `make formal` |
 | Setup slack, full-size synthesis at the slow corner | not negative | +1.58 ns (layout estimate), +0.26 ns (ideal clocks, total negative slack 0) on `73a5869`, met; +0.89 ns and -0.30 ns on `8255e68` before the unit boundaries were registered | `make synth` |
 | Copies of every protected bit in the netlist | three | three for all 17,888 bits (53,664 flops) on `73a5869` | `make synth` |
 | Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units; on `73a5869` the fragment buffer with its seven macros (2200 x 1800 um), the event core, the uplink scheduler, the registers and the hit filter, all of which changed with the registered unit boundaries; the link front end and the fragment parser on `9ad6fb2`, whose RTL has not changed since | `make pnr` |
@@ -179,21 +178,18 @@ The verification and implementation documents give the details and say what was 
   with these as boxes), and fails unless every part is proved. The event core's check used
   about 1,577 s of its 1,800 s budget with one thread, so on a busier machine it can end
   undecided, as it did once on `f4f7279`.
-- CI misses both of its times after a third attempt. The attempt cut processor time without
-  dropping a run: one simulator build thread a run, the largest generated coverage files at
-  `-O0` (`make coverage` from 6,993 to 3,989 processor seconds), and coverage and the proofs
-  beside the tests. `make coverage` alone then took 619 s on eight idle cores (`1dafb89`) and
-  `make test` 8,402 processor seconds, so CI on eight cores should take 33 to 48 minutes
-  against 30, an estimate; the last measured CI run, of `8255e68` before these changes, took
-  4,861 s. Held to two cores (`taskset -c 0,1`, a clean clone of `d794593`, empty `HOME`) the
-  run was stopped after 60 minutes with 141 of about 320 test runs passed and coverage still in
-  its first top-level build, so a machine with two cores would run CI past two hours
-  (verification document, section Run order).
-- The gate-level test's upsets of the readers' state (edges 106, 309 and 910) were timed into
-  the readers' SRAM windows before the registers at the unit boundaries, which moved the
-  uplink windows three edges later. The readers' windows were not measured again, so whether
-  those three still fall while their reader reads is not known. All 17 upsets were still
-  stored and repaired.
+- CI misses both of its times. On a clean clone of `1611667` with an empty `HOME`, alone on
+  the eight cores of an idle machine (load average 0.08 at the start), `bash .ci/run` passed in
+  71 min 42 s against 30, using 21,199 processor seconds: `make test` 1,647 s (325 runs),
+  `make coverage` 3,963 s beside it, `make formal` 1,454 s beside it and `make mutants-ci`
+  339 s. The coverage step's top-level build of `dv/tb/gld_tb.f` took 2,361 s, most of it one
+  compile of `Vtb_vm_classes_0.cpp`, a file that Verilator makes when the build has few jobs
+  and that includes the 13 MB generated file, so the rule that compiles files over 8 MB at
+  `-O0` does not reach it. Held to two cores the run was not measured. From its processor
+  seconds it would take about three hours, past the 100 minutes of the target. Earlier runs
+  were reported at 14 min 39 s and 52 min 27 s on `813cd0c` (verification document, section
+  Run order), so the designs since or the machine take about three times as long, which we have
+  not explained.
 - The equivalence proofs of `make mutants-ci` run beside its mutant runs with a 900 s limit
   each. With three jobs on a loaded machine three of them passed that limit on `68471d9` and
   passed alone afterwards, so under load the step can fail without a fault. It passed in the CI
