@@ -1090,6 +1090,16 @@ Known issues
   ``8255e68``, and no discard or cut packet came on uplink 0 in that run. The two upset tests
   with two uplinks have not been run for coverage. The tests added since then were, on
   ``1dafb89`` (section Run order), with the same line, arm and cover point figures.
+* ``gld_frag_buffer_truncate_bound`` held a closing writer to the 5-cycle bound when its buffer
+  writes were all granted, but did not count a wait of its final link entry in the link table's
+  round robin. The writer's token skid buffer moved the timing of seed 3 onto such a close (6
+  cycles, 3 of them waiting for the link table), and a probe outside the test list found the
+  same on seeds 6 and 13 of the design before the skid buffer. A link write that waits now
+  counts as a refused write, as the specification's "every write it asks for" reads. The 24- and
+  27-cycle bounds hold on these closes.
+* The top-level upset tests flip the writer's token skid buffer in the sweep at a random time,
+  and in ``gld_top_upset_units`` with the block idle. No directed test flips a token while it
+  waits in that buffer.
 
 Mutation testing
 ----------------
