@@ -439,11 +439,11 @@ uplink.
 
 A released entry keeps its slot until every older entry has been released as well. Slots are
 freed from the oldest, at most one per cycle, so they are still freed in accept order and a
-descriptor is never overwritten before its event has read it. An entry is allocated from its
-accept until its slot is freed, and open until it is released. ``OCCUPANCY``, the status packet
-and the throttle count allocated entries, released or not, because these are what limits new
-accepts. With one uplink in use each released entry is the oldest, so its slot is freed right
-after the release and ``OCCUPANCY`` reads as it did with a single uplink.
+descriptor is never overwritten before its event has read it. An entry is allocated from the
+edge after its accept until its slot is freed, and open until it is released. ``OCCUPANCY``,
+the status packet and the throttle count allocated entries, released or not, because these are
+what limits new accepts. With one uplink in use each released entry is the oldest, so its slot
+is freed right after the release and ``OCCUPANCY`` reads as it did with a single uplink.
 
 The deadline of an entry is ``TIMEOUT`` cycles after the edge of its L1 accept. On that edge
 each waiting chip becomes timed out and is counted in that chip's ``TIMEOUTS``, and a chip
@@ -851,9 +851,11 @@ Trigger throttle
 
 ``busy`` rises on the edge after the used pages reach ``BUSY_PAGES.HIGH`` or the allocated
 entries reach ``BUSY_ENTRIES.HIGH``, and falls on the edge after both are at or below their LOW
-marks. ``CTRL.RECLAIM`` acts like a reached high mark, so ``busy`` rises on the edge after the
-bit is set and stays high while it is set. ``busy`` is high during reset and counted in
-``BUSY_CYCLES`` in each cycle it is high after reset.
+marks. An L1 accept counts in the allocated entries from the edge after it, so ``busy`` rises on
+the second edge after the accept that brings them to ``BUSY_ENTRIES.HIGH``. ``CTRL.RECLAIM``
+acts like a reached high mark, so ``busy`` rises on the edge after the bit is set and stays high
+while it is set. ``busy`` is high during reset and counted in ``BUSY_CYCLES`` in each cycle it
+is high after reset.
 
 
 Upset protection
