@@ -1203,7 +1203,7 @@ Access types: RW read and write, RO read only, W1 write 1 to act (reads zero).
    * - 0x008
      - ``STATUS``
      - RO
-     - ``0x00000000``
+     - ``0x00000002``
      - 0 ``COMMIT_PENDING``, 1 ``BUSY``, 2 ``EPOCH``, 3 ``TMR_UPSET`` (sticky), 4 ``ECC_FATAL``
        (sticky), 5 ``GUARANTEE_AT_RISK``, 11:8 ``LOCKED``, 23:16 health states (2 bits a chip)
    * - 0x00C
