@@ -817,16 +817,17 @@ still unlocked on the ``LOCK_LOSS_LIMIT + 1``-th edge after it. A missed accept 
 and ``CTRL.FORCE_QUARANTINE`` also quarantine the chip. ``QUARANTINES`` counts each move into
 the quarantined state.
 
-When a chip is quarantined, each open entry still waiting for it marks it quarantined, its
-bound fragment is truncated, and later headers are dropped while quarantined. The block pulses
-``resync_req[c]`` for one cycle and the chip becomes resyncing on the next edge. Once the link
-is locked again, the first header from the chip whose last link word arrives after the edge on
-which ``resync_req[c]`` is high is compared by BCID with the 16 most recent L1 accepts,
+When a chip is quarantined, each open entry still waiting for it marks it quarantined, its bound
+fragment is truncated, and later headers are dropped while quarantined. The chip becomes
+resyncing on the edge after it is quarantined (after a forced quarantine, on the edge on which
+the release acts), and ``resync_req[c]`` is high for the one cycle after that edge. Once the
+link is locked again, the first header from the chip whose last link word arrives after the edge
+on which ``resync_req[c]`` is high is compared by BCID with the 16 most recent L1 accepts,
 rejected ones included, whether their entries are still open or not. A unique match sets the
 chip's tag offset and the chip returns to normal for each entry allocated after that moment.
 Entries allocated before still hold it quarantined. The chip's older fragments are therefore
-dropped while quarantined, or counted late once their entries have left the table, and cause
-no health error. Without a unique match the chip stays resyncing and tries again with its next
+dropped while quarantined, or counted late once their entries have left the table, and cause no
+health error. Without a unique match the chip stays resyncing and tries again with its next
 header. A chip quarantined by ``FORCE_QUARANTINE`` stays quarantined while the bit is set and
 after it is cleared, until software writes ``CTRL.RELEASE[c]``, which moves it to resyncing and
 pulses ``resync_req[c]``. A release while the bit is still set is ignored, and so is a release
