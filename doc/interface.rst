@@ -809,13 +809,17 @@ Chip health
 
 Each chip is normal, suspect, quarantined or resyncing. A lock loss, a bit error, a CRC error,
 a desync, a duplicate and a timeout are health errors, and each source counts separately when
-several come in one cycle. The first error moves a normal chip to suspect and opens a window of
-``HEALTH.WINDOW`` cycles. ``HEALTH.ERRORS`` errors within one window quarantine the chip (an
-ERRORS value of 0 acts as 1). A window that ends with no error in it returns the chip to
-normal, and otherwise a new window opens. A lock loss quarantines the chip when the link is
-still unlocked on the ``LOCK_LOSS_LIMIT + 1``-th edge after it. A missed accept (see Matching)
-and ``CTRL.FORCE_QUARANTINE`` also quarantine the chip. ``QUARANTINES`` counts each move into
-the quarantined state.
+several come in one cycle. The first error moves a normal chip to suspect and opens a window.
+The error that opens a window counts in it. That window holds the errors of its opening cycle
+and of the ``HEALTH.WINDOW`` cycles after it, and each later window holds those of ``WINDOW``
+cycles. ``HEALTH.ERRORS`` errors within one window quarantine the chip (an ERRORS value of 0
+acts as 1). A window that ends with no error in it returns the chip to normal, and otherwise a
+new window opens. A lone error therefore returns the chip to normal when the second window
+ends. A lock loss quarantines the chip when the link is still unlocked on the
+``LOCK_LOSS_LIMIT + 1``-th edge after it. A missed accept (see Matching) and
+``CTRL.FORCE_QUARANTINE`` also quarantine the chip. ``QUARANTINES`` counts each move into the
+quarantined state. While a chip is quarantined or resyncing, health errors, lock losses and
+missed accepts leave its state unchanged, and no further resync is requested.
 
 When a chip is quarantined, each open entry still waiting for it marks it quarantined, its bound
 fragment is truncated, and later headers are dropped while quarantined. The chip becomes
