@@ -130,9 +130,11 @@ with a tag offset of zero, and both configuration epochs hold the reset values.
 Each chip's receive path can also be held in reset alone by ``CTRL.CHIP_RESET[c]``. While the
 bit is set, chip ``c``'s link words are ignored, its block lock is lost (this is not counted as
 a lock loss), any fragment it has open is closed as truncated, and nothing else in the block is
-disturbed. Events still wait for the chip and time out as usual. Software that resets a chip
-for long should therefore also quarantine it. When the bit is cleared the chip hunts for block
-lock from scratch.
+disturbed. A block whose last word arrived on the third edge before the bit takes effect, or
+later, is lost with the path, readbacks included, and earlier blocks are delivered. Events
+still wait for the chip and time out as usual. Software that resets a chip for long should
+therefore also quarantine it. When the bit is cleared the chip hunts for block lock from
+scratch.
 
 
 Chip link
@@ -236,10 +238,11 @@ The receiver is locked after 32 valid sync headers in a row at one alignment. Wh
 each invalid sync header makes it slip by one bit and start counting again. Once locked, each
 invalid sync header counts as a bit error, and if 16 invalid headers fall in one window of 64
 blocks the lock is lost, the lock loss is counted, and the receiver hunts again from the
-alignment where lock was lost. Windows are counted from the moment of lock. While the receiver
-is not locked, no block is decoded. The first block decoded is the one after the 32nd valid
-header, and a block with an invalid header is not decoded. ``link_valid`` may drop at any time,
-and words that are not valid are simply absent from the bit stream.
+alignment where lock was lost. Windows are counted from the moment of lock. The first window
+starts with the first decoded block. While the receiver is not locked, no block is decoded.
+The first block decoded is the one after the 32nd valid header, and a block with an invalid
+header is not decoded. ``link_valid`` may drop at any time, and words that are not valid are
+simply absent from the bit stream.
 
 
 Fragment reception
