@@ -285,7 +285,8 @@ Records are filtered in this order:
    and the masked pixels are cleared from the hit map along with their ToT.
 #. Hits whose ToT is below ``FILTER.TOT_THRESHOLD`` are cleared. With the reset value 0 nothing
    is cleared.
-#. A record left with an empty hit map is dropped and counted in ``REGIONS_MASKED``.
+#. A record left with an empty hit map is dropped and counted in ``REGIONS_MASKED``, also after
+   its fragment has been cut.
 #. The first ``FILTER.REGION_CAP`` surviving records of a fragment are kept. Each later one is
    counted in ``REGIONS_TRUNCATED`` and the fragment is marked truncated. A cap of zero keeps
    no record.
@@ -297,9 +298,9 @@ Buffer space and share credit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Kept records are stored in the shared fragment buffer of 512 pages of 64 bytes. A record needs
-buffer space and share credit. If either is short, that record and all later records of the
-fragment are counted in ``REGIONS_TRUNCATED`` and the fragment is marked truncated. Kept
-records are therefore always a prefix of the fragment's surviving records.
+buffer space and share credit. If either is short, that record and the fragment's later
+surviving records are counted in ``REGIONS_TRUNCATED`` and the fragment is marked truncated.
+Kept records are therefore always a prefix of the fragment's surviving records.
 
 Each chip is guaranteed ``QUOTA.GUARANTEE`` pages (48 after reset). The pages above
 ``4 x GUARANTEE`` form a shared pool. While a chip has a fragment open and has not cut a record
@@ -539,10 +540,10 @@ Truncation of a bound fragment
 
 Only the chip's writer moves a bound chip to done. When the deadline passes or the chip is
 quarantined while its fragment is bound, the writer is told to stop. It keeps the records it
-has stored, counts the rest of the fragment in ``REGIONS_TRUNCATED`` and marks the fragment
-truncated. It then writes the words it still holds to the buffer and reports done, and the event
-closes as usual with this chip present and truncated. The time to done is counted from the
-first cycle of the order to the cycle in which the done reaches the table.
+has stored, counts the fragment's later surviving records in ``REGIONS_TRUNCATED`` and marks
+the fragment truncated. It then writes the words it still holds to the buffer and reports
+done, and the event closes as usual with this chip present and truncated. The time to done is
+counted from the first cycle of the order to the cycle in which the done reaches the table.
 
 A closing writer is urgent at the buffer port, as is one whose write queue is full. Urgent
 writers take the slots that their owners leave unused ahead of the readers and the other
