@@ -710,7 +710,9 @@ A register readback packet is 5 words: word 0, then bits 17:16 the chip and bits
 register address, then the register data, then the trailer. Each chip's readbacks wait in a
 queue of four, and a readback stops taking a place once the first word of its packet is
 offered on the uplink. A readback that finds its chip's queue full is dropped and counted in
-``READBACK_OVERFLOWS``. The four queues and the status packet are served by round robin.
+``READBACK_OVERFLOWS``. The four queues and the status packet are served by round robin. The
+round robin picks the next monitoring packet as soon as the previous one has started, among the
+sources waiting then, and the packet it picks starts next however long its uplink stalls.
 
 A status packet is 7 words, sent every ``STATUS_PERIOD`` cycles when that register is not zero.
 Word 1 holds the four chips' health states at bits ``2c+1:2c`` (0 normal, 1 suspect, 2
