@@ -397,8 +397,10 @@ Each L1 accept on an edge where the block is out of reset allocates one entry in
 in accept order. An accept that finds 64 entries allocated is rejected. It is counted in
 ``TRIGGERS_REJECTED``, and no event is built for it. An accept on the edge where the oldest
 slot of a full table is freed is still rejected, because the slot is free only after that
-edge. Accepts at least two cycles apart are required (one bunch crossing). ``busy`` does not
-change what the table does. The timing system is expected to hold accepts while it is high.
+edge. Accepts at least two cycles apart are required (one bunch crossing). The L1 ID of each
+accept, rejected or not, is one more than that of the accept before it, modulo 2^32. ``busy``
+does not change what the table does. The timing system is expected to hold accepts while it is
+high.
 
 An entry holds the L1 ID, the BCID, the deadline, the configuration epoch, its uplink, and for
 each chip one of these states:
