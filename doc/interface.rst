@@ -112,6 +112,29 @@ The APB
 port follows AMBA APB4 and completes each transfer with no wait state. ``pready`` is therefore
 high in each access phase once the block is out of reset.
 
+The neighbouring logic (link PHY, timing receiver, serializer and APB master) is given 2.5 ns of
+each 12.5 ns cycle, which gives these budgets at every port except ``clk``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Budget
+     - Value
+     - Meaning
+   * - input delay
+     - 2.5 ns
+     - an input is valid at most 2.5 ns after the edge
+   * - input hold
+     - 0.5 ns
+     - an input changes no earlier than 0.5 ns after the edge
+   * - output delay
+     - 2.5 ns
+     - an output must be valid 2.5 ns before the next edge
+   * - output hold
+     - 0.5 ns
+     - an output changes no earlier than 0.5 ns after the edge
+
 
 Reset
 -----
