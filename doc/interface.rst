@@ -112,6 +112,29 @@ The APB
 port follows AMBA APB4 and completes each transfer with no wait state. ``pready`` is therefore
 high in each access phase once the block is out of reset.
 
+The neighbouring logic (link PHY, timing receiver, serializer and APB master) is given 2.5 ns of
+each 12.5 ns cycle, which gives these budgets at every port except ``clk``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Budget
+     - Value
+     - Meaning
+   * - input delay
+     - 2.5 ns
+     - an input is valid at most 2.5 ns after the edge
+   * - input hold
+     - 0.5 ns
+     - an input changes no earlier than 0.5 ns after the edge
+   * - output delay
+     - 2.5 ns
+     - an output must be valid 2.5 ns before the next edge
+   * - output hold
+     - 0.5 ns
+     - an output changes no earlier than 0.5 ns after the edge
+
 
 Reset
 -----
@@ -130,9 +153,11 @@ with a tag offset of zero, and both configuration epochs hold the reset values.
 Each chip's receive path can also be held in reset alone by ``CTRL.CHIP_RESET[c]``. While the
 bit is set, chip ``c``'s link words are ignored, its block lock is lost (this is not counted as
 a lock loss), any fragment it has open is closed as truncated, and nothing else in the block is
-disturbed. Events still wait for the chip and time out as usual. Software that resets a chip
-for long should therefore also quarantine it. When the bit is cleared the chip hunts for block
-lock from scratch.
+disturbed. A block whose last word arrived on the third edge before the bit takes effect, or
+later, is lost with the path, readbacks included, and earlier blocks are delivered. Events
+still wait for the chip and time out as usual. Software that resets a chip for long should
+therefore also quarantine it. When the bit is cleared the chip hunts for block lock from
+scratch.
 
 
 Chip link
@@ -236,10 +261,11 @@ The receiver is locked after 32 valid sync headers in a row at one alignment. Wh
 each invalid sync header makes it slip by one bit and start counting again. Once locked, each
 invalid sync header counts as a bit error, and if 16 invalid headers fall in one window of 64
 blocks the lock is lost, the lock loss is counted, and the receiver hunts again from the
-alignment where lock was lost. Windows are counted from the moment of lock. While the receiver
-is not locked, no block is decoded. The first block decoded is the one after the 32nd valid
-header, and a block with an invalid header is not decoded. ``link_valid`` may drop at any time,
-and words that are not valid are simply absent from the bit stream.
+alignment where lock was lost. Windows are counted from the moment of lock. The first window
+starts with the first decoded block. While the receiver is not locked, no block is decoded.
+The first block decoded is the one after the 32nd valid header, and a block with an invalid
+header is not decoded. ``link_valid`` may drop at any time, and words that are not valid are
+simply absent from the bit stream.
 
 
 Fragment reception
@@ -282,7 +308,8 @@ Records are filtered in this order:
    and the masked pixels are cleared from the hit map along with their ToT.
 #. Hits whose ToT is below ``FILTER.TOT_THRESHOLD`` are cleared. With the reset value 0 nothing
    is cleared.
-#. A record left with an empty hit map is dropped and counted in ``REGIONS_MASKED``.
+#. A record left with an empty hit map is dropped and counted in ``REGIONS_MASKED``, also after
+   its fragment has been cut.
 #. The first ``FILTER.REGION_CAP`` surviving records of a fragment are kept. Each later one is
    counted in ``REGIONS_TRUNCATED`` and the fragment is marked truncated. A cap of zero keeps
    no record.
@@ -294,9 +321,9 @@ Buffer space and share credit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Kept records are stored in the shared fragment buffer of 512 pages of 64 bytes. A record needs
-buffer space and share credit. If either is short, that record and all later records of the
-fragment are counted in ``REGIONS_TRUNCATED`` and the fragment is marked truncated. Kept
-records are therefore always a prefix of the fragment's surviving records.
+buffer space and share credit. If either is short, that record and the fragment's later
+surviving records are counted in ``REGIONS_TRUNCATED`` and the fragment is marked truncated.
+Kept records are therefore always a prefix of the fragment's surviving records.
 
 Each chip is guaranteed ``QUOTA.GUARANTEE`` pages (48 after reset). The pages above
 ``4 x GUARANTEE`` form a shared pool. While a chip has a fragment open and has not cut a record
@@ -393,8 +420,10 @@ Each L1 accept on an edge where the block is out of reset allocates one entry in
 in accept order. An accept that finds 64 entries allocated is rejected. It is counted in
 ``TRIGGERS_REJECTED``, and no event is built for it. An accept on the edge where the oldest
 slot of a full table is freed is still rejected, because the slot is free only after that
-edge. Accepts at least two cycles apart are required (one bunch crossing). ``busy`` does not
-change what the table does. The timing system is expected to hold accepts while it is high.
+edge. Accepts at least two cycles apart are required (one bunch crossing). The L1 ID of each
+accept, rejected or not, is one more than that of the accept before it, modulo 2^32. ``busy``
+does not change what the table does. The timing system is expected to hold accepts while it is
+high.
 
 An entry holds the L1 ID, the BCID, the deadline, the configuration epoch, its uplink, and for
 each chip one of these states:
@@ -439,11 +468,11 @@ uplink.
 
 A released entry keeps its slot until every older entry has been released as well. Slots are
 freed from the oldest, at most one per cycle, so they are still freed in accept order and a
-descriptor is never overwritten before its event has read it. An entry is allocated from its
-accept until its slot is freed, and open until it is released. ``OCCUPANCY``, the status packet
-and the throttle count allocated entries, released or not, because these are what limits new
-accepts. With one uplink in use each released entry is the oldest, so its slot is freed right
-after the release and ``OCCUPANCY`` reads as it did with a single uplink.
+descriptor is never overwritten before its event has read it. An entry is allocated from the
+edge after its accept until its slot is freed, and open until it is released. ``OCCUPANCY``,
+the status packet and the throttle count allocated entries, released or not, because these are
+what limits new accepts. With one uplink in use each released entry is the oldest, so its slot
+is freed right after the release and ``OCCUPANCY`` reads as it did with a single uplink.
 
 The deadline of an entry is ``TIMEOUT`` cycles after the edge of its L1 accept. On that edge
 each waiting chip becomes timed out and is counted in that chip's ``TIMEOUTS``, and a chip
@@ -536,10 +565,10 @@ Truncation of a bound fragment
 
 Only the chip's writer moves a bound chip to done. When the deadline passes or the chip is
 quarantined while its fragment is bound, the writer is told to stop. It keeps the records it
-has stored, counts the rest of the fragment in ``REGIONS_TRUNCATED`` and marks the fragment
-truncated. It then writes the words it still holds to the buffer and reports done, and the event
-closes as usual with this chip present and truncated. The time to done is counted from the
-first cycle of the order to the cycle in which the done reaches the table.
+has stored, counts the fragment's later surviving records in ``REGIONS_TRUNCATED`` and marks
+the fragment truncated. It then writes the words it still holds to the buffer and reports
+done, and the event closes as usual with this chip present and truncated. The time to done is
+counted from the first cycle of the order to the cycle in which the done reaches the table.
 
 A closing writer is urgent at the buffer port, as is one whose write queue is full. Urgent
 writers take the slots that their owners leave unused ahead of the readers and the other
@@ -706,7 +735,9 @@ A register readback packet is 5 words: word 0, then bits 17:16 the chip and bits
 register address, then the register data, then the trailer. Each chip's readbacks wait in a
 queue of four, and a readback stops taking a place once the first word of its packet is
 offered on the uplink. A readback that finds its chip's queue full is dropped and counted in
-``READBACK_OVERFLOWS``. The four queues and the status packet are served by round robin.
+``READBACK_OVERFLOWS``. The four queues and the status packet are served by round robin. The
+round robin picks the next monitoring packet as soon as the previous one has started, among the
+sources waiting then, and the packet it picks starts next however long its uplink stalls.
 
 A status packet is 7 words, sent every ``STATUS_PERIOD`` cycles when that register is not zero.
 Word 1 holds the four chips' health states at bits ``2c+1:2c`` (0 normal, 1 suspect, 2
@@ -809,24 +840,29 @@ Chip health
 
 Each chip is normal, suspect, quarantined or resyncing. A lock loss, a bit error, a CRC error,
 a desync, a duplicate and a timeout are health errors, and each source counts separately when
-several come in one cycle. The first error moves a normal chip to suspect and opens a window of
-``HEALTH.WINDOW`` cycles. ``HEALTH.ERRORS`` errors within one window quarantine the chip (an
-ERRORS value of 0 acts as 1). A window that ends with no error in it returns the chip to
-normal, and otherwise a new window opens. A lock loss quarantines the chip when the link is
-still unlocked on the ``LOCK_LOSS_LIMIT + 1``-th edge after it. A missed accept (see Matching)
-and ``CTRL.FORCE_QUARANTINE`` also quarantine the chip. ``QUARANTINES`` counts each move into
-the quarantined state.
+several come in one cycle. The first error moves a normal chip to suspect and opens a window.
+The error that opens a window counts in it. That window holds the errors of its opening cycle
+and of the ``HEALTH.WINDOW`` cycles after it, and each later window holds those of ``WINDOW``
+cycles. ``HEALTH.ERRORS`` errors within one window quarantine the chip (an ERRORS value of 0
+acts as 1). A window that ends with no error in it returns the chip to normal, and otherwise a
+new window opens. A lone error therefore returns the chip to normal when the second window
+ends. A lock loss quarantines the chip when the link is still unlocked on the
+``LOCK_LOSS_LIMIT + 1``-th edge after it. A missed accept (see Matching) and
+``CTRL.FORCE_QUARANTINE`` also quarantine the chip. ``QUARANTINES`` counts each move into the
+quarantined state. While a chip is quarantined or resyncing, health errors, lock losses and
+missed accepts leave its state unchanged, and no further resync is requested.
 
-When a chip is quarantined, each open entry still waiting for it marks it quarantined, its
-bound fragment is truncated, and later headers are dropped while quarantined. The block pulses
-``resync_req[c]`` for one cycle and the chip becomes resyncing on the next edge. Once the link
-is locked again, the first header from the chip whose last link word arrives after the edge on
-which ``resync_req[c]`` is high is compared by BCID with the 16 most recent L1 accepts,
+When a chip is quarantined, each open entry still waiting for it marks it quarantined, its bound
+fragment is truncated, and later headers are dropped while quarantined. The chip becomes
+resyncing on the edge after it is quarantined (after a forced quarantine, on the edge on which
+the release acts), and ``resync_req[c]`` is high for the one cycle after that edge. Once the
+link is locked again, the first header from the chip whose last link word arrives after the edge
+on which ``resync_req[c]`` is high is compared by BCID with the 16 most recent L1 accepts,
 rejected ones included, whether their entries are still open or not. A unique match sets the
 chip's tag offset and the chip returns to normal for each entry allocated after that moment.
 Entries allocated before still hold it quarantined. The chip's older fragments are therefore
-dropped while quarantined, or counted late once their entries have left the table, and cause
-no health error. Without a unique match the chip stays resyncing and tries again with its next
+dropped while quarantined, or counted late once their entries have left the table, and cause no
+health error. Without a unique match the chip stays resyncing and tries again with its next
 header. A chip quarantined by ``FORCE_QUARANTINE`` stays quarantined while the bit is set and
 after it is cleared, until software writes ``CTRL.RELEASE[c]``, which moves it to resyncing and
 pulses ``resync_req[c]``. A release while the bit is still set is ignored, and so is a release
@@ -851,9 +887,11 @@ Trigger throttle
 
 ``busy`` rises on the edge after the used pages reach ``BUSY_PAGES.HIGH`` or the allocated
 entries reach ``BUSY_ENTRIES.HIGH``, and falls on the edge after both are at or below their LOW
-marks. ``CTRL.RECLAIM`` acts like a reached high mark, so ``busy`` rises on the edge after the
-bit is set and stays high while it is set. ``busy`` is high during reset and counted in
-``BUSY_CYCLES`` in each cycle it is high after reset.
+marks. An L1 accept counts in the allocated entries from the edge after it, so ``busy`` rises on
+the second edge after the accept that brings them to ``BUSY_ENTRIES.HIGH``. ``CTRL.RECLAIM``
+acts like a reached high mark, so ``busy`` rises on the edge after the bit is set and stays high
+while it is set. ``busy`` is high during reset and counted in ``BUSY_CYCLES`` in each cycle it
+is high after reset.
 
 
 Upset protection
@@ -1201,7 +1239,7 @@ Access types: RW read and write, RO read only, W1 write 1 to act (reads zero).
    * - 0x008
      - ``STATUS``
      - RO
-     - ``0x00000000``
+     - ``0x00000002``
      - 0 ``COMMIT_PENDING``, 1 ``BUSY``, 2 ``EPOCH``, 3 ``TMR_UPSET`` (sticky), 4 ``ECC_FATAL``
        (sticky), 5 ``GUARANTEE_AT_RISK``, 11:8 ``LOCKED``, 23:16 health states (2 bits a chip)
    * - 0x00C
