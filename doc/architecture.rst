@@ -183,10 +183,10 @@ address bit 0 picks the half, and the bit mask writes only that half. The check 
 enabled with the data macros on every access, so the arbiter is unchanged. Read data and check
 bits go straight into a register stage, and the decoder sits in the stage after it, in front of
 the prefetch FIFO, whose room now counts both stages in flight. The walker also registers each
-link entry before decoding it, so a page takes three cycles to walk. An idle reader therefore
-gives its first word six cycles after taking a command instead of four, which the formatter's
-header words hide: the last trailer to the first uplink word stays at 21 cycles in
-``gld_top_single_event`` and at most 24 in ``gld_top_random_traffic`` (``make test``). An injected flip from
+link entry before decoding it, so a page takes three cycles to walk. A fragment of one page
+needs no link entry, and the walker queues its page in the cycle it takes the command. An idle
+reader therefore offers the first word of such a fragment four cycles after taking its command
+when its slot comes at once, and six cycles for a longer fragment. An injected flip from
 ``ECC_INJECT`` is XORed into the check bits of the next word that the arbiter writes.
 
 The link table (16,11), the returned-page FIFO (14,9) and the descriptors (43,36) keep their
@@ -261,6 +261,30 @@ descriptor's fields, issues no read command, and queues an empty fragment. The m
 words travel to the formatter in a small protected queue beside the payload queue, which stays
 unprotected, and the formatter gathers them per chip while it sends the event. The first trailer
 word takes the gathered bits at 19:16, and the CRC covers them like any other word.
+
+The payload of a packet must never wait for the buffer, so the formatter starts an event only
+when its reader is far enough ahead. The reader is sure of one buffer word of four payload words
+every four cycles, and the last word of a fragment wastes its pad lanes (three for a fragment of
+``4n - 3`` words), while each fragment header gives one cycle back. Chip ``c``'s payload is
+therefore in time when the event's first buffer word was read at least ``p - c`` cycles before
+word 0 leaves, where ``p`` counts the pad lanes of chips 0 to ``c - 1``. This lead is at most
+six cycles, for chips 0 to 2 of ``4n - 3`` words each. The formatter cannot see the read, only
+the words of the event that are queued or offered (``payload_ahead``), which come at the
+earliest three cycles after it, one a cycle, so it starts when either that count plus two or
+the cycles since the first of these words appeared plus three cover the lead. Once the packet
+runs, every read command of the event is queued and the walker stays ahead of the fetcher. On
+its own slots alone the fetcher never runs out of room, since each word drains in four cycles.
+It stops for room only after spare slots or a full payload queue have put it further ahead than
+its own slots would, so the slots it then misses cost no word its time.
+
+For example, an event whose chips 0 to 2 send 5, 1 and 9 words has 3 + 3 + 3 pad lanes before
+chip 3, so with chip 3's payload it needs a lead of 9 - 3 = 6 cycles. The formatter starts it
+with four words of the event in hand, or three cycles after its first word was offered.
+In a backlog the next event's words come in while the current packet goes out, and the event
+starts on the cycle after the CRC word once they cover its lead. A run of events
+made only of such fragments takes three more reader cycles per event than the uplink takes
+words, so with the readers held to their own slots the uplink then waits before a packet,
+never inside one.
 
 
 Registers, throttle and health
@@ -424,7 +448,9 @@ ports become one per uplink, each with today's handshake:
 Reader ``u`` feeds only scheduler ``u``'s payload and mark queues, and the formatter of uplink
 ``u`` pops them with today's ``payload_valid``, ``payload_pop`` and ``payload_corrupt``. Each
 payload queue keeps its eight words, so a reader with one slot in four still fills it ahead of
-the formatter.
+the formatter. The formatter also sees the number of words queued or offered
+(``payload_ahead``), from which it decides when an event may start (see Uplink scheduler and
+formatter).
 
 Readers and writers to the buffer arbiter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

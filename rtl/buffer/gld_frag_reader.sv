@@ -105,6 +105,8 @@ module gld_frag_reader
   walk_t walk;
   walk_t walk_next;
   logic command_accept;
+  logic command_single;
+  logic single_push;
   logic walk_last_page;
   gld_read_page_t walk_entry;
   logic page_push;
@@ -212,11 +214,15 @@ module gld_frag_reader
   // Chain walker, three cycles a page. The link entry goes into a register as it leaves the
   // macro and is decoded in the next cycle, since the macro's read data arrives too late for
   // the decoder and the page queue in one cycle. A command is taken with the grant of its head
-  // page's link read.
-  assign link_read_request = ((walk.state == WalkIdle) && command_valid)
+  // page's link read. A fragment of one page needs no link entry, so we queue its page as the
+  // command is taken, which lets the fetcher start two cycles earlier.
+  assign command_single = (command.words <= FragWordsW'(PageLanes));
+  assign single_push = (walk.state == WalkIdle) && command_valid && command_single && page_in_ready;
+  assign link_read_request = ((walk.state == WalkIdle) && command_valid && !command_single)
       || ((walk.state == WalkRead) && !walk.broken);
   assign link_read_page = (walk.state == WalkIdle) ? command.head_page : walk.page;
-  assign command_accept = (walk.state == WalkIdle) && command_valid && link_read_grant;
+  assign command_accept = single_push
+      || ((walk.state == WalkIdle) && command_valid && !command_single && link_read_grant);
 
   // Payload like the buffer's read flops, whose upsets the decoder corrects
   always_ff @(posedge clk) begin
@@ -243,25 +249,35 @@ module gld_frag_reader
   assign link_checked = (walk.state == WalkDecode) && !walk.broken && !walk_last_page;
   assign link_broken = link_checked && link_double;
   // The pages behind a broken link are given up as the walk stops, one chain at a time
-  assign page_push = (walk.state == WalkDecode) && page_in_ready && (!link_broken || abandon_ready);
+  assign page_push = single_push
+      || ((walk.state == WalkDecode) && page_in_ready && (!link_broken || abandon_ready));
   assign abandon_valid = (walk.state == WalkDecode) && page_in_ready && link_broken;
   assign abandon_owner = walk.owner;
   assign abandon_pages = PageCountW'((walk.lanes_left - 1'b1) >> PageShift);
 
   always_comb begin
-    walk_entry.page = walk.page;
-    walk_entry.owner = walk.owner;
-    walk_entry.last_lane = walk_last_page ? PageLaneW'(walk.lanes_left - 1'b1) : '1;
-    walk_entry.fill = walk.broken;
-    walk_entry.fragment_start = walk.first;
-    walk_entry.chain_end = !walk.broken && (walk_last_page || link_broken);
+    if (walk.state == WalkIdle) begin
+      walk_entry.page = command.head_page;
+      walk_entry.owner = command.chip;
+      walk_entry.last_lane = PageLaneW'(command.words - 1'b1);
+      walk_entry.fill = 1'b0;
+      walk_entry.fragment_start = 1'b1;
+      walk_entry.chain_end = 1'b1;
+    end else begin
+      walk_entry.page = walk.page;
+      walk_entry.owner = walk.owner;
+      walk_entry.last_lane = walk_last_page ? PageLaneW'(walk.lanes_left - 1'b1) : '1;
+      walk_entry.fill = walk.broken;
+      walk_entry.fragment_start = walk.first;
+      walk_entry.chain_end = !walk.broken && (walk_last_page || link_broken);
+    end
   end
 
   always_comb begin
     walk_next = walk;
     case (walk.state)
       WalkIdle: begin
-        if (command_accept) begin
+        if (command_accept && !command_single) begin
           walk_next.state = WalkWait;
           walk_next.page = command.head_page;
           walk_next.lanes_left = command.words;

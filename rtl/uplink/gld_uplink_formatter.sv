@@ -5,7 +5,9 @@
 // it enters the output register. The corrupt marks of an event's payload words and descriptors
 // are gathered per chip for the first trailer word. While the uplink is disabled, words are
 // made at full rate and dropped, and a packet that was under way when it was disabled is
-// dropped to its end. Control state is held in protected registers.
+// dropped to its end. An event starts only once its payload is far enough ahead that the
+// reader's own buffer slots keep every payload word in time, so no packet has a gap inside.
+// Control state is held in protected registers.
 module gld_uplink_formatter
   import gld_pkg::*;
   import gld_uplink_pkg::*;
@@ -24,6 +26,7 @@ module gld_uplink_formatter
     input  logic     [UpW-1:0] payload,
     input  logic               payload_corrupt,
     output logic               payload_pop,
+    input  logic     [    3:0] payload_ahead,
     input  logic               monitor_valid,
     input  monitor_t           monitor,
     output logic               monitor_take,
@@ -237,13 +240,72 @@ module gld_uplink_formatter
     end
   end
 
+  // Payload lead
+  // A chip's payload must not wait for the buffer. The reader gets one buffer word of four lanes
+  // every four cycles, and the last word of a fragment wastes the pad lanes of its slot, while
+  // each fragment header gives one cycle back. Chip c's payload is therefore in time when the
+  // event's first buffer word was read c cycles less the pad lanes before c ahead of word 0.
+  // The reader offers a word three cycles after its read and one lane a cycle, so we take the
+  // read to lie n + 2 cycles back with n words queued or offered, and age + 3 cycles back when
+  // a word of the event has been in sight for age cycles.
+  logic [NumChips-1:0]      fragment_has_words;
+  logic [NumChips-1:0][1:0] pad_lanes;
+  logic [NumChips-1:0][3:0] pad_before;
+  logic [NumChips-1:0]      chip_in_time;
+  logic                     lead_ready;
+  logic [         1:0]      lead_age;
+  logic [         1:0]      lead_age_next;
+  logic                     lead_seen;
+  logic                     lead_age_mismatch;
+  logic [         4:0]      lead_cycles;
+
+  assign lead_cycles = (5'(payload_ahead) + 5'd2 > 5'(lead_age) + 5'd3) ?
+      5'(payload_ahead) + 5'd2 : 5'(lead_age) + 5'd3;
+
+  always_comb begin
+    logic [3:0] pad_sum;
+    pad_sum = '0;
+    for (int unsigned c = 0; c < NumChips; c++) begin
+      fragment_has_words[c] = (job.fragment[c].words != '0);
+      pad_lanes[c] = 2'd0 - job.fragment[c].words[1:0];
+      pad_before[c] = pad_sum;
+      pad_sum = pad_sum + 4'(pad_lanes[c]);
+      chip_in_time[c] = !fragment_has_words[c] || (lead_cycles + 5'(c) >= 5'(pad_before[c]));
+    end
+  end
+
+  assign lead_ready = (fragment_has_words == '0) || ((payload_ahead != '0) && (chip_in_time == '1));
+
+  // Payload in the queue or offered belongs to the next event once the packet under way has
+  // taken all of its own
+  assign lead_seen = (payload_ahead != '0) &&
+      (!active || packet_class == ClassMonitor || step == StepLength || step == StepCrc);
+
+  always_comb begin
+    lead_age_next = '0;
+    if (lead_seen && !(packet_start && pick == ClassEvent)) begin
+      lead_age_next = (lead_age == '1) ? lead_age : lead_age + 1'b1;
+    end
+  end
+
+  gld_tmr_reg #(
+      .T(logic [1:0])
+  ) u_tmr_lead_age (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (lead_age_next),
+      .value   (lead_age),
+      .mismatch(lead_age_mismatch)
+  );
+
   // Next word
   always_comb begin
     next_word = '0;
     produce   = 1'b0;
     word_last = 1'b0;
     if (!active) begin
-      produce = load && pick_valid;
+      produce = load && pick_valid && (pick == ClassMonitor || lead_ready);
       if (pick == ClassEvent) begin
         next_word[PacketTypeLsb+:PacketTypeW] = PacketEvent;
         next_word[0+:PacketLengthW] = job.length;
@@ -559,7 +621,7 @@ module gld_uplink_formatter
   // Upset report
   assign tmr_mismatch = packet_mismatch || length_mismatch || remaining_mismatch ||
       arbiter_mismatch || up_valid_mismatch || up_data_mismatch || tag_mismatch ||
-      corrupt_mismatch;
+      corrupt_mismatch || lead_age_mismatch;
 
 `ifndef SYNTHESIS
   // Assertions

@@ -582,6 +582,11 @@ module gld_uplink_sched
         .tmr_mismatch(corrupt_queue_mismatch)
     );
 
+    // Payload words queued or offered by the reader, for the formatter's start of an event
+    logic [3:0] payload_ahead;
+
+    assign payload_ahead = payload_count + 4'(read_valid[u]);
+
     // Formatter
     logic event_sent;
     logic event_discarded;
@@ -604,6 +609,7 @@ module gld_uplink_sched
         .payload        (payload),
         .payload_corrupt(payload_corrupt),
         .payload_pop    (payload_pop),
+        .payload_ahead  (payload_ahead),
         .monitor_valid  (monitor_valid),
         .monitor        (monitor),
         .monitor_take   (monitor_take[u]),
