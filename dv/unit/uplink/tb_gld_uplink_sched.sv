@@ -8,7 +8,7 @@
 // release latency, idle cycles under backlog, the monitoring share, the hand-over of the
 // monitoring class and descriptors and words that the buffer marks corrupt. The scenario is
 // picked with +scenario=random|backlog|latency|monitor|reset|dual|dual_reset|dual_backlog|
-// dual_latency|handover|enable.
+// dual_latency|lead|handover|enable.
 module tb_gld_uplink_sched;
 
   import gld_pkg::*;
@@ -25,13 +25,16 @@ module tb_gld_uplink_sched;
   // Entries the testbench keeps allocated at most, from the oldest event not yet released to
   // the newest, so that a descriptor is never overwritten before its event has read it
   localparam int unsigned TableLimit = 48;
+  // Uplink words in a buffer word and in a page
+  localparam int unsigned LanesPerWord = BufWordW / UpW;
+  localparam int unsigned PageLanes = WordsPerPage * LanesPerWord;
 
   // Knobs, set by the scenario
   string       scenario;
   int unsigned event_total;
   int unsigned ready_percent            [Uplinks];
   int unsigned stall_per_mille          [Uplinks];
-  int unsigned read_gap_percent;
+  int unsigned spare_percent;
   int unsigned command_ready_percent;
   int unsigned release_gap_max;
   bit          wait_idle;
@@ -41,11 +44,11 @@ module tb_gld_uplink_sched;
   int unsigned max_words;
   int unsigned big_words_percent;
   int unsigned huge_per_mille;
-  int unsigned buffer_latency;
   bit          measure_backlog;
   int unsigned max_cycles;
   int unsigned reset_per_10k;
   bit          buffer_single;
+  bit          lead_shapes;
   bit          idle_reported;
   int unsigned desc_corrupt_per_mille;
   int unsigned word_corrupt_per_mille;
@@ -226,6 +229,30 @@ module tb_gld_uplink_sched;
     return (ev.state[chip] == ChipDone && !ev.desc_corrupt[chip]) ? ev.words[chip] : 0;
   endfunction
 
+  // Cycles by which an event's first buffer word must be read ahead of word 0 when the reader
+  // has only its own slots: the most, over the chips with payload, of the pad lanes in the last
+  // words of the chips before it less its chip number
+  function automatic int lead_of(tb_event ev);
+    int pads;
+    int lead;
+    pads = 0;
+    lead = -NumChips;
+    for (int chip = 0; chip < NumChips; chip++) begin
+      int unsigned words;
+      words = fragment_words_of(ev, chip);
+      if (words != 0) begin
+        if (pads - chip > lead) lead = pads - chip;
+        pads += (4 - int'(words % 4)) % 4;
+      end
+    end
+    return lead;
+  endfunction
+
+  function automatic bit has_payload(tb_event ev);
+    for (int chip = 0; chip < NumChips; chip++) if (fragment_words_of(ev, chip) != 0) return 1;
+    return 0;
+  endfunction
+
   function automatic int unsigned crc_of(int unsigned words[$]);
     int unsigned crc;
     crc = 0;
@@ -363,6 +390,7 @@ module tb_gld_uplink_sched;
   int          word_visible_cycle   [Uplinks];
   int          packet_visible_cycle [Uplinks];
   bit          word_held            [Uplinks];
+  int unsigned gap_cycles           [Uplinks];
   int unsigned events_received      [Uplinks];
   int unsigned events_discarded     [Uplinks];
   int unsigned events_cut           [Uplinks];
@@ -452,6 +480,11 @@ module tb_gld_uplink_sched;
         ev.words[chip] = 1 + random_below(max_words);
       end
       if (chance_per_mille(huge_per_mille)) ev.words[chip] = (1 << FragWordsW) - 1;
+      // Every chip done with three pad lanes in its last buffer word, now and then over pages
+      if (lead_shapes) begin
+        ev.state[chip] = ChipDone;
+        ev.words[chip] = 4 * (1 + random_below(chance_percent(10) ? 8 : 4)) - 3;
+      end
       ev.regions[chip]   = random_below(1 << FragRegionsW);
       ev.truncated[chip] = chance_percent(15);
       ev.crc_error[chip] = chance_percent(10);
@@ -604,6 +637,10 @@ module tb_gld_uplink_sched;
           // one more where there are reads.
           bound   = (ev.done_count != 0) ? ev.done_count + 5 : 5;
           if (uplink_map != 16'h0000 || balance_uplinks) bound += ev.done_count;
+          // With payload, the first command is taken a cycle after its answer and its first
+          // word read at most four cycles later and offered three cycles after that. The event
+          // then starts once that word has been in sight for the lead less three cycles.
+          if (has_payload(ev)) bound += 7 + ((lead_of(ev) > 3) ? lead_of(ev) - 3 : 0);
           if (latency > bound) begin
             fail($sformatf(
                  "uplink %0d: event %0d with %0d done chips: first word %0d cycles after release_valid, bound %0d",
@@ -728,6 +765,13 @@ module tb_gld_uplink_sched;
       buffer_words[u].delete();
       buffer_corrupt[u].delete();
       buffer_ready_cycle[u].delete();
+      reader_waiting[u].delete();
+      fetch_lanes[u].delete();
+      fetch_earliest[u].delete();
+      stage_words[u].delete();
+      stage_corrupt[u].delete();
+      fetched_lanes[u].delete();
+      walker_free[u] = 0;
       packet_words[u].delete();
       word_held[u] = 0;
       events_sent_count[u] = 0;
@@ -748,6 +792,71 @@ module tb_gld_uplink_sched;
       readback_pending[chip].delete();
       burst_left[chip] = 0;
     end
+  endtask
+
+  // Reader model, no faster than the buffer's reader and no slower than its port guarantee.
+  // The walker takes one command at a time. A fragment of one page has its page queued as the
+  // command is taken, a longer one its first page two cycles later and each further page three
+  // cycles after that. The fetcher reads one buffer word of up to four lanes of one fragment at
+  // the reader's own slot, one in every four cycles, or at a spare slot by chance. It keeps at
+  // most four words fetched and not yet handed over, and a word's lanes are offered one a cycle
+  // from the third cycle after its read.
+  tb_command   reader_waiting       [Uplinks] [$];
+  int          walker_free          [Uplinks];
+  int unsigned fetch_lanes          [Uplinks] [$];
+  int          fetch_earliest       [Uplinks] [$];
+  int unsigned stage_words          [Uplinks] [$];
+  bit          stage_corrupt        [Uplinks] [$];
+  int unsigned fetched_lanes        [Uplinks] [$];
+  int unsigned slot_phase;
+
+  task automatic reader_step(int u);
+    tb_command command;
+    int take;
+    int pages;
+    if (reader_waiting[u].size() == 0 || walker_free[u] > cycle) return;
+    if (buffer_single && (buffer_words[u].size() != 0 || fetch_lanes[u].size() != 0)) return;
+    command = reader_waiting[u].pop_front();
+    take = cycle;
+    pages = (command.words + PageLanes - 1) / PageLanes;
+    // The other reader's link read can put a chain's first read off by a cycle
+    if (pages > 1 && !chance_percent(command_ready_percent)) take++;
+    for (int page = 0; page < pages; page++) begin
+      int earliest;
+      int lanes_left;
+      earliest = (pages == 1) ? take + 1 : take + 3 + 3 * page;
+      lanes_left = int'(command.words) - page * PageLanes;
+      if (lanes_left > PageLanes) lanes_left = PageLanes;
+      while (lanes_left > 0) begin
+        fetch_lanes[u].push_back((lanes_left > 4) ? 4 : lanes_left);
+        fetch_earliest[u].push_back(earliest);
+        lanes_left -= 4;
+      end
+    end
+    walker_free[u] = (pages == 1) ? take + 1 : take + 3 * pages;
+    foreach (command.data[i]) begin
+      stage_words[u].push_back(command.data[i]);
+      stage_corrupt[u].push_back(command.corrupt[i]);
+    end
+  endtask
+
+  // Read of the next cycle
+  task automatic reader_fetch(int u);
+    int read_cycle;
+    bit own_slot;
+    read_cycle = cycle + 1;
+    own_slot = ((read_cycle + int'(slot_phase)) % 4) == ((u == 0) ? 0 : 2);
+    if (fetch_lanes[u].size() == 0 || fetch_earliest[u][0] > read_cycle) return;
+    if (fetched_lanes[u].size() >= 4) return;
+    if (!own_slot && !chance_percent(spare_percent)) return;
+    fetched_lanes[u].push_back(fetch_lanes[u][0]);
+    for (int lane = 0; lane < int'(fetch_lanes[u][0]); lane++) begin
+      buffer_words[u].push_back(stage_words[u].pop_front());
+      buffer_corrupt[u].push_back(stage_corrupt[u].pop_front());
+      buffer_ready_cycle[u].push_back(read_cycle + 2);
+    end
+    void'(fetch_lanes[u].pop_front());
+    void'(fetch_earliest[u].pop_front());
   endtask
 
   // Uplink control changes, as software writes them
@@ -935,16 +1044,11 @@ module tb_gld_uplink_sched;
                    command.chip
                    ));
             end
-            foreach (command.data[i]) begin
-              buffer_words[u].push_back(command.data[i]);
-              buffer_corrupt[u].push_back(command.corrupt[i]);
-              buffer_ready_cycle[u].push_back(cycle + int'(buffer_latency) + i / 4);
-            end
+            reader_waiting[u].push_back(command);
           end
         end
-        read_cmd_ready[u] <= chance_percent(
-            command_ready_percent
-        ) && buffer_words[u].size() < (buffer_single ? 1 : 64);
+        reader_step(u);
+        read_cmd_ready[u] <= (reader_waiting[u].size() == 0);
 
         // Buffer read data, held until taken
         if (read_valid[u] && read_ready[u]) begin
@@ -952,10 +1056,12 @@ module tb_gld_uplink_sched;
           corrupt_words += buffer_corrupt[u].pop_front();
           void'(buffer_ready_cycle[u].pop_front());
           read_valid[u] <= 1'b0;
+          fetched_lanes[u][0]--;
+          if (fetched_lanes[u][0] == 0) void'(fetched_lanes[u].pop_front());
         end
+        reader_fetch(u);
         if (!read_valid[u] || read_ready[u]) begin
-          if (buffer_words[u].size() != 0 && buffer_ready_cycle[u][0] <= cycle &&
-              !chance_percent(read_gap_percent)) begin
+          if (buffer_words[u].size() != 0 && buffer_ready_cycle[u][0] <= cycle) begin
             read_valid[u] <= 1'b1;
             read_data[u]  <= buffer_words[u][0];
             read_corrupt[u] <= buffer_corrupt[u][0];
@@ -1033,6 +1139,15 @@ module tb_gld_uplink_sched;
         disabled_settled = !uplink_ctrl.enable[u] && cycle >= enable_changed_cycle[u] + 2;
         if (disabled_settled && up_valid[u]) begin
           fail($sformatf("uplink %0d: word offered while disabled", u));
+        end
+        // No idle cycle from word 0 to the CRC word, unless the uplink is off
+        if (packet_words[u].size() != 0 && !up_valid[u] && uplink_ctrl.enable[u] &&
+            cycle > enable_changed_cycle[u] + 2 && !discard_window[u]) begin
+          gap_cycles[u]++;
+          if (!idle_reported) begin
+            fail($sformatf("uplink %0d: idle cycle after word %0d of a packet of %0d words", u,
+                           packet_words[u].size(), packet_length[u]));
+          end
         end
         if (uplink_counts[u].uplink_word !== (up_valid[u] && up_ready[u])) begin
           fail($sformatf("uplink %0d: word pulse wrong", u));
@@ -1312,7 +1427,7 @@ module tb_gld_uplink_sched;
       ready_percent[u] = 100;
       stall_per_mille[u] = 0;
     end
-    read_gap_percent = 0;
+    spare_percent = 50;
     command_ready_percent = 100;
     release_gap_max = 0;
     wait_idle = 0;
@@ -1322,11 +1437,11 @@ module tb_gld_uplink_sched;
     max_words = 40;
     big_words_percent = 5;
     huge_per_mille = 0;
-    buffer_latency = 3;
     measure_backlog = 0;
     max_cycles = 400000;
     reset_per_10k = 0;
     buffer_single = 0;
+    lead_shapes = 0;
     idle_reported = 0;
     desc_corrupt_per_mille = 0;
     word_corrupt_per_mille = 0;
@@ -1344,7 +1459,7 @@ module tb_gld_uplink_sched;
         word_corrupt_per_mille = 5;
         ready_percent = '{70, 50};
         stall_per_mille[0] = 2;
-        read_gap_percent = 30;
+        spare_percent = 20;
         command_ready_percent = 60;
         release_gap_max = 6;
         readback_per_mille = 1;
@@ -1355,7 +1470,7 @@ module tb_gld_uplink_sched;
       "reset": begin
         ready_percent = '{80, 80};
         stall_per_mille[0] = 1;
-        read_gap_percent = 20;
+        spare_percent = 30;
         command_ready_percent = 70;
         release_gap_max = 4;
         readback_per_mille = 2;
@@ -1377,7 +1492,7 @@ module tb_gld_uplink_sched;
         wait_idle = 1;
         max_words = 8;
         big_words_percent = 0;
-        buffer_latency = 1;
+        spare_percent = 0;
       end
       "monitor": begin
         event_total = 200;
@@ -1397,7 +1512,7 @@ module tb_gld_uplink_sched;
         word_corrupt_per_mille = 5;
         ready_percent = '{70, 60};
         stall_per_mille = '{2, 2};
-        read_gap_percent = 30;
+        spare_percent = 20;
         command_ready_percent = 60;
         release_gap_max = 6;
         readback_per_mille = 2;
@@ -1411,7 +1526,7 @@ module tb_gld_uplink_sched;
         map_change_per_mille = 20;
         ready_percent = '{80, 70};
         stall_per_mille = '{1, 1};
-        read_gap_percent = 20;
+        spare_percent = 30;
         command_ready_percent = 70;
         release_gap_max = 4;
         readback_per_mille = 2;
@@ -1438,7 +1553,16 @@ module tb_gld_uplink_sched;
         wait_idle = 1;
         max_words = 8;
         big_words_percent = 0;
-        buffer_latency = 1;
+        spare_percent = 0;
+      end
+      // Both uplinks backlogged with fragments whose last buffer word holds one lane, and the
+      // readers held to their own slots, as with every writer busy
+      "lead": begin
+        event_total = 600;
+        uplink_map = 16'hAAAA;
+        lead_shapes = 1;
+        spare_percent = 0;
+        max_words = 13;
       end
       "handover": begin
         event_total = 300;
@@ -1460,7 +1584,7 @@ module tb_gld_uplink_sched;
         word_corrupt_per_mille = 5;
         ready_percent = '{80, 70};
         stall_per_mille = '{1, 1};
-        read_gap_percent = 20;
+        spare_percent = 30;
         command_ready_percent = 70;
         release_gap_max = 8;
         readback_per_mille = 2;
@@ -1474,7 +1598,7 @@ module tb_gld_uplink_sched;
     endcase
     void'($value$plusargs("events=%d", event_total));
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    void'($value$plusargs("buffer_latency=%d", buffer_latency));
+    void'($value$plusargs("spare_percent=%d", spare_percent));
     if ($test$plusargs("buffer_single")) buffer_single = 1;
     // A reader that takes one command at a time leaves gaps that no queue here can hide, so
     // then only the requirement's 95% is checked and the idle cycles are reported
@@ -1517,6 +1641,7 @@ module tb_gld_uplink_sched;
     next_l1id = $urandom;
     next_epoch = 1'b0;
     events_made = 0;
+    slot_phase = random_below(4);
     monitor_changed_cycle = -100;
     handover_phase = HandoverIdle;
     for (int u = 0; u < Uplinks; u++) begin
@@ -1594,6 +1719,9 @@ module tb_gld_uplink_sched;
           u, events_mapped[u], events_received[u], events_discarded[u], events_cut[u],
           last_word_disables[u], words_sent_count[u], readback_on_uplink[u], desc_requests[u],
           enable_changes[u]);
+    end
+    for (int u = 0; u < Uplinks; u++) begin
+      $display("uplink %0d: %0d idle cycles inside packets", u, gap_cycles[u]);
     end
     $display("%0d MONITOR moves, %0d disables of the monitoring uplink", monitor_changes,
              owner_disables);
