@@ -74,6 +74,10 @@ after a long uplink stall: with 300 rejected triggers and no binds in between, a
 stayed at the last bind would put each later tag 256 IDs too low, and healthy chips would not
 bind again.
 
+The head that tells a late header from one for a rejected trigger is the oldest allocated
+entry. With no entry allocated it is the L1 ID after the newest trigger, rejected or not, so the table
+takes it from the same register as the tag extension.
+
 Because a chip sends its fragments in accept order, a bind also marks older entries still
 waiting for that chip as skipped. An event with one silent chip therefore closes as soon as
 that chip's next fragment binds, and at its deadline at the latest.

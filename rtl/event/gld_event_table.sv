@@ -134,7 +134,6 @@ module gld_event_table
 
   // Trigger history
   logic [L1IdW-1:0] newest_trigger_q;
-  logic [L1IdW-1:0] newest_accept_q;
   logic [L1IdW-1:0] head_l1id_q;
   logic [L1IdW-1:0] head_l1id_next;
 
@@ -171,7 +170,6 @@ module gld_event_table
   logic [NumEntries-1:0] entry_state_mismatch;
   logic [NumEntries-1:0] entry_fields_mismatch;
   logic newest_trigger_mismatch;
-  logic newest_accept_mismatch;
   logic head_l1id_mismatch;
   logic epoch_mismatch;
   logic commit_pending_mismatch;
@@ -415,19 +413,9 @@ module gld_event_table
       .mismatch(newest_trigger_mismatch)
   );
 
-  gld_tmr_reg #(
-      .T          (logic [L1IdW-1:0]),
-      .RESET_VALUE('1)
-  ) u_tmr_newest_accept (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .load    (allocate),
-      .next    (trigger.l1id),
-      .value   (newest_accept_q),
-      .mismatch(newest_accept_mismatch)
-  );
-
   // Head L1 ID
+  // With no entry allocated the head is the L1 ID after the newest trigger, which may have been
+  // rejected.
   logic [L1IdW-1:0] step_l1id;
 
   always_comb begin
@@ -440,10 +428,10 @@ module gld_event_table
   always_comb begin
     head_l1id_next = head_l1id_q;
     if (empty && !allocate) begin
-      head_l1id_next = newest_accept_q + 1'b1;
+      head_l1id_next = newest_trigger_q + 1'b1;
     end else if (empty || (free && (count_q == CountW'(1'b1)))) begin
       // The new entry is the only open one
-      head_l1id_next = allocate ? trigger.l1id : newest_accept_q + 1'b1;
+      head_l1id_next = allocate ? trigger.l1id : newest_trigger_q + 1'b1;
     end else if (free) begin
       head_l1id_next = step_l1id;
     end
@@ -543,7 +531,6 @@ module gld_event_table
     entry_state_mismatch,
     entry_fields_mismatch,
     newest_trigger_mismatch,
-    newest_accept_mismatch,
     head_l1id_mismatch,
     epoch_mismatch,
     commit_pending_mismatch,

@@ -125,7 +125,6 @@ module tb_gld_event_core;
   // Release pointers, as the number of entries from the head that each has passed
   int m_position[NumUplinks];
   logic [L1IdW-1:0] m_newest_trigger;
-  logic [L1IdW-1:0] m_newest_accept;
   bit m_epoch;
   bit m_commit_pending;
 
@@ -299,7 +298,7 @@ module tb_gld_event_core;
     index = m_find(p.l1id);
     if (m_excluded(p.chip) || force_quarantine[p.chip] || p.excluded) return BindQuarantined;
     if (index < 0) begin
-      head_l1id = (m_count > 0) ? m_l1id[m_head] : m_newest_accept + 1;
+      head_l1id = (m_count > 0) ? m_l1id[m_head] : m_newest_trigger + 1;
       return ($signed(p.l1id - head_l1id) < 0) ? BindLate : BindRejected;
     end
     // A released entry counts as gone, whether or not its slot is still held
@@ -333,7 +332,6 @@ module tb_gld_event_core;
     m_tail = 0;
     m_count = 0;
     m_newest_trigger = '1;
-    m_newest_accept = '1;
     m_epoch = 1'b0;
     m_commit_pending = 1'b0;
     m_pipe.delete();
@@ -721,7 +719,6 @@ module tb_gld_event_core;
           m_state[m_tail][c] = ChipWaiting;
         end
       end
-      m_newest_accept = trigger.l1id;
       accepted_l1id.push_back(trigger.l1id);
       m_tail = (m_tail + 1) % Entries;
       m_count++;

@@ -994,6 +994,35 @@ task automatic scenario_deadline_uplinks();
   end
 endtask
 
+// Fill the table from L1 ID first, reject one more accept, and wait for a slot to free
+task automatic fill_and_reject(logic [L1IdW-1:0] first);
+  int rejected_before;
+  rejected_before = rejected_total;
+  fire_series(first, Entries + 1);
+  expect_true(rejected_total == rejected_before + 1, $sformatf(
+              "accept %h was not rejected", first + Entries));
+endtask
+
+task automatic wait_slot();
+  while (m_count == Entries) @(negedge clk);
+endtask
+
+// A header for a rejected trigger with no entry allocated is older than the head, which is the
+// L1 ID after the newest accept, rejected or not
+task automatic scenario_rejected_head();
+  cfg_epoch[0].timeout = 16'd200;
+  fill_and_reject(32'd0);
+  drain();
+  expect_true(open_entries == 7'd0, "table not empty after every entry timed out");
+  for (int c = 0; c < NumChips; c++) send(c, 8'd64, bcid_of(32'd64), 0, BindLate);
+  drain();
+  for (int c = 0; c < NumChips; c++) begin
+    expect_true((result_count(c, BindLate) == 1) && (result_count(c, BindRejected) == 0),
+                $sformatf("chip %0d late %0d unmatched %0d, expected 1 and 0", c,
+                          result_count(c, BindLate), result_count(c, BindRejected)));
+  end
+endtask
+
 task automatic run_scenario(string name);
   case (name)
     "alloc": scenario_alloc();
@@ -1012,6 +1041,7 @@ task automatic run_scenario(string name);
     "wrap_uplinks": scenario_wrap_uplinks();
     "drain": scenario_drain();
     "deadline_uplinks": scenario_deadline_uplinks();
+    "rejected_head": scenario_rejected_head();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
