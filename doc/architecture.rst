@@ -78,6 +78,12 @@ The head that tells a late header from one for a rejected trigger is the oldest 
 entry. With no entry allocated it is the L1 ID after the newest trigger, rejected or not, so the table
 takes it from the same register as the tag extension.
 
+A desync whose BCID is that of the next accept's entry means a missed accept. The matcher
+reads the slot after the matched entry, or the entry allocated on that edge, and takes it as
+the next accept's only when it holds the L1 ID after the header's. When that accept was
+rejected, the slot holds a later accept and the header stays a plain desync. The header's L1 ID
+plus one is registered in the compare stage, so the BCID stage adds only an equality compare.
+
 Because a chip sends its fragments in accept order, a bind also marks older entries still
 waiting for that chip as skipped. An event with one silent chip therefore closes as soon as
 that chip's next fragment binds, and at its deadline at the latest.

@@ -184,6 +184,7 @@ module gld_event_core
       .header_tag         (header_tag),
       .header_bcid        (header_bcid),
       .header_resync_count(header_resync_count),
+      .trigger_l1id       (trigger.l1id),
       .trigger_bcid       (trigger.bcid),
       .entry_open         (entry_open),
       .entry_released     (entry_released),

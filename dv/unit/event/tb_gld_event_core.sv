@@ -310,8 +310,11 @@ module tb_gld_event_core;
     end
     if (state != ChipWaiting) return BindDuplicate;
     if (m_bcid[index] != p.bcid) begin
+      // Only the entry of the next accept tells of a missed one, and a rejected accept has none
       position = (index - m_head + Entries) % Entries;
-      if ((position + 1 < m_count) && (m_bcid[(index+1)%Entries] == p.bcid)) return BindSlip;
+      if ((position + 1 < m_count) && (m_l1id[(index+1)%Entries] == p.l1id + 1) &&
+          (m_bcid[(index+1)%Entries] == p.bcid))
+        return BindSlip;
       return BindDesync;
     end
     return BindBound;

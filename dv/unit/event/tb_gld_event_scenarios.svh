@@ -1023,6 +1023,52 @@ task automatic scenario_rejected_head();
   end
 endtask
 
+// A desync with the BCID of the accept after a rejected one is no missed accept. The slot after
+// the header's entry then holds that later accept, taken before the header or while the header
+// is in the matcher. A chip that misses an allocated accept still slips.
+task automatic scenario_rejected_slip();
+  longint alloc_edge;
+  longint grant_edge;
+  cfg_epoch[0].timeout = 16'd500;
+
+  // Accept 65 takes the slot of entry 0 before the headers for 63
+  fill_and_reject(32'd0);
+  wait_slot();
+  fire(32'd65, bcid_of(32'd65), alloc_edge);
+  for (int c = 0; c < 3; c++) send(c, 8'd63, bcid_of(32'd64), 0, BindDesync);
+  for (int c = 0; c < 3; c++) send(c, 8'd63, bcid_of(32'd65), edge_count + 30, BindDesync);
+
+  // Chip 3 missed accept 65, whose next accept 66 was allocated
+  wait_slot();
+  fire(32'd66, bcid_of(32'd66), alloc_edge);
+  send(3, 8'd65, bcid_of(32'd66), 0, BindSlip);
+  expect_true(accepted_total == 66, $sformatf("accepted %0d of 66", accepted_total));
+  drain();
+  for (int c = 0; c < 3; c++) begin
+    expect_true(!m_excluded(c) && (health[c] != HealthQuarantined) &&
+                (health[c] != HealthResyncing), $sformatf(
+                "chip %0d quarantined by a desync after a rejected accept", c));
+    expect_true((result_count(c, BindDesync) == 2) && (result_count(c, BindSlip) == 0),
+                $sformatf("chip %0d desync %0d slip %0d, expected 2 and 0", c,
+                          result_count(c, BindDesync), result_count(c, BindSlip)));
+  end
+  expect_true(health[3] == HealthResyncing, "chip that missed an allocated accept not quarantined");
+
+  // Accept 0x141 is allocated in the compare cycle of the header for 0x13F
+  fill_and_reject(32'h100);
+  wait_slot();
+  grant_edge = edge_count + 10;
+  send(0, 8'h3F, bcid_of(32'h141), grant_edge, BindDesync);
+  wait_edge(grant_edge);
+  fire(32'h141, bcid_of(32'h141), alloc_edge);
+  expect_true(alloc_edge == grant_edge + 2, "trigger not taken in the compare cycle");
+  drain();
+  expect_true((health[0] != HealthQuarantined) && (health[0] != HealthResyncing),
+              "chip 0 quarantined by a desync after a rejected accept");
+  expect_true(result_count(0, BindDesync) == 3, $sformatf(
+              "chip 0 desync %0d of 3", result_count(0, BindDesync)));
+endtask
+
 task automatic run_scenario(string name);
   case (name)
     "alloc": scenario_alloc();
@@ -1042,6 +1088,7 @@ task automatic run_scenario(string name);
     "drain": scenario_drain();
     "deadline_uplinks": scenario_deadline_uplinks();
     "rejected_head": scenario_rejected_head();
+    "rejected_slip": scenario_rejected_slip();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
