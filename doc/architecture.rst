@@ -75,8 +75,8 @@ stayed at the last bind would put each later tag 256 IDs too low, and healthy ch
 bind again.
 
 The head that tells a late header from one for a rejected trigger is the oldest allocated
-entry. With no entry allocated it is the L1 ID after the newest trigger, rejected or not, so the table
-takes it from the same register as the tag extension.
+entry. With no entry allocated it is the L1 ID after the newest trigger, rejected or not, so
+the table takes it from the same register as the tag extension.
 
 A desync whose BCID is that of the next accept's entry means a missed accept. The matcher
 reads the slot after the matched entry, or the entry allocated on that edge, and takes it as
