@@ -78,11 +78,13 @@ The head that tells a late header from one for a rejected trigger is the oldest 
 entry. With no entry allocated it is the L1 ID after the newest trigger, rejected or not, so
 the table takes it from the same register as the tag extension.
 
-A desync whose BCID is that of the next accept's entry means a missed accept. The matcher
-reads the slot after the matched entry, or the entry allocated on that edge, and takes it as
-the next accept's only when it holds the L1 ID after the header's. When that accept was
-rejected, the slot holds a later accept and the header stays a plain desync. The header's L1 ID
-plus one is registered in the compare stage, so the BCID stage adds only an equality compare.
+A desync whose BCID is that of the next accept's entry means a missed accept. Each entry
+carries a gap bit, set when a trigger was rejected between the previous allocation and its own.
+The matcher reads the slot after the matched entry, or the entry allocated on that edge, and
+takes it as the next accept's only when its gap bit is clear. Otherwise the next accept was
+rejected, the slot holds a later one, and the header stays a plain desync. A single bit per
+entry keeps this check off the BCID stage's critical path, which a 32-bit L1 ID compare would
+lengthen.
 
 Because a chip sends its fragments in accept order, a bind also marks older entries still
 waiting for that chip as skipped. An event with one silent chip therefore closes as soon as

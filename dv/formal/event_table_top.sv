@@ -59,6 +59,8 @@ module event_table_top
       .entry_released    (),
       .entry_l1id        (),
       .entry_bcid        (),
+      .entry_gap         (),
+      .allocate_gap      (),
       .tail_entry        (),
       .allocate          (),
       .release_fire      (release_fire),

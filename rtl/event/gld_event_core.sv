@@ -78,6 +78,8 @@ module gld_event_core
   logic [Entries-1:0] entry_released;
   logic [Entries-1:0][L1IdW-1:0] entry_l1id;
   logic [Entries-1:0][BcidW-1:0] entry_bcid;
+  logic [Entries-1:0] entry_gap;
+  logic allocate_gap;
   logic [EntryW-1:0] tail_entry;
   logic allocate;
   logic [NumUplinks-1:0] release_fire;
@@ -139,6 +141,8 @@ module gld_event_core
       .entry_released    (entry_released),
       .entry_l1id        (entry_l1id),
       .entry_bcid        (entry_bcid),
+      .entry_gap         (entry_gap),
+      .allocate_gap      (allocate_gap),
       .tail_entry        (tail_entry),
       .allocate          (allocate),
       .release_fire      (release_fire),
@@ -184,12 +188,13 @@ module gld_event_core
       .header_tag         (header_tag),
       .header_bcid        (header_bcid),
       .header_resync_count(header_resync_count),
-      .trigger_l1id       (trigger.l1id),
       .trigger_bcid       (trigger.bcid),
       .entry_open         (entry_open),
       .entry_released     (entry_released),
       .entry_l1id         (entry_l1id),
       .entry_bcid         (entry_bcid),
+      .entry_gap          (entry_gap),
+      .allocate_gap       (allocate_gap),
       .tail_entry         (tail_entry),
       .allocate           (allocate),
       .release_fire       (release_fire),

@@ -37,12 +37,13 @@ module gld_event_matcher
     output logic [ResyncCountW-1:0]           header_resync_count,
 
     // Table view
-    input logic [     L1IdW-1:0]             trigger_l1id,
     input logic [     BcidW-1:0]             trigger_bcid,
     input logic [   Entries-1:0]             entry_open,
     input logic [   Entries-1:0]             entry_released,
     input logic [   Entries-1:0][ L1IdW-1:0] entry_l1id,
     input logic [   Entries-1:0][ BcidW-1:0] entry_bcid,
+    input logic [   Entries-1:0]             entry_gap,
+    input logic                              allocate_gap,
     input logic [    EntryW-1:0]             tail_entry,
     input logic                              allocate,
     input logic [NumUplinks-1:0]             release_fire,
@@ -114,7 +115,6 @@ module gld_event_matcher
     logic valid;
     logic [ChipW-1:0] chip;
     logic [L1IdW-1:0] l1id;
-    logic [L1IdW-1:0] l1id_after;
     logic [BcidW-1:0] bcid;
     logic excluded;
     logic hit;
@@ -143,8 +143,7 @@ module gld_event_matcher
   logic [EntryW-1:0] next_entry;
   logic next_allocated;
   logic next_open;
-  logic [L1IdW-1:0] next_l1id;
-  logic next_follows;
+  logic next_gap;
   logic [BcidW-1:0] next_bcid;
   stage3_t stage3;
   stage3_t stage3_next;
@@ -304,7 +303,6 @@ module gld_event_matcher
     if (stage1.valid) begin
       stage2_next.chip = stage1.chip;
       stage2_next.l1id = stage1_l1id;
-      stage2_next.l1id_after = stage1_l1id + 1'b1;
       stage2_next.bcid = stage1.bcid;
       stage2_next.excluded = stage1.excluded;
       stage2_next.hit = match_hit;
@@ -333,14 +331,13 @@ module gld_event_matcher
   end
 
   // Entry and next BCID
-  // The next entry can be allocated on this edge. It stands for the next accept only when it
-  // holds the L1 ID after the header's, because a rejected accept leaves no entry and the slot
-  // then holds a later one.
+  // The next entry can be allocated on this edge. It belongs to the next accept only without a
+  // gap in front of it, because a rejected accept leaves no entry and the slot then holds a
+  // later one.
   assign next_entry = stage2.entry + 1'b1;
   assign next_allocated = allocate && (tail_entry == next_entry);
   assign next_open = (entry_open[next_entry] && (next_entry != tail_entry)) || next_allocated;
-  assign next_l1id = next_allocated ? trigger_l1id : entry_l1id[next_entry];
-  assign next_follows = (next_l1id == stage2.l1id_after);
+  assign next_gap = next_allocated ? allocate_gap : entry_gap[next_entry];
   assign next_bcid = next_allocated ? trigger_bcid : entry_bcid[next_entry];
 
   always_comb begin
@@ -353,7 +350,7 @@ module gld_event_matcher
       stage3_next.req.entry = stage2.entry;
       stage3_next.req.stale = stage2.stale || stage2_leaving;
       stage3_next.req.bcid_match = (entry_bcid[stage2.entry] == stage2.bcid);
-      stage3_next.req.slip_match = next_open && next_follows && (next_bcid == stage2.bcid);
+      stage3_next.req.slip_match = next_open && !next_gap && (next_bcid == stage2.bcid);
       stage3_next.req.excluded = stage2.excluded;
     end
   end
@@ -481,7 +478,7 @@ module gld_event_matcher
   slip_next_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       apply_valid && (apply_rsp.result == BindSlip) |-> entry_open[check_next_entry] &&
-      (entry_l1id[check_next_entry] == apply_req.l1id + 1'b1));
+      !entry_gap[check_next_entry] && (check_next_entry != tail_entry));
 `endif
 
 endmodule

@@ -43,6 +43,8 @@ module gld_event_table
     output logic [NumEntries-1:0]             entry_released,
     output logic [NumEntries-1:0][ L1IdW-1:0] entry_l1id,
     output logic [NumEntries-1:0][ BcidW-1:0] entry_bcid,
+    output logic [NumEntries-1:0]             entry_gap,
+    output logic                              allocate_gap,
     output logic [    IndexW-1:0]             tail_entry,
     output logic                              allocate,
     output logic [NumUplinks-1:0]             release_fire,
@@ -90,8 +92,10 @@ module gld_event_table
     gld_chip_state_e [NumChips-1:0] state;
   } entry_state_t;
 
-  // Entry fields, written at allocation
+  // Entry fields, written at allocation. The gap bit goes on top because with the deadline
+  // moved up one bit, synthesis of the unit built a deadline adder that missed the clock.
   typedef struct packed {
+    logic gap;
     logic [L1IdW-1:0] l1id;
     logic [BcidW-1:0] bcid;
     logic [TimeW-1:0] deadline;
@@ -130,10 +134,13 @@ module gld_event_table
   logic [NumEntries-1:0][L1IdW-1:0] l1id_q;
   logic [NumEntries-1:0][BcidW-1:0] bcid_q;
   logic [NumEntries-1:0][TimeW-1:0] deadline_q;
+  logic [NumEntries-1:0] gap_q;
   entry_fields_t fields_next;
 
   // Trigger history
   logic [L1IdW-1:0] newest_trigger_q;
+  logic gap_pending_q;
+  logic gap_pending_next;
   logic [L1IdW-1:0] head_l1id_q;
   logic [L1IdW-1:0] head_l1id_next;
 
@@ -170,6 +177,7 @@ module gld_event_table
   logic [NumEntries-1:0] entry_state_mismatch;
   logic [NumEntries-1:0] entry_fields_mismatch;
   logic newest_trigger_mismatch;
+  logic gap_pending_mismatch;
   logic head_l1id_mismatch;
   logic epoch_mismatch;
   logic commit_pending_mismatch;
@@ -352,6 +360,7 @@ module gld_event_table
   assign fields_next.l1id = trigger.l1id;
   assign fields_next.bcid = trigger.bcid;
   assign fields_next.deadline = new_deadline;
+  assign fields_next.gap = gap_pending_q;
 
   // Entry registers
   for (genvar e = 0; e < NumEntries; e++) begin : gen_entry
@@ -398,6 +407,7 @@ module gld_event_table
     assign l1id_q[e] = fields_value.l1id;
     assign bcid_q[e] = fields_value.bcid;
     assign deadline_q[e] = fields_value.deadline;
+    assign gap_q[e] = fields_value.gap;
   end
 
   // Trigger history
@@ -411,6 +421,20 @@ module gld_event_table
       .next    (trigger.l1id),
       .value   (newest_trigger_q),
       .mismatch(newest_trigger_mismatch)
+  );
+
+  // A trigger rejected since the last allocation leaves a gap in front of the next entry
+  assign gap_pending_next = trigger_rejected || (gap_pending_q && !allocate);
+
+  gld_tmr_reg #(
+      .T(logic)
+  ) u_tmr_gap_pending (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (gap_pending_next),
+      .value   (gap_pending_q),
+      .mismatch(gap_pending_mismatch)
   );
 
   // Head L1 ID
@@ -520,6 +544,8 @@ module gld_event_table
   assign entry_released = released_q;
   assign entry_l1id = l1id_q;
   assign entry_bcid = bcid_q;
+  assign entry_gap = gap_q;
+  assign allocate_gap = gap_pending_q;
   assign tail_entry = tail_q;
   assign release_entry = pointer_q;
   assign newest_l1id = newest_trigger_q;
@@ -531,6 +557,7 @@ module gld_event_table
     entry_state_mismatch,
     entry_fields_mismatch,
     newest_trigger_mismatch,
+    gap_pending_mismatch,
     head_l1id_mismatch,
     epoch_mismatch,
     commit_pending_mismatch,

@@ -116,6 +116,9 @@ module tb_gld_event_core;
   int m_uplink[Entries];
   logic [L1IdW-1:0] m_l1id[Entries];
   logic [BcidW-1:0] m_bcid[Entries];
+  // A trigger was rejected between the previous allocation and this entry's
+  bit m_gap[Entries];
+  bit m_gap_pending;
   bit m_epoch_bit[Entries];
   longint m_deadline[Entries];
   gld_chip_state_e m_state[Entries][NumChips];
@@ -312,7 +315,7 @@ module tb_gld_event_core;
     if (m_bcid[index] != p.bcid) begin
       // Only the entry of the next accept tells of a missed one, and a rejected accept has none
       position = (index - m_head + Entries) % Entries;
-      if ((position + 1 < m_count) && (m_l1id[(index+1)%Entries] == p.l1id + 1) &&
+      if ((position + 1 < m_count) && !m_gap[(index+1)%Entries] &&
           (m_bcid[(index+1)%Entries] == p.bcid))
         return BindSlip;
       return BindDesync;
@@ -335,6 +338,7 @@ module tb_gld_event_core;
     m_tail = 0;
     m_count = 0;
     m_newest_trigger = '1;
+    m_gap_pending = 1'b0;
     m_epoch = 1'b0;
     m_commit_pending = 1'b0;
     m_pipe.delete();
@@ -699,8 +703,12 @@ module tb_gld_event_core;
         void'(m_history_low.pop_back());
         void'(m_history_bcid.pop_back());
       end
-      if (allocate_now) accepted_total++;
-      else rejected_total++;
+      if (allocate_now) begin
+        accepted_total++;
+      end else begin
+        rejected_total++;
+        m_gap_pending = 1'b1;
+      end
     end
     if (allocate_now) begin
       timeout_value = int'(cfg_epoch[next_epoch].timeout);
@@ -709,6 +717,8 @@ module tb_gld_event_core;
       m_uplink[m_tail] = int'(cfg_epoch[next_epoch].uplink_map[trigger.l1id[3:0]]);
       m_l1id[m_tail] = trigger.l1id;
       m_bcid[m_tail] = trigger.bcid;
+      m_gap[m_tail] = m_gap_pending;
+      m_gap_pending = 1'b0;
       m_epoch_bit[m_tail] = next_epoch;
       m_deadline[m_tail] = k - 1 + timeout_value;
       for (int c = 0; c < NumChips; c++) begin
