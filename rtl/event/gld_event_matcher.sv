@@ -42,6 +42,8 @@ module gld_event_matcher
     input logic [   Entries-1:0]             entry_released,
     input logic [   Entries-1:0][ L1IdW-1:0] entry_l1id,
     input logic [   Entries-1:0][ BcidW-1:0] entry_bcid,
+    input logic [   Entries-1:0]             entry_gap,
+    input logic                              allocate_gap,
     input logic [    EntryW-1:0]             tail_entry,
     input logic                              allocate,
     input logic [NumUplinks-1:0]             release_fire,
@@ -141,6 +143,7 @@ module gld_event_matcher
   logic [EntryW-1:0] next_entry;
   logic next_allocated;
   logic next_open;
+  logic next_gap;
   logic [BcidW-1:0] next_bcid;
   stage3_t stage3;
   stage3_t stage3_next;
@@ -328,10 +331,13 @@ module gld_event_matcher
   end
 
   // Entry and next BCID
-  // The next entry can be allocated on this edge.
+  // The next entry can be allocated on this edge. It belongs to the next accept only without a
+  // gap in front of it, because a rejected accept leaves no entry and the slot then holds a
+  // later one.
   assign next_entry = stage2.entry + 1'b1;
   assign next_allocated = allocate && (tail_entry == next_entry);
   assign next_open = (entry_open[next_entry] && (next_entry != tail_entry)) || next_allocated;
+  assign next_gap = next_allocated ? allocate_gap : entry_gap[next_entry];
   assign next_bcid = next_allocated ? trigger_bcid : entry_bcid[next_entry];
 
   always_comb begin
@@ -344,7 +350,7 @@ module gld_event_matcher
       stage3_next.req.entry = stage2.entry;
       stage3_next.req.stale = stage2.stale || stage2_leaving;
       stage3_next.req.bcid_match = (entry_bcid[stage2.entry] == stage2.bcid);
-      stage3_next.req.slip_match = next_open && (next_bcid == stage2.bcid);
+      stage3_next.req.slip_match = next_open && !next_gap && (next_bcid == stage2.bcid);
       stage3_next.req.excluded = stage2.excluded;
     end
   end
@@ -463,6 +469,16 @@ module gld_event_matcher
   )) && (apply_req.chip == $past(
       grant_chip, ApplyLatency - 1
   )));
+
+  // A slip names the entry of the next accept, which is still allocated at the apply
+  logic [EntryW-1:0] check_next_entry;
+
+  assign check_next_entry = apply_req.entry + 1'b1;
+
+  slip_next_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apply_valid && (apply_rsp.result == BindSlip) |-> entry_open[check_next_entry] &&
+      !entry_gap[check_next_entry] && (check_next_entry != tail_entry));
 `endif
 
 endmodule

@@ -116,6 +116,9 @@ module tb_gld_event_core;
   int m_uplink[Entries];
   logic [L1IdW-1:0] m_l1id[Entries];
   logic [BcidW-1:0] m_bcid[Entries];
+  // A trigger was rejected between the previous allocation and this entry's
+  bit m_gap[Entries];
+  bit m_gap_pending;
   bit m_epoch_bit[Entries];
   longint m_deadline[Entries];
   gld_chip_state_e m_state[Entries][NumChips];
@@ -125,7 +128,6 @@ module tb_gld_event_core;
   // Release pointers, as the number of entries from the head that each has passed
   int m_position[NumUplinks];
   logic [L1IdW-1:0] m_newest_trigger;
-  logic [L1IdW-1:0] m_newest_accept;
   bit m_epoch;
   bit m_commit_pending;
 
@@ -299,7 +301,7 @@ module tb_gld_event_core;
     index = m_find(p.l1id);
     if (m_excluded(p.chip) || force_quarantine[p.chip] || p.excluded) return BindQuarantined;
     if (index < 0) begin
-      head_l1id = (m_count > 0) ? m_l1id[m_head] : m_newest_accept + 1;
+      head_l1id = (m_count > 0) ? m_l1id[m_head] : m_newest_trigger + 1;
       return ($signed(p.l1id - head_l1id) < 0) ? BindLate : BindRejected;
     end
     // A released entry counts as gone, whether or not its slot is still held
@@ -311,8 +313,11 @@ module tb_gld_event_core;
     end
     if (state != ChipWaiting) return BindDuplicate;
     if (m_bcid[index] != p.bcid) begin
+      // Only the entry of the next accept tells of a missed one, and a rejected accept has none
       position = (index - m_head + Entries) % Entries;
-      if ((position + 1 < m_count) && (m_bcid[(index+1)%Entries] == p.bcid)) return BindSlip;
+      if ((position + 1 < m_count) && !m_gap[(index+1)%Entries] &&
+          (m_bcid[(index+1)%Entries] == p.bcid))
+        return BindSlip;
       return BindDesync;
     end
     return BindBound;
@@ -333,7 +338,7 @@ module tb_gld_event_core;
     m_tail = 0;
     m_count = 0;
     m_newest_trigger = '1;
-    m_newest_accept = '1;
+    m_gap_pending = 1'b0;
     m_epoch = 1'b0;
     m_commit_pending = 1'b0;
     m_pipe.delete();
@@ -698,8 +703,12 @@ module tb_gld_event_core;
         void'(m_history_low.pop_back());
         void'(m_history_bcid.pop_back());
       end
-      if (allocate_now) accepted_total++;
-      else rejected_total++;
+      if (allocate_now) begin
+        accepted_total++;
+      end else begin
+        rejected_total++;
+        m_gap_pending = 1'b1;
+      end
     end
     if (allocate_now) begin
       timeout_value = int'(cfg_epoch[next_epoch].timeout);
@@ -708,6 +717,8 @@ module tb_gld_event_core;
       m_uplink[m_tail] = int'(cfg_epoch[next_epoch].uplink_map[trigger.l1id[3:0]]);
       m_l1id[m_tail] = trigger.l1id;
       m_bcid[m_tail] = trigger.bcid;
+      m_gap[m_tail] = m_gap_pending;
+      m_gap_pending = 1'b0;
       m_epoch_bit[m_tail] = next_epoch;
       m_deadline[m_tail] = k - 1 + timeout_value;
       for (int c = 0; c < NumChips; c++) begin
@@ -721,7 +732,6 @@ module tb_gld_event_core;
           m_state[m_tail][c] = ChipWaiting;
         end
       end
-      m_newest_accept = trigger.l1id;
       accepted_l1id.push_back(trigger.l1id);
       m_tail = (m_tail + 1) % Entries;
       m_count++;
