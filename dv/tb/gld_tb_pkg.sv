@@ -958,6 +958,10 @@ package gld_tb_pkg;
     // Set once the monitoring class has moved, after which a readback may overtake one on the
     // other uplink
     static bit monitor_moved;
+    // Edges with up_valid low between word 0 and the CRC word, and the packets that had one
+    longint idle_edges;
+    longint idle_packets;
+    bit idle_in_packet;
 
     function new(virtual gld_tb_if vif, int uplink = 0);
       this.vif = vif;
@@ -975,6 +979,7 @@ package gld_tb_pkg;
 
     // The packet under way when the disable acts is dropped whole by the block
     function void cut_packet(longint cycle);
+      idle_in_packet = 0;
       if (packet.size() == 0) return;
       cut_packets++;
       cut_words += packet.size();
@@ -1011,6 +1016,15 @@ package gld_tb_pkg;
           tb_error($sformatf("cycle %0d: up_data[%0d] changed from 0x%08h to 0x%08h without a transfer", cycle,
                              uplink, last_data, data));
       end
+      // No idle cycle inside a packet. A disable may cut one, which the block above handles.
+      if (!valid && packet.size() > 0 && enabled) begin
+        idle_edges++;
+        if (!idle_in_packet) idle_packets++;
+        idle_in_packet = 1;
+        tb_error($sformatf("cycle %0d: up_valid[%0d] low inside a packet of type %0d after word %0d of %0d%s", cycle,
+                           uplink, packet[0][31:28], packet.size() - 1, packet_length,
+                           packet[0][31:28] == 4'd1 && packet.size() >= 2 ? $sformatf(" (L1 ID 0x%08h)", packet[1]) : ""));
+      end
       if (valid && !(last_valid && !last_ready) && packet.size() == 0) presented_cycle = cycle;
       last_valid = valid;
       last_ready = ready;
@@ -1038,6 +1052,7 @@ package gld_tb_pkg;
       if (packet.size() == packet_length) begin
         finish_packet(cycle);
         packet.delete();
+        idle_in_packet = 0;
       end
     endfunction
 
@@ -1189,6 +1204,7 @@ package gld_tb_pkg;
     // Drop a packet cut by a reset
     function void reset();
       packet.delete();
+      idle_in_packet = 0;
       last_valid = 0;
       have_event = 0;
       enabled = 1;

@@ -675,6 +675,10 @@ module tb;
                                u, latency_over_uplink[u]));
         end
     end
+    foreach (boards[u])
+      if (boards[u].idle_edges > 0)
+        $display("uplink %0d: up_valid low on %0d edges inside %0d packets", u, boards[u].idle_edges,
+                 boards[u].idle_packets);
     report();
     $display("test %s (seed plusarg %0d): %0d cycles, %0d accepts, %0d events, %0d monitoring packets",
              test_name, seed, cycle, trig.accepts_sent, events_seen_all(), monitor_packets_all());
