@@ -2159,6 +2159,97 @@ task automatic test_ecc_random_start();
   if (board.corrupted_trailers != 0) tb_error("an event trailer marked a corrupted fragment");
 endtask
 
+// Packets with no idle cycle inside, checked by every scoreboard. Random traffic and fragments
+// of 4n-3 payload words, first with the reset map and then with both uplinks sending.
+longint idle_edges_before[NumUplinks];
+longint idle_packets_before[NumUplinks];
+longint idle_events_before[NumUplinks];
+
+function automatic void idle_phase_start();
+  foreach (boards[u]) begin
+    idle_edges_before[u] = boards[u].idle_edges;
+    idle_packets_before[u] = boards[u].idle_packets;
+    idle_events_before[u] = boards[u].events_seen;
+  end
+endfunction
+
+function automatic void idle_phase_end(string phase);
+  foreach (boards[u])
+    $display("packet_no_idle: %s: uplink %0d sent %0d events, up_valid low on %0d edges inside %0d packets", phase, u,
+             boards[u].events_seen - idle_events_before[u], boards[u].idle_edges - idle_edges_before[u],
+             boards[u].idle_packets - idle_packets_before[u]);
+endfunction
+
+// 300 accepts about one event time apart, headers 10 to 120 cycles after them, 0 to 5 records
+task automatic no_idle_random(string phase);
+  idle_phase_start();
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].latency_min = 10;
+    chips[c].latency_max = 116;
+    chips[c].mean_regions = 2.5;
+    chips[c].max_regions = 5;
+    chips[c].fixed_regions = -1;
+    chips[c].fixed_hits = 0;
+    chips[c].padding_percent = 10;
+  end
+  trig.mean_gap = EventTime;
+  trig.min_gap = 2;
+  run_triggers(300);
+  drain();
+  idle_phase_end(phase);
+endtask
+
+// Bursts of accepts closer than a fragment's link time, so that every chip sends back to back
+// and all four writers take their buffer slots while the reader fetches the first event of the
+// burst, which starts on an idle uplink. Records of 1, 4 or 8 hits give payloads of exactly 1,
+// 5 or 9 words (27, 156 and 275 bits), whose last buffer word carries one uplink word.
+int no_idle_sizes[3];
+
+task automatic no_idle_worst(string phase, int bursts, int burst_length, int gap, int pause);
+  int regions[3] = '{1, 4, 5};
+  int hits[3] = '{1, 4, 8};
+  idle_phase_start();
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].latency_min = 8;
+    chips[c].latency_max = 8;
+    chips[c].padding_percent = 0;
+    chips[c].max_regions = 0;
+  end
+  repeat (bursts) begin
+    repeat (burst_length) begin
+      for (int c = 0; c < NumChips; c++) begin
+        int size = $urandom_range(2);
+        chips[c].fixed_regions = regions[size];
+        chips[c].fixed_hits = hits[size];
+        if (c < 3) no_idle_sizes[size]++;
+      end
+      trig.directed.push_back(cycle + 1);
+      wait_cycles(gap);
+    end
+    wait_cycles(pause);
+  end
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].fixed_regions = -1;
+    chips[c].fixed_hits = 0;
+  end
+  drain();
+  idle_phase_end(phase);
+endtask
+
+task automatic test_packet_no_idle();
+  bring_up();
+  no_idle_random("reset map, random");
+  no_idle_worst("reset map, 4n-3 words", 25, 6, 12, 300);
+  set_map(32'hAAAA);
+  no_idle_random("map 0xAAAA, random");
+  no_idle_worst("map 0xAAAA, 4n-3 words", 25, 6, 12, 300);
+  check_counters();
+  expect_events_on(2'b11, "packet_no_idle");
+  $display("packet_no_idle: chips 0 to 2 sent %0d, %0d and %0d fragments of 1, 5 and 9 payload words",
+           no_idle_sizes[0], no_idle_sizes[1], no_idle_sizes[2]);
+  foreach (no_idle_sizes[k]) if (no_idle_sizes[k] == 0) tb_error("a fragment size of the worst case was never sent");
+endtask
+
 task automatic run_test(string name);
   set_strict(1);
   case (name)
@@ -2260,6 +2351,7 @@ task automatic run_test(string name);
     "up2_babble": test_up2_babble();
     "gls_two_uplinks": test_gls_two_uplinks();
     "up2_mix": test_up2_mix();
+    "packet_no_idle": test_packet_no_idle();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
