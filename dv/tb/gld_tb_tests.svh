@@ -2250,6 +2250,136 @@ task automatic test_packet_no_idle();
   foreach (no_idle_sizes[k]) if (no_idle_sizes[k] == 0) tb_error("a fragment size of the worst case was never sent");
 endtask
 
+// Matching against the newest accept, rejected ones included. Every chip is silent while
+// accepts 0 to 63 fill the table two cycles apart and accept 64 is rejected.
+task automatic fill_and_reject(int unsigned timeout_value);
+  int unsigned rejected;
+  longint start;
+  bring_up();
+  reg_write(RegHealth, 32'h000F_0001);
+  set_timeout(timeout_value);
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].silent = 1;
+    chips[c].latency_min = 2;
+    chips[c].latency_max = 2;
+  end
+  trig.next_id = 0;
+  start = cycle + 4;
+  for (int k = 0; k <= 64; k++) trig.directed.push_back(start + 2 * k);
+  while (trig.directed.size() > 0) wait_cycles(1);
+  wait_cycles(4);
+  reg_read(RegTriggersRejected, rejected);
+  if (rejected != 1) tb_error($sformatf("TRIGGERS_REJECTED %0d after 65 accepts, expected 1", rejected));
+  if (!accept_cycles.exists(64)) tb_error("accept 64 never went out");
+endtask
+
+// A fragment with the given tag, BCID and records, queued to leave the chip at once
+function automatic gld_fragment chip_fragment(int chip, int unsigned tag, int unsigned bcid, int unsigned truth,
+                                               int records, int hits);
+  gld_fragment f = new();
+  f.l1id = truth;
+  f.tag = tag & 'hFF;
+  f.bcid = bcid;
+  f.padding_percent = 0;
+  chips[chip].fixed_regions = records;
+  chips[chip].fixed_hits = hits;
+  chips[chip].fill_records(f);
+  chips[chip].fixed_regions = -1;
+  chips[chip].fixed_hits = 0;
+  f.ready = cycle;
+  chips[chip].pending.push_front(f);
+  return f;
+endfunction
+
+task automatic wait_trailers(gld_fragment sent[NumChips], string where);
+  longint start = cycle;
+  foreach (sent[c])
+    while (sent[c].trailer_cycle < 0) begin
+      if (cycle - start > 500) begin
+        tb_error($sformatf("%s: chip %0d fragment not sent", where, c));
+        return;
+      end
+      wait_cycles(1);
+    end
+endtask
+
+// With the table empty the head is the L1 ID after accept 64, so a header for 64 is late
+task automatic test_late_after_reject();
+  int unsigned occupancy;
+  longint start;
+  gld_fragment sent[NumChips];
+  fill_and_reject(200);
+  start = cycle;
+  do begin
+    reg_read(RegOccupancy, occupancy);
+    if (cycle - start > 5000) begin
+      tb_error($sformatf("OCCUPANCY 0x%08h, the entries did not time out", occupancy));
+      break;
+    end
+  end while (occupancy[6:0] != 0);
+  wait_cycles(20);
+  for (int c = 0; c < NumChips; c++) sent[c] = chip_fragment(c, 64, accept_bcids[64], 64, 2, 1);
+  wait_trailers(sent, "late_after_reject");
+  wait_cycles(100);
+  for (int c = 0; c < NumChips; c++) begin
+    expect_counter_value(c, CntFragmentsLate, 1, "FRAGMENTS_LATE");
+    expect_counter_value(c, CntFragmentsUnmatched, 0, "FRAGMENTS_UNMATCHED");
+    expect_counter_value(c, CntFragmentsDesync, 0, "FRAGMENTS_DESYNC");
+    expect_counter_value(c, CntRegionsDropped, 2, "REGIONS_DROPPED");
+    expect_counter_value(c, CntTimeouts, 64, "TIMEOUTS");
+    expect_counter_value(c, CntQuarantines, 0, "QUARANTINES");
+  end
+  drain();
+  check_counters();
+endtask
+
+// Entry 0 leaves and accept 65 takes the ring slot after entry 63. Headers tagged 63 with the
+// BCID of accept 64 and then of accept 65 are desyncs only, because the accept after 63 was
+// rejected and so has no entry.
+task automatic test_desync_after_reject();
+  int unsigned occupancy;
+  longint start, deadline;
+  gld_fragment first[NumChips], second[NumChips];
+  fill_and_reject(500);
+  start = cycle;
+  do begin
+    reg_read(RegOccupancy, occupancy);
+    if (cycle - start > 2000) begin
+      tb_error($sformatf("OCCUPANCY 0x%08h, entry 0 did not time out", occupancy));
+      break;
+    end
+  end while (occupancy[6:0] >= 64);
+  trig.directed.push_back(cycle + 1);
+  while (!accept_cycles.exists(65)) wait_cycles(1);
+  wait_cycles(2);
+  for (int c = 0; c < NumChips; c++) first[c] = chip_fragment(c, 63, accept_bcids[64], 63, 1, 2);
+  wait_trailers(first, "desync_after_reject");
+  wait_cycles(30);
+  for (int c = 0; c < NumChips; c++) second[c] = chip_fragment(c, 63, accept_bcids[65], 63, 1, 2);
+  wait_trailers(second, "desync_after_reject");
+  // Both headers must meet entry 63 still waiting for the chip
+  deadline = accept_cycles[63] + 500;
+  foreach (second[c])
+    if (second[c].header_cycle + 16 >= deadline)
+      tb_error($sformatf("chip %0d second header at %0d, too close to the deadline %0d of entry 63", c,
+                         second[c].header_cycle, deadline));
+  $display("desync_after_reject: accept 65 at %0d, headers at %0d and %0d, entry 63 deadline %0d",
+           accept_cycles[65], first[0].header_cycle, second[0].header_cycle, deadline);
+  wait_cycles(100);
+  for (int c = 0; c < NumChips; c++) begin
+    expect_counter_value(c, CntFragmentsDesync, 2, "FRAGMENTS_DESYNC");
+    expect_counter_value(c, CntQuarantines, 0, "QUARANTINES");
+    expect_counter_value(c, CntFragmentsLate, 0, "FRAGMENTS_LATE");
+    expect_counter_value(c, CntFragmentsUnmatched, 0, "FRAGMENTS_UNMATCHED");
+    expect_counter_value(c, CntFragmentsQuarantined, 0, "FRAGMENTS_QUARANTINED");
+  end
+  drain();
+  for (int c = 0; c < NumChips; c++)
+    if (resync_seen[c].size() != 0)
+      tb_error($sformatf("chip %0d resync_req pulsed on %p, expected never", c, resync_seen[c]));
+  check_counters();
+endtask
+
 task automatic run_test(string name);
   set_strict(1);
   case (name)
@@ -2352,6 +2482,8 @@ task automatic run_test(string name);
     "gls_two_uplinks": test_gls_two_uplinks();
     "up2_mix": test_up2_mix();
     "packet_no_idle": test_packet_no_idle();
+    "late_after_reject": test_late_after_reject();
+    "desync_after_reject": test_desync_after_reject();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

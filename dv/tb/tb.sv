@@ -74,6 +74,7 @@ module tb;
   longint resync_seen[NumChips][$];
   int unsigned accept_ids[$];
   longint accept_cycles[int unsigned];
+  int unsigned accept_bcids[int unsigned];
   longint last_trailer[int unsigned];
   int     trailer_count[int unsigned];
   // Disable windows per uplink (the writes that cleared and set ENABLE) and the edges of packets cut
@@ -165,6 +166,7 @@ module tb;
         accepts_since_reset++;
         accept_ids.push_back(id);
         accept_cycles[id] = cycle;
+        accept_bcids[id] = bcid;
       end
       foreach (chips[c]) void'(chips[c].accept(id, bcid, cycle));
     end
