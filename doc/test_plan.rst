@@ -144,6 +144,8 @@ Invariants
   which also shows that all pages came back to the free list.
 * A word offered on the uplink holds until taken. During reset ``busy`` is high and ``pready``
   and ``up_valid`` are low. Out of reset no control output is unknown.
+* From word 0 of a packet to its CRC word ``up_valid`` is high on every edge, unless a disable
+  cuts the packet.
 * Chips that should stay healthy are in the normal state at the end.
 
 For a chip whose counters cannot be predicted (a chip held in ``CHIP_RESET``, quarantined, or
@@ -293,6 +295,19 @@ Each test is a line in ``dv/tests.txt`` (``gld_top_NAME``) and runs with ``make 
        with the idle uplink held, then readbacks from each chip against a backlog of about 50
        events
      - readback queues, overflow count, sharing the uplink
+   * - ``packet_no_idle``
+     - 300 triggers at 1 MHz with headers 10 to 120 cycles after the accept and 0 to 5 records,
+       then bursts of six accepts 12 cycles apart with 1, 5 or 9 payload words on each chip,
+       first with the reset map and then with ``0xAAAA``
+     - no idle edge inside a packet, latency bounds
+   * - ``late_after_reject``
+     - chips silent, accepts 0 to 63 two cycles apart and 64 rejected, every entry timed out,
+       then a fragment for L1 ID 64 from each chip
+     - head of an empty table, rule 2 for a rejected trigger
+   * - ``desync_after_reject``
+     - the same with ``TIMEOUT`` 500, accept 65 allocated once entry 0 has left, then two
+       fragments tagged 63 from each chip with the BCIDs of accepts 64 and 65
+     - missed accept only for the accept right after the header's
 
 ``gld_top_random_init`` runs ``random_traffic`` with all registers of ``gld_top`` started from
 random two-state values (the test line's ``random_init=gld_top`` option), on seeds 1 and 2.

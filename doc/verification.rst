@@ -1046,6 +1046,17 @@ Buffer port arbiter, Truncation bound and Deliberate test bugs).
 Known issues
 ------------
 
+* ``gld_top_packet_no_idle``, ``gld_top_late_after_reject`` and ``gld_top_desync_after_reject``
+  fail on today's design, as described in the document Failing top-level cases. The
+  scoreboard's check for an idle edge inside a packet also fails 55 of the 79 other top-level
+  tests on the seeds run, with no other error in any of them.
+* The model leaves open which of late, duplicate, unmatched, desync and quarantined counts each
+  unbound header, and it predicts a missed-accept quarantine only where a test names it. The
+  head of the table and the missed-accept rule are therefore checked by the directed tests
+  alone.
+* The ports do not show when an event becomes waiting, so an event held back with its uplink
+  idle is caught only once it passes the latency bounds.
+
 * ``make coverage`` runs each test on its first seed and leaves out the upset tests. Against
   the full run on ``e3b5ed8`` it misses three more lines and one more branch arm (see Coverage),
   and which of the left-out runs reached them has not been measured.
