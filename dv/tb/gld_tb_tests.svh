@@ -2159,6 +2159,227 @@ task automatic test_ecc_random_start();
   if (board.corrupted_trailers != 0) tb_error("an event trailer marked a corrupted fragment");
 endtask
 
+// Packets with no idle cycle inside, checked by every scoreboard. Random traffic and fragments
+// of 4n-3 payload words, first with the reset map and then with both uplinks sending.
+longint idle_edges_before[NumUplinks];
+longint idle_packets_before[NumUplinks];
+longint idle_events_before[NumUplinks];
+
+function automatic void idle_phase_start();
+  foreach (boards[u]) begin
+    idle_edges_before[u] = boards[u].idle_edges;
+    idle_packets_before[u] = boards[u].idle_packets;
+    idle_events_before[u] = boards[u].events_seen;
+  end
+endfunction
+
+function automatic void idle_phase_end(string phase);
+  foreach (boards[u])
+    $display("packet_no_idle: %s: uplink %0d sent %0d events, up_valid low on %0d edges inside %0d packets", phase, u,
+             boards[u].events_seen - idle_events_before[u], boards[u].idle_edges - idle_edges_before[u],
+             boards[u].idle_packets - idle_packets_before[u]);
+endfunction
+
+// 300 accepts about one event time apart, headers 10 to 120 cycles after them, 0 to 5 records
+task automatic no_idle_random(string phase);
+  idle_phase_start();
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].latency_min = 10;
+    chips[c].latency_max = 116;
+    chips[c].mean_regions = 2.5;
+    chips[c].max_regions = 5;
+    chips[c].fixed_regions = -1;
+    chips[c].fixed_hits = 0;
+    chips[c].padding_percent = 10;
+  end
+  trig.mean_gap = EventTime;
+  trig.min_gap = 2;
+  run_triggers(300);
+  drain();
+  idle_phase_end(phase);
+endtask
+
+// Bursts of accepts closer than a fragment's link time, so that every chip sends back to back
+// and all four writers take their buffer slots while the reader fetches the first event of the
+// burst, which starts on an idle uplink. Records of 1, 4 or 8 hits give payloads of exactly 1,
+// 5 or 9 words (27, 156 and 275 bits), whose last buffer word carries one uplink word.
+int no_idle_sizes[3];
+
+task automatic no_idle_worst(string phase, int bursts, int burst_length, int gap, int pause);
+  int regions[3] = '{1, 4, 5};
+  int hits[3] = '{1, 4, 8};
+  idle_phase_start();
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].latency_min = 8;
+    chips[c].latency_max = 8;
+    chips[c].padding_percent = 0;
+    chips[c].max_regions = 0;
+  end
+  repeat (bursts) begin
+    repeat (burst_length) begin
+      for (int c = 0; c < NumChips; c++) begin
+        int size = $urandom_range(2);
+        chips[c].fixed_regions = regions[size];
+        chips[c].fixed_hits = hits[size];
+        if (c < 3) no_idle_sizes[size]++;
+      end
+      trig.directed.push_back(cycle + 1);
+      wait_cycles(gap);
+    end
+    wait_cycles(pause);
+  end
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].fixed_regions = -1;
+    chips[c].fixed_hits = 0;
+  end
+  drain();
+  idle_phase_end(phase);
+endtask
+
+task automatic test_packet_no_idle();
+  bring_up();
+  no_idle_random("reset map, random");
+  no_idle_worst("reset map, 4n-3 words", 25, 6, 12, 300);
+  set_map(32'hAAAA);
+  no_idle_random("map 0xAAAA, random");
+  no_idle_worst("map 0xAAAA, 4n-3 words", 25, 6, 12, 300);
+  check_counters();
+  expect_events_on(2'b11, "packet_no_idle");
+  $display("packet_no_idle: chips 0 to 2 sent %0d, %0d and %0d fragments of 1, 5 and 9 payload words",
+           no_idle_sizes[0], no_idle_sizes[1], no_idle_sizes[2]);
+  foreach (no_idle_sizes[k]) if (no_idle_sizes[k] == 0) tb_error("a fragment size of the worst case was never sent");
+endtask
+
+// Matching against the newest accept, rejected ones included. Every chip is silent while
+// accepts 0 to 63 fill the table two cycles apart and accept 64 is rejected.
+task automatic fill_and_reject(int unsigned timeout_value);
+  int unsigned rejected;
+  longint start;
+  bring_up();
+  reg_write(RegHealth, 32'h000F_0001);
+  set_timeout(timeout_value);
+  for (int c = 0; c < NumChips; c++) begin
+    chips[c].silent = 1;
+    chips[c].latency_min = 2;
+    chips[c].latency_max = 2;
+  end
+  trig.next_id = 0;
+  start = cycle + 4;
+  for (int k = 0; k <= 64; k++) trig.directed.push_back(start + 2 * k);
+  while (trig.directed.size() > 0) wait_cycles(1);
+  wait_cycles(4);
+  reg_read(RegTriggersRejected, rejected);
+  if (rejected != 1) tb_error($sformatf("TRIGGERS_REJECTED %0d after 65 accepts, expected 1", rejected));
+  if (!accept_cycles.exists(64)) tb_error("accept 64 never went out");
+endtask
+
+// A fragment with the given tag, BCID and records, queued to leave the chip at once
+function automatic gld_fragment chip_fragment(int chip, int unsigned tag, int unsigned bcid, int unsigned truth,
+                                               int records, int hits);
+  gld_fragment f = new();
+  f.l1id = truth;
+  f.tag = tag & 'hFF;
+  f.bcid = bcid;
+  f.padding_percent = 0;
+  chips[chip].fixed_regions = records;
+  chips[chip].fixed_hits = hits;
+  chips[chip].fill_records(f);
+  chips[chip].fixed_regions = -1;
+  chips[chip].fixed_hits = 0;
+  f.ready = cycle;
+  chips[chip].pending.push_front(f);
+  return f;
+endfunction
+
+task automatic wait_trailers(gld_fragment sent[NumChips], string where);
+  longint start = cycle;
+  foreach (sent[c])
+    while (sent[c].trailer_cycle < 0) begin
+      if (cycle - start > 500) begin
+        tb_error($sformatf("%s: chip %0d fragment not sent", where, c));
+        return;
+      end
+      wait_cycles(1);
+    end
+endtask
+
+// With the table empty the head is the L1 ID after accept 64, so a header for 64 is late
+task automatic test_late_after_reject();
+  int unsigned occupancy;
+  longint start;
+  gld_fragment sent[NumChips];
+  fill_and_reject(200);
+  start = cycle;
+  do begin
+    reg_read(RegOccupancy, occupancy);
+    if (cycle - start > 5000) begin
+      tb_error($sformatf("OCCUPANCY 0x%08h, the entries did not time out", occupancy));
+      break;
+    end
+  end while (occupancy[6:0] != 0);
+  wait_cycles(20);
+  for (int c = 0; c < NumChips; c++) sent[c] = chip_fragment(c, 64, accept_bcids[64], 64, 2, 1);
+  wait_trailers(sent, "late_after_reject");
+  wait_cycles(100);
+  for (int c = 0; c < NumChips; c++) begin
+    expect_counter_value(c, CntFragmentsLate, 1, "FRAGMENTS_LATE");
+    expect_counter_value(c, CntFragmentsUnmatched, 0, "FRAGMENTS_UNMATCHED");
+    expect_counter_value(c, CntFragmentsDesync, 0, "FRAGMENTS_DESYNC");
+    expect_counter_value(c, CntRegionsDropped, 2, "REGIONS_DROPPED");
+    expect_counter_value(c, CntTimeouts, 64, "TIMEOUTS");
+    expect_counter_value(c, CntQuarantines, 0, "QUARANTINES");
+  end
+  drain();
+  check_counters();
+endtask
+
+// Entry 0 leaves and accept 65 takes the ring slot after entry 63. Headers tagged 63 with the
+// BCID of accept 64 and then of accept 65 are desyncs only, because the accept after 63 was
+// rejected and so has no entry.
+task automatic test_desync_after_reject();
+  int unsigned occupancy;
+  longint start, deadline;
+  gld_fragment first[NumChips], second[NumChips];
+  fill_and_reject(500);
+  start = cycle;
+  do begin
+    reg_read(RegOccupancy, occupancy);
+    if (cycle - start > 2000) begin
+      tb_error($sformatf("OCCUPANCY 0x%08h, entry 0 did not time out", occupancy));
+      break;
+    end
+  end while (occupancy[6:0] >= 64);
+  trig.directed.push_back(cycle + 1);
+  while (!accept_cycles.exists(65)) wait_cycles(1);
+  wait_cycles(2);
+  for (int c = 0; c < NumChips; c++) first[c] = chip_fragment(c, 63, accept_bcids[64], 63, 1, 2);
+  wait_trailers(first, "desync_after_reject");
+  wait_cycles(30);
+  for (int c = 0; c < NumChips; c++) second[c] = chip_fragment(c, 63, accept_bcids[65], 63, 1, 2);
+  wait_trailers(second, "desync_after_reject");
+  // Both headers must meet entry 63 still waiting for the chip
+  deadline = accept_cycles[63] + 500;
+  foreach (second[c])
+    if (second[c].header_cycle + 16 >= deadline)
+      tb_error($sformatf("chip %0d second header at %0d, too close to the deadline %0d of entry 63", c,
+                         second[c].header_cycle, deadline));
+  $display("desync_after_reject: accept 65 at %0d, headers at %0d and %0d, entry 63 deadline %0d",
+           accept_cycles[65], first[0].header_cycle, second[0].header_cycle, deadline);
+  wait_cycles(100);
+  for (int c = 0; c < NumChips; c++) begin
+    expect_counter_value(c, CntFragmentsDesync, 2, "FRAGMENTS_DESYNC");
+    expect_counter_value(c, CntQuarantines, 0, "QUARANTINES");
+    expect_counter_value(c, CntFragmentsLate, 0, "FRAGMENTS_LATE");
+    expect_counter_value(c, CntFragmentsUnmatched, 0, "FRAGMENTS_UNMATCHED");
+    expect_counter_value(c, CntFragmentsQuarantined, 0, "FRAGMENTS_QUARANTINED");
+  end
+  drain();
+  for (int c = 0; c < NumChips; c++)
+    if (resync_seen[c].size() != 0)
+      tb_error($sformatf("chip %0d resync_req pulsed on %p, expected never", c, resync_seen[c]));
+  check_counters();
+endtask
+
 task automatic run_test(string name);
   set_strict(1);
   case (name)
@@ -2260,6 +2481,9 @@ task automatic run_test(string name);
     "up2_babble": test_up2_babble();
     "gls_two_uplinks": test_gls_two_uplinks();
     "up2_mix": test_up2_mix();
+    "packet_no_idle": test_packet_no_idle();
+    "late_after_reject": test_late_after_reject();
+    "desync_after_reject": test_desync_after_reject();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

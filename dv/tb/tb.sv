@@ -74,6 +74,7 @@ module tb;
   longint resync_seen[NumChips][$];
   int unsigned accept_ids[$];
   longint accept_cycles[int unsigned];
+  int unsigned accept_bcids[int unsigned];
   longint last_trailer[int unsigned];
   int     trailer_count[int unsigned];
   // Disable windows per uplink (the writes that cleared and set ENABLE) and the edges of packets cut
@@ -165,6 +166,7 @@ module tb;
         accepts_since_reset++;
         accept_ids.push_back(id);
         accept_cycles[id] = cycle;
+        accept_bcids[id] = bcid;
       end
       foreach (chips[c]) void'(chips[c].accept(id, bcid, cycle));
     end
@@ -675,6 +677,10 @@ module tb;
                                u, latency_over_uplink[u]));
         end
     end
+    foreach (boards[u])
+      if (boards[u].idle_edges > 0)
+        $display("uplink %0d: up_valid low on %0d edges inside %0d packets", u, boards[u].idle_edges,
+                 boards[u].idle_packets);
     report();
     $display("test %s (seed plusarg %0d): %0d cycles, %0d accepts, %0d events, %0d monitoring packets",
              test_name, seed, cycle, trig.accepts_sent, events_seen_all(), monitor_packets_all());
