@@ -13,9 +13,12 @@ SIM_VERILATE := tools/verilate.sh
 # testbench classes, see dv/coverage_forward.h. The generated C++ is compiled
 # at -O1 instead of -Os, which cut the processor time of the top-level build
 # by a third with no slower run. dv/coverage_large.mk, read by the same make
-# run, drops a generated file over 8 MB to -O0.
+# run, drops a generated file over 8 MB to -O0. That rule goes by file name,
+# so grouping stays off (--output-groups 0). With -j, Verilator would
+# otherwise include the generated files in a few group files, and the one
+# that holds the largest file would compile at -O1.
 COVER_BUILD := verilator --binary --timing --assert --timescale 1ns/1ps -Wno-fatal -Wno-lint \
-  -Wno-style --x-assign unique --x-initial unique --coverage-line --coverage-user \
+  -Wno-style --x-assign unique --x-initial unique --coverage-line --coverage-user --output-groups 0 \
   -CFLAGS '-include $(CURDIR)/dv/coverage_forward.h' -MAKEFLAGS OPT_FAST=-O1 \
   -MAKEFLAGS '-f $(CURDIR)/dv/coverage_large.mk'
 COVER_MERGE := verilator_coverage
