@@ -220,11 +220,9 @@ def schedule(args, root, out, tests, keys, build_dirs):
             while free > 0 and (builds or ready):
                 if builds and (not ready or builds[0]["priority"] >= ready[0][2]):
                     key = builds.pop(0)["key"]
-                    # Verilator compiles in as many groups as it has jobs, so a top-level
-                    # build given one job would compile all of its code in one file. It takes
-                    # its jobs even when fewer are free. A top-level testbench, at least half
-                    # the size of the largest, builds longest, so it asks for half the jobs and
-                    # never fewer than two.
+                    # A top-level testbench, at least half the size of the largest, builds
+                    # longest, so it asks for half the jobs and never fewer than two, and it
+                    # takes them even when fewer are free.
                     if sizes[key] > max(sizes.values()) / 2:
                         slots = max(2, limit // 2)
                     else:
