@@ -7,16 +7,19 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # The neighbouring logic (link PHY, timing receiver, serializer, APB master, or
 # another unit of this block) gets 2.5 ns of each cycle, so an input arrives at
 # most 2.5 ns after the edge and an output must be valid 2.5 ns before the
-# next one. That logic holds its outputs for at least 0.5 ns after the edge and
-# asks 0.5 ns of hold of ours, which the minimum delays stand for.
+# next one. That logic holds its outputs for at least 0.5 ns after the edge,
+# so an input changes no earlier than 0.5 ns. It also needs 0.5 ns of hold on
+# what we send it. The hold check at an output asks for an arrival at or after
+# minus the minimum output delay, so that delay is the negative of the hold.
 set port_delay_max 2.5
-set port_delay_min 0.5
+set port_hold_in 0.5
+set port_hold_out 0.5
 
 set timed_inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -max $port_delay_max -clock clk $timed_inputs
-set_input_delay -min $port_delay_min -clock clk $timed_inputs
+set_input_delay -min $port_hold_in -clock clk $timed_inputs
 set_output_delay -max $port_delay_max -clock clk [all_outputs]
-set_output_delay -min $port_delay_min -clock clk [all_outputs]
+set_output_delay -min [expr {-$port_hold_out}] -clock clk [all_outputs]
 
 # Resets
 # rst_n keeps the port budget. At the top level it reaches only the two flops
