@@ -14,12 +14,19 @@ foreach corner $::env(CORNERS) {
   report_checks -corner $corner -path_delay min -group_path_count 5 \
     > $::env(REPORTS_DIR)/signoff_hold_$corner.rpt
 
-  # Worst hold at the ports, which only the port budgets cover
+  # Worst hold at the ports, which only the port budgets cover. One path comes
+  # back per path group (removal from rst_n has a group of its own), so we take
+  # the smallest.
   foreach {side option pins} [list outputs -to [all_outputs] inputs -from [all_inputs]] {
-    set path [lindex [find_timing_paths -corner $corner -path_delay min $option $pins \
-      -group_path_count 1 -sort_by_slack] 0]
-    puts [format "signoff hold_wns_%s_%s_ns %.3f %s %s" $side $corner [get_property $path slack] \
-      [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+    set worst ""
+    foreach path [find_timing_paths -corner $corner -path_delay min $option $pins \
+        -group_path_count 1] {
+      if {$worst eq "" || [get_property $path slack] < [get_property $worst slack]} {
+        set worst $path
+      }
+    }
+    puts [format "signoff hold_wns_%s_%s_ns %.3f %s %s" $side $corner [get_property $worst slack] \
+      [get_full_name [get_property $worst startpoint]] [get_full_name [get_property $worst endpoint]]]
   }
   report_checks -corner $corner -path_delay min -to [all_outputs] -group_path_count 5 \
     > $::env(REPORTS_DIR)/signoff_hold_outputs_$corner.rpt
