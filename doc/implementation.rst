@@ -22,8 +22,15 @@ Input delay, maximum     2.5 ns      the sending logic (PHY, timing receiver, AP
                                      neighbouring unit) uses at most 2.5 ns of the cycle
 Input delay, minimum     0.5 ns      the sender holds its outputs 0.5 ns past the edge
 Output delay, maximum    2.5 ns      the receiver needs its data 2.5 ns before the next edge
-Output delay, minimum    0.5 ns      the receiver asks 0.5 ns of hold
+Output delay, minimum    -0.5 ns     the receiver needs 0.5 ns of hold
 =======================  ==========  ==========================================================
+
+The minimum output delay is negative because the hold check at an output asks for an arrival
+no earlier than minus that delay. A receiver that needs 0.5 ns of hold is therefore written as
+-0.5 ns. A flop that drives an output directly changes it about 0.1 ns after its clock pin at
+the fast corner, so the layout's hold repair must bring such a path, clock tree included, to
+0.5 ns plus its margin. The interface specification gives the same budgets to the integrator
+(section Ports).
 
 ``rst_n`` gets the same input budget. At the top level it reaches only the two flops of the
 reset synchronizer, and a unit laid out alone receives it from that synchronizer. Its release
@@ -126,7 +133,9 @@ Unit                       Contents
 
 The per-chip units are laid out once, because the top level holds four identical copies.
 ``gld_trigger_throttle`` (48 lines) and the wiring of ``gld_top`` are not laid out alone. The
-paths between units are covered only by the 2.5 ns port budgets, not by a layout of the whole.
+paths between units are covered only by the port budgets of section Constraints, not by a
+layout of the whole. Each budget is taken at the unit's own ``clk`` port, so the skew of the
+top level's clock tree between two units is not covered either.
 
 ``syn/config.mk`` sets ``CORNERS = slow fast`` and a hold margin of 0.2 ns. Units without
 macros get 45% core utilization. The fragment buffer gets a 2200 x 1800 um die (2000 x 1700 um
@@ -136,34 +145,87 @@ That grid takes the kit's standard cell grid and adds Metal5 stripes over each m
 join the macros' Metal4 pins ``VDD!``, ``VDDARRAY!`` and ``VSS!`` to ``VDD`` and ``VSS`` and
 reach TopMetal1.
 
+The flow repairs setup and hold after clock tree synthesis and again after global routing, at
+both corners. Its hold repair covers the paths from the inputs and to the outputs as well as
+those between registers.
+
 The targets are all nets routed, no DRC violation after detailed routing, and no negative setup
 or hold slack at either corner.
 
-The figures below were measured by ``make pnr`` on commit ``59a0281``, the release 1.0 commit,
-with all seven units in one call. Slack is in ns, from the parasitics that the flow extracted
-after routing. Each unit met its targets at the first run, and ``syn/config.mk`` was left as
-it was.
+The figures below were measured by ``make pnr`` on commit ``4c2566b``, one unit per call
+(``PNR_UNITS``), with three cores for the layout and three threads a tool. Slack is in ns, from
+the parasitics that the flow extracted after routing, and cells and flops are those of the
+unit's synthesis. The column Outputs is the worst fast-corner hold slack of a path that ends at
+an output port. Hold cells counts the cells that the hold repair inserted after clock tree
+synthesis and after global routing together, as the repair reports them. A run took from
+46 s (the link front end) to 691 s (the event core, of which 275 s in the equivalence check)
+of wall clock, beside other work on the 8 cores.
 
-=====================  ======  ======  ===========  ======  ======  ======  ======  ========  =====
-Unit                   Cells   Flops   Die (um)     Setup   Hold    Setup   Hold    Unrouted  DRC
-                                                    slow    slow    fast    fast
-=====================  ======  ======  ===========  ======  ======  ======  ======  ========  =====
-``gld_link_frontend``  1,548   299     276 x 276    +8.724  +0.468  +9.488  +0.198  0         0
-``gld_frag_parser``    6,260   786     483 x 483    +6.594  +0.340  +8.599  +0.198  0         0
-``gld_hit_filter``     31,411  3,504   1023 x 1023  +3.375  +0.266  +5.843  +0.196  0         0
-``gld_event_core``     45,936  6,126   1264 x 1264  +4.919  +0.300  +6.456  +0.198  0         0
-``gld_uplink_sched``   10,019  1,982   650 x 650    +4.088  +0.264  +6.715  +0.198  0         0
-``gld_regs``           20,872  3,777   914 x 914    +2.684  +0.292  +5.512  +0.199  0         0
-``gld_frag_buffer``    25,841  3,900   2000 x 1700  +3.324  +0.239  +6.890  +0.176  0         0
-=====================  ======  ======  ===========  ======  ======  ======  ======  ========  =====
+=====================  =======  ======  ===========  ======  ======  ======  ======  =========  =====
+Unit                   Cells    Flops   Die (um)     Setup   Hold    Setup   Hold    Outputs    Hold
+                                                     slow    slow    fast    fast    hold fast  cells
+=====================  =======  ======  ===========  ======  ======  ======  ======  =========  =====
+``gld_link_frontend``  2,250    358     313 x 313    +7.928  +0.371  +9.124  +0.191  +0.191     151
+``gld_frag_parser``    17,176   1,925   821 x 821    +6.304  +0.260  +8.461  +0.192  +0.192     274
+``gld_hit_filter``     61,582   5,350   1354 x 1354  +5.050  +0.290  +8.046  +0.177  +0.177     839
+``gld_event_core``     193,690  19,816  2430 x 2430  +2.129  +0.286  +5.799  +0.204  +0.285     352
+``gld_uplink_sched``   82,460   9,143   1624 x 1624  +5.243  +0.234  +6.679  +0.197  +0.251     829
+``gld_regs``           51,009   6,129   1296 x 1296  +3.745  +0.348  +5.954  +0.183  +0.183     640
+``gld_frag_buffer``    90,595   10,207  2200 x 1800  +2.881  +0.246  +7.129  +0.138  +0.406     1,600
+=====================  =======  ======  ===========  ======  ======  ======  ======  =========  =====
 
-Cells and flops are those of the unit's synthesis. The synthesis of the fragment buffer and of
-the uplink scheduler missed the clock with ideal clocks (-1.20 ns into the page allocator's
-used-page count, and -0.18 ns into the formatter's CRC state). Both paths start at an input
-port with the 2.5 ns budget, and both units met the clock with margin after placement and
-repair. The hold repair aims at 0.2 ns, and after routing the fast-corner hold slack ends
-slightly below that (+0.176 ns on the fragment buffer, +0.196 ns to +0.199 ns elsewhere), but
-none is negative.
+Every unit met every target (exit 0) at its first run, and ``syn/config.mk`` was left as it
+was. All nets were routed, the router reported no DRC violation, the routed netlist of every
+unit was proved equivalent to its RTL (exit 0, the buffer's seven macros compared at their
+pins), and every copy flop lies in a band row of its index with no two copies abutting. The
+closest two copies of one bit are 7.56 um apart, in the event core and the fragment buffer.
+
+The hold repair aims at 0.2 ns. After routing the fast-corner hold slack ends slightly below
+that on six units (+0.138 ns on the fragment buffer, into the data pins of its SRAM macros),
+but none is negative. With that margin a path to an output must arrive 0.7 ns after the edge at
+the unit's ``clk`` port. Where the clock tree is short, the repair puts delay cells between
+the output buffer and the port. The front end received 151 hold cells, of which at least 142
+sit on such chains to its outputs (all 70 outputs have one). In the fragment buffer and the
+event core the clock tree alone takes 0.70 ns and 0.54 ns at the fast corner, so no output
+there received a hold cell, and their worst output paths keep +0.406 ns and +0.285 ns.
+
+The table below gives the end of each unit's worst output path at the fast corner and the
+outputs that received a hold cell between their last gate and the port. For comparison, the
+same commit was laid out with a minimum output delay of +0.5 ns, through copies of the
+constraints and of ``syn/config.mk`` (which names the constraint file for the layout). The
+event core, the registers and the fragment buffer ended with fewer hold cells at -0.5 ns than
+at +0.5 ns. Their repair took another course through the whole unit, which we did not follow
+further. The runs at +0.5 ns repeat to the last digit the slack figures of the last layouts of
+the link front end (``9ad6fb2``) and of the five units laid out on ``73a5869``, so the flow
+repeats its results from the same inputs. The fragment parser's own sources have not changed since
+``9ad6fb2``, but its synthesis has (17,176 cells against 16,999), with the FIFO and the copy
+register that it shares with other units.
+
+=====================  ======================  ======  ============  ==========  ==========
+Unit                   Worst output, fast      Slack   Outputs with  Hold cells  Hold cells
+                                                       hold cells    at +0.5 ns  at -0.5 ns
+=====================  ======================  ======  ============  ==========  ==========
+``gld_link_frontend``  ``block[64]``           +0.191  70 of 70      19          151
+``gld_frag_parser``    ``bind_req[2]``         +0.192  186 of 214    24          274
+``gld_hit_filter``     ``cam_read_entry[14]``  +0.177  77 of 165     682         839
+``gld_event_core``     ``writer_truncate[2]``  +0.285  0 of 428      1,034       352
+``gld_uplink_sched``   ``read_cmd[39]``        +0.251  44 of 351     623         829
+``gld_regs``           ``cfg_now[128]``        +0.183  298 of 854    712         640
+``gld_frag_buffer``    ``ecc_report[18]``      +0.406  0 of 827      1,773       1,600
+=====================  ======================  ======  ============  ==========  ==========
+
+Outputs that leave a register and go straight to another unit now carry delay cells for the
+receiver's hold, for example the registered CAM read of the hit filter (``cam_read_entry``) and
+the configuration and CAM load of the registers (``cfg_now``, ``cam_load``). Two units also
+pass an input to an output without a register: the registers from ``link_locked`` to
+``prdata`` (+0.253 ns at the fast corner), and the uplink scheduler from ``readback_valid`` to
+``counts`` (+0.309 ns). At the top level such a path crosses two boundaries in one cycle, the
+first from the link front end or the fragment parser and the second to the APB master or the
+registers' counters.
+
+The layout tables of the later sections were measured with a minimum output delay of +0.5 ns,
+under which no hold check at an output can fail. Their hold figures therefore cover only the
+paths that end inside a unit.
 
 
 Equivalence
