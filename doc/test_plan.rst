@@ -450,9 +450,12 @@ counts two. A link entry is decoded only where its chain goes on, and the testbe
 that from the link table, so it hands the first buffer word of the entry's page to the model as it
 was written. The walk reads a page's link entry before any of its words are fetched, so a flip of
 that word may still be in the macro and is left out of the copy. The model finds that word at a
-page boundary of the fragment that goes out and decides whether the entry counted. Most unread link
-entries are those of a chain's last page, so the random test prefers entries whose next page is not
-zero. Flips that are never read (a free page's FIFO slot at the end of a test) count nothing.
+page boundary of the fragment that goes out and decides whether the entry counted. The entry of a
+chain's last page holds next page zero and is never decoded, and a fragment of one page has its
+entry never read, so the random tests flip only unread entries whose next page is not zero. Such
+an entry stays unread only until the walk reaches it, so ``gld_top_ecc_mixed_fatal`` waits up to
+one flip period for one. Flips that are never read (a free page's FIFO slot at the end of a test)
+count nothing.
 
 A double error is handed to the model when its read is seen:
 
@@ -697,7 +700,8 @@ path. ``gld_top_ecc_up2_random`` flips single and double errors into buffer word
 descriptors with the even map and both uplinks under random backpressure, and fails unless
 each uplink's events took flips of each kind. ``gld_top_ecc_mixed_map0`` is the same at the
 reset map. ``gld_top_ecc_mixed_fatal`` puts double errors into descriptors, link entries and
-returned-page FIFO entries in one run with both uplinks busy. Where fatal errors of different
+returned-page FIFO entries in one run with both uplinks busy, and fails unless a double error
+in a link entry was decoded. Where fatal errors of different
 arrays come close, the ECC tests accept in ``ECC_ERROR_INFO`` any of them that no other was
 surely reported before: one whose event had left on the uplink before the other's read, or an
 earlier FIFO entry, which the allocator takes in ring order. ``gld_top_upset_up2_sweep`` sweeps every protected register with the even map

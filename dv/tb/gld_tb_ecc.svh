@@ -62,6 +62,10 @@ longint ecc_uncorrectable_base;
 int     ecc_link_ids[$];
 bit     ecc_link_double[$];
 
+// Flipped link entries that counted, all and double, set by ecc_settle
+int     ecc_links_decoded;
+int     ecc_link_doubles_decoded;
+
 // Fatal errors in read order, with the link entry's model id or -1, and
 // the place of the first later one read after this one's event went out
 typedef struct {
@@ -126,25 +130,35 @@ function automatic bit ecc_is_pending(int target, int address);
   return 0;
 endfunction
 
-// A random unread word of the target that holds no flip yet, or -1. Most
-// unread link entries belong to a chain's last page, whose entry holds next
-// page 0 and is never decoded, so link entries with another next page are
-// preferred. The model still decides from the uplink whether one counted.
+// A random unread link entry that holds no flip yet and whose next page is
+// not zero, or -1. The entry of a chain's last page holds next page 0 and is
+// never decoded, and that of a one-page fragment is never read, so neither
+// is picked. An unread entry with no flip still holds its written value. The
+// model decides from the uplink whether the entry counted.
+function automatic int ecc_pick_link();
+  int candidates[$];
+  for (int address = 0; address < EccWords[EccLink]; address++) begin
+    if (!`GLD_ECC_LINK.is_unread(9'(address)) || ecc_is_pending(EccLink, address)) continue;
+    if (`GLD_ECC_LINK.peek(9'(address)) % EccWords[EccLink] != 0) candidates.push_back(address);
+  end
+  if (candidates.size() == 0) return -1;
+  return candidates[$urandom_range(candidates.size() - 1)];
+endfunction
+
+// A random unread word of the target that holds no flip yet, or -1
 function automatic int ecc_pick(int target);
-  int address, fallback = -1;
+  int address;
+  if (target == EccLink) return ecc_pick_link();
   for (int attempt = 0; attempt < 8; attempt++) begin
     case (target)
       EccBuffer: address = `GLD_ECC_DATA0.pick_unread();
-      EccLink: address = `GLD_ECC_LINK.pick_unread();
       EccFifo: address = `GLD_ECC_FIFO.pick_unread();
       default: address = `GLD_ECC_DESC_LOW.pick_unread();
     endcase
     if (address < 0) return -1;
-    if (ecc_is_pending(target, address)) continue;
-    if (target != EccLink || `GLD_ECC_LINK.peek(9'(address)) % EccWords[EccLink] != 0) return address;
-    if (fallback < 0) fallback = address;
+    if (!ecc_is_pending(target, address)) return address;
   end
-  return fallback;
+  return -1;
 endfunction
 
 // Flips the stored bits and watches the word for its read
@@ -259,17 +273,20 @@ endfunction
 // The expectations of check_ecc from what was read and what the model saw
 function automatic void ecc_settle();
   longint corrected = ecc_corrected_base, uncorrectable = ecc_uncorrectable_base;
-  int decoded = 0;
+  int decoded = 0, doubles = 0;
   foreach (ecc_link_ids[i]) begin
     int outcome = gm_ecc_link_outcome(ecc_link_ids[i]);
     if (outcome < 0) tb_error($sformatf("a flipped link entry was read, but no event showed its page (model id %0d)",
                                         ecc_link_ids[i]));
     decoded += outcome == 1;
+    doubles += outcome == 1 && ecc_link_double[i];
     if (outcome == 1 && ecc_link_double[i]) uncorrectable++;
     if (outcome == 1 && !ecc_link_double[i]) corrected++;
   end
   $display("ecc: %0d of %0d flipped link entries read were on a page that the chain goes on from", decoded,
            ecc_link_ids.size());
+  ecc_links_decoded = decoded;
+  ecc_link_doubles_decoded = doubles;
   ecc_corrected_low = corrected;
   ecc_corrected_high = corrected;
   ecc_uncorrectable_low = uncorrectable;
@@ -658,6 +675,7 @@ task automatic test_ecc_random();
   ecc_end();
   for (int t = 0; t < EccTargets; t++)
     if (ecc_flips_read[t] == 0) tb_error($sformatf("no flip of a %s was read", ecc_target_name(t)));
+  if (ecc_links_decoded == 0) tb_error("no flipped link entry was decoded");
 endtask
 
 // ECC_INJECT in each mode, on a fragment of one chip with the others empty.
@@ -1124,6 +1142,13 @@ task automatic ecc_mixed_loop(int every, int double_percent, int across_percent,
     if ((link || fifo) && $urandom_range(2) == 0) target = link && (!fifo || $urandom_range(1)) ? EccLink : EccFifo;
     count = $urandom_range(99) < double_percent ? 2 : 1;
     across = target == EccBuffer && count == 1 && $urandom_range(99) < across_percent;
+    // An entry that a reader decodes is unread only from the write that
+    // chains its page until the walk reaches it, so we wait up to one flip
+    // period for such an entry
+    if (target == EccLink) begin
+      for (int waited = 0; waited < every && ecc_pick_link() < 0; waited++) ecc_wait_flip_point();
+      if (!ecc_random_on || !ports_working()) continue;
+    end
     // A random FIFO entry is seldom read before it is written again, so
     // take the one the allocator reads next
     if (target == EccFifo && ecc_fifo_ahead() >= 0) void'(ecc_flip_random(target, count, 0, ecc_fifo_ahead()));
@@ -1185,5 +1210,6 @@ task automatic test_ecc_up2_random();
     if (shown[0][k] + shown[1][k] == 0 && (k < 2 ? buffer : descriptor) != 0)
       tb_error($sformatf("no %s reached an event", kind_names[k]));
   if (link != 0 && ecc_doubles_read[EccLink] == 0) tb_error("no double error in a link entry was read");
+  if (link != 0 && ecc_link_doubles_decoded == 0) tb_error("no double error in a link entry was decoded");
   if (fifo != 0 && ecc_doubles_read[EccFifo] == 0) tb_error("no double error in a returned-page FIFO entry was read");
 endtask
