@@ -285,15 +285,25 @@ word 0 leaves, where ``p`` counts the pad lanes of chips 0 to ``c - 1``. This le
 six cycles, for chips 0 to 2 of ``4n - 3`` words each. The formatter cannot see the read, only
 the words of the event that are queued or offered (``payload_ahead``), which come at the
 earliest three cycles after it, one a cycle, so it starts when either that count plus two or
-the cycles since the first of these words appeared plus three cover the lead. Once the packet
-runs, every read command of the event is queued and the walker stays ahead of the fetcher. On
-its own slots alone the fetcher never runs out of room, since each word drains in four cycles.
-It stops for room only after spare slots or a full payload queue have put it further ahead than
-its own slots would, so the slots it then misses cost no word its time.
+the cycles since the first of these words appeared plus three cover the lead.
+
+A reader that gets spare slots is further ahead than these words tell, so the reader also
+shows each buffer word it reads on ``read_fetched`` in the next cycle. Since its next read
+follows its last within four cycles, ``k`` reads with the last one ``a`` cycles back are as
+good as a first read ``a + 4(k - 1)`` cycles back, and the formatter starts when this covers
+the lead. This needs every page of the event in the reader. The formatter therefore counts
+only the reads made while no packet is under way, and uses them only once the reader has taken
+all of the event's commands and no fragment has a second page, whose link read can leave a
+longer gap. Once the packet runs, every read command of the event is queued and the walker
+stays ahead of the fetcher. On its own slots alone the fetcher never runs out of room, since
+each word drains in four cycles. It stops for room only after spare slots or a full payload
+queue have put it further ahead than its own slots would, so the slots it then misses cost no
+word its time.
 
 For example, an event whose chips 0 to 2 send 5, 1 and 9 words has 3 + 3 + 3 pad lanes before
 chip 3, so with chip 3's payload it needs a lead of 9 - 3 = 6 cycles. The formatter starts it
-with four words of the event in hand, or three cycles after its first word was offered.
+with four words of the event in hand, three cycles after its first word was offered, two
+cycles after a second read, or as soon as it sees a third read.
 In a backlog the next event's words come in while the current packet goes out, and the event
 starts on the cycle after the CRC word once they cover its lead. A run of events
 made only of such fragments takes three more reader cycles per event than the uplink takes
@@ -458,13 +468,17 @@ ports become one per uplink, each with today's handshake:
      - ``[NumUplinks-1:0]``
      - buffer
      - the word comes from a double error, as today
+   * - ``read_fetched``
+     - ``[NumUplinks-1:0]``
+     - buffer
+     - reader ``u`` read a buffer word on the last edge
 
 Reader ``u`` feeds only scheduler ``u``'s payload and mark queues, and the formatter of uplink
 ``u`` pops them with today's ``payload_valid``, ``payload_pop`` and ``payload_corrupt``. Each
 payload queue keeps its eight words, so a reader with one slot in four still fills it ahead of
 the formatter. The formatter also sees the number of words queued or offered
-(``payload_ahead``), from which it decides when an event may start (see Uplink scheduler and
-formatter).
+(``payload_ahead``) and the reader's reads (``read_fetched``), from which it decides when an
+event may start (see Uplink scheduler and formatter).
 
 Readers and writers to the buffer arbiter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -111,6 +111,7 @@ module gld_top
   logic [NumUplinks-1:0] read_ready;
   logic [NumUplinks-1:0][UpW-1:0] read_data;
   logic [NumUplinks-1:0] read_corrupt;
+  logic [NumUplinks-1:0] read_fetched;
   logic monitor_packet;
 
   // Uplink control and counts
@@ -312,6 +313,7 @@ module gld_top
       .read_ready          (read_ready),
       .read_data           (read_data),
       .read_corrupt        (read_corrupt),
+      .read_fetched        (read_fetched),
       .desc_rsp_corrupt    (desc_rsp_corrupt),
       .used_pages          (used_pages),
       .counts              (chip_counts[SourceBuffer]),
@@ -345,6 +347,7 @@ module gld_top
       .read_ready      (read_ready),
       .read_data       (read_data),
       .read_corrupt    (read_corrupt),
+      .read_fetched    (read_fetched),
       .readback_valid  (readback_valid),
       .readback        (readback),
       .health          (health),

@@ -49,6 +49,7 @@ module gld_frag_buffer
     input  logic      [NumUplinks-1:0]          read_ready,
     output logic      [NumUplinks-1:0][UpW-1:0] read_data,
     output logic      [NumUplinks-1:0]          read_corrupt,
+    output logic      [NumUplinks-1:0]          read_fetched,
 
     // Counter increments: writers and reader 0, reader 1, descriptors
     output logic    [PageCountW-1:0] used_pages,
@@ -439,6 +440,7 @@ module gld_frag_buffer
         .read_ready        (read_ready[uplink]),
         .read_data         (read_data[uplink]),
         .read_corrupt      (read_corrupt[uplink]),
+        .read_fetched      (read_fetched[uplink]),
         .link_read_request (link_read_request[uplink]),
         .link_read_page    (link_read_page[uplink]),
         .link_read_grant   (link_read_grant[uplink]),

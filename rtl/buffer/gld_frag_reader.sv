@@ -25,6 +25,7 @@ module gld_frag_reader
     input  logic                read_ready,
     output logic      [UpW-1:0] read_data,
     output logic                read_corrupt,
+    output logic                read_fetched,
 
     // Link table, entry and check bits
     output logic                            link_read_request,
@@ -405,6 +406,9 @@ module gld_frag_reader
       .value   (read_tag),
       .mismatch(read_tag_mismatch)
   );
+
+  // A buffer word was read on the last edge, for the scheduler's start of an event
+  assign read_fetched = inflight.valid;
 
   // The macros' read data goes straight into these payload flops, with no logic in between
   always_ff @(posedge clk) begin

@@ -27,6 +27,8 @@ module gld_uplink_formatter
     input  logic               payload_corrupt,
     output logic               payload_pop,
     input  logic     [    3:0] payload_ahead,
+    input  logic               payload_fetched,
+    input  logic               commands_taken,
     input  logic               monitor_valid,
     input  monitor_t           monitor,
     output logic               monitor_take,
@@ -49,6 +51,7 @@ module gld_uplink_formatter
   localparam logic [DeficitMonitorW-1:0] MonitorCredit = DeficitMonitorW'(MonitorQuantumWords);
   localparam logic [PacketLengthW-1:0] ReadbackLength = PacketLengthW'(ReadbackPacketWords);
   localparam logic [PacketLengthW-1:0] StatusLength = PacketLengthW'(StatusPacketWords);
+  localparam logic [FragWordsW-1:0] PageWords = FragWordsW'(WordsPerPage * 4);
 
   typedef enum logic [2:0] {
     StepWord1    = 3'd0,
@@ -247,7 +250,13 @@ module gld_uplink_formatter
   // event's first buffer word was read c cycles less the pad lanes before c ahead of word 0.
   // The reader offers a word three cycles after its read and one lane a cycle, so we take the
   // read to lie n + 2 cycles back with n words queued or offered, and age + 3 cycles back when
-  // a word of the event has been in sight for age cycles.
+  // a word of the event has been in sight for age cycles. A reader that got spare slots is
+  // further ahead than that. Its next read comes at most four cycles after its last, so k reads
+  // seen while no packet was under way, the last one since cycles back, are as good as a first
+  // read since + 4(k - 1) cycles back on its own slots. Reads during a packet are not counted.
+  // This holds only while the reader has every page of the event queued, so we use the reads
+  // once the reader has taken all of the event's commands and no fragment needs a second
+  // page, whose link read would leave a gap.
   logic [NumChips-1:0]      fragment_has_words;
   logic [NumChips-1:0][1:0] pad_lanes;
   logic [NumChips-1:0][3:0] pad_before;
@@ -258,9 +267,81 @@ module gld_uplink_formatter
   logic                     lead_seen;
   logic                     lead_age_mismatch;
   logic [         4:0]      lead_cycles;
+  logic [         4:0]      lead_estimate;
+  logic [         4:0]      fetch_lead;
 
-  assign lead_cycles = (5'(payload_ahead) + 5'd2 > 5'(lead_age) + 5'd3) ?
-      5'(payload_ahead) + 5'd2 : 5'(lead_age) + 5'd3;
+  typedef struct packed {
+    logic [1:0] reads;
+    logic [1:0] since;
+  } fetch_t;
+
+  fetch_t fetch;
+  fetch_t fetch_now;
+  fetch_t fetch_next;
+  logic fetch_seen;
+  logic fetch_usable;
+  logic fetch_mismatch;
+  logic [NumChips-1:0] fragment_one_page;
+
+  // The words in sight give no estimate before the first of them shows
+  always_comb begin
+    lead_estimate = '0;
+    if (payload_ahead != '0) begin
+      lead_estimate = (5'(payload_ahead) + 5'd2 > 5'(lead_age) + 5'd3) ?
+          5'(payload_ahead) + 5'd2 : 5'(lead_age) + 5'd3;
+    end
+  end
+
+  // Reads seen while no packet is under way, saturating at three
+  assign fetch_seen = payload_fetched && !active;
+
+  always_comb begin
+    fetch_now = fetch;
+    if (fetch_seen) begin
+      fetch_now.reads = (fetch.reads == '1) ? fetch.reads : fetch.reads + 1'b1;
+      fetch_now.since = 2'd1;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumChips; c++) begin
+      fragment_one_page[c] = (job.fragment[c].words <= PageWords);
+    end
+  end
+
+  assign fetch_usable = commands_taken && (fragment_one_page == '1) && (fetch_now.reads != '0);
+
+  always_comb begin
+    case (fetch_now.reads)
+      2'd0: fetch_lead = '0;
+      2'd1: fetch_lead = 5'(fetch_now.since);
+      2'd2: fetch_lead = 5'(fetch_now.since) + 5'd4;
+      default: fetch_lead = 5'd8;
+    endcase
+  end
+
+  assign lead_cycles = (fetch_usable && fetch_lead > lead_estimate) ? fetch_lead : lead_estimate;
+
+  always_comb begin
+    fetch_next = '0;
+    if (!active && !packet_start) begin
+      fetch_next = fetch_now;
+      if (fetch_now.reads != '0 && fetch_now.since != '1) begin
+        fetch_next.since = fetch_now.since + 1'b1;
+      end
+    end
+  end
+
+  gld_tmr_reg #(
+      .T(fetch_t)
+  ) u_tmr_fetch (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (fetch_next),
+      .value   (fetch),
+      .mismatch(fetch_mismatch)
+  );
 
   always_comb begin
     logic [3:0] pad_sum;
@@ -274,7 +355,8 @@ module gld_uplink_formatter
     end
   end
 
-  assign lead_ready = (fragment_has_words == '0) || ((payload_ahead != '0) && (chip_in_time == '1));
+  assign lead_ready = (fragment_has_words == '0)
+      || (((payload_ahead != '0) || fetch_usable) && (chip_in_time == '1));
 
   // Payload in the queue or offered belongs to the next event once the packet under way has
   // taken all of its own
@@ -621,7 +703,7 @@ module gld_uplink_formatter
   // Upset report
   assign tmr_mismatch = packet_mismatch || length_mismatch || remaining_mismatch ||
       arbiter_mismatch || up_valid_mismatch || up_data_mismatch || tag_mismatch ||
-      corrupt_mismatch || lead_age_mismatch;
+      corrupt_mismatch || lead_age_mismatch || fetch_mismatch;
 
 `ifndef SYNTHESIS
   // Assertions

@@ -42,6 +42,7 @@ module gld_uplink_sched
     output logic               [ NumUplinks-1:0]          read_ready,
     input  logic               [ NumUplinks-1:0][UpW-1:0] read_data,
     input  logic               [ NumUplinks-1:0]          read_corrupt,
+    input  logic               [ NumUplinks-1:0]          read_fetched,
     input  logic               [   NumChips-1:0]          readback_valid,
     input  readback_t          [   NumChips-1:0]          readback,
     input  gld_health_e        [   NumChips-1:0]          health,
@@ -582,10 +583,14 @@ module gld_uplink_sched
         .tmr_mismatch(corrupt_queue_mismatch)
     );
 
-    // Payload words queued or offered by the reader, for the formatter's start of an event
+    // Payload words queued or offered by the reader, and every queued command taken by the
+    // reader by the end of this cycle, for the formatter's start of an event
     logic [3:0] payload_ahead;
+    logic       commands_taken;
 
     assign payload_ahead = payload_count + 4'(read_valid[u]);
+    assign commands_taken = (command_count == '0)
+        || ((command_count == CommandCountW'(1)) && read_cmd_ready[u]);
 
     // Formatter
     logic event_sent;
@@ -610,6 +615,8 @@ module gld_uplink_sched
         .payload_corrupt(payload_corrupt),
         .payload_pop    (payload_pop),
         .payload_ahead  (payload_ahead),
+        .payload_fetched(read_fetched[u]),
+        .commands_taken (commands_taken),
         .monitor_valid  (monitor_valid),
         .monitor        (monitor),
         .monitor_take   (monitor_take[u]),

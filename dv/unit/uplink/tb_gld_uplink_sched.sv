@@ -89,6 +89,7 @@ module tb_gld_uplink_sched;
   logic               [  Uplinks-1:0]                  read_ready;
   logic               [  Uplinks-1:0][        UpW-1:0] read_data;
   logic               [  Uplinks-1:0]                  read_corrupt;
+  logic               [  Uplinks-1:0]                  read_fetched;
   logic               [ NumChips-1:0]                  readback_valid;
   gld_readback_t      [ NumChips-1:0]                  readback;
   gld_health_e        [ NumChips-1:0]                  health;
@@ -132,6 +133,7 @@ module tb_gld_uplink_sched;
       .read_ready      (read_ready),
       .read_data       (read_data),
       .read_corrupt    (read_corrupt),
+      .read_fetched    (read_fetched),
       .readback_valid  (readback_valid),
       .readback        (readback),
       .health          (health),
@@ -771,6 +773,7 @@ module tb_gld_uplink_sched;
       stage_words[u].delete();
       stage_corrupt[u].delete();
       fetched_lanes[u].delete();
+      fetch_pulse[u] = 0;
       walker_free[u] = 0;
       packet_words[u].delete();
       word_held[u] = 0;
@@ -800,7 +803,7 @@ module tb_gld_uplink_sched;
   // cycles after that. The fetcher reads one buffer word of up to four lanes of one fragment at
   // the reader's own slot, one in every four cycles, or at a spare slot by chance. It keeps at
   // most four words fetched and not yet handed over, and a word's lanes are offered one a cycle
-  // from the third cycle after its read.
+  // from the third cycle after its read. The read shows on read_fetched in the cycle after it.
   tb_command   reader_waiting       [Uplinks] [$];
   int          walker_free          [Uplinks];
   int unsigned fetch_lanes          [Uplinks] [$];
@@ -808,6 +811,7 @@ module tb_gld_uplink_sched;
   int unsigned stage_words          [Uplinks] [$];
   bit          stage_corrupt        [Uplinks] [$];
   int unsigned fetched_lanes        [Uplinks] [$];
+  bit          fetch_pulse          [Uplinks];
   int unsigned slot_phase;
 
   task automatic reader_step(int u);
@@ -850,6 +854,7 @@ module tb_gld_uplink_sched;
     if (fetched_lanes[u].size() >= 4) return;
     if (!own_slot && !chance_percent(spare_percent)) return;
     fetched_lanes[u].push_back(fetch_lanes[u][0]);
+    fetch_pulse[u] = 1;
     for (int lane = 0; lane < int'(fetch_lanes[u][0]); lane++) begin
       buffer_words[u].push_back(stage_words[u].pop_front());
       buffer_corrupt[u].push_back(stage_corrupt[u].pop_front());
@@ -887,6 +892,7 @@ module tb_gld_uplink_sched;
       desc_rsp_corrupt <= 1'b0;
       read_cmd_ready <= '0;
       read_valid <= '0;
+      read_fetched <= '0;
       read_data <= '0;
       read_corrupt <= '0;
       readback_valid <= '0;
@@ -1059,6 +1065,8 @@ module tb_gld_uplink_sched;
           fetched_lanes[u][0]--;
           if (fetched_lanes[u][0] == 0) void'(fetched_lanes[u].pop_front());
         end
+        read_fetched[u] <= fetch_pulse[u];
+        fetch_pulse[u] = 0;
         reader_fetch(u);
         if (!read_valid[u] || read_ready[u]) begin
           if (buffer_words[u].size() != 0 && buffer_ready_cycle[u][0] <= cycle) begin
@@ -1325,6 +1333,7 @@ module tb_gld_uplink_sched;
         release_valid <= '0;
         desc_rsp_valid <= 1'b0;
         read_valid <= '0;
+        read_fetched <= '0;
         readback_valid <= '0;
         mid_reset_left = 1 + random_below(4);
         resets_done++;
