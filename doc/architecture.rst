@@ -196,11 +196,9 @@ enabled with the data macros on every access, so the arbiter is unchanged. Read 
 bits go straight into a register stage, and the decoder sits in the stage after it, in front of
 the prefetch FIFO, whose room now counts both stages in flight. The walker also registers each
 link entry before decoding it, so a page takes three cycles to walk. A fragment of one page
-needs no link entry, so the walker takes its command without a link read. With the page queue
-empty the fetcher reads the first word straight from the command, and the page is queued only
-if words are left after that cycle. An idle reader therefore offers the first word of such a
-fragment three cycles after taking its command when its slot comes at once, and six cycles for
-a longer fragment. An injected flip from
+needs no link entry, and the walker queues its page in the cycle it takes the command. An idle
+reader therefore offers the first word of such a fragment four cycles after taking its command
+when its slot comes at once, and six cycles for a longer fragment. An injected flip from
 ``ECC_INJECT`` is XORed into the check bits of the next word that the arbiter writes.
 
 The link table (16,11), the returned-page FIFO (14,9) and the descriptors (43,36) keep their

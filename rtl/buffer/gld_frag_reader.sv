@@ -124,10 +124,6 @@ module gld_frag_reader
   logic page_valid;
   gld_read_page_t page_head;
   logic page_pop;
-  logic fetch_valid;
-  gld_read_page_t fetch_page;
-  logic fetch_done;
-  logic fetch_bypass_done;
   logic [PageQueueCountW-1:0] page_count;
   logic [WordIndexW-1:0] fetch_word;
   logic [WordIndexW-1:0] fetch_word_next;
@@ -254,7 +250,7 @@ module gld_frag_reader
   assign link_checked = (walk.state == WalkDecode) && !walk.broken && !walk_last_page;
   assign link_broken = link_checked && link_double;
   // The pages behind a broken link are given up as the walk stops, one chain at a time
-  assign page_push = (single_push && !fetch_bypass_done)
+  assign page_push = single_push
       || ((walk.state == WalkDecode) && page_in_ready && (!link_broken || abandon_ready));
   assign abandon_valid = (walk.state == WalkDecode) && page_in_ready && link_broken;
   assign abandon_owner = walk.owner;
@@ -343,24 +339,18 @@ module gld_frag_reader
       .tmr_mismatch(page_queue_mismatch)
   );
 
-  // Fetcher, one word a cycle for fill pages. With its page queue empty it reads a one-page
-  // fragment straight from the command, and the page goes into the queue only if words are
-  // left after that cycle. This saves the queue's cycle before the first read of an event.
-  assign fetch_valid = page_valid || single_push;
-  assign fetch_page = (single_push && !page_valid) ? walk_entry : page_head;
-  assign fetch_last_word = (fetch_word == fetch_page.last_lane[PageLaneW-1:LaneW]);
-  assign fetch_last_lane = fetch_last_word ? fetch_page.last_lane[LaneW-1:0] : '1;
+  // Fetcher, one word a cycle for fill pages
+  assign fetch_last_word = (fetch_word == page_head.last_lane[PageLaneW-1:LaneW]);
+  assign fetch_last_lane = fetch_last_word ? page_head.last_lane[LaneW-1:0] : '1;
   assign fetch_room = (32'(prefetch_count) + 32'(inflight.valid) + 32'(read_tag.valid))
       < PrefetchDepth;
   assign release_room = !pending_release.valid || release_ready;
-  assign buf_read_request = fetch_valid && !fetch_page.fill && fetch_room
+  assign buf_read_request = page_valid && !page_head.fill && fetch_room
       && (!fetch_last_word || release_room);
-  assign buf_read_address = {fetch_page.page, fetch_word};
-  assign fill_issue = fetch_valid && fetch_page.fill && fetch_room;
+  assign buf_read_address = {page_head.page, fetch_word};
+  assign fill_issue = page_valid && page_head.fill && fetch_room;
   assign word_issue = buf_read_grant || fill_issue;
-  assign fetch_done = word_issue && fetch_last_word;
-  assign page_pop = fetch_done && page_valid;
-  assign fetch_bypass_done = fetch_done && !page_valid;
+  assign page_pop = word_issue && fetch_last_word;
 
   // Word counter
   assign fetch_word_next = fetch_last_word ? '0 : fetch_word + 1'b1;
@@ -380,9 +370,9 @@ module gld_frag_reader
   always_comb begin
     inflight_next.valid = word_issue;
     inflight_next.last_lane = fetch_last_lane;
-    inflight_next.owner = fetch_page.owner;
-    inflight_next.fill = fetch_page.fill;
-    inflight_next.fragment_start = fetch_page.fragment_start && (fetch_word == '0);
+    inflight_next.owner = page_head.owner;
+    inflight_next.fill = page_head.fill;
+    inflight_next.fragment_start = page_head.fragment_start && (fetch_word == '0);
   end
 
   gld_tmr_reg #(
@@ -421,12 +411,12 @@ module gld_frag_reader
   // Page release
   always_comb begin
     pending_release_next = pending_release;
-    if (fetch_done && !fetch_page.fill) begin
+    if (page_pop && !page_head.fill) begin
       pending_release_next.valid = 1'b1;
       pending_release_next.page = '{
-          page: fetch_page.page,
-          owner: fetch_page.owner,
-          last: fetch_page.chain_end
+          page: page_head.page,
+          owner: page_head.owner,
+          last: page_head.chain_end
       };
     end else if (release_ready) begin
       pending_release_next.valid = 1'b0;
