@@ -281,9 +281,11 @@ every four cycles, and the last word of a fragment wastes its pad lanes (three f
 therefore in time when the event's first buffer word was read at least ``p - c`` cycles before
 word 0 leaves, where ``p`` counts the pad lanes of chips 0 to ``c - 1``. This lead is at most
 six cycles, for chips 0 to 2 of ``4n - 3`` words each. The formatter cannot see the read, only
-the words of the event that are queued or offered (``payload_ahead``), which come at the
-earliest three cycles after it, one a cycle, so it starts when either that count plus two or
-the cycles since the first of these words appeared plus three cover the lead.
+the words of the event in the payload queue (``payload_ahead``). A word is offered at the
+earliest three cycles after its read and queued on the next edge, one a cycle, so the formatter
+starts when either that count plus three or the cycles since the first of these words was
+queued plus four cover the lead. The reader's offer itself stays out of the count, because its
+valid comes late in the cycle from the reader's prefetch FIFO.
 
 A reader that gets spare slots is further ahead than these words tell, so the reader also
 shows each buffer word it reads on ``read_fetched`` in the next cycle. Since its next read
@@ -474,9 +476,9 @@ ports become one per uplink, each with today's handshake:
 Reader ``u`` feeds only scheduler ``u``'s payload and mark queues, and the formatter of uplink
 ``u`` pops them with today's ``payload_valid``, ``payload_pop`` and ``payload_corrupt``. Each
 payload queue keeps its eight words, so a reader with one slot in four still fills it ahead of
-the formatter. The formatter also sees the number of words queued or offered
-(``payload_ahead``) and the reader's reads (``read_fetched``), from which it decides when an
-event may start (see Uplink scheduler and formatter).
+the formatter. The formatter also sees the number of words queued (``payload_ahead``) and
+the reader's reads (``read_fetched``), from which it decides when an event may start (see
+Uplink scheduler and formatter).
 
 Readers and writers to the buffer arbiter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

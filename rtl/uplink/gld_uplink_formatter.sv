@@ -248,9 +248,10 @@ module gld_uplink_formatter
   // every four cycles, and the last word of a fragment wastes the pad lanes of its slot, while
   // each fragment header gives one cycle back. Chip c's payload is therefore in time when the
   // event's first buffer word was read c cycles less the pad lanes before c ahead of word 0.
-  // The reader offers a word three cycles after its read and one lane a cycle, so we take the
-  // read to lie n + 2 cycles back with n words queued or offered, and age + 3 cycles back when
-  // a word of the event has been in sight for age cycles. A reader that got spare slots is
+  // The reader offers a word three cycles after its read and one lane a cycle, and a word is
+  // queued on the edge after its offer, so we take the read to lie n + 3 cycles back with n
+  // words queued, and age + 4 cycles back when a word of the event has been queued for age
+  // cycles. A reader that got spare slots is
   // further ahead than that. Its next read comes at most four cycles after its last, so k reads
   // seen while no packet was under way, the last one since cycles back, are as good as a first
   // read since + 4(k - 1) cycles back on its own slots. Reads during a packet are not counted.
@@ -287,8 +288,8 @@ module gld_uplink_formatter
   always_comb begin
     lead_estimate = '0;
     if (payload_ahead != '0) begin
-      lead_estimate = (5'(payload_ahead) + 5'd2 > 5'(lead_age) + 5'd3) ?
-          5'(payload_ahead) + 5'd2 : 5'(lead_age) + 5'd3;
+      lead_estimate = (5'(payload_ahead) + 5'd3 > 5'(lead_age) + 5'd4) ?
+          5'(payload_ahead) + 5'd3 : 5'(lead_age) + 5'd4;
     end
   end
 
@@ -358,7 +359,7 @@ module gld_uplink_formatter
   assign lead_ready = (fragment_has_words == '0)
       || (((payload_ahead != '0) || fetch_usable) && (chip_in_time == '1));
 
-  // Payload in the queue or offered belongs to the next event once the packet under way has
+  // Payload in the queue belongs to the next event once the packet under way has
   // taken all of its own
   assign lead_seen = (payload_ahead != '0) &&
       (!active || packet_class == ClassMonitor || step == StepLength || step == StepCrc);

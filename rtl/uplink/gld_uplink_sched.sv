@@ -583,12 +583,13 @@ module gld_uplink_sched
         .tmr_mismatch(corrupt_queue_mismatch)
     );
 
-    // Payload words queued or offered by the reader, and every queued command taken by the
-    // reader by the end of this cycle, for the formatter's start of an event
+    // Payload words queued, and every queued command taken by the reader by the end of this
+    // cycle, for the formatter's start of an event. The reader's offer stays out of the count,
+    // because its valid comes late from the reader's prefetch FIFO.
     logic [3:0] payload_ahead;
     logic       commands_taken;
 
-    assign payload_ahead = payload_count + 4'(read_valid[u]);
+    assign payload_ahead = payload_count;
     assign commands_taken = (command_count == '0)
         || ((command_count == CommandCountW'(1)) && read_cmd_ready[u]);
 
