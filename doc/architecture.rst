@@ -195,10 +195,14 @@ address bit 0 picks the half, and the bit mask writes only that half. The check 
 enabled with the data macros on every access, so the arbiter is unchanged. Read data and check
 bits go straight into a register stage, and the decoder sits in the stage after it, in front of
 the prefetch FIFO, whose room now counts both stages in flight. The walker also registers each
-link entry before decoding it, so a page takes three cycles to walk. A fragment of one page
-needs no link entry, and the walker queues its page in the cycle it takes the command. An idle
-reader therefore offers the first word of such a fragment four cycles after taking its command
-when its slot comes at once, and six cycles for a longer fragment. An injected flip from
+link entry before decoding it, so a page takes three cycles to walk. The walker queues the head
+page of every fragment in the cycle it takes the command, without waiting for a link read, and
+the head page's link entry then decides only what follows it. The fetcher reads only from the
+page queue, so an idle reader offers the first word of any fragment four cycles after taking its
+command when its slot comes at once. The head page's last word is read only once its link entry
+has been decoded, four cycles after the command when the link port grants at once, which is
+also the earliest cycle that word can be read. The walker takes a chain's command only after
+the previous chain's head page has been read. An injected flip from
 ``ECC_INJECT`` is XORed into the check bits of the next word that the arbiter writes.
 
 The link table (16,11), the returned-page FIFO (14,9) and the descriptors (43,36) keep their
@@ -213,7 +217,8 @@ The reader takes each page's owner from the read command, which carries the chip
 link entry never leaves a page without an owner. A link entry is decoded only where the chain
 goes on past its page. When the entry has a double error, the walker hands the number of pages
 left in the chain to the allocator at once, and the page it is on is freed after its words as
-the chain's last. The walker then queues fill pages until the fragment's length is reached, and the fetcher turns
+the chain's last. For a head page, which is queued before the decode, the fetcher takes that
+mark from a protected register that the decode sets. The walker then queues fill pages until the fragment's length is reached, and the fetcher turns
 them into zero words marked corrupt without a buffer read. A fragment is counted as corrupted
 when its first corrupt word leaves the decoder, so a fragment with several bad words counts
 once.

@@ -90,6 +90,13 @@ module gld_frag_reader
     gld_page_free_t page;
   } pending_release_t;
 
+  // Head page of a chain, queued before its link entry is decoded
+  typedef struct packed {
+    logic open;
+    logic decided;
+    logic chain_end;
+  } head_t;
+
   // Command skid register
   typedef struct packed {
     logic      valid;
@@ -107,7 +114,8 @@ module gld_frag_reader
   walk_t walk_next;
   logic command_accept;
   logic command_single;
-  logic single_push;
+  logic command_push;
+  logic walk_step;
   logic walk_last_page;
   gld_read_page_t walk_entry;
   logic page_push;
@@ -119,11 +127,15 @@ module gld_frag_reader
   logic link_checked;
   logic link_broken;
   logic [ChipW-1:0] unused_link_owner;
+  head_t head;
+  head_t head_next;
 
   // Fetcher
   logic page_valid;
   gld_read_page_t page_head;
   logic page_pop;
+  logic fetch_head;
+  logic head_ready;
   logic [PageQueueCountW-1:0] page_count;
   logic [WordIndexW-1:0] fetch_word;
   logic [WordIndexW-1:0] fetch_word_next;
@@ -172,6 +184,7 @@ module gld_frag_reader
   // Upset flags
   logic command_mismatch;
   logic walk_mismatch;
+  logic head_mismatch;
   logic page_queue_mismatch;
   logic fetch_word_mismatch;
   logic inflight_mismatch;
@@ -184,8 +197,8 @@ module gld_frag_reader
 
   // Command skid
   // The scheduler's command leaves its queue's register and goes straight to the walker when the
-  // link port grants its head page. Otherwise the skid register keeps it. The ready is only the
-  // register's empty flag, so the port's grant never reaches the scheduler in the same cycle.
+  // walker can take it. Otherwise the skid register keeps it. The ready is only the register's
+  // empty flag, so the walker's state never reaches the scheduler in the same cycle.
   assign command_valid = command_hold.valid || read_cmd_valid;
   assign command = command_hold.valid ? command_hold.command : read_cmd;
   assign read_cmd_ready = !command_hold.valid;
@@ -214,16 +227,16 @@ module gld_frag_reader
 
   // Chain walker, three cycles a page. The link entry goes into a register as it leaves the
   // macro and is decoded in the next cycle, since the macro's read data arrives too late for
-  // the decoder and the page queue in one cycle. A command is taken with the grant of its head
-  // page's link read. A fragment of one page needs no link entry, so we queue its page as the
-  // command is taken, which lets the fetcher start two cycles earlier.
+  // the decoder and the page queue in one cycle. We queue a command's head page as the command
+  // is taken, and the head page's link entry then decides only what follows it. A chain's command
+  // waits until the fetcher has finished the previous chain's head page, so the head register
+  // below always speaks of the head page that the fetcher will meet next.
   assign command_single = (command.words <= FragWordsW'(PageLanes));
-  assign single_push = (walk.state == WalkIdle) && command_valid && command_single && page_in_ready;
-  assign link_read_request = ((walk.state == WalkIdle) && command_valid && !command_single)
-      || ((walk.state == WalkRead) && !walk.broken);
-  assign link_read_page = (walk.state == WalkIdle) ? command.head_page : walk.page;
-  assign command_accept = single_push
-      || ((walk.state == WalkIdle) && command_valid && !command_single && link_read_grant);
+  assign command_push = (walk.state == WalkIdle) && command_valid && page_in_ready
+      && (command_single || !head.open);
+  assign link_read_request = (walk.state == WalkRead) && !walk.broken;
+  assign link_read_page = walk.page;
+  assign command_accept = command_push;
 
   // Payload like the buffer's read flops, whose upsets the decoder corrects
   always_ff @(posedge clk) begin
@@ -249,10 +262,12 @@ module gld_frag_reader
   assign walk_last_page = (walk.lanes_left <= FragWordsW'(PageLanes));
   assign link_checked = (walk.state == WalkDecode) && !walk.broken && !walk_last_page;
   assign link_broken = link_checked && link_double;
-  // The pages behind a broken link are given up as the walk stops, one chain at a time
-  assign page_push = single_push
-      || ((walk.state == WalkDecode) && page_in_ready && (!link_broken || abandon_ready));
-  assign abandon_valid = (walk.state == WalkDecode) && page_in_ready && link_broken;
+  // The pages behind a broken link are given up as the walk stops, one chain at a time. The
+  // head page is queued already, so its decode waits for no room in the page queue.
+  assign walk_step = (walk.state == WalkDecode) && (walk.first || page_in_ready)
+      && (!link_broken || abandon_ready);
+  assign page_push = command_push || (walk_step && !walk.first);
+  assign abandon_valid = (walk.state == WalkDecode) && (walk.first || page_in_ready) && link_broken;
   assign abandon_owner = walk.owner;
   assign abandon_pages = PageCountW'((walk.lanes_left - 1'b1) >> PageShift);
 
@@ -260,16 +275,16 @@ module gld_frag_reader
     if (walk.state == WalkIdle) begin
       walk_entry.page = command.head_page;
       walk_entry.owner = command.chip;
-      walk_entry.last_lane = PageLaneW'(command.words - 1'b1);
+      walk_entry.last_lane = command_single ? PageLaneW'(command.words - 1'b1) : '1;
       walk_entry.fill = 1'b0;
       walk_entry.fragment_start = 1'b1;
-      walk_entry.chain_end = 1'b1;
+      walk_entry.chain_end = command_single;
     end else begin
       walk_entry.page = walk.page;
       walk_entry.owner = walk.owner;
       walk_entry.last_lane = walk_last_page ? PageLaneW'(walk.lanes_left - 1'b1) : '1;
       walk_entry.fill = walk.broken;
-      walk_entry.fragment_start = walk.first;
+      walk_entry.fragment_start = 1'b0;
       walk_entry.chain_end = !walk.broken && (walk_last_page || link_broken);
     end
   end
@@ -279,7 +294,7 @@ module gld_frag_reader
     case (walk.state)
       WalkIdle: begin
         if (command_accept && !command_single) begin
-          walk_next.state = WalkWait;
+          walk_next.state = WalkRead;
           walk_next.page = command.head_page;
           walk_next.lanes_left = command.words;
           walk_next.owner = command.chip;
@@ -296,7 +311,7 @@ module gld_frag_reader
         walk_next.state = WalkDecode;
       end
       WalkDecode: begin
-        if (page_push) begin
+        if (walk_step) begin
           walk_next.lanes_left = walk.lanes_left - FragWordsW'(PageLanes);
           walk_next.page = link_entry.next;
           walk_next.state = walk_last_page ? WalkIdle : WalkRead;
@@ -318,8 +333,33 @@ module gld_frag_reader
       .mismatch(walk_mismatch)
   );
 
-  assign link_corrected = page_push && link_checked && link_single;
-  assign link_uncorrectable = page_push && link_broken;
+  assign link_corrected = walk_step && link_checked && link_single;
+  assign link_uncorrectable = walk_step && link_broken;
+
+  // Head page's chain end, set when its link entry is decoded and cleared as the fetcher
+  // finishes the page
+  always_comb begin
+    head_next = head;
+    if (command_accept && !command_single) begin
+      head_next = '{open: 1'b1, decided: 1'b0, chain_end: 1'b0};
+    end else if (walk_step && walk.first) begin
+      head_next.decided   = 1'b1;
+      head_next.chain_end = link_broken;
+    end else if (page_pop && fetch_head) begin
+      head_next.open = 1'b0;
+    end
+  end
+
+  gld_tmr_reg #(
+      .T(head_t)
+  ) u_tmr_head (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (head_next),
+      .value   (head),
+      .mismatch(head_mismatch)
+  );
   assign link_error_page = walk.page;
 
   gld_fifo #(
@@ -339,14 +379,23 @@ module gld_frag_reader
       .tmr_mismatch(page_queue_mismatch)
   );
 
-  // Fetcher, one word a cycle for fill pages
+  // Fetcher, one word a cycle for fill pages. It reads only from the page queue's head, never
+  // from a command in the cycle it is taken, since that path missed the clock.
   assign fetch_last_word = (fetch_word == page_head.last_lane[PageLaneW-1:LaneW]);
   assign fetch_last_lane = fetch_last_word ? page_head.last_lane[LaneW-1:0] : '1;
   assign fetch_room = (32'(prefetch_count) + 32'(inflight.valid) + 32'(read_tag.valid))
       < PrefetchDepth;
   assign release_room = !pending_release.valid || release_ready;
+
+  // The head page's last word waits for the decode of its link entry, which makes the page's
+  // release the chain's end when the entry is broken. With an at once link grant the decision
+  // is registered four cycles after the command is taken, which is the earliest cycle the last
+  // word can come up from the queue. Own slots put that word twelve cycles after the first, so
+  // only a wait at the link or abandon port can hold this read.
+  assign fetch_head = page_head.fragment_start && !page_head.chain_end;
+  assign head_ready = !fetch_head || head.decided;
   assign buf_read_request = page_valid && !page_head.fill && fetch_room
-      && (!fetch_last_word || release_room);
+      && (!fetch_last_word || (release_room && head_ready));
   assign buf_read_address = {page_head.page, fetch_word};
   assign fill_issue = page_valid && page_head.fill && fetch_room;
   assign word_issue = buf_read_grant || fill_issue;
@@ -416,7 +465,7 @@ module gld_frag_reader
       pending_release_next.page = '{
           page: page_head.page,
           owner: page_head.owner,
-          last: page_head.chain_end
+          last: page_head.chain_end || (fetch_head && head.chain_end)
       };
     end else if (release_ready) begin
       pending_release_next.valid = 1'b0;
@@ -545,10 +594,10 @@ module gld_frag_reader
       .mismatch(out_lane_mismatch)
   );
 
-  assign idle = (walk.state == WalkIdle) && (page_count == '0) && !inflight.valid
+  assign idle = (walk.state == WalkIdle) && !head.open && (page_count == '0) && !inflight.valid
       && !read_tag.valid && (prefetch_count == '0) && !pending_release.valid;
 
-  assign tmr_mismatch = command_mismatch || walk_mismatch || page_queue_mismatch
+  assign tmr_mismatch = command_mismatch || walk_mismatch || head_mismatch || page_queue_mismatch
       || fetch_word_mismatch || inflight_mismatch || read_tag_mismatch || marked_mismatch
       || release_mismatch || prefetch_mismatch || prefetch_data_mismatch || out_lane_mismatch;
 
@@ -561,6 +610,22 @@ module gld_frag_reader
   // Page kept queued until its last word
   page_held_a :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_word != '0 |-> page_count != '0);
+
+  // The head page's release carries its decided chain end
+  head_release_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      page_pop && fetch_head |-> head.open && head.decided);
+
+  // One chain's head page at a time
+  head_single_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      command_accept && !command_single |-> !head.open);
+
+  // The head decode never waits on the fetcher, and the walker leaves the head's chain only
+  // after deciding its end
+  head_decided_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk.state == WalkRead && !walk.first && head.open |-> head.decided);
 
   // No empty command
   no_empty_command_a :

@@ -1826,10 +1826,10 @@ module tb_gld_frag_buffer;
 
   // A chain of the chip read with a double error in one of its first words, and the descriptor of
   // another fragment of the chip answered corrupt on the edge of the reader's mark. An idle reader
-  // with the writers quiet reads word k of the chain three edges after it takes the command and
+  // with the writers quiet reads word k of the chain k + 1 edges after it takes the command and
   // marks it two edges later, and a descriptor is answered two edges after its request.
   task automatic directed_ecc_collide(int chip);
-    localparam int CommandToWord = 3;
+    localparam int CommandToWord = 1;
     localparam int WordToMark = 2;
     localparam int RequestToResponse = 2;
     Frag chain;
@@ -2060,7 +2060,9 @@ module tb_gld_frag_buffer;
 
   // Meeting kinds, as counted in fatal_meetings: 0 descriptor and link, 1 descriptor and FIFO,
   // 2 link and FIFO, 3 all three. The first of a kind's arrays starts at once and the last offset
-  // cycles later, before it when offset is negative.
+  // cycles later, before it when offset is negative. In the all-three kind the descriptor starts
+  // one edge after the chain's command, because a broken link is reported three edges after the
+  // command and a descriptor two edges after its request.
   task automatic directed_same_edge(int kind, int offset, int reader);
     Frag chain = null;
     Frag lost = null;
@@ -2163,10 +2165,11 @@ module tb_gld_frag_buffer;
       0: start_at = '{0, offset, -1};
       1: start_at = '{0, -1, offset};
       2: start_at = '{-1, 0, offset};
-      default: start_at = '{0, 0, offset};
+      default: start_at = '{1, 0, offset};
     endcase
     earliest = (offset < 0) ? offset : 0;
-    latest = (offset < 0) ? 0 : offset;
+    latest = (offset > 0) ? offset : 0;
+    if (start_at[ArrayDescriptor] > latest) latest = start_at[ArrayDescriptor];
     meet_watch = 1'b1;
     @(negedge clk);
     for (int t = earliest; t <= latest; t++) begin
