@@ -106,6 +106,20 @@ series. The buffer port arbiter steers the SRAM address and write by the reader'
 does not wait on the writers' round robin as the writer's win does, and since the two wins
 exclude each other the port behaves as before.
 
+The present design was synthesized by ``make synth`` on ``522c116``, whose RTL is that of
+``2cc3f29``: 762,905 cells, 75,902 registers and seven macros, +0.64 ns by the layout estimate
+and -0.53 ns with ideal clocks (total negative slack -10.3 ns). All 17,939 protected bits sit
+in three copies (53,817 flops). The worst path runs inside the formatter of uplink 1, from its
+packet state through the start decision, which now includes the payload lead, into the CRC
+state. The uplink scheduler synthesized alone meets both figures (+0.40 ns and +0.83 ns) and
+its layout meets the slow corner with +4.81 ns. Two misses on the way there were fixed in the
+RTL. A first read straight from a new read command ran from the scheduler's command queue
+through the reader and the buffer arbiter into the SRAM address (-2.99 ns), and was taken back.
+The reader's offer reached the formatter's start decision in the same cycle (-0.50 ns), and the
+formatter now counts only the queued words. On ``24e06bc`` the worst path was a writer's path
+from its length count into its page chain (-0.82 ns), in logic that had not changed. The miss
+is listed in the README's known issues.
+
 
 Layout
 ------
@@ -152,8 +166,11 @@ those between registers.
 The targets are all nets routed, no DRC violation after detailed routing, and no negative setup
 or hold slack at either corner.
 
-The figures below were measured by ``make pnr`` on commit ``4c2566b``, one unit per call
-(``PNR_UNITS``), with three cores for the layout and three threads a tool. Slack is in ns, from
+The figures below were measured by ``make pnr`` with three cores for the layout and three
+threads a tool: the link front end, the fragment parser, the hit filter and the registers on
+commit ``4c2566b``, one unit per call (``PNR_UNITS``), the event core on ``fb3786f``, and the
+uplink scheduler and the fragment buffer in one call on ``522c116``. The RTL of each unit is
+the same on ``2cc3f29``. Slack is in ns, from
 the parasitics that the flow extracted after routing, and cells and flops are those of the
 unit's synthesis. The column Outputs is the worst fast-corner hold slack of a path that ends at
 an output port. Hold cells counts the cells that the hold repair inserted after clock tree
@@ -168,10 +185,10 @@ Unit                   Cells    Flops   Die (um)     Setup   Hold    Setup   Hol
 ``gld_link_frontend``  2,250    358     313 x 313    +7.928  +0.371  +9.124  +0.191  +0.191     151
 ``gld_frag_parser``    17,176   1,925   821 x 821    +6.304  +0.260  +8.461  +0.192  +0.192     274
 ``gld_hit_filter``     61,582   5,350   1354 x 1354  +5.050  +0.290  +8.046  +0.177  +0.177     839
-``gld_event_core``     193,690  19,816  2430 x 2430  +2.129  +0.286  +5.799  +0.204  +0.285     352
-``gld_uplink_sched``   82,460   9,143   1624 x 1624  +5.243  +0.234  +6.679  +0.197  +0.251     829
+``gld_event_core``     193,789  19,915  2430 x 2430  +2.329  +0.317  +6.622  +0.206  +0.342     714
+``gld_uplink_sched``   79,178   9,179   1593 x 1593  +4.806  +0.275  +6.530  +0.199  +0.213     668
 ``gld_regs``           51,009   6,129   1296 x 1296  +3.745  +0.348  +5.954  +0.183  +0.183     640
-``gld_frag_buffer``    90,595   10,207  2200 x 1800  +2.881  +0.246  +7.129  +0.138  +0.406     1,600
+``gld_frag_buffer``    94,378   10,225  2200 x 1800  +2.803  +0.279  +7.115  +0.141  +0.426     2,001
 =====================  =======  ======  ===========  ======  ======  ======  ======  =========  =====
 
 Every unit met every target (exit 0) at its first run, and ``syn/config.mk`` was left as it
@@ -181,17 +198,18 @@ pins), and every copy flop lies in a band row of its index with no two copies ab
 closest two copies of one bit are 7.56 um apart, in the event core and the fragment buffer.
 
 The hold repair aims at 0.2 ns. After routing the fast-corner hold slack ends slightly below
-that on six units (+0.138 ns on the fragment buffer, into the data pins of its SRAM macros),
+that on six units (+0.141 ns on the fragment buffer, into the data pins of its SRAM macros),
 but none is negative. With that margin a path to an output must arrive 0.7 ns after the edge at
 the unit's ``clk`` port. Where the clock tree is short, the repair puts delay cells between
 the output buffer and the port. The front end received 151 hold cells, of which at least 142
 sit on such chains to its outputs (all 70 outputs have one). In the fragment buffer and the
-event core the clock tree alone takes 0.70 ns and 0.54 ns at the fast corner, so no output
-there received a hold cell, and their worst output paths keep +0.406 ns and +0.285 ns.
+event core the clock tree alone takes 0.70 ns and 0.54 ns at the fast corner (``4c2566b``), so
+no output there received a hold cell, and their worst output paths keep +0.426 ns and
++0.342 ns.
 
 The table below gives the end of each unit's worst output path at the fast corner and the
-outputs that received a hold cell between their last gate and the port. For comparison, the
-same commit was laid out with a minimum output delay of +0.5 ns, through copies of the
+outputs that received a hold cell between their last gate and the port, on ``4c2566b``. For
+comparison, the same commit was laid out with a minimum output delay of +0.5 ns, through copies of the
 constraints and of ``syn/config.mk`` (which names the constraint file for the layout). The
 event core, the registers and the fragment buffer ended with fewer hold cells at -0.5 ns than
 at +0.5 ns. Their repair took another course through the whole unit, which we did not follow
@@ -302,6 +320,13 @@ commit ``b5788c5`` (exit 0 each), and those of the five units that changed since
 ``9ad6fb2``. The trigger throttle and the top level were not laid out and have no routed
 netlist.
 
+The present design changed three parts after that run: the uplink scheduler, the fragment
+buffer and the wiring of ``gld_top``. ``make equiv-part`` proved each of them on ``522c116``
+(RTL of ``2cc3f29``) with one thread a tool: the top level with the units as boxes in 6 s, the
+uplink scheduler in 130 s and the fragment buffer in 216 s. The event core changed before that
+and was proved on ``fb3786f`` (228 s), whose event core is that of ``2cc3f29``. The other parts were
+last proved by ``make equiv`` on ``73a5869`` and have not changed since.
+
 Gate-level test
 ---------------
 
@@ -344,6 +369,11 @@ reader's access, and fails the run when another reader took the word or none did
 entry pointed at the wrong reader on purpose, the run failed with ``buffer word 0 read by
 reader 0, planned for reader 1``.
 
+
+The present design passed ``make gls`` on the netlist of ``522c116`` (RTL of ``2cc3f29``):
+``gld_top_gls_two_uplinks`` with three events on each uplink, all 17 planned upsets stored and
+repaired, the five SRAM errors read by the readers planned for them, and the control outputs
+known on all 1,418 edges after reset. Each uplink sends on the same edges as before.
 
 Protected registers
 -------------------

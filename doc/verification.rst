@@ -1046,10 +1046,9 @@ Buffer port arbiter, Truncation bound and Deliberate test bugs).
 Known issues
 ------------
 
-* ``gld_top_packet_no_idle``, ``gld_top_late_after_reject`` and ``gld_top_desync_after_reject``
-  fail on today's design, as described in the document Failing top-level cases. The
-  scoreboard's check for an idle edge inside a packet also fails 55 of the 79 other top-level
-  tests on the seeds run, with no other error in any of them.
+* ``gld_top_packet_no_idle`` seed 3 starts one event 33 cycles after its last trailer, one
+  cycle past the specification's bound, and the test is listed in the known failures (document
+  Failing top-level cases). No packet of any test has an idle edge inside it.
 * The model leaves open which of late, duplicate, unmatched, desync and quarantined counts each
   unbound header, and it predicts a missed-accept quarantine only where a test names it. The
   head of the table and the missed-accept rule are therefore checked by the directed tests

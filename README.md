@@ -48,7 +48,8 @@ waiting for it.
   `UPLINK_CTRL.ENABLE` turns an uplink off at once, and its events are then drained and counted
   in `EVENTS_DISCARDED`. `UPLINK_CTRL.MONITOR` moves the monitoring class between the uplinks
   without splitting or repeating a packet. The buffer SRAM port gives each reader one access in
-  every four cycles and each writer one in every eight.
+  every four cycles and each writer one in every eight. An event starts only once its reader is
+  far enough ahead that its packet has no idle cycle inside it.
 - APB4 registers with shadowed configuration applied per event, and per-chip and global
   counters. The C register header is `sw/gld_regs.h`.
 - Upset protection: the event table, every state machine, the pointers, counts and credits,
@@ -86,9 +87,9 @@ register's version to 3, made the status packet 7 words long with the events sen
 uplink, split `EVENTS_SENT` and `UPLINK_WORDS` per uplink and added `UPLINK_MAP`,
 `UPLINK_CTRL` and `EVENTS_DISCARDED`. At the reset map every event goes to uplink 0,
 with `up_valid[1]` low. Each figure below names the commit it was measured on. Those of
-`73a5869` and later hold the registered unit boundaries described next, and the others were
-measured before them and were not repeated, among them the 100,000-trigger runs of `make
-targets`. The known issues below stand for the present design.
+`2cc3f29` and the commits named with it hold the present RTL, and the others were measured
+before it and were not repeated, among them the 100,000-trigger runs of `make targets`. The
+known issues below stand for the present design.
 
 Since then every valid/ready and request/answer crossing between the units of `gld_top` starts
 or ends at a register of one side, so no path runs through the logic of two units in one cycle
@@ -137,39 +138,60 @@ the mutants. The make targets can also be run one by one:
 | `make pnr`, `make equiv`, `make gls` | unit-by-unit layout, equivalence part by part, and the gate-level test |
 
 CI starts coverage and the proofs beside the tests, each with a quarter of the cores, and gives
-coverage every core once the tests end. On a clean clone of `1611667` with an empty `HOME` and
-all eight cores of an idle machine, `bash .ci/run` passed in 71 min 42 s (known issues). The
-tools behind each step, their versions and their commands are in `tools/README.rst`.
+coverage every core once the tests end. The tools behind each step, their versions and their
+commands are in `tools/README.rst`.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Tests | all pass | 325 of 325 runs of 148 tests passed in `make test` in the CI run of `1611667` (RTL of `73a5869`), eight jobs on an idle machine, 1,647 s beside coverage and the proofs. `dv/known_failures.txt` is empty | `make test` |
-| Trailer to first uplink word, uplink idle | at most 32 cycles | 24 to 29 cycles over all tests, on each uplink (`make test` on `1611667`); 21 to 26 before the registered unit boundaries, and 25 in both 100,000-trigger runs (`make targets` on `8255e68`) | `make test`, `make targets` |
-| Uplink payload with backlog | at least 95% of cycles | 100%, and 100% on each uplink with both backlogged (`gld_top_up2_stall_reject`), on `1611667` | `make test`, `make targets` |
-| Silent chip, close after the deadline | at most 16 cycles | 8 cycles, and 8 cycles on each uplink (`gld_top_up2_silent_chip`), on `1611667`; 6 before the registered unit boundaries | `make test`, `make targets` |
-| Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | silent chip 25 and 26 cycles over 184 events; skipping chip 47 and 50 cycles over 258 and 257; with two uplinks 9 and 11 cycles on uplink 0 (191 events) and 7 and 19 on uplink 1 (190), with events right behind the silent one on its own uplink and on the other (`make test` on `1611667`). A larger silent event grows it past the bound (known issues) | `make test` |
-| Regions lost by good chips with one chip babbling | none | none over 100,000 triggers with one uplink, and none over 100,000 with two at the even map and twice the reset credit rate, 50,000 events on each uplink (`make targets` on `8255e68`, every target of that step met); none over 2,000 and 23,000 in `make test` on `1611667` | `make targets`, `make test` |
+| Tests | all pass | 338 of 339 runs of 154 tests passed in `make test` in the CI run of `2cc3f29` (eight jobs, 681 s). The one known failure is seed 3 of `gld_top_packet_no_idle`, which misses the latency bound by one cycle (known issues) | `make test` |
+| Trailer to first uplink word, uplink idle | at most 32 cycles | 24 to 32 cycles over all tests except seed 3 of `gld_top_packet_no_idle`, which gives 33 (`make test` on `2cc3f29`); 25 in both 100,000-trigger runs before the payload lead (`make targets` on `8255e68`) | `make test`, `make targets` |
+| Uplink payload with backlog | at least 95% of cycles | 100%, and 100% on each uplink with both backlogged (`gld_top_up2_stall_reject`), on `2cc3f29` | `make test`, `make targets` |
+| Silent chip, close after the deadline | at most 16 cycles | 8 and 9 cycles, and 9 cycles on each uplink (`gld_top_up2_silent_chip`), on `2cc3f29` | `make test`, `make targets` |
+| Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | silent chip 25 cycles over 184 events; skipping chip 48 and 50 cycles over 258 and 257; with two uplinks 9 and 11 cycles on uplink 0 (191 events) and 7 and 19 on uplink 1 (190), with events right behind the silent one on its own uplink and on the other (`make test` on `2cc3f29`). A larger silent event grows it past the bound (known issues) | `make test` |
+| Regions lost by good chips with one chip babbling | none | none over 100,000 triggers with one uplink, and none over 100,000 with two at the even map and twice the reset credit rate, 50,000 events on each uplink (`make targets` on `8255e68`, every target of that step met); none over 2,000 and 23,000 in `make test` on `2cc3f29` | `make targets`, `make test` |
 | Single-copy upsets | no effect at any port, each counted in `TMR_CORRECTIONS` | every event word equal to the reference model and every count exact in all upset runs, every protected register flipped in traffic by `gld_top_upset_sweep`, and every target of the second uplink's state flipped while uplink 1 sends by `gld_top_upset_up2_sweep` | `make test` |
 | Single SRAM errors | corrected, no effect at any port but `ECC_CORRECTED` | every event word equal to the reference model and `ECC_CORRECTED` exact over flips in every array, also on the second reader's path (`gld_top_ecc_random`, `gld_top_ecc_up2_random`, `gld_frag_buffer_ecc`) | `make test` |
 | Double SRAM errors | order, framing and page ownership kept | each outcome of the specification's table checked word for word, fatal errors that meet on one edge reported in the specification's order (`gld_frag_buffer_ecc_same_edge`), `PAGES_LOST` read in traffic in every top-level ECC test, free and lost pages summing to 512, every page free again after a rebuild | `make test` |
 | ECC counters and status from random SRAM contents, no injection | all zero | all zero (`gld_top_ecc_random_start`) | `make test` |
-| RTL line and branch coverage | at least 90% | 99.7% of lines (2,346 of 2,354), 98.6% of branch arms (584 of 592), 50 of 50 required cover points, in the CI run of `1611667` (137 runs, 3,963 s beside the tests) | `make coverage` |
-| Mutants | every one killed, at most two waived | 57 rows with the 12 of the second uplink's draw (M059 to M070): 48 killed, 7 proved equivalent, 2 waived, in the CI run of `1611667` (339 s with eight jobs, the proofs 250 s beside the mutant runs) | `make mutants-ci` |
-| Proofs | all pass | 29 of 29 in the CI run of `1611667` (1,454 s with two jobs beside the tests), with the event table's two release pointers, the SECDED codec at all four widths, the page allocator with lost pages and the rebuild, the buffer port arbiter (one grant a cycle, each reader granted within 4 cycles and each writer within 8, unused slots to other requesters), the truncation bound of each writer (24 cycles alone, 27 with the other writers' done requests first) with the writers' token skid buffers, and the skid buffer as a two-entry FIFO, with covers that reach each bound | `make formal` |
-| Setup slack, full-size synthesis at the slow corner | not negative | +1.58 ns (layout estimate), +0.26 ns (ideal clocks, total negative slack 0) on `73a5869`, met; +0.89 ns and -0.30 ns on `8255e68` before the unit boundaries were registered | `make synth` |
-| Copies of every protected bit in the netlist | three | three for all 17,888 bits (53,664 flops) on `73a5869` | `make synth` |
-| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative slack | met on all seven units; on `73a5869` the fragment buffer with its seven macros (2200 x 1800 um), the event core, the uplink scheduler, the registers and the hit filter, all of which changed with the registered unit boundaries; the link front end and the fragment parser on `9ad6fb2`, whose RTL has not changed since | `make pnr` |
+| RTL line and branch coverage | at least 90% | 99.7% of lines (2,402 of 2,410), 98.7% of branch arms (608 of 616), 50 of 50 required cover points, in the CI run of `2cc3f29` (142 runs, 1,016 s beside the tests) | `make coverage` |
+| Mutants | every one killed, at most two waived | 57 rows with the 12 of the second uplink's draw (M059 to M070): 48 killed, 7 proved equivalent, 2 waived, in `make mutants-ci` on a clean clone of `2cc3f29` (164 s with eight jobs, the proofs 119 s beside the mutant runs), run apart from that commit's CI run, whose own mutant step stopped when the disk filled | `make mutants-ci` |
+| Proofs | all pass | 29 of 29 in the CI run of `2cc3f29` (511 s with two jobs beside the tests), with the event table's two release pointers, the SECDED codec at all four widths, the page allocator with lost pages and the rebuild, the buffer port arbiter (one grant a cycle, each reader granted within 4 cycles and each writer within 8, unused slots to other requesters), the truncation bound of each writer (24 cycles alone, 27 with the other writers' done requests first) with the writers' token skid buffers, and the skid buffer as a two-entry FIFO, with covers that reach each bound | `make formal` |
+| Setup slack, full-size synthesis at the slow corner | not negative | +0.64 ns (layout estimate) and -0.53 ns (ideal clocks, total negative slack -10.3 ns) on `522c116` (RTL of `2cc3f29`), a miss (known issues); +1.58 ns and +0.26 ns on `73a5869` before the payload lead | `make synth` |
+| Copies of every protected bit in the netlist | three | three for all 17,939 bits (53,817 flops) on `522c116` | `make synth` |
+| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative setup or hold slack, the outputs held to the receiver's 0.5 ns of hold | met on all seven units with the output hold constrained: the link front end, the fragment parser, the hit filter and the registers on `4c2566b`, the event core on `fb3786f`, the uplink scheduler and the fragment buffer on `522c116`, each with the RTL of `2cc3f29`. Worst fast-corner hold +0.141 ns (fragment buffer, into its SRAM data pins), worst at an output +0.177 ns (hit filter) | `make pnr` |
 | Smallest distance between two copies of one bit | reported | 7.56 um (two rows), no copies abutting | `make pnr` |
-| Equivalence of synthesized and routed netlists | proved | all twelve parts of the full-size design in one `make equiv` on `73a5869` (four jobs, one thread a tool; the event core in 1,280 s); every routed unit proved, five of them on `73a5869`; the flat netlist not proved (known issues) | `make equiv`, `make pnr` |
-| Gate-level test with upsets and SRAM errors | passes | passed on the netlist of `73a5869` with `gld_top_gls_two_uplinks`: three events on each uplink, 17 of 17 copy upsets repaired, five SRAM errors each read by the reader planned for it (two by reader 0, three by reader 1), control outputs of both uplinks known on all 1,418 edges after reset. The uplink windows moved three edges later with the boundary registers and still hold their upsets; the readers' windows were not measured again (known issues) | `make gls` |
+| Equivalence of synthesized and routed netlists | proved | every routed unit proved in its `make pnr`; the uplink scheduler, the fragment buffer and the top level with the units as boxes by `make equiv-part` on `522c116`, the event core on `fb3786f`, the other parts by `make equiv` on `73a5869`, unchanged since; the flat netlist not proved (known issues) | `make equiv`, `make pnr` |
+| Gate-level test with upsets and SRAM errors | passes | passed on the netlist of `522c116` with `gld_top_gls_two_uplinks`: three events on each uplink, 17 of 17 copy upsets repaired, five SRAM errors each read by the reader planned for it (two by reader 0, three by reader 1), control outputs of both uplinks known on all 1,418 edges after reset; each uplink sends on the edges that the Makefile's upset list names (known issues) | `make gls` |
 | Protocol models | no invariant violated | five runs of the two models with two uplinks, each to the end of its state space with no error: `make model JOBS=6` passed on `d04a502` in 1,009 s (protocol model document). With one verifier thread on a loaded machine every run reached its wall-clock limit | `make model` |
 
 The verification and implementation documents give the details and say what was not run.
 
 ## Known issues
 
+- The trailer-to-first-word bound of 32 cycles is not guaranteed. An event starts only once its
+  reader is far enough ahead, by up to six cycles when chips 0 to 2 send fragments of
+  `4n - 3` words, so that no packet has an idle cycle inside it. With the reader on its own
+  slots such an event can start 31 to 34 cycles after its last trailer. Seed 3 of
+  `gld_top_packet_no_idle` gives 33 and is listed in `dv/known_failures.txt`, and
+  `gld_top_ecc_release_race` and `gld_top_same_cycle_trailers` reach 32 (`make test` on
+  `2cc3f29`). Two attempts shortened the path: the reader queues a chain's head page as it takes
+  the command, and the formatter counts the reader's reads. A read straight from the command
+  would save a cycle but missed the clock by 2.99 ns in synthesis.
+- With a backlog of events made only of `4n - 3`-word fragments and the readers held to their
+  own slots, a reader needs three cycles more per event than its uplink sends, so the uplink
+  waits between packets (never inside one), which the specification's Sharing an uplink
+  forbids while packets are waiting.
+- Full-size synthesis misses the clock with ideal clocks by 0.53 ns on `522c116`, in the
+  formatter of uplink 1 from its packet state through the start decision into its CRC state.
+  It meets by the layout estimate (+0.64 ns), the uplink scheduler meets both figures alone and
+  its layout meets the slow corner by 4.81 ns. Two misses before it were fixed in the RTL
+  (implementation document, section Synthesis).
+- The reference model leaves open whether an unbound header counts as late, duplicate,
+  unmatched, desync or quarantined, so the head of the table and the missed-accept rule are
+  checked by directed tests only (`gld_top_late_after_reject`, `gld_top_desync_after_reject`
+  and the event unit's tests).
 - The flat full-size netlist with upset protection is not proved equivalent. The check's
   control rule finds no partner for copy flops whose reset value is 1: synthesis stores them
   inverted in flops with a clear, and at the top level that clear comes from the vote of the
@@ -178,18 +200,16 @@ The verification and implementation documents give the details and say what was 
   with these as boxes), and fails unless every part is proved. The event core's check used
   about 1,577 s of its 1,800 s budget with one thread, so on a busier machine it can end
   undecided, as it did once on `f4f7279`.
-- CI misses both of its times. On a clean clone of `1611667` with an empty `HOME`, alone on
-  the eight cores of an idle machine (load average 0.08 at the start), `bash .ci/run` passed in
-  71 min 42 s against 30, using 21,199 processor seconds: `make test` 1,647 s (325 runs),
-  `make coverage` 3,963 s beside it, `make formal` 1,454 s beside it and `make mutants-ci`
-  339 s. The coverage step's top-level build of `dv/tb/gld_tb.f` took 2,361 s, most of it one
-  compile of `Vtb_vm_classes_0.cpp`, a file that Verilator makes when the build has few jobs
-  and that includes the 13 MB generated file, so the rule that compiles files over 8 MB at
-  `-O0` does not reach it. Held to two cores the run was not measured. From its processor
-  seconds it would take about three hours, past the 100 minutes of the target. Earlier runs
-  were reported at 14 min 39 s and 52 min 27 s on `813cd0c` (verification document, section
-  Run order), so the designs since or the machine take about three times as long, which we have
-  not explained.
+- CI's times are not measured on the present design. On a clean clone of `2cc3f29` with an empty `HOME`, started on an idle
+  machine with eight cores, `bash .ci/run` ran `make test` in 681 s, `make coverage` in 1,016 s
+  and `make formal` in 511 s beside it, and lint and the elaboration checks passed. Sign-off runs
+  went on beside it, and its mutant step then stopped when the disk filled, so the run has no
+  total. `make mutants-ci` passed on its own in 164 s. From these steps we estimate an
+  undisturbed run at about 20 minutes on eight cores. Coverage builds no longer group
+  the generated files, so the rule that compiles files over 8 MB at `-O0` now reaches the
+  largest one, and the top-level coverage build took 660 processor seconds against 1,994 on a
+  loaded machine. Held to two cores the run was not measured, and from the processor seconds of
+  the last whole run it would pass the 100 minutes of the target.
 - The equivalence proofs of `make mutants-ci` run beside its mutant runs with a 900 s limit
   each. With three jobs on a loaded machine three of them passed that limit on `68471d9` and
   passed alone afterwards, so under load the step can fail without a fault. It passed in the CI
@@ -237,12 +257,13 @@ The verification and implementation documents give the details and say what was 
   the target checks which reader reads each SRAM error but not that each upset lands while its
   uplink or reader is in use. From `144a798` until `c1e35b9` the gate-level build failed,
   because the testbench read a name inside the top level that the netlist lacks.
-- Fast-corner hold of the routed fragment buffer is +0.116 ns (`8255e68`), from writer 0's
-  write-data register into data macro 1, below the 0.2 ns that the hold repair aims at but not
-  negative, and its global placement ends at an overflow of 0.108 against 0.10.
+- Fast-corner hold of the routed fragment buffer is +0.141 ns (`522c116`), into the data pins of
+  its SRAM macros, below the 0.2 ns that the hold repair aims at but not negative, and five other
+  units also end between +0.177 ns and +0.199 ns.
 - The top level has not been laid out as a whole. Each unit is laid out alone from one
   configuration and one constraint file, and the paths between units are covered only by the
-  port budgets of that file. No DRC or LVS beyond the router's checks has been run.
+  port budgets of that file, each taken at the unit's own clock pin, so clock skew between
+  units is not covered. No DRC or LVS beyond the router's checks has been run.
 - The fragment buffer synthesized alone grew from 45,222 to about 75,600 cells with the writer
   split and the error correction, for 7,898 flops against 7,212, while the full-size netlist
   grew by only about 18,000 cells. With the second reader it has about 84,600 cells and 9,086
