@@ -402,9 +402,16 @@ The buffer SRAM has one port for the four writers and the two uplink readers. It
 writer at least one access in every eight consecutive cycles and each reader at least one in
 every four, as long as the requester asks in each of those cycles. A slot that its owner leaves
 unused goes to another requester. No requester therefore waits more than eight cycles, which is
-what the writers' queues are sized for. These guarantees are inside the block. At the ports
-they mean that no record is cut for want of the port, and that one reader keeps its uplink
-busy with payload on every cycle.
+what the writers' queues are sized for.
+
+A buffer word holds four payload words, and each fragment starts a new buffer word. The writer
+stores every buffer word of its fragment, and it also puts the one to three payload words of a
+partial last word into the fragment's descriptor. A reader reads only the full buffer words of
+a fragment, ``floor(n / 4)`` of them for a fragment of ``n`` payload words, and the payload
+words of a partial last word come from the descriptor. A reader therefore needs at most ``n``
+cycles of its own slots for ``n`` payload words, which its uplink takes at least as long to
+send. These guarantees are inside the block. At the ports they mean that no record is cut for
+want of the port, and that a reader with its own slots alone keeps its uplink busy.
 
 Because whether a given record fits depends on timing, the reference model can only check that
 kept records form a prefix and that each cut record is counted.
@@ -761,8 +768,14 @@ share to the other, and its deficit returns to zero. Events always leave in acce
 monitoring packets do not split an event.
 
 With packets waiting for it, an uplink's word is valid on each cycle. There is no idle cycle
-between packets or inside one. An event is waiting once it is complete and its uplink's release
-pointer has reached it (see Latencies at the ports for how far the pointer can lag).
+between packets or inside one. An event is waiting from the edge by which Latencies at the ports
+would have its first word appear on an idle uplink: the later of its completion bound (32 cycles
+after its last trailer, or 16 after its deadline for a silent chip) and its pointer bound
+(``f + n + 16``). An event that completes while the packet before it is still going out thus
+starts on the edge after that packet's last word is taken, unless it completed too late to be
+set up by then, in which case it starts by those bounds. For example, with a backlog on an
+uplink and every chip's trailers arriving well ahead, each packet's word 0 follows the previous
+packet's CRC word on the next edge.
 
 Enabling and disabling an uplink
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -918,7 +931,7 @@ registers and the statistics counters. The protected state is:
 * every state machine register
 * FIFO pointers and counts, page allocator counters and pointers, charged pages, writer chain
   pointers, page room and fragment length, both readers' chain positions, the buffer port's
-  slot counter, share credit, uplink deficits, both formatters' length and word counters, the
+  slot counter, share credit, uplink deficits, both formatters' length, word and read counters, the
   monitoring owner, health states, windows, lock timers and tag offsets
 * every field carried between units that names an entry, chip, page, epoch, token kind or
   length or carries a valid bit, in pipeline stages, flop FIFOs and the writers' registers
@@ -988,9 +1001,9 @@ may cost payload, but never event order, packet framing or page ownership.
      - (72,64)
      - two, one over the even and one over the odd data bits
    * - fragment descriptors
-     - 36
-     - (43,36)
-     - one
+     - 132
+     - (141,132)
+     - one, over the descriptor and the payload words of the fragment's partial last word
    * - page link table
      - 11
      - (16,11)
@@ -1053,8 +1066,10 @@ and their decodes are ignored. This gives three rules:
 * A reader acts on the link entry of a page only where the chain goes on past that page. The
   entry of a fragment's last page is not decoded. Both readers decode alike, and they share the
   link table's read port, so at most one link entry is decoded in a cycle.
-* Only buffer words that hold words of the fragment are decoded. Each buffer word of a
-  fragment is read once, so each upset is counted once.
+* Only the full buffer words of a fragment are decoded. A partial last word is never read,
+  because its payload words come from the descriptor (see Buffer port), so an upset in its
+  buffer copy is never seen. Each full buffer word of a fragment is read once, so each upset is
+  counted once.
 
 A run with no upset therefore leaves ``ECC_CORRECTED``, ``ECC_UNCORRECTABLE``,
 ``FRAGMENTS_CORRUPTED``, ``PAGES_LOST``, ``STATUS.ECC_FATAL`` and
@@ -1128,7 +1143,8 @@ flip of check bit ``CHECK_BIT + 1`` modulo 8 of the same codeword. The flip is a
 first buffer word that a writer stores on or after the edge after the write, and ``ARMED``
 clears when it is applied. The word itself is unchanged, and only its stored check bits differ.
 When that word is read, a single flip is corrected and counted in ``ECC_CORRECTED``, and a double
-flip is a double error in a buffer word.
+flip is a double error in a buffer word. A partial last word of a fragment is never read (see
+Decodes that count), so a flip applied to one is never seen.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
