@@ -1041,8 +1041,10 @@ once in ``ECC_UNCORRECTABLE``.
        fragment's pages cannot be found and are stranded (see Lost pages).
    * - link table entry
      - The reader frees the page it is on and stops following the chain. The rest of the
-       fragment goes out as zero words, so the fragment has the length its header gives, and
-       the chip's trailer bit is set. The pages left in the chain are lost.
+       fragment's full buffer words go out as zero words, so the fragment has the length its
+       header gives, and the chip's trailer bit is set. The payload words of a partial last
+       word come from the descriptor and go out as stored. The pages left in the chain are
+       lost.
    * - returned-page FIFO entry
      - The entry is dropped, so that no page that may still be in use is granted. That page is
        lost.
