@@ -1351,6 +1351,15 @@ void gm_event_cut(int id, int uplink) {
   uplink_seen_next[uplink] = index + 1;
 }
 
+/* The last event that gm_expect_event took: its deadline, and for each chip the handle of the
+   fragment it carries, or -1 where the chip ended missing or quarantined. The testbench's wait
+   check takes the trailer edges of these fragments. */
+static cycle_t event_deadline = -1;
+static int event_fragment[NUM_CHIPS] = {-1, -1, -1, -1};
+
+long long gm_event_deadline(void) { return event_deadline; }
+int gm_event_fragment(int chip) { return chip >= 0 && chip < NUM_CHIPS ? event_fragment[chip] : -1; }
+
 /* Table entry of an accepted trigger: the accepts before it that were not rejected. With one
    uplink the events arrive in order and are simply counted. */
 static int table_entry(int index) {
@@ -1367,6 +1376,8 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
   char text[256];
   uint32_t id = actual_length > 1 ? actual[1] : 0;
   int index = accept_by_id(id);
+  event_deadline = -1;
+  for (int chip = 0; chip < NUM_CHIPS; chip++) event_fragment[chip] = -1;
   int next = uplink_seen_next[uplink];
   while (next < accept_count && accepts[next].uplink != uplink) next++;
   if (index < 0 || index < uplink_seen_next[uplink] || accepts[index].resolved) {
@@ -1389,6 +1400,7 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
   accept_t *a = &accepts[index];
   a->status = ACCEPT_TAKEN;
   a->resolved = 1;
+  event_deadline = a->deadline;
 
   uint32_t expected[16384];
   memset(expected, 0, sizeof expected);
@@ -1434,6 +1446,7 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
     else
       outcome = OUT_MISSING;
     if ((outcome & (OUT_BOUND | OUT_BOUND_TRUNCATED)) && !p.survivors) outcome = OUT_MISSING;
+    if (outcome & (OUT_BOUND | OUT_BOUND_TRUNCATED)) event_fragment[chip] = p.fragment;
 
     int kept = 0, flags = 0;
     uint32_t payload[8192];
@@ -1456,6 +1469,7 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
       lost_descriptor->uplink = uplink;
       corrupted |= 1u << chip;
       if (p.allowed & (OUT_BOUND | OUT_BOUND_TRUNCATED) && p.survivors) {
+        event_fragment[chip] = p.fragment;
         account_unseen_fragment(a, chip, &p);
       } else {
         snprintf(text, sizeof text, "L1 ID 0x%08x: descriptor of entry %d chip %d read with a double error, but the chip cannot be done",

@@ -7,6 +7,8 @@ package gld_tb_pkg;
   import "DPI-C" function int gm_monitor_start(input int uplink, input longint cycle);
   import "DPI-C" function void gm_event_cut(input int id, input int uplink);
   import "DPI-C" function int gm_uplink_of(input int id);
+  import "DPI-C" function longint gm_event_deadline();
+  import "DPI-C" function int gm_event_fragment(input int chip);
   import "DPI-C" function int gm_status_events(input int uplink_count, input int unsigned counts[],
                                                input longint cycle);
   import "DPI-C" function void gm_strict_truncation(input int chip, input int strict);
@@ -285,6 +287,11 @@ package gld_tb_pkg;
     gld_chip clone_source;
     int fixed_regions = -1;
     int fixed_hits = 0;
+    // Uniform record counts from regions_low to regions_high where regions_low is not negative,
+    // and the share of accepts in percent for which the chip sends nothing
+    int regions_low = -1;
+    int regions_high = 0;
+    int silent_percent = 0;
     bit rejoin_armed;
     longint rejoin_armed_at;
     int rejoins;
@@ -308,6 +315,7 @@ package gld_tb_pkg;
       end
       if (babble) n = max_regions > 0 ? max_regions : 60;
       else if (fixed_regions >= 0) n = fixed_regions;
+      else if (regions_low >= 0) n = uniform(regions_low, regions_high);
       else n = poisson(mean_regions);
       if (max_regions > 0 && n > max_regions) n = max_regions;
       for (int r = 0; r < n; r++) begin
@@ -361,7 +369,7 @@ package gld_tb_pkg;
         f.send_twice = 1;
         duplicate_next--;
       end
-      f.silent = silent;
+      f.silent = silent || (silent_percent > 0 && $urandom_range(99) < silent_percent);
       pending.push_back(f);
       return f;
     endfunction
@@ -962,6 +970,18 @@ package gld_tb_pkg;
     longint idle_edges;
     longint idle_packets;
     bit idle_in_packet;
+    // For the wait between packets: whether a packet and an event finished since the last reset,
+    // the event before each one, its deadline, and the latest trailer edge of the fragments it
+    // carries (-1 when it carries none). Silent: a chip's fragment is not in it.
+    bit packet_since_reset;
+    bit event_since_reset;
+    int unsigned previous_event;
+    bit event_after_packet[int unsigned];
+    bit event_after_event[int unsigned];
+    int unsigned event_previous_id[int unsigned];
+    longint event_deadline[int unsigned];
+    longint event_trailer[int unsigned];
+    bit event_silent[int unsigned];
 
     function new(virtual gld_tb_if vif, int uplink = 0);
       this.vif = vif;
@@ -1064,6 +1084,7 @@ package gld_tb_pkg;
     // Every packet in order: type, length and the edge of its last word
     int     log_type[$];
     int     log_length[$];
+    longint log_first[$];
     longint log_done[$];
     int unsigned status_fields[$][4];
 
@@ -1089,8 +1110,13 @@ package gld_tb_pkg;
       if (trace_packets)
         $display("uplink %0d: packet type %0d length %0d offered %0d last word %0d", uplink, words[0][31:28], length,
                  packet_first_cycle, cycle);
-      if (words[0][31:28] == 4'd1) event_previous_done[words[1]] = previous_packet_done;
+      if (words[0][31:28] == 4'd1) begin
+        event_previous_done[words[1]] = previous_packet_done;
+        event_after_packet[words[1]] = packet_since_reset;
+      end
       previous_packet_done = cycle;
+      packet_since_reset = 1;
+      log_first.push_back(packet_first_cycle);
       if (words[0][31:28] != 4'd1) void'(gm_monitor_start(uplink, packet_first_cycle));
       case (words[0][31:28])
         4'd1: check_event(length, cycle);
@@ -1104,6 +1130,7 @@ package gld_tb_pkg;
       int expected_length;
       int errors_before = error_count;
       expected_length = gm_expect_event(words, length, expected, cycle, uplink);
+      event_timing(words[1], cycle);
       events_seen++;
       event_ids.push_back(words[1]);
       event_first_cycle[words[1]] = packet_first_cycle;
@@ -1135,6 +1162,39 @@ package gld_tb_pkg;
         for (int i = 0; i < expected_length; i++) $write(" 0x%08h", expected[i]);
         $display("");
       end
+    endfunction
+
+    // Deadline and trailers of the event that the model has just taken. A carried fragment whose
+    // trailer has not arrived yet counts from this edge, which lies after the event's word 0.
+    function void event_timing(int unsigned id, longint cycle);
+      longint trailer = -1;
+      bit silent = 0;
+      for (int c = 0; c < NumChips; c++) begin
+        int handle = gm_event_fragment(c);
+        longint trailer_edge = -2;
+        if (handle < 0) begin
+          silent = 1;
+          continue;
+        end
+        for (int i = chips[c].built.size() - 1; i >= 0; i--) begin
+          if (chips[c].built[i].handle == handle) begin
+            trailer_edge = chips[c].built[i].trailer_cycle < 0 ? cycle : chips[c].built[i].trailer_cycle;
+            break;
+          end
+        end
+        if (trailer_edge == -2) begin
+          tb_error($sformatf("self-check: chip %0d fragment %0d of event 0x%08h was never built", c, handle, id));
+          trailer_edge = cycle;
+        end
+        if (trailer_edge > trailer) trailer = trailer_edge;
+      end
+      event_deadline[id] = gm_event_deadline();
+      event_trailer[id] = trailer;
+      event_silent[id] = silent;
+      event_after_event[id] = event_since_reset;
+      event_previous_id[id] = previous_event;
+      event_since_reset = 1;
+      previous_event = id;
     endfunction
 
     function void check_readback(int length, longint cycle);
@@ -1205,6 +1265,8 @@ package gld_tb_pkg;
     function void reset();
       packet.delete();
       idle_in_packet = 0;
+      packet_since_reset = 0;
+      event_since_reset = 0;
       last_valid = 0;
       have_event = 0;
       enabled = 1;

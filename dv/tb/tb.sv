@@ -653,6 +653,164 @@ module tb;
     end
   endfunction
 
+  // Wait between packets. Once an event is waiting, its uplink must show a word on every edge
+  // from the one after the previous packet's last transfer up to the event's word 0. The ports do
+  // not show when an event starts waiting, so the check takes the latest edge by which the
+  // specification has it waiting, and word 0 must show on that edge or earlier:
+  //   (a) the edge after the one that transferred the last word of the packet before it,
+  //   (b) 32 edges after the edge whose link word carries the last bit of its last trailer,
+  //   (c) 16 edges after its deadline D = a + TIMEOUT, when a chip's fragment is not in it,
+  //   (d) 16 edges after f + n, with f the edge that showed word 0 of the uplink's previous
+  //       event and n the L1 IDs between the two. Rejected accepts count in n, which only
+  //       widens the bound.
+  // A word shows on the first edge on which up_valid is high with it, as in the latency figure.
+  // Word 0 on the edge after the previous packet's last transfer is therefore a wait of zero.
+  //
+  // The exceptions are those of the latency figure. An event is left out when a packet was cut
+  // after the previous packet left, because the cut packet never ends at the ports. It is left
+  // out when the uplink was off at any edge from its last trailer (its accept when it carries no
+  // fragment) to the edge its word 0 was due, because a disabled uplink drains waiting events
+  // inside the block. It is also left out when the uplink was off between the previous packet and
+  // word 0 while an accept of that uplink in between went unsent, because the uplink may have
+  // been dropping that event, and the ports do not tell a discarded event from a rejected
+  // trigger. After a reset, (a) and (d) count only packets since the reset, because the reset
+  // dropped whatever was under way.
+  int wait_max_uplink[NumUplinks];
+  int wait_count_uplink[NumUplinks];
+  int wait_checked_uplink[NumUplinks];
+  int wait_over_uplink[NumUplinks];
+  int wait_left_out_uplink[NumUplinks];
+  // Events whose bound came from the previous packet, the trailer, the deadline and the pointer
+  int wait_bound_from[NumUplinks][4];
+  // Per uplink and event, the edge by which (b) to (d) have it waiting, for the backlog figure
+  longint wait_ready_edge[NumUplinks][int unsigned];
+  localparam int WaitPrintLimit = 10;
+
+  function automatic void wait_figures(bit show = 1);
+    latency_accept_index.delete();
+    foreach (accept_ids[k]) latency_accept_index[accept_ids[k]] = k;
+    foreach (boards[u]) begin
+      gld_scoreboard b = boards[u];
+      wait_max_uplink[u] = -1;
+      wait_count_uplink[u] = 0;
+      wait_checked_uplink[u] = 0;
+      wait_over_uplink[u] = 0;
+      wait_left_out_uplink[u] = 0;
+      wait_bound_from[u] = '{default: 0};
+      wait_ready_edge[u].delete();
+      foreach (b.event_ids[i]) begin
+        int unsigned id = b.event_ids[i];
+        longint first = b.event_first_cycle[id];
+        longint previous_done = b.event_previous_done.exists(id) ? b.event_previous_done[id] : 0;
+        longint bound_terms[4] = '{-1, -1, -1, -1};
+        longint ready = -1, bound = -1, start;
+        int source = 0;
+        if (!b.event_deadline.exists(id) || b.event_deadline[id] < 0) continue;
+        if (b.event_after_packet[id]) bound_terms[0] = previous_done + 1;
+        if (b.event_trailer[id] >= 0) bound_terms[1] = b.event_trailer[id] + 32;
+        if (b.event_silent[id]) bound_terms[2] = b.event_deadline[id] + 16;
+        if (b.event_after_event[id] && b.event_first_cycle.exists(b.event_previous_id[id]))
+          bound_terms[3] = b.event_first_cycle[b.event_previous_id[id]] + (id - b.event_previous_id[id] - 1) + 16;
+        for (int k = 1; k < 4; k++) if (bound_terms[k] > ready) ready = bound_terms[k];
+        wait_ready_edge[u][id] = ready;
+        for (int k = 0; k < 4; k++) begin
+          if (bound_terms[k] > bound) begin
+            bound = bound_terms[k];
+            source = k;
+          end
+        end
+
+        // Exceptions
+        start = b.event_trailer[id] >= 0 ? b.event_trailer[id] :
+                accept_cycles.exists(id) ? accept_cycles[id] : previous_done;
+        if (wait_uplink_off(u, i, start, first, bound, previous_done)) begin
+          wait_left_out_uplink[u]++;
+          continue;
+        end
+
+        wait_checked_uplink[u]++;
+        wait_bound_from[u][source]++;
+        // Waiting by the edge after the previous packet: the wait between the two must be zero
+        if (bound_terms[0] >= 0 && ready <= bound_terms[0]) begin
+          wait_count_uplink[u]++;
+          if (first - bound_terms[0] > wait_max_uplink[u]) wait_max_uplink[u] = int'(first - bound_terms[0]);
+        end
+        if (first > bound) begin
+          wait_over_uplink[u]++;
+          if (show && wait_over_uplink[u] <= WaitPrintLimit)
+            $display("uplink %0d: event 0x%08h word 0 on edge %0d, due by edge %0d: previous packet's last transfer %s, last trailer %s, deadline %s, previous event's word 0 %s",
+                     u, id, first, bound,
+                     bound_terms[0] >= 0 ? $sformatf("%0d", previous_done) : "none since reset",
+                     b.event_trailer[id] >= 0 ? $sformatf("%0d", b.event_trailer[id]) : "none",
+                     b.event_silent[id] ? $sformatf("%0d with a chip silent", b.event_deadline[id]) : "not used",
+                     bound_terms[3] >= 0 ? $sformatf("%0d with %0d L1 IDs between", b.event_first_cycle[b.event_previous_id[id]],
+                                                     id - b.event_previous_id[id] - 1) : "none since reset");
+        end
+      end
+    end
+  endfunction
+
+  // The disable and cut exceptions of the latency figure, from the edge `start` on
+  function automatic bit wait_uplink_off(int uplink, int index, longint start, longint first, longint bound,
+                                         longint previous_done);
+    longint due = first < bound ? first : bound;
+    foreach (latency_cut_at[uplink][k])
+      if (latency_cut_at[uplink][k] > previous_done && latency_cut_at[uplink][k] <= first) return 1;
+    foreach (latency_off_from[uplink][k]) begin
+      longint from = latency_off_from[uplink][k];
+      bit still_off = k >= latency_off_to[uplink].size();
+      longint to = still_off ? first : latency_off_to[uplink][k];
+      if (from <= due && to >= start) return 1;
+      if (from <= first && to >= previous_done && latency_unsent_before(uplink, index)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void wait_report();
+    foreach (boards[u]) begin
+      if (wait_checked_uplink[u] == 0 && wait_left_out_uplink[u] == 0) continue;
+      if (wait_count_uplink[u] > 0)
+        $display("FIGURE packet_wait_max_cycles_uplink%0d=%0d waiting_events=%0d events=%0d over_bound=%0d left_out=%0d", u,
+                 wait_max_uplink[u], wait_count_uplink[u], wait_checked_uplink[u], wait_over_uplink[u],
+                 wait_left_out_uplink[u]);
+      else
+        $display("FIGURE packet_wait_max_cycles_uplink%0d=none waiting_events=0 events=%0d over_bound=%0d left_out=%0d", u,
+                 wait_checked_uplink[u], wait_over_uplink[u], wait_left_out_uplink[u]);
+      $display("uplink %0d: word 0 due after the previous packet for %0d events, after the last trailer for %0d, after the deadline for %0d, after the pointer for %0d",
+               u, wait_bound_from[u][0], wait_bound_from[u][1], wait_bound_from[u][2], wait_bound_from[u][3]);
+      if (wait_over_uplink[u] > 0)
+        tb_error($sformatf("uplink %0d: %0d events showed word 0 after the edge by which they were waiting", u,
+                           wait_over_uplink[u]));
+    end
+  endfunction
+
+  // Share in percent of the edges from `from` to `to` with a backlog on uplink `uplink` on which
+  // the uplink showed a word, for a window in which up_ready is high throughout, so that a word
+  // shown is a word taken. An edge has a backlog while a packet is under way (from the edge
+  // that shows word 0 to the one that takes its last word) or while an event is waiting by the
+  // bounds (b) to (d) of the wait check and has not shown word 0. Needs wait_figures first.
+  function automatic real backlog_percent(int uplink, longint from, longint to, output longint backlog);
+    gld_scoreboard b = boards[uplink];
+    bit marked[] = new[to - from + 1];
+    longint shown = 0;
+    backlog = 0;
+    foreach (b.log_done[k]) begin
+      for (longint t = b.log_first[k]; t <= b.log_done[k]; t++)
+        if (t >= from && t <= to) marked[t-from] = 1'b1;
+    end
+    foreach (wait_ready_edge[uplink][id]) begin
+      longint first = b.event_first_cycle[id];
+      for (longint t = wait_ready_edge[uplink][id]; t < first; t++)
+        if (t >= from && t <= to) marked[t-from] = 1'b1;
+    end
+    foreach (latency_shown_from[uplink][k]) begin
+      for (longint t = latency_shown_from[uplink][k]; t <= latency_shown_to[uplink][k]; t++)
+        if (t >= from && t <= to && marked[t-from]) shown++;
+    end
+    foreach (marked[t]) backlog += marked[t];
+    return backlog == 0 ? 0.0 : 100.0 * real'(shown) / real'(backlog);
+  endfunction
+
   function automatic void report();
     error_count += gm_errors() + upsets.errors;
   endfunction
@@ -676,6 +834,10 @@ module tb;
             tb_error($sformatf("uplink %0d: %0d events later than 32 cycles after their last trailer and the release bound",
                                u, latency_over_uplink[u]));
         end
+    end
+    if (measure_latency) begin
+      wait_figures();
+      wait_report();
     end
     foreach (boards[u])
       if (boards[u].idle_edges > 0)
