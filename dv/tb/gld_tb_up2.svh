@@ -598,3 +598,179 @@ task automatic test_up2_registers();
   commit();
   check_counters();
 endtask
+
+// Uplink timing under traffic that keeps the fragment readers busy. Each test checks the counts
+// behind the latency figure and the wait between packets, which finish() checks and prints, and
+// the share of backlog edges on which each uplink took a word.
+function automatic void timing_counts(string name, int latency_events, int waiting_events);
+  int waiting = 0;
+  latency_figures();
+  wait_figures(0);
+  foreach (boards[u]) begin
+    waiting += wait_count_uplink[u];
+    $display("%s: uplink %0d, latency over %0d events, largest %0d cycles; wait between packets over %0d waiting events, largest %0d cycles",
+             name, u, latency_count_uplink[u], latency_max_uplink[u], wait_count_uplink[u], wait_max_uplink[u]);
+    if (latency_count_uplink[u] < latency_events)
+      tb_error($sformatf("%s: uplink %0d: latency taken over %0d events, expected at least %0d", name, u,
+                         latency_count_uplink[u], latency_events));
+  end
+  if (waiting < waiting_events)
+    tb_error($sformatf("%s: %0d events were waiting at the end of the packet before them, expected at least %0d", name,
+                       waiting, waiting_events));
+  // finish() reports the latency figures and checks them, so they are not counted twice
+  latency_max = -1;
+  latency_count = 0;
+  latency_max_uplink = '{default: -1};
+  latency_count_uplink = '{default: 0};
+  latency_over_uplink = '{default: 0};
+endfunction
+
+// Needs wait_figures first
+function automatic void backlog_check(string name, int uplink, longint from, longint to, longint backlog_edges);
+  longint backlog;
+  real percent = backlog_percent(uplink, from, to, backlog);
+  $display("FIGURE %s_backlog_busy_percent_uplink%0d=%0.2f over %0d backlog edges from %0d to %0d", name, uplink,
+           percent, backlog, from, to);
+  if (backlog < backlog_edges)
+    tb_error($sformatf("%s: uplink %0d had a backlog on %0d edges, expected at least %0d", name, uplink, backlog,
+                       backlog_edges));
+  if (backlog > 0 && percent < 95.0)
+    tb_error($sformatf("%s: uplink %0d took a word on %0.2f%% of its backlog edges, below 95%%", name, uplink,
+                       percent));
+endfunction
+
+// One accept with a fragment of 1, 5 or 9 payload words from every chip: one record of one hit,
+// four of four hits or five of eight hits (27, 156 and 275 bits)
+int answer_sizes[3];
+
+task automatic answer_accept();
+  int regions[3] = '{1, 4, 5};
+  int hits[3] = '{1, 4, 8};
+  for (int c = 0; c < NumChips; c++) begin
+    int size = $urandom_range(2);
+    chips[c].fixed_regions = regions[size];
+    chips[c].fixed_hits = hits[size];
+    answer_sizes[size]++;
+  end
+  trig.directed.push_back(cycle + 1);
+endtask
+
+// Every chip answers 8 cycles after the accept with no padding record
+function automatic void answer_chips();
+  foreach (chips[c]) begin
+    chips[c].latency_min = 8;
+    chips[c].latency_max = 8;
+    chips[c].padding_percent = 0;
+    chips[c].max_regions = 0;
+  end
+endfunction
+
+task automatic answer_bursts(int bursts);
+  repeat (bursts) begin
+    repeat (6) begin
+      answer_accept();
+      wait_cycles(12);
+    end
+    wait_cycles(300);
+  end
+endtask
+
+function automatic void answer_sizes_check(string name);
+  $display("%s: %0d, %0d and %0d fragments of 1, 5 and 9 payload words", name, answer_sizes[0], answer_sizes[1],
+           answer_sizes[2]);
+  foreach (answer_sizes[k]) if (answer_sizes[k] == 0) tb_error($sformatf("%s: a fragment size was never sent", name));
+endfunction
+
+// Random accepts about 20 cycles apart on both uplinks. Every chip answers 95% of them with 0
+// to 6 records, 5 to 150 cycles after the accept, so that the readers wait at the page-return
+// port behind each other while events start.
+task automatic test_up2_random_late_answers();
+  int count = 4000;
+  longint from;
+  void'($value$plusargs("triggers=%d", count));
+  bring_up();
+  reg_write(RegHealth, 32'h000F_0001);
+  reg_write(RegTimeout, 400);
+  reg_write(RegUplinkMap, 32'hAAAA);
+  commit();
+  timeout_cycles = 400;
+  foreach (chips[c]) begin
+    chips[c].latency_min = 5;
+    chips[c].latency_max = 150;
+    chips[c].regions_low = 0;
+    chips[c].regions_high = 6;
+    chips[c].max_regions = 0;
+    chips[c].silent_percent = 5;
+  end
+  trig.mean_gap = 20;
+  trig.min_gap = 2;
+  from = cycle;
+  run_triggers(count);
+  foreach (chips[c]) chips[c].silent_percent = 0;
+  drain();
+  check_counters();
+  expect_events_on(2'b11, "random_late_answers");
+  timing_counts("random_late_answers", count / 20, count / 40);
+  foreach (boards[u]) backlog_check("random_late_answers", u, from, cycle, 1000);
+endtask
+
+// Bursts of six accepts 12 cycles apart with fragments of 1, 5 or 9 payload words, first with
+// the reset map and then with 0xAAAA. The share credit never cuts a record.
+task automatic test_up2_answer_bursts();
+  int bursts = 100;
+  longint from;
+  void'($value$plusargs("bursts=%d", bursts));
+  bring_up();
+  reg_write(RegHealth, 32'h000F_0001);
+  reg_write(RegCredit, 32'hFFFF_0FFF);
+  commit();
+  answer_chips();
+  from = cycle;
+  answer_bursts(18);
+  reg_write(RegUplinkMap, 32'hAAAA);
+  commit();
+  answer_bursts(bursts - 18);
+  drain();
+  check_counters();
+  expect_events_on(2'b11, "answer_bursts");
+  answer_sizes_check("answer_bursts");
+  timing_counts("answer_bursts", bursts - 18, 40);
+  foreach (boards[u]) backlog_check("answer_bursts", u, from, cycle, 1000);
+endtask
+
+// Three rounds of 120 accepts 12 cycles apart with fragments of 1, 5 or 9 payload words and the
+// map at 0xAAAA. Neither uplink is ready for the first 30 accepts of a round, so a backlog forms
+// and drains while the chips keep sending.
+task automatic test_up2_backlog_bursts();
+  longint release_edge[3], end_edge[3];
+  bring_up();
+  reg_write(RegHealth, 32'h000F_0001);
+  reg_write(RegCredit, 32'hFFFF_0FFF);
+  reg_write(RegUplinkMap, 32'hAAAA);
+  commit();
+  answer_chips();
+  for (int round = 0; round < 3; round++) begin
+    longint start;
+    hold_uplinks(1);
+    for (int k = 0; k < 120; k++) begin
+      if (k == 30) begin
+        hold_uplinks(0);
+        release_edge[round] = cycle + 1;
+      end
+      answer_accept();
+      wait_cycles(12);
+    end
+    start = cycle;
+    while (events_seen_all() < trig.accepts_sent && cycle - start < 20000) wait_cycles(10);
+    end_edge[round] = cycle;
+    wait_cycles(300);
+  end
+  drain();
+  check_counters();
+  expect_events_on(2'b11, "backlog_bursts");
+  answer_sizes_check("backlog_bursts");
+  timing_counts("backlog_bursts", 5, 60);
+  for (int round = 0; round < 3; round++)
+    foreach (boards[u])
+      backlog_check($sformatf("backlog_bursts_round%0d", round), u, release_edge[round], end_edge[round], 1000);
+endtask
