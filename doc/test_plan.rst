@@ -146,6 +146,15 @@ Invariants
   and ``up_valid`` are low. Out of reset no control output is unknown.
 * From word 0 of a packet to its CRC word ``up_valid`` is high on every edge, unless a disable
   cuts the packet.
+* Once an event is waiting, its uplink shows a word on every edge up to the event's word 0. The
+  ports do not show when an event starts waiting, so the scoreboard takes the latest edge by
+  which the interface specification (Sharing an uplink, Latencies at the ports) has it waiting:
+  the edge after the one that took the previous packet's last word, 32 edges after the event's
+  last trailer, 16 edges after its deadline when a chip's fragment is not in it, and 16 edges
+  after ``f + n``, where ``n`` counts the L1 IDs between the two events. Word 0 must show on
+  that edge or earlier. The trailer edges are those of the fragments that the model puts in the
+  event. Events are left out near a disable or a cut packet by the rules of the latency figure
+  (see ``up2_mix`` below), and after a reset only packets since the reset count.
 * Chips that should stay healthy are in the normal state at the end.
 
 For a chip whose counters cannot be predicted (a chip held in ``CHIP_RESET``, quarantined, or
@@ -665,6 +674,20 @@ and uplink 1 idle.
      - six events with the map at ``0xAAAA``, two of them accepted two cycles apart so that
        both uplinks send at once
      - the gate-level run, both uplinks
+   * - ``up2_random_late_answers``
+     - 4,000 accepts about 20 cycles apart with ``HEALTH`` ``0x000F0001``, ``TIMEOUT`` 400 and
+       the map at ``0xAAAA``. Each chip answers 95% of them with 0 to 6 records 5 to 150 cycles
+       after the accept and stays silent for the rest
+     - no idle edge inside a packet, wait between packets, silent chips, target (b)
+   * - ``up2_answer_bursts``
+     - 100 bursts of six accepts 12 cycles apart, 300 cycles between bursts, every chip
+       answering with 1, 5 or 9 payload words, ``CREDIT`` ``0xFFFF0FFF``, the map at ``0xAAAA``
+       from the 19th burst on
+     - the same, target (a) on a busy uplink
+   * - ``up2_backlog_bursts``
+     - the answers of ``up2_answer_bursts`` with the map at ``0xAAAA`` in three rounds of 120
+       accepts 12 cycles apart, both uplinks held for the first 30 accepts of each round
+     - wait between packets in a draining backlog, target (b)
 
 ``up2_mix`` deals its actions from a shuffled deck, every kind once in each round and the
 common ones twice. The actions are map commits (``0x0000``, ``0xFFFF``, ``0xAAAA`` and random
@@ -688,6 +711,14 @@ counters of each uplink and their discards, and 512 free pages at the end. It fa
   the uplink was off between the previous packet and the first word while an accept of that
   uplink went unsent. The ports do not tell a rejected trigger from a discarded event, so near a
   disable an event behind a rejected trigger is left out though its uplink may have been idle.
+
+The last three tests keep both fragment readers busy while events start. Each fails unless the
+latency figure was taken over enough events with the uplink idle and enough events were waiting
+when the packet before them ended. They also print the share of backlog edges on which each
+uplink took a word, while ``up_ready`` is high. An edge has a backlog while a packet is under way
+or while an event is waiting by the bounds of the wait check and has not shown word 0.
+``up2_backlog_bursts`` prints it per round, from the release of ``up_ready`` until the round's
+events are out.
 
 ``gls_two_uplinks`` is the test of the gate-level run (implementation document, section
 Gate-level test), and it also runs in ``make test`` on the RTL. It fails unless three events
@@ -835,6 +866,13 @@ rules count it.
    * - ``backlog_uplink_busy_percent``
      - at least 95, (b)
      - ``stall_reject``
+   * - ``random_late_answers_backlog_busy_percent_uplink0``, the same for ``answer_bursts`` and
+       ``backlog_bursts_round0`` to ``round2``, and ``_uplink1``
+     - at least 95, (b)
+     - ``up2_random_late_answers``, ``up2_answer_bursts``, ``up2_backlog_bursts``
+   * - ``packet_wait_max_cycles_uplink0`` and ``_uplink1``
+     - 0, and no event's word 0 after its bound (interface specification, Sharing an uplink)
+     - all tests, over events waiting when the packet before them ended
    * - ``silent_close_after_deadline_cycles``
      - at most 16, (c)
      - ``silent_chip``, and ``up2_silent_chip`` per uplink
