@@ -2484,6 +2484,7 @@ task automatic run_test(string name);
     "packet_no_idle": test_packet_no_idle();
     "late_after_reject": test_late_after_reject();
     "desync_after_reject": test_desync_after_reject();
+    "up2_port_saturated": test_up2_port_saturated();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

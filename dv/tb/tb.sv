@@ -704,6 +704,7 @@ module tb;
   `include "gld_tb_up2.svh"
   `include "gld_tb_gls.svh"
   `include "gld_tb_up2_mix.svh"
+  `include "gld_tb_port_limit.svh"
 `ifdef GLD_TB_ECC
   `include "gld_tb_ecc.svh"
 `endif
