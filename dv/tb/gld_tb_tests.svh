@@ -2487,6 +2487,7 @@ task automatic run_test(string name);
     "up2_backlog_bursts": test_up2_backlog_bursts();
     "late_after_reject": test_late_after_reject();
     "desync_after_reject": test_desync_after_reject();
+    "up2_port_saturated": test_up2_port_saturated();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask
