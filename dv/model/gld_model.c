@@ -1119,6 +1119,66 @@ static ecc_double_t *new_double(int kind, long long cycle) {
   return e;
 }
 
+/* Every buffer word of the fragments that went out, as the writer stored it: four payload words,
+   or the one to three of a fragment's partial last word. A partial last word is never read,
+   because the descriptor carries its payload words, so the testbench asks here where a flipped
+   word lay once its event is out. Stale partial words stay unread in the SRAM and can be flipped
+   long after their event, so the words are kept across resets. The SRAM holds 2048 buffer words,
+   so a ring of the latest 2^20 is plenty and bounds the memory of long runs. */
+typedef struct {
+  uint32_t value[4];
+  int lanes;
+  uint32_t id;
+  int uplink;
+} stored_word_t;
+
+#define MAX_STORED_WORDS (1 << 20)
+static stored_word_t *stored_words;
+static int stored_word_count, stored_word_next, stored_word_room;
+
+static void remember_stored_words(const uint32_t *payload, int words, uint32_t id, int uplink) {
+  for (int g = 0; 4 * g < words; g++) {
+    if (stored_word_next == stored_word_room && stored_word_room < MAX_STORED_WORDS) {
+      stored_word_room = stored_word_room ? 2 * stored_word_room : 4096;
+      stored_words = (stored_word_t *)realloc(stored_words, stored_word_room * sizeof *stored_words);
+    }
+    if (stored_word_next == MAX_STORED_WORDS) stored_word_next = 0;
+    stored_word_t *s = &stored_words[stored_word_next++];
+    if (stored_word_count < stored_word_next) stored_word_count = stored_word_next;
+    memset(s, 0, sizeof *s);
+    s->lanes = words - 4 * g < 4 ? words - 4 * g : 4;
+    memcpy(s->value, payload + 4 * g, s->lanes * sizeof *payload);
+    s->id = id;
+    s->uplink = uplink;
+  }
+}
+
+/* 1 where the word is a full word of a fragment that went out, 2 where it fits only the partial
+   last word of one (its first lanes), 0 where no fragment shown holds it */
+static int stored_word_place(const uint32_t *value, uint32_t *id, int *uplink) {
+  for (int full = 1; full >= 0; full--) {
+    for (int i = 0; i < stored_word_count; i++) {
+      stored_word_t *s = &stored_words[i];
+      if ((s->lanes == 4) != full || memcmp(s->value, value, s->lanes * sizeof *value) != 0) continue;
+      *id = s->id;
+      *uplink = s->uplink;
+      return full ? 1 : 2;
+    }
+  }
+  return 0;
+}
+
+int gm_ecc_buffer_place(const svOpenArrayHandle value, unsigned int *id, int *uplink) {
+  uint32_t lanes[4];
+  uint32_t found_id = 0;
+  int found_uplink = -1;
+  for (int l = 0; l < 4; l++) lanes[l] = *(uint32_t *)svGetArrElemPtr1(value, l);
+  int place = stored_word_place(lanes, &found_id, &found_uplink);
+  *id = found_id;
+  *uplink = found_uplink;
+  return place;
+}
+
 /* A buffer word with two flipped bits in one codeword was read. value holds the four uplink
    words it was written with and mask the flipped bits of each. */
 void gm_ecc_buffer_double(const svOpenArrayHandle value, const svOpenArrayHandle mask, long long cycle) {
@@ -1179,7 +1239,7 @@ int gm_ecc_flips_shown(int uplink, int kind) {
 /* Double errors that no event has shown yet */
 int gm_ecc_doubles_unseen(void) {
   int unseen = 0;
-  char text[160];
+  char text[240];
   for (int i = 0; i < ecc_double_count; i++) {
     ecc_double_t *e = &ecc_doubles[i];
     if (e->used) continue;
@@ -1187,6 +1247,14 @@ int gm_ecc_doubles_unseen(void) {
     if (e->kind == SINGLE_LINK) {
       snprintf(text, sizeof text, "link entry read at cycle %lld with a single error: no event showed its page (word 0x%08x)",
                (long long)e->read_cycle, e->value[0]);
+      model_error(text, NULL);
+      continue;
+    }
+    uint32_t id;
+    int uplink;
+    if ((e->kind == SINGLE_BUFFER || e->kind == DOUBLE_BUFFER) && stored_word_place(e->value, &id, &uplink) == 2) {
+      snprintf(text, sizeof text, "buffer word read at cycle %lld with a %s error is the partial last word of a fragment of L1 ID 0x%08x on uplink %d, which is never read",
+               (long long)e->read_cycle, e->kind == SINGLE_BUFFER ? "single" : "double", id, uplink);
       model_error(text, NULL);
       continue;
     }
@@ -1218,14 +1286,16 @@ static int apply_payload_doubles(uint32_t *payload, int words, cycle_t cycle, in
   for (int i = 0; i < ecc_double_count; i++) {
     ecc_double_t *e = &ecc_doubles[i];
     if (e->used || (e->kind != DOUBLE_BUFFER && e->kind != SINGLE_BUFFER) || e->read_cycle > cycle) continue;
-    for (int g = 0; 4 * g < words; g++) {
-      int lanes = words - 4 * g < 4 ? words - 4 * g : 4, same = 1;
-      for (int l = 0; l < lanes; l++) same &= payload[4 * g + l] == e->value[l];
+    /* Full words only: a partial last word is never read, its payload words come from the
+       descriptor */
+    for (int g = 0; 4 * g + 4 <= words; g++) {
+      int same = 1;
+      for (int l = 0; l < 4; l++) same &= payload[4 * g + l] == e->value[l];
       if (!same) continue;
       e->used = 1;
       e->uplink = uplink;
       if (e->kind == SINGLE_BUFFER) break;
-      for (int l = 0; l < lanes; l++) payload[4 * g + l] ^= e->mask[l];
+      for (int l = 0; l < 4; l++) payload[4 * g + l] ^= e->mask[l];
       corrupted = 1;
       break;
     }
@@ -1474,6 +1544,7 @@ int gm_expect_event(const svOpenArrayHandle actual_handle, int actual_length,
       int cut = kept < p.survivor_count || p.cap_truncated || p.lockloss_truncated || outcome == OUT_BOUND_TRUNCATED;
       flags = 1 | (cut ? 4 : 0) | (p.crc_error ? 8 : 0);
       words = encode_records(p.survivors, kept, payload);
+      remember_stored_words(payload, words, a->id, uplink);
       if (apply_payload_doubles(payload, words, cycle, uplink)) corrupted |= 1u << chip;
     } else if (outcome == OUT_QUARANTINED) {
       flags = 2 | 16;

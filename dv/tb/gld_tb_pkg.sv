@@ -63,6 +63,8 @@ package gld_tb_pkg;
   import "DPI-C" function void gm_ecc_descriptor_single(input int entry, input int chip, input longint cycle);
   import "DPI-C" function int gm_ecc_flips_shown(input int uplink, input int kind);
   import "DPI-C" function int gm_ecc_doubles_unseen();
+  import "DPI-C" function int gm_ecc_buffer_place(input int unsigned value[], output int unsigned id,
+                                                  output int uplink);
   import "DPI-C" function void gm_ecc_self_cleared(input int ctrl, input int inject);
 
   localparam int NumChips = 4;
