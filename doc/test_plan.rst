@@ -457,11 +457,23 @@ an entry stays unread only until the walk reaches it, so ``gld_top_ecc_mixed_fat
 one flip period for one. Flips that are never read (a free page's FIFO slot at the end of a test)
 count nothing.
 
+A fragment's partial last buffer word, the one that holds its last 1 to 3 payload words, is never
+read, because those words travel in the descriptor. A flip there must count nothing, set no
+trailer bit and change no uplink word. The random tests still flip such words, and
+``ecc_inject`` and ``ecc_partial_words`` put flips there on purpose. Whether a flipped word was a
+full or a partial word is known only once its event is out, so at the end of each test the model
+looks up the word as it was stored among the buffer words of the fragments that went out. A flip
+found in a partial word fails the test if the word was read, and its count is left out of the
+expected ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE``. Such a word stays unread until its page is
+written again, which is no error, while a flip in a full word that is written again before its
+read still fails the tests that do not allow it. Tests that need a number of flips read expect
+only those in full words.
+
 A double error is handed to the model when its read is seen:
 
-* Buffer word: the model looks for the word's stored uplink words in the fragments it predicts,
-  applies the flipped data bits to the words it finds, and sets the chip's trailer bit. A flip
-  of check bits only, as from ``ECC_INJECT``, changes no word.
+* Buffer word: the model looks for the word's stored uplink words among the full buffer words
+  of the fragments it predicts, applies the flipped data bits to the words it finds, and sets
+  the chip's trailer bit. A flip of check bits only, as from ``ECC_INJECT``, changes no word.
 * Link entry: the model finds the page as above, and where the chain goes on it expects zero
   words from the next page on and the trailer bit, else nothing.
 * Descriptor: the event of table entry ``n mod 64``, for the ``n``-th event since reset, must
@@ -509,10 +521,18 @@ The tests that reach the macros by name build from ``dv/tb/gld_tb_ecc.f``, which
    * - ``ecc_inject``
      - ``ECC_INJECT`` in each of single and double on codeword 0 and 1, three times each with
        random check bits, on a fragment of one chip with the others empty, then a cancel. The
-       register must read back armed until a word is stored and with ``ARMED`` clear after. In
-       the third round the testbench flips the named check bits back as soon as the word is
+       register must read back armed until a word is stored and with ``ARMED`` clear after. The
+       first round takes a full word and counts. The second takes fragments of 1 to 3 payload
+       words, whose one buffer word is a partial last word, and must count nothing. In the
+       third round the testbench flips the named check bits back as soon as the word is
        stored, and the word must then read clean
-     - the injection path, E6
+     - the injection path, E6, partial words
+   * - ``ecc_partial_words``
+     - two rounds of eight fragments of 1, 2, 3, 5, 7, 11, 14 and 18 payload words held behind
+       a 16-page event, with single, double and split flips in each partial last word and a
+       single or double flip in a full word of each fragment that has one. The 18-word
+       fragment's second page holds only its partial word
+     - partial words never read, E6
    * - ``ecc_double_buffer``
      - 400 triggers, 12 buffer words with two flips, eight within a codeword and four across
      - trailer bit, E4, E6

@@ -42,7 +42,9 @@ endfunction
 // A flip: up to two positions in each codeword. In a buffer codeword,
 // positions 0 to 63 are its data bits and 64 to 71 its check bits. Elsewhere
 // a position is the column of the macro word (the 256x16 half of a
-// descriptor starts at 32).
+// descriptor starts at 32). A test that knows its fragment sizes sets
+// partial on a flip of a fragment's partial last word, which must never be
+// read.
 typedef struct {
   int          target;
   int          address;
@@ -50,9 +52,26 @@ typedef struct {
   int          position[2][2];
   longint      cycle;
   int unsigned stored[4];
+  bit          partial;
 } ecc_flip_t;
 
 ecc_flip_t ecc_pending[$];
+
+// Buffer flips that left the watch list, read or written again. Where a
+// word lay in its fragment is known only once its event is out, so
+// ecc_settle sorts them with the model.
+typedef struct {
+  ecc_flip_t flip;
+  bit        read;
+  bit        counted;
+  longint    cycle;
+} ecc_buffer_fate_t;
+ecc_buffer_fate_t ecc_buffer_fates[$];
+
+// Buffer flips that lay in a partial last word, all and those with a
+// double error, set by ecc_settle
+int     ecc_partial_flips;
+int     ecc_partial_doubles;
 
 // Counts known when the word is read, and the link entries, whose decode
 // counts only where the chain goes on, which the model tells once their
@@ -270,10 +289,56 @@ function automatic bit ecc_reported_before(int first, int second);
   return ecc_fatals[first].target == EccFifo && ecc_fatals[second].target == EccFifo;
 endfunction
 
+// Where each flipped buffer word lay, from the model once every event is
+// out. A partial last word is never read, so its flip counts nothing. A
+// flip in a full word that was written again unread is an error unless the
+// test allows it.
+function automatic void ecc_settle_buffer(inout longint corrected, inout longint uncorrectable);
+  ecc_buffer_fate_t fates[$] = ecc_buffer_fates;
+  int full = 0, unshown = 0, partial_read = 0;
+  ecc_partial_flips = 0;
+  ecc_partial_doubles = 0;
+  foreach (ecc_pending[i]) if (ecc_pending[i].target == EccBuffer) fates.push_back('{ecc_pending[i], 0, 0, -1});
+  foreach (fates[i]) begin
+    ecc_flip_t f = fates[i].flip;
+    int unsigned id;
+    int uplink, place, singles = 0, doubles = 0;
+    place = gm_ecc_buffer_place(f.stored, id, uplink);
+    for (int k = 0; k < 2; k++) begin
+      singles += f.count[k] == 1;
+      doubles += f.count[k] == 2;
+    end
+    if (f.partial && place != 2)
+      tb_error($sformatf("buffer word %0d was flipped as a partial last word on edge %0d, but the model finds it %s",
+                         f.address, f.cycle, place == 1 ? "a full word" : "in no event"));
+    if (place == 2) begin
+      ecc_partial_flips++;
+      ecc_partial_doubles += doubles > 0;
+      partial_read += fates[i].read;
+      if (fates[i].read && !f.partial)
+        tb_error($sformatf("cycle %0d: buffer word %0d was read, the partial last word of a fragment of L1 ID 0x%08h on uplink %0d, flipped on edge %0d",
+                           fates[i].cycle, f.address, id, uplink, f.cycle));
+      if (fates[i].counted) begin
+        corrected -= singles;
+        uncorrectable -= doubles;
+      end
+    end else begin
+      if (place == 1) full++;
+      else unshown++;
+      if (!fates[i].read && fates[i].cycle >= 0 && !ecc_overwrite_allowed)
+        tb_error($sformatf("cycle %0d: flipped buffer word %0d written again before it was read", fates[i].cycle,
+                           f.address));
+    end
+  end
+  $display("ecc: flipped buffer words: %0d in partial last words (%0d of them read), %0d in full words, %0d in no event",
+           ecc_partial_flips, partial_read, full, unshown);
+endfunction
+
 // The expectations of check_ecc from what was read and what the model saw
 function automatic void ecc_settle();
   longint corrected = ecc_corrected_base, uncorrectable = ecc_uncorrectable_base;
   int decoded = 0, doubles = 0;
+  ecc_settle_buffer(corrected, uncorrectable);
   foreach (ecc_link_ids[i]) begin
     int outcome = gm_ecc_link_outcome(ecc_link_ids[i]);
     if (outcome < 0) tb_error($sformatf("a flipped link entry was read, but no event showed its page (model id %0d)",
@@ -328,6 +393,7 @@ function automatic void ecc_cleared();
   ecc_link_ids.delete();
   ecc_link_double.delete();
   ecc_fatals.delete();
+  foreach (ecc_buffer_fates[i]) ecc_buffer_fates[i].counted = 0;
 endfunction
 
 // A watched word was read: what the block must now show
@@ -345,6 +411,11 @@ function automatic void ecc_read(ecc_flip_t f);
       ecc_fatal(f.target, f.address, ecc_link_ids[$]);
       $display("ecc: cycle %0d double error read in link entry %0d, flipped on edge %0d", cycle, f.address, f.cycle);
     end
+    return;
+  end
+  if (f.partial) begin
+    tb_error($sformatf("cycle %0d: buffer word %0d was read, the partial last word of its fragment, flipped on edge %0d",
+                       cycle, f.address, f.cycle));
     return;
   end
   for (int k = 0; k < 2; k++) begin
@@ -379,11 +450,15 @@ endfunction
 function automatic void ecc_take(int target, int address, bit was_read);
   foreach (ecc_pending[i]) begin
     if (ecc_pending[i].target != target || ecc_pending[i].address != address) continue;
+    if (target == EccBuffer)
+      ecc_buffer_fates.push_back('{ecc_pending[i], was_read, was_read && !ecc_pending[i].partial, cycle});
     if (was_read) begin
       ecc_read(ecc_pending[i]);
     end else begin
       ecc_overwritten++;
-      if (!ecc_overwrite_allowed)
+      // A buffer word is sorted by ecc_settle, since a partial last word is
+      // never read and is written again with its page
+      if (!ecc_overwrite_allowed && target != EccBuffer)
         tb_error($sformatf("cycle %0d: flipped %s %0d written again before it was read", cycle,
                            ecc_target_name(target), address));
     end
@@ -678,12 +753,20 @@ task automatic test_ecc_random();
   if (ecc_links_decoded == 0) tb_error("no flipped link entry was decoded");
 endtask
 
+// Records and hits per record of the injection test's fragments whose only
+// buffer word is a partial last word: 1, 2, 3 and 2 payload words
+localparam int InjectPartialRegions[4] = '{1, 1, 2, 2};
+localparam int InjectPartialHits[4] = '{1, 4, 4, 1};
+
 // ECC_INJECT in each mode, on a fragment of one chip with the others empty.
-// Cases 8 to 11 flip the named check bits back in the stored word as soon
-// as it is written, which leaves a clean word only where the block flipped
-// exactly those bits.
+// Cases 0 to 3 and 8 to 11 take the first of two full buffer words. Cases 4
+// to 7 take a fragment of one to three payload words, whose one buffer word
+// is a partial last word: the flip is applied but never read. Cases 8 to 11
+// flip the named check bits back in the stored word as soon as it is
+// written, which leaves a clean word only where the block flipped exactly
+// those bits.
 task automatic test_ecc_inject();
-  int injected = 0;
+  int injected = 0, partial_words = 0;
   bring_up();
   trig.mean_gap = 400.0;
   foreach (chips[c]) chips[c].latency_min = 20;
@@ -695,9 +778,11 @@ task automatic test_ecc_inject();
     int codeword = inject[8];
     bit is_double = inject[9];
     bit undo = mode >= 8;
+    bit partial = mode >= 4 && mode < 8;
     logic [15:0] check_mask = '0;
     ecc_flip_t f;
-    only_chip(chip, 6, 4);
+    if (partial) only_chip(chip, InjectPartialRegions[mode-4], InjectPartialHits[mode-4]);
+    else only_chip(chip, 6, 4);
     wait_cycles(200);
     `GLD_ECC_DATA0.set_write_log(1);
     reg_write(RegEccInject, inject);
@@ -721,15 +806,17 @@ task automatic test_ecc_inject();
       f.position[codeword][0] = BufferDataBits + inject[2:0];
       f.position[codeword][1] = BufferDataBits + ((inject[2:0] + 1) % 8);
       f.cycle = cycle;
+      f.partial = partial;
       buffer_lanes(buffer_peek(address), f.stored);
       `GLD_ECC_DATA0.watch(11'(address));
       ecc_pending.push_back(f);
-      injected++;
+      if (partial) partial_words++;
+      else injected++;
     end
     expect_register(RegEccInject, 32'hFFFF_FFFF, inject & ~(1 << 16), "ECC_INJECT after the flip");
     gm_ecc_self_cleared(0, 1);
     $display("ecc_inject: 0x%08h applied to buffer word %0d of chip %0d%s", inject, address, chip,
-             undo ? ", flipped back" : "");
+             undo ? ", flipped back" : partial ? ", a partial last word" : "");
     ecc_wait_reading(600);
   end
   // A write with ARMED clear cancels the request
@@ -740,7 +827,88 @@ task automatic test_ecc_inject();
   ecc_run_triggers(20);
   ecc_end();
   if (ecc_flips_read[EccBuffer] != injected)
-    tb_error($sformatf("%0d of %0d injected words were read", ecc_flips_read[EccBuffer], injected));
+    tb_error($sformatf("%0d of %0d injected full words were read", ecc_flips_read[EccBuffer], injected));
+  if (ecc_partial_flips != partial_words)
+    tb_error($sformatf("%0d flipped words lay in partial last words, %0d were injected there", ecc_partial_flips,
+                       partial_words));
+endtask
+
+// Fragments of the partial word test, records and hits per record: 1, 2,
+// 3, 5, 7, 11, 14 and 18 payload words. The last one's second page holds
+// only its partial last word.
+localparam int PartialCases = 8;
+localparam int PartialRegions[PartialCases] = '{1, 1, 2, 4, 5, 9, 11, 14};
+localparam int PartialHits[PartialCases] = '{1, 4, 4, 4, 4, 4, 4, 4};
+
+// Flips in the partial last words of fragments, which are never read and
+// count nothing, next to flips in full words of the same fragments, which
+// count as usual. The uplink is held behind a long event while the
+// fragments are stored and flipped, so that the reader cannot reach them.
+task automatic test_ecc_partial_words();
+  int rounds = 2, full_flips = 0, full_doubles = 0, partial_flips = 0;
+  void'($value$plusargs("partial_rounds=%d", rounds));
+  bring_up();
+  for (int round = 0; round < rounds; round++) begin
+    int logged[PartialCases][$];
+    serializer.hold = 1;
+    only_chip(round % NumChips, 140, 8);
+    run_triggers(1);
+    for (int c = 0; c < PartialCases; c++) begin
+      only_chip((round + c) % NumChips, PartialRegions[c], PartialHits[c]);
+      while (!chips_idle()) wait_cycles(10);
+      wait_cycles(50);
+      `GLD_ECC_DATA0.set_write_log(1);
+      run_triggers(1);
+      while (!chips_idle()) wait_cycles(10);
+      wait_cycles(50);
+      logged[c] = `GLD_ECC_DATA0.write_log;
+      `GLD_ECC_DATA0.set_write_log(0);
+    end
+
+    ecc_wait_flip_point();
+    for (int c = 0; c < PartialCases; c++) begin
+      int words = (PartialRegions[c] * (23 + 4 * PartialHits[c]) + 31) / 32;
+      int full_words = words / 4;
+      int kind = (round * PartialCases + c) % 3;
+      if (logged[c].size() != (words + 3) / 4) begin
+        tb_error($sformatf("case %0d: %0d buffer words stored for %0d payload words", c, logged[c].size(), words));
+        continue;
+      end
+      foreach (logged[c][i]) begin
+        if (!ecc_unread(EccBuffer, logged[c][i]))
+          tb_error($sformatf("case %0d: buffer word %0d of %0d was read with the uplink held", c, i,
+                             logged[c].size()));
+      end
+      if (words % 4 != 0 && ecc_unread(EccBuffer, logged[c][$])) begin
+        void'(ecc_flip_random(EccBuffer, kind == 1 ? 2 : 1, kind == 2, logged[c][$]));
+        ecc_pending[$].partial = 1;
+        partial_flips++;
+      end
+      if (full_words > 0) begin
+        int address = logged[c][$urandom_range(full_words - 1)];
+        bit is_double = (round + c) % 2;
+        if (ecc_unread(EccBuffer, address)) begin
+          void'(ecc_flip_random(EccBuffer, is_double ? 2 : 1, 0, address));
+          full_flips++;
+          full_doubles += is_double;
+        end
+      end
+    end
+    $display("ecc_partial_words: round %0d, %0d flips in partial last words and %0d in full words so far", round,
+             partial_flips, full_flips);
+    serializer.hold = 0;
+    drain();
+  end
+  all_chips_nominal();
+  ecc_run_triggers(40);
+  ecc_end();
+  if (ecc_flips_read[EccBuffer] != full_flips)
+    tb_error($sformatf("%0d of %0d flipped full words were read", ecc_flips_read[EccBuffer], full_flips));
+  if (ecc_doubles_read[EccBuffer] != full_doubles)
+    tb_error($sformatf("%0d of %0d double errors in full words were read", ecc_doubles_read[EccBuffer], full_doubles));
+  if (ecc_partial_flips != partial_flips)
+    tb_error($sformatf("%0d flips lay in partial last words, %0d were planted there", ecc_partial_flips,
+                       partial_flips));
 endtask
 
 // Double flips in buffer words: within a codeword (data, check, or one of
@@ -756,8 +924,12 @@ task automatic test_ecc_double_buffer();
   end
   ecc_traffic();
   ecc_end();
-  if (ecc_doubles_read[EccBuffer] != 8) tb_error($sformatf("%0d of 8 double errors were read", ecc_doubles_read[EccBuffer]));
-  if (ecc_flips_read[EccBuffer] != 12) tb_error($sformatf("%0d of 12 flipped words were read", ecc_flips_read[EccBuffer]));
+  // A flip that fell in a partial last word is never read
+  if (ecc_doubles_read[EccBuffer] != 8 - ecc_partial_doubles)
+    tb_error($sformatf("%0d of %0d double errors in full words were read", ecc_doubles_read[EccBuffer],
+                       8 - ecc_partial_doubles));
+  if (ecc_flips_read[EccBuffer] != 12 - ecc_partial_flips)
+    tb_error($sformatf("%0d of %0d flipped full words were read", ecc_flips_read[EccBuffer], 12 - ecc_partial_flips));
 endtask
 
 // Double flips in link entries. The uplink is held while five chains of
@@ -1090,7 +1262,9 @@ task automatic test_ecc_head_stall();
   all_chips_nominal();
   ecc_run_triggers(50);
   ecc_end();
-  if (ecc_doubles_read[EccBuffer] != 4) tb_error($sformatf("%0d of 4 double errors were read", ecc_doubles_read[EccBuffer]));
+  if (ecc_doubles_read[EccBuffer] != 4 - ecc_partial_doubles)
+    tb_error($sformatf("%0d of %0d double errors in full words were read", ecc_doubles_read[EccBuffer],
+                       4 - ecc_partial_doubles));
 endtask
 
 // A double error in a fragment of a chip that is quarantined while it writes
@@ -1122,7 +1296,9 @@ task automatic test_ecc_quarantine();
     drain();
   end
   ecc_end();
-  if (ecc_doubles_read[EccBuffer] != 3) tb_error($sformatf("%0d of 3 double errors were read", ecc_doubles_read[EccBuffer]));
+  if (ecc_doubles_read[EccBuffer] != 3 - ecc_partial_doubles)
+    tb_error($sformatf("%0d of %0d double errors in full words were read", ecc_doubles_read[EccBuffer],
+                       3 - ecc_partial_doubles));
 endtask
 
 // Single and double flips in buffer words and descriptors, `double_percent`
