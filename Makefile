@@ -54,9 +54,9 @@ GLS_DEFINES := GLD_TB_NETLIST
 # test prints the edges on which each uplink sends: uplink 0 from 108 to 137,
 # 516 to 558 and 710 to 743, uplink 1 from 311 to 340, 537 to 568 and 912 to
 # 942. Before the registers at the unit boundaries these came three edges
-# earlier, when reader 0 read the SRAM on edges 104 to 114, 512 to 538 and 706
-# to 723, and reader 1 on 307 to 318, 533 to 546 and 908 to 920. The reader
-# windows were not measured again since. The test's trigger cycles and seed fix
+# earlier. The simulator run of the same test now has reader 0 reading the
+# SRAM on edges 105 to 115, 513 to 539 and 707 to 724, and reader 1 on 308 to
+# 319, 534 to 547 and 909 to 921. The test's trigger cycles and seed fix
 # these windows in the simulator, so a change to either must retime the
 # entries. The force goes on delayed_D inside the kit's flop model and not on
 # the D pin, because a force on a pin whose net the copies share was seen to
@@ -82,15 +82,20 @@ GLS_UPSETS := \
   'u_frag_buffer\.gen_reader\[1\]\.u_reader\.u_tmr_fetch_word\.copies@910' \
   'u_uplink_sched\.g_uplink\[1\]\.u_formatter\.u_tmr_word_count\.copies@920'
 
-# Errors in the fragment buffer's SRAM models of the gate-level test. Each
-# entry is an error, the buffer word, counted in writes from the first L1
-# accept, that takes it right after its write, and the reader that must read
-# that word. A single error flips one check bit in the check-bit macro, a
-# double error two data bits of one codeword, one in each data macro. The
-# testbench then expects ECC_CORRECTED and ECC_UNCORRECTABLE to count them and
-# the double error's fragment to be marked corrupted in its trailer. Words 17
-# and 27 are read while both uplinks send.
-GLS_SRAM_FLIPS := single@1:0 double@8:1 single@9:1 double@17:0 single@27:1
+# Errors in the fragment buffer's SRAM models of the gate-level test, from
+# the test's +gls_sram_flips in the test list. Each entry is an error, the
+# buffer word, counted in writes from the first L1 accept, that takes it right
+# after its write, and the reader that must read that word. A single error
+# flips one check bit in the check-bit macro, a double error two data bits of
+# one codeword, one in each data macro. The testbench then expects
+# ECC_CORRECTED and ECC_UNCORRECTABLE to count them and the double error's
+# fragment to be marked corrupted in its trailer. A fragment's partial last
+# word is never read, so the same test in make test fails unless each word is
+# a full word of an event on its reader's uplink. Words 15 and 27 are read
+# while both uplinks send.
+comma := ,
+GLS_SRAM_FLIPS := $(subst $(comma), ,$(patsubst +gls_sram_flips=%,%,$(filter +gls_sram_flips=%,\
+  $(shell awk -v name=$(GLS_TEST) '$$1 == name' $(TEST_LIST)))))
 
 include tools/tools.mk
 

@@ -352,15 +352,17 @@ Control outputs after reset                 known on all 554 edges checked
 
 The same run also puts errors into the fragment buffer's SRAM models, through hierarchical
 paths into the netlist's macro instances and the flip and watch functions of
-``dv/macros/gld_sram_model.sv``. Each entry of ``GLS_SRAM_FLIPS`` in the Makefile names a
-single or a double error and a buffer word, counted in writes from the first L1 accept, and the
-error lands on that word between the edge that wrote it and the next. A single error flips one
-check bit in the check-bit macro. A double error flips two data bits of one codeword, one in
-each data macro, and the reference model is told the word as it was stored. When the design
-reads the word, the testbench raises its expected ``ECC_CORRECTED`` or ``ECC_UNCORRECTABLE``
-by one. At the end it reads both registers back, and the reference model checks the event
-data and the corrupted-fragment bit of the trailer. The target also requires every planned
-flip to have been made and read, and none overwritten.
+``dv/macros/gld_sram_model.sv``. Each entry of ``GLS_SRAM_FLIPS``, which the Makefile takes from
+the test's ``+gls_sram_flips`` in the test list, names a single or a double error and a buffer
+word, counted in writes from the first L1 accept, and the error lands on that word between the
+edge that wrote it and the next. Each word must be a full buffer word, because a fragment's
+partial last word is never read, and the test's RTL run in ``make test`` checks this. A single
+error flips one check bit in the check-bit macro. A double error flips two data bits of one
+codeword, one in each data macro, and the reference model is told the word as it was stored.
+When the design reads the word, the testbench raises its expected ``ECC_CORRECTED`` or
+``ECC_UNCORRECTABLE`` by one. At the end it reads both registers back, and the reference model
+checks the event data and the corrupted-fragment bit of the trailer. The target also requires
+every planned flip to have been made and read, and none overwritten.
 
 An entry can also name the reader that must read its word (``single@9:1``). The generated
 module then takes the reader from the in-flight tag of each reader (``u_tmr_inflight``, by

@@ -713,7 +713,10 @@ counters of each uplink and their discards, and 512 free pages at the end. It fa
 Gate-level test), and it also runs in ``make test`` on the RTL. It fails unless three events
 went out on each uplink, and it prints the edges on which each event was sent. The upsets and
 SRAM errors of the gate-level run are timed against these edges, so its trigger times must stay
-as they are.
+as they are. The SRAM errors are listed in its ``+gls_sram_flips``. On the RTL the test prints
+every buffer word written with its event, uplink and read edge, and it fails unless each SRAM
+error lies in a full buffer word of an event on the uplink of its reader, since a partial last
+word is never read.
 
 Three more runs put the error correction and the upset protection on the second uplink's
 path. ``gld_top_ecc_up2_random`` flips single and double errors into buffer words and
