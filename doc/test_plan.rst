@@ -686,7 +686,7 @@ and uplink 1 idle.
    * - ``up2_port_saturated``
      - backlogs of 30 events on each uplink whose fragments have 1 or 5 payload words, sent first
        while all four chips send long fragments at full link rate and then again with the chips
-       quiet, which must leave at most three waits an event between packets and then none
+       quiet, which must leave no wait between packets in either phase
      - buffer port slots, target (b) per uplink
    * - ``up2_monitor_move``
      - ``MONITOR`` moved to uplink 1 inside a readback packet that uplink 0 holds

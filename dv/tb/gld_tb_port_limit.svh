@@ -9,10 +9,11 @@ localparam int PortLongRecords = 396;
 localparam int PortLongWords = 384;
 localparam int PortTargetPercent = 95;
 
-// A reader's own slot gives one buffer word every four cycles. A fragment of 4k-3 payload words
-// takes k buffer words, so an event of four such fragments needs 16k reader cycles against
-// 16k-3 uplink words, and each event may wait three cycles when no slot is spare.
-localparam int PortWaitsPerEvent = 3;
+// A reader's own slot gives one buffer word every four cycles, and it reads only full buffer
+// words, since a partial last word travels in the descriptor (specification, Buffer port). A
+// fragment of 4k-3 payload words takes k-1 reads, so an event of four such fragments needs
+// 16(k-1) reader cycles against 16k-3 uplink words, and no event may wait.
+localparam int PortWaitsPerEvent = 0;
 
 // k of each chip's fragment per backlog event, by L1 ID and in accept order
 typedef bit [NumChips-1:0][1:0] port_sizes_t;
@@ -48,7 +49,7 @@ endfunction
 
 function automatic int port_reads(int unsigned id);
   int reads = 0;
-  for (int c = 0; c < NumChips; c++) reads += port_size[id][c];
+  for (int c = 0; c < NumChips; c++) reads += port_size[id][c] - 1;
   return reads;
 endfunction
 
@@ -196,12 +197,10 @@ function automatic void port_span(string name, string part, int uplink, int from
     reads += port_reads(port_ids[uplink][i]);
     words += port_words(port_ids[uplink][i]);
   end
-  limited = 100.0 * real'(words) / real'(4 * reads);
-  $display("%s: uplink %0d, %0d events: %0d buffer reads and %0d words. On its own slots the reader needs %0d cycles, which allows %0d waits and %0.2f%% busy. Expected: %s, at least %0d%% busy",
-           figure, uplink, events, reads, words, 4 * reads, 4 * reads - words, limited,
-           writers ? $sformatf("at most %0d waits (%0d an event)", PortWaitsPerEvent * events, PortWaitsPerEvent)
-                   : "no wait, from spare slots",
-           PortTargetPercent);
+  limited = reads == 0 ? 100.0 : 100.0 * real'(words) / real'(4 * reads);
+  if (limited > 100.0) limited = 100.0;
+  $display("%s: uplink %0d, %0d events: %0d buffer reads and %0d words. On its own slots the reader needs %0d cycles, so no wait. Expected: no wait, at least %0d%% busy",
+           figure, uplink, events, reads, words, 4 * reads, PortTargetPercent);
 
   // Measurement
   previous = from == 0 ? port_release_edge - 1 : b.event_done_cycle[port_ids[uplink][from-1]];
@@ -215,12 +214,9 @@ function automatic void port_span(string name, string part, int uplink, int from
       largest = int'(wait_edges);
       largest_id = id;
     end
-    if (from == 0 && wait_edges > (writers ? PortWaitsPerEvent : 0)) begin
-      string text = $sformatf("%s: uplink %0d: event 0x%08h (%0d reads, %0d words) first offered on edge %0d, %0d edges after the previous packet's last word on %0d",
-                              name, uplink, id, port_reads(id), port_words(id), first, wait_edges, previous);
-      if (!writers) tb_error(text);
-      else if (shown++ < 12) $display("%s", text);
-    end
+    if (from == 0 && wait_edges > PortWaitsPerEvent && shown++ < 12)
+      tb_error($sformatf("%s: uplink %0d: event 0x%08h (%0d reads, %0d words) first offered on edge %0d, %0d edges after the previous packet's last word on %0d",
+                         name, uplink, id, port_reads(id), port_words(id), first, wait_edges, previous));
     previous = b.event_done_cycle[id];
   end
   span_to = previous;
@@ -239,11 +235,6 @@ function automatic void port_span(string name, string part, int uplink, int from
              figure, 100.0 * load, estimate > 0.0 ? estimate : 0.0);
   end
 
-  // A wait listed above already failed the quiet phase
-  if (!writers && from > 0) return;
-  if (writers && waits > PortWaitsPerEvent * events)
-    tb_error($sformatf("%s: uplink %0d waited %0d edges between %0d packets on edges %0d to %0d, the port allows %0d",
-                       figure, uplink, waits, events, span_from, span_to, PortWaitsPerEvent * events));
   if (busy < PortTargetPercent)
     tb_error($sformatf("%s: uplink %0d busy %0.2f%% of %0d edges with backlog (%0d to %0d), below %0d%%", figure, uplink,
                        busy, window, span_from, span_to, PortTargetPercent));
