@@ -1301,7 +1301,7 @@ static int apply_payload_doubles(uint32_t *payload, int words, cycle_t cycle, in
     }
   }
   /* Pages of 16 words: the walk stops on the page whose link entry failed. The entry of the
-     last page is not decoded. */
+     last page is not decoded, also where that page holds only a partial last word. */
   for (int i = 0; i < ecc_double_count; i++) {
     ecc_double_t *e = &ecc_doubles[i];
     if (e->used || (e->kind != DOUBLE_LINK && e->kind != SINGLE_LINK) || e->read_cycle > cycle) continue;
@@ -1313,7 +1313,9 @@ static int apply_payload_doubles(uint32_t *payload, int words, cycle_t cycle, in
       e->uplink = uplink;
       e->acted = 16 * (page + 1) < words;
       if (e->acted && e->kind == DOUBLE_LINK) {
-        for (int w = 16 * (page + 1); w < words; w++) payload[w] = 0;
+        /* Only full buffer words become zero words. A partial last word comes from the
+           descriptor (specification, Error correction). */
+        for (int w = 16 * (page + 1); w < 4 * (words / 4); w++) payload[w] = 0;
         corrupted = 1;
       }
       break;
