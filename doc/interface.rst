@@ -1043,8 +1043,9 @@ once in ``ECC_UNCORRECTABLE``.
      - The reader frees the page it is on and stops following the chain. The rest of the
        fragment's full buffer words go out as zero words, so the fragment has the length its
        header gives, and the chip's trailer bit is set. The payload words of a partial last
-       word come from the descriptor and go out as stored. The pages left in the chain are
-       lost.
+       word come from the descriptor and go out as stored, so where the pages left hold only
+       that word, no payload is lost and the trailer bit stays clear. The pages left in the
+       chain are lost.
    * - returned-page FIFO entry
      - The entry is dropped, so that no page that may still be in use is granted. That page is
        lost.
@@ -1080,8 +1081,8 @@ A run with no upset therefore leaves ``ECC_CORRECTED``, ``ECC_UNCORRECTABLE``,
 Corrupted fragments
 ~~~~~~~~~~~~~~~~~~~
 
-A fragment is corrupted when a double error was acted on in one of its buffer words, in its
-descriptor or in its chain. Its chip's bit in the first trailer word of the event packet is set
+A fragment is corrupted when a double error was acted on in one of its buffer words or in its
+descriptor, or in its chain with full buffer words left behind the break. Its chip's bit in the first trailer word of the event packet is set
 (bit ``16 + c`` for chip ``c``, see Uplink), and it counts once in the chip's
 ``FRAGMENTS_CORRUPTED``, however many errors it had. The receiver sees the error only in that
 bit, because the packet CRC covers the words as sent.
