@@ -1313,10 +1313,13 @@ static int apply_payload_doubles(uint32_t *payload, int words, cycle_t cycle, in
       e->uplink = uplink;
       e->acted = 16 * (page + 1) < words;
       if (e->acted && e->kind == DOUBLE_LINK) {
-        /* Only full buffer words become zero words. A partial last word comes from the
-           descriptor (specification, Error correction). */
-        for (int w = 16 * (page + 1); w < 4 * (words / 4); w++) payload[w] = 0;
-        corrupted = 1;
+        /* Only full buffer words become zero words, and only their loss corrupts the
+           fragment. A partial last word comes from the descriptor (specification, Error
+           correction). */
+        for (int w = 16 * (page + 1); w < 4 * (words / 4); w++) {
+          payload[w] = 0;
+          corrupted = 1;
+        }
       }
       break;
     }
