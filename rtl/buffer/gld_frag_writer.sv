@@ -3,9 +3,10 @@
 // We take the chip's tokens, keep or cut each record, and close the fragment on its trailer, on
 // the next header or at its deadline. A record is kept when the share credit, a spare page (if it
 // needs one) and the descriptor's size limit allow it, and the done request goes up once the last
-// word and link entry are written. Tokens enter through a two-entry skid buffer, and packing, the
-// page chain and the share credit sit in modules of their own below this one. A chip reset keeps
-// the fragment open and cuts its records, because the parser still sends the trailer.
+// word and link entry are written. A last word of one to three lanes also goes into the
+// descriptor. Tokens enter through a two-entry skid buffer, and packing, the page chain and the
+// share credit sit in modules of their own below this one. A chip reset keeps the fragment open
+// and cuts its records, because the parser still sends the trailer.
 module gld_frag_writer
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -68,6 +69,7 @@ module gld_frag_writer
   localparam int unsigned WriteQueueDepth = 2;
   localparam int unsigned QueueCountW = $clog2(WriteQueueDepth + 1);
   localparam logic [FragRegionsW-1:0] MaxRegions = '1;
+  localparam int unsigned DescFieldsW = $bits(desc_t) - $bits(gld_tail_t);
 
   typedef enum logic [1:0] {
     WriterIdle  = 2'd0,
@@ -140,8 +142,11 @@ module gld_frag_writer
   logic final_link_due;
   logic fragment_start;
   desc_t close_desc;
-  desc_t close_desc_next;
   desc_t desc_at_close;
+  logic [DescFieldsW-1:0] close_fields;
+  logic [DescFieldsW-1:0] close_fields_next;
+  gld_tail_t close_tail;
+  gld_tail_t unused_close_tail;
 
   // Page chain and spare page
   logic chain_valid;
@@ -327,6 +332,8 @@ module gld_frag_writer
     desc_at_close.crc_error = close_trailer && intake_control.crc_error;
   end
 
+  assign unused_close_tail = desc_at_close.tail;
+
   assign done_request_valid = (state == WriterClose) && !flush_due && !final_link_due
       && !pack_valid && (queue_count == '0) && !link_pending;
   assign done_accept = done_request_valid && done_request_ready;
@@ -346,7 +353,7 @@ module gld_frag_writer
     length_next = length;
     frag_entry_next = frag_entry;
     queued_next = queued;
-    close_desc_next = close_desc;
+    close_fields_next = close_fields;
 
     if (state == WriterOpen) begin
       fsm_next.truncate_armed = 1'b1;
@@ -368,7 +375,7 @@ module gld_frag_writer
       fsm_next.final_link_due = chain_valid && !link_final_issue;
       queued_next.header_pending = close_header;
       queued_next.pending_entry = intake_control.entry;
-      close_desc_next = desc_at_close;
+      close_fields_next = desc_at_close[DescFieldsW-1:0];
       if (close_deadline) begin
         fsm_next.count_pending = 1'b1;
       end
@@ -441,16 +448,19 @@ module gld_frag_writer
       .mismatch(queued_mismatch)
   );
 
+  // The tail lanes come from the packer's plain register, filled before the done request rises
   gld_tmr_reg #(
-      .T(desc_t)
+      .T(logic [DescFieldsW-1:0])
   ) u_tmr_done_request (
       .clk     (clk),
       .rst_n   (rst_n),
       .load    (1'b1),
-      .next    (close_desc_next),
-      .value   (close_desc),
+      .next    (close_fields_next),
+      .value   (close_fields),
       .mismatch(done_request_mismatch)
   );
+
+  assign close_desc = desc_t'({close_tail, close_fields});
 
   assign state = fsm.state;
   assign truncate_armed = fsm.truncate_armed;
@@ -530,6 +540,7 @@ module gld_frag_writer
       .word_done       (word_done),
       .word_address    (word_address),
       .fragment_closing(state == WriterClose),
+      .fragment_start  (fragment_start),
       .pack_valid      (pack_valid),
       .queue_room      (queue_room),
       .queue_count     (queue_count),
@@ -537,6 +548,7 @@ module gld_frag_writer
       .buf_write_urgent(buf_write_urgent),
       .buf_write_ready (buf_write_ready),
       .buf_write       (buf_write),
+      .tail            (close_tail),
       .tmr_mismatch    (packer_mismatch)
   );
 
@@ -611,6 +623,14 @@ module gld_frag_writer
   deadline_truncates_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       close_deadline |=> !intake_ready && done_request_desc.truncated);
+
+  // Tail lanes hold only the words of a partial last word
+  for (genvar lane = 0; lane < TailLanes; lane++) begin : gen_tail_check
+    tail_lane_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        done_request_valid && ((32'(done_request_desc.words) % LanesPerWord == 0)
+        || (lane >= 32'(done_request_desc.words) % LanesPerWord)) |-> done_request_desc.tail[lane] == '0);
+  end
 
   zero_words_no_chain_a :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -3,7 +3,8 @@
 // We re-encode a kept region as a record (address, hit map and the ToT nibbles of its hits only)
 // and shift it into a 128-bit assembly word one cycle later, at the bit offset the writer gives.
 // A word that fills, or a flush at the end of a fragment, goes into a two-word write queue
-// towards the buffer SRAM. The write is urgent while the queue is full or the fragment is
+// towards the buffer SRAM, and a flushed word of one to three lanes is also kept for the
+// fragment's descriptor. The write is urgent while the queue is full or the fragment is
 // closing.
 module gld_record_packer
   import gld_pkg::*;
@@ -22,6 +23,7 @@ module gld_record_packer
     input logic                       word_done,
     input logic        [BufAddrW-1:0] word_address,
     input logic                       fragment_closing,
+    input logic                       fragment_start,
 
     // Pack and queue state
     output logic                            pack_valid,
@@ -33,6 +35,9 @@ module gld_record_packer
     output logic           buf_write_urgent,
     input  logic           buf_write_ready,
     output gld_buf_write_t buf_write,
+
+    // Lanes of the fragment's last word when it is partial
+    output gld_tail_t tail,
 
     // Upset report
     output logic tmr_mismatch
@@ -147,6 +152,18 @@ module gld_record_packer
       end else begin
         assembly <= assembly | shifted[BufWordW-1:0];
       end
+    end
+  end
+
+  // Tail lanes, payload
+  // A flushed word that reaches its fourth lane is read whole, so it leaves the tail at zero.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail <= '0;
+    end else if (fragment_start) begin
+      tail <= '0;
+    end else if (pack_valid && pack_flush) begin
+      tail <= (pack_offset <= WordBitW'(TailLanes * UpW)) ? gld_tail_t'(assembly[TailLanes*UpW-1:0]) : '0;
     end
   end
 
