@@ -43,6 +43,7 @@ module gld_desc_store
 );
 
   localparam int unsigned DescW = $bits(desc_t);
+  localparam int unsigned DescFieldsW = DescW - $bits(gld_tail_t);
   localparam int unsigned DescAddrW = EntryW + ChipW;
   localparam int unsigned DescDepth = Entries * NumChips;
   localparam int unsigned ReadLatency = 2;
@@ -93,6 +94,10 @@ module gld_desc_store
   response_stage_t response_next;
   desc_t bypass_desc;
   desc_t desc_rsp_next;
+  logic [DescFieldsW-1:0] bypass_fields;
+  logic [DescFieldsW-1:0] desc_rsp_fields;
+  gld_tail_t bypass_tail;
+  gld_tail_t desc_rsp_tail;
 
   // Upset flags
   logic arb_mismatch;
@@ -209,17 +214,28 @@ module gld_desc_store
   assign desc_rsp_valid = response.response_valid;
 
   // The descriptor in the response carries the head page and the length of a read command, so
-  // its register and the bypass copy are protected, unlike the RAM behind them.
+  // its register and the bypass copy are protected, unlike the RAM behind them. The tail lanes
+  // are payload and stay in plain flops beside them.
   gld_tmr_reg #(
-      .T(desc_t)
+      .T(logic [DescFieldsW-1:0])
   ) u_tmr_bypass_desc (
       .clk     (clk),
       .rst_n   (rst_n),
       .load    (desc_req_valid && collision),
-      .next    (done_request_desc[grant_index]),
-      .value   (bypass_desc),
+      .next    (done_request_desc[grant_index][DescFieldsW-1:0]),
+      .value   (bypass_fields),
       .mismatch(bypass_mismatch)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bypass_tail <= '0;
+    end else if (desc_req_valid && collision) begin
+      bypass_tail <= done_request_desc[grant_index].tail;
+    end
+  end
+
+  assign bypass_desc   = desc_t'({bypass_tail, bypass_fields});
 
   assign decode_counts = response.request_valid && !response.bypass;
 
@@ -234,15 +250,25 @@ module gld_desc_store
   end
 
   gld_tmr_reg #(
-      .T(desc_t)
+      .T(logic [DescFieldsW-1:0])
   ) u_tmr_desc_rsp (
       .clk     (clk),
       .rst_n   (rst_n),
       .load    (response.request_valid),
-      .next    (desc_rsp_next),
-      .value   (desc_rsp),
+      .next    (desc_rsp_next[DescFieldsW-1:0]),
+      .value   (desc_rsp_fields),
       .mismatch(desc_rsp_mismatch)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_rsp_tail <= '0;
+    end else if (response.request_valid) begin
+      desc_rsp_tail <= desc_rsp_next.tail;
+    end
+  end
+
+  assign desc_rsp = desc_t'({desc_rsp_tail, desc_rsp_fields});
 
   // Decode outcome, with the response
   assign status_next.corrected = decode_counts && decode_single;
@@ -271,6 +297,14 @@ module gld_desc_store
       || desc_rsp_mismatch || status_mismatch;
 
 `ifndef SYNTHESIS
+  // The split into protected fields and plain tail lanes needs the tail on top
+  initial begin
+    desc_t tail_only;
+    tail_only = '0;
+    tail_only.tail = '1;
+    tail_on_top_a : assert (tail_only[DescFieldsW-1:0] == '0 && &tail_only[DescW-1:DescFieldsW]);
+  end
+
   // Descriptors written so far
   desc_t written_desc[DescDepth];
   logic [DescDepth-1:0] written_valid;
