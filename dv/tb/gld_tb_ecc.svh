@@ -6,15 +6,16 @@
 // 15:0. Codeword k holds the data bits whose index is k modulo 2 and check
 // bits 8k to 8k+7 of the word's half row. A link entry and a returned-page
 // FIFO entry are codewords in the low bits of their 512x16 macros, with the
-// page in bits 8:0, and a descriptor is one codeword in the low 43 bits of
-// its 256x32 and 256x16 pair, at address 4 x entry + chip.
+// page in bits 8:0. A descriptor is one codeword of 132 data and 9 check bits
+// in the low 141 bits of four 256x32 slices and one 256x16 slice, which hold
+// bits 31:0 to 127:96 and 143:128 of the word, at address 4 x entry + chip.
 `define GLD_ECC_DATA0 tb.dut.u_frag_buffer.u_storage.gen_2048x128.gen_slice[0].u_macro.u_core
 `define GLD_ECC_DATA1 tb.dut.u_frag_buffer.u_storage.gen_2048x128.gen_slice[1].u_macro.u_core
 `define GLD_ECC_CHECK tb.dut.u_frag_buffer.u_check.gen_2048x16.u_macro.u_core
 `define GLD_ECC_LINK tb.dut.u_frag_buffer.u_link_table.gen_512x16.u_macro.u_core
 `define GLD_ECC_FIFO tb.dut.u_frag_buffer.u_page_alloc.u_returned_pages.gen_512x16.u_macro.u_core
-`define GLD_ECC_DESC_LOW tb.dut.u_frag_buffer.u_desc_store.u_descriptors.gen_256xwide.u_low.u_core
-`define GLD_ECC_DESC_HIGH tb.dut.u_frag_buffer.u_desc_store.u_descriptors.gen_256xwide.gen_high.u_high.u_core
+`define GLD_ECC_DESC(s) tb.dut.u_frag_buffer.u_desc_store.u_descriptors.gen_256xwide.gen_slice[s].u_macro.u_core
+`define GLD_ECC_DESC_NARROW tb.dut.u_frag_buffer.u_desc_store.u_descriptors.gen_256xwide.gen_narrow.u_macro.u_core
 
 localparam int EccBuffer = 0;
 localparam int EccLink = 1;
@@ -22,7 +23,7 @@ localparam int EccFifo = 2;
 localparam int EccDescriptor = 3;
 localparam int EccTargets = 4;
 
-localparam int EccCodeBits[EccTargets] = '{72, 16, 14, 43};
+localparam int EccCodeBits[EccTargets] = '{72, 16, 14, 141};
 localparam int EccCodewords[EccTargets] = '{2, 1, 1, 1};
 localparam int EccWords[EccTargets] = '{2048, 512, 512, 256};
 // ECC_ERROR_INFO array numbers, -1 where a double error is not fatal
@@ -41,8 +42,8 @@ endfunction
 
 // A flip: up to two positions in each codeword. In a buffer codeword,
 // positions 0 to 63 are its data bits and 64 to 71 its check bits. Elsewhere
-// a position is the column of the macro word (the 256x16 half of a
-// descriptor starts at 32).
+// a position is the column of the macro word (the 256x16 slice of a
+// descriptor starts at 128).
 typedef struct {
   int          target;
   int          address;
@@ -121,7 +122,7 @@ function automatic bit ecc_unread(int target, int address);
     EccBuffer: return `GLD_ECC_DATA0.is_unread(11'(address));
     EccLink: return `GLD_ECC_LINK.is_unread(9'(address));
     EccFifo: return `GLD_ECC_FIFO.is_unread(9'(address));
-    default: return `GLD_ECC_DESC_LOW.is_unread(8'(address));
+    default: return `GLD_ECC_DESC(0).is_unread(8'(address));
   endcase
 endfunction
 
@@ -153,7 +154,7 @@ function automatic int ecc_pick(int target);
     case (target)
       EccBuffer: address = `GLD_ECC_DATA0.pick_unread();
       EccFifo: address = `GLD_ECC_FIFO.pick_unread();
-      default: address = `GLD_ECC_DESC_LOW.pick_unread();
+      default: address = `GLD_ECC_DESC(0).pick_unread();
     endcase
     if (address < 0) return -1;
     if (!ecc_is_pending(target, address)) return address;
@@ -165,7 +166,7 @@ endfunction
 function automatic void ecc_apply(inout ecc_flip_t f);
   logic [127:0] data_mask = '0;
   logic [15:0] check_mask = '0;
-  logic [47:0] mask = '0;
+  logic [143:0] mask = '0;
   f.cycle = cycle;
   for (int k = 0; k < 2; k++) begin
     for (int i = 0; i < f.count[k]; i++) begin
@@ -193,9 +194,12 @@ function automatic void ecc_apply(inout ecc_flip_t f);
       `GLD_ECC_FIFO.watch(9'(f.address));
     end
     default: begin
-      `GLD_ECC_DESC_LOW.flip(8'(f.address), mask[31:0]);
-      `GLD_ECC_DESC_HIGH.flip(8'(f.address), mask[47:32]);
-      `GLD_ECC_DESC_LOW.watch(8'(f.address));
+      `GLD_ECC_DESC(0).flip(8'(f.address), mask[31:0]);
+      `GLD_ECC_DESC(1).flip(8'(f.address), mask[63:32]);
+      `GLD_ECC_DESC(2).flip(8'(f.address), mask[95:64]);
+      `GLD_ECC_DESC(3).flip(8'(f.address), mask[127:96]);
+      `GLD_ECC_DESC_NARROW.flip(8'(f.address), mask[143:128]);
+      `GLD_ECC_DESC(0).watch(8'(f.address));
     end
   endcase
   ecc_pending.push_back(f);
@@ -401,8 +405,8 @@ function automatic void ecc_poll();
   while (`GLD_ECC_LINK.take_write(address)) ecc_take(EccLink, address, 0);
   while (`GLD_ECC_FIFO.take_read(address)) ecc_take(EccFifo, address, 1);
   while (`GLD_ECC_FIFO.take_write(address)) ecc_take(EccFifo, address, 0);
-  while (`GLD_ECC_DESC_LOW.take_read(address)) ecc_take(EccDescriptor, address, 1);
-  while (`GLD_ECC_DESC_LOW.take_write(address)) ecc_take(EccDescriptor, address, 0);
+  while (`GLD_ECC_DESC(0).take_read(address)) ecc_take(EccDescriptor, address, 1);
+  while (`GLD_ECC_DESC(0).take_write(address)) ecc_take(EccDescriptor, address, 0);
 endfunction
 
 // Flips land between the sample phase and the next edge
