@@ -21,14 +21,23 @@ module tb_gld_frag_buffer;
   localparam int unsigned TruncateBound = FirstOwnSlot + (HeldWords - 1) * FrameSlots + DoneStages;
   localparam int unsigned GrantedBound = 5;
 
+  // Descriptor word: the codeword, data bits first, then three copies of the chain flag. It
+  // fills four 256 x 32 slices and one 256 x 16 slice.
+  localparam int unsigned Lanes = BufWordW / UpW;
+  localparam int unsigned DescDataW = $bits(gld_desc_t);
+  localparam int unsigned DescCodeW = DescDataW + secded_check_w(DescDataW);
+  localparam int unsigned DescStoredW = DescCodeW + 3;
+  localparam int unsigned DescSliceW = 32;
+  localparam int unsigned DescSlices = 4;
+
   // SRAM model arrays, for flips by the testbench
 `define GLD_DATA_SLICE(s) u_dut.u_storage.gen_2048x128.gen_slice[s].u_macro.u_core.storage
 `define GLD_CHECK_ARRAY u_dut.u_check.gen_2048x16.u_macro.u_core.storage
 `define GLD_LINK_ARRAY u_dut.u_link_table.gen_512x16.u_macro.u_core.storage
 `define GLD_FREE_ARRAY u_dut.u_page_alloc.u_returned_pages.gen_512x16.u_macro.u_core.storage
-`define GLD_DESC_LOW u_dut.u_desc_store.u_descriptors.gen_256xwide.u_low.u_core.storage
-`define GLD_DESC_MODEL u_dut.u_desc_store.u_descriptors.gen_256xwide.u_low.u_core
-`define GLD_DESC_HIGH u_dut.u_desc_store.u_descriptors.gen_256xwide.gen_high.u_high.u_core.storage
+`define GLD_DESC_SLICE(s) u_dut.u_desc_store.u_descriptors.gen_256xwide.gen_slice[s].u_macro.u_core.storage
+`define GLD_DESC_MODEL u_dut.u_desc_store.u_descriptors.gen_256xwide.gen_slice[0].u_macro.u_core
+`define GLD_DESC_NARROW u_dut.u_desc_store.u_descriptors.gen_256xwide.gen_narrow.u_macro.u_core.storage
 `define GLD_LINK_MODEL u_dut.u_link_table.gen_512x16.u_macro.u_core
 `define GLD_FREE_MODEL u_dut.u_page_alloc.u_returned_pages.gen_512x16.u_macro.u_core
 
@@ -267,6 +276,7 @@ module tb_gld_frag_buffer;
   longint header_closes = 0;
   longint cut_frags = 0;
   longint zero_word_frags = 0;
+  longint tails_checked = 0;
   longint multi_trailer_cycles = 0;
   longint four_trailer_cycles = 0;
   longint fast_desc_reads = 0;
@@ -764,6 +774,7 @@ module tb_gld_frag_buffer;
       $error("frag %0d: descriptor words %0d, expected %0d", f.id, desc.words, f.words);
       errors++;
     end
+    check_tail(f, desc);
     expect_truncated = (f.kept < f.accepted) || (f.close_kind != CloseTrailer)
         || f.trailer_truncated;
     if (desc.truncated != expect_truncated) begin
@@ -818,6 +829,22 @@ module tb_gld_frag_buffer;
       read_pool.push_back(f);
     end
   endtask
+
+  // Tail lanes: the words of the last buffer word when it holds one to three, zero above them
+  // and zero when the last word is full or there is none
+  function automatic void check_tail(Frag f, gld_desc_t desc);
+    int first = (f.words / Lanes) * Lanes;
+    for (int lane = 0; lane < TailLanes; lane++) begin
+      logic [UpW-1:0] expected = '0;
+      if (f.words % Lanes != 0 && first + lane < f.words) expected = payload_word(f, first + lane);
+      if (desc.tail[lane] !== expected) begin
+        $error("frag %0d: descriptor tail lane %0d is %h, expected %h (%0d words)", f.id, lane,
+               desc.tail[lane], expected, f.words);
+        errors++;
+      end
+    end
+    if (f.words % Lanes != 0) tails_checked++;
+  endfunction
 
   // A descriptor with a double error: zero words, marked corrupt, chain stranded. The testbench
   // books the fragment with the descriptor it flipped, so the region counts still balance.
@@ -1415,13 +1442,32 @@ module tb_gld_frag_buffer;
     end
   endtask
 
+  // Descriptor word bit: column c of the word is bit c mod 32 of slice c / 32, and the narrow
+  // slice holds the columns from 128 up
   task automatic flip_desc_bit(int address, int position);
-    if (position < 32) begin
-      `GLD_DESC_LOW[address][position] = ~`GLD_DESC_LOW[address][position];
-    end else begin
-      `GLD_DESC_HIGH[address][position-32] = ~`GLD_DESC_HIGH[address][position-32];
-    end
+    automatic int column = position % DescSliceW;
+    case (position / DescSliceW)
+      0: `GLD_DESC_SLICE(0)[address][column] = ~`GLD_DESC_SLICE(0)[address][column];
+      1: `GLD_DESC_SLICE(1)[address][column] = ~`GLD_DESC_SLICE(1)[address][column];
+      2: `GLD_DESC_SLICE(2)[address][column] = ~`GLD_DESC_SLICE(2)[address][column];
+      3: `GLD_DESC_SLICE(3)[address][column] = ~`GLD_DESC_SLICE(3)[address][column];
+      default: begin
+        column = position - DescSlices * DescSliceW;
+        `GLD_DESC_NARROW[address][column] = ~`GLD_DESC_NARROW[address][column];
+      end
+    endcase
   endtask
+
+  function automatic logic [DescStoredW-1:0] desc_stored(int address);
+    return {`GLD_DESC_NARROW[address], `GLD_DESC_SLICE(3)[address], `GLD_DESC_SLICE(2)[address],
+            `GLD_DESC_SLICE(1)[address], `GLD_DESC_SLICE(0)[address]};
+  endfunction
+
+  // Two distinct descriptor codeword bits
+  function automatic void desc_flip_pair(output int first, output int second);
+    first  = $urandom_range(DescCodeW - 1);
+    second = (first + 1 + $urandom_range(DescCodeW - 2)) % DescCodeW;
+  endfunction
 
   // A fatal error owed by a double flip, and the watch on the flipped word's next read
   function automatic void expect_fatal(fatal_array_e array, int address);
@@ -1524,7 +1570,7 @@ module tb_gld_frag_buffer;
       // Descriptor of a done fragment not yet asked for
       4, 5: begin
         int address;
-        logic [47:0] stored;
+        logic [DescStoredW-1:0] stored;
         // Clear the handle first, because Verilator keeps the previous call's fragment in
         // this automatic variable and the search below would then be skipped
         f = null;
@@ -1541,16 +1587,16 @@ module tb_gld_frag_buffer;
           errors++;
           return;
         end
-        stored = {`GLD_DESC_HIGH[address], `GLD_DESC_LOW[address]};
+        stored = desc_stored(address);
         if (kind == 4) begin
-          flip_desc_bit(address, $urandom_range($bits(gld_desc_t) + 6));
+          flip_desc_bit(address, $urandom_range(DescCodeW - 1));
           expected_corrected++;
         end else begin
-          automatic int first = $urandom_range($bits(gld_desc_t) + 6);
-          automatic int second = (first + 1 + $urandom_range($bits(gld_desc_t) + 5))
-              % ($bits(gld_desc_t) + 7);
+          int first;
+          int second;
+          desc_flip_pair(first, second);
           f.desc_double = 1'b1;
-          f.true_desc = gld_desc_t'(stored[$bits(gld_desc_t)-1:0]);
+          f.true_desc = gld_desc_t'(stored[DescDataW-1:0]);
           flip_desc_bit(address, first);
           flip_desc_bit(address, second);
           expected_uncorrectable++;
@@ -1678,12 +1724,13 @@ module tb_gld_frag_buffer;
   // chain that the lost descriptor strands
   task automatic flip_desc_double(Frag f, output int pages);
     int address = f.entry * Chips + f.chip;
-    logic [47:0] stored = {`GLD_DESC_HIGH[address], `GLD_DESC_LOW[address]};
-    int first = $urandom_range($bits(gld_desc_t) + 6);
-    int second = (first + 1 + $urandom_range($bits(gld_desc_t) + 5)) % ($bits(gld_desc_t) + 7);
+    logic [DescStoredW-1:0] stored = desc_stored(address);
+    int first;
+    int second;
+    desc_flip_pair(first, second);
     f.ecc_touched = 1'b1;
     f.desc_double = 1'b1;
-    f.true_desc = gld_desc_t'(stored[$bits(gld_desc_t)-1:0]);
+    f.true_desc = gld_desc_t'(stored[DescDataW-1:0]);
     flip_desc_bit(address, first);
     flip_desc_bit(address, second);
     pages = ceil_div(int'(f.true_desc.words), PageLanes);
@@ -2318,7 +2365,7 @@ module tb_gld_frag_buffer;
       int address;
       int first;
       int second;
-      logic [47:0] stored;
+      logic [DescStoredW-1:0] stored;
       directed_records[3] = 40;
       wait (directed_frag[3] != null);
       lost_chain = directed_frag[3];
@@ -2326,12 +2373,11 @@ module tb_gld_frag_buffer;
       wait (lost_chain.done_seen);
       repeat (2) @(negedge clk);
       address = lost_chain.entry * Chips + lost_chain.chip;
-      stored = {`GLD_DESC_HIGH[address], `GLD_DESC_LOW[address]};
-      first = $urandom_range($bits(gld_desc_t) + 6);
-      second = (first + 1 + $urandom_range($bits(gld_desc_t) + 5)) % ($bits(gld_desc_t) + 7);
+      stored = desc_stored(address);
+      desc_flip_pair(first, second);
       lost_chain.ecc_touched = 1'b1;
       lost_chain.desc_double = 1'b1;
-      lost_chain.true_desc = gld_desc_t'(stored[$bits(gld_desc_t)-1:0]);
+      lost_chain.true_desc = gld_desc_t'(stored[DescDataW-1:0]);
       flip_desc_bit(address, first);
       flip_desc_bit(address, second);
       pages = ceil_div(int'(lost_chain.true_desc.words), PageLanes);
@@ -3368,6 +3414,7 @@ module tb_gld_frag_buffer;
     $display("cycles with trailers of two or more chips while reading %0d, of all four %0d",
              multi_trailer_cycles, four_trailer_cycles);
     $display("descriptor reads on the done cycle %0d", fast_desc_reads);
+    $display("descriptors with tail lanes checked %0d", tails_checked);
     for (int u = 0; u < Readers; u++) begin
       $display("reader %0d: %0d fragments, %0d words, %0d fragments with flips", u,
                reader_frags[u], reader_words[u], reader_flipped[u]);
