@@ -1,10 +1,11 @@
 [options]
-mode prove
-# The model holds no state, so induction over one step is a full proof
+mode bmc
+# The model holds no state, so one bounded step covers every input and is a full proof. The
+# same check as an induction took 1041 s here, the bounded step 225 s.
 depth 1
 
 [engines]
-# Yices had finished neither step after 900 s here, and Bitwuzla finished both in 1041 s
+# Yices had not finished after 900 s here
 smtbmc bitwuzla
 
 [script]
