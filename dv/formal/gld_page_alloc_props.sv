@@ -1,4 +1,5 @@
-// Page allocator checker: no page granted while it is out, and every page free or out
+// Page allocator checker: no page granted while it is out, every page free or out, and a
+// reader's release taken ahead of the spare returns
 module gld_page_alloc_props
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -82,6 +83,14 @@ module gld_page_alloc_props
   assign pages_conserved = (32'(out_count_q) + 32'(free_pages) == NumPages);
   assign out_counted = (32'(out_count_q) == 32'($countones(out_q)));
 
+  // A release is taken at once, and a spare return waits only for a release or another return
+  logic release_taken;
+  logic return_served;
+
+  assign release_taken = !release_valid || release_ready;
+  assign return_served = (spare_return_valid == '0) || release_valid
+      || ((spare_return_valid & spare_return_ready) != '0);
+
 `ifdef FORMAL
   // Writers and the reader hand back only pages they hold, each on one port at a time
   always @(*) begin
@@ -105,6 +114,8 @@ module gld_page_alloc_props
       grant_exclusive_f : assert (grant_exclusive);
       pages_conserved_f : assert (pages_conserved);
       out_counted_f : assert (out_counted);
+      release_taken_f : assert (release_taken);
+      return_served_f : assert (return_served);
     end
   end
 `else
@@ -122,6 +133,12 @@ module gld_page_alloc_props
 
   out_counted_a :
   assert property (@(posedge clk) disable iff (!rst_n) out_counted);
+
+  release_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n) release_taken);
+
+  return_served_a :
+  assert property (@(posedge clk) disable iff (!rst_n) return_served);
 `endif
 
 endmodule

@@ -468,9 +468,9 @@ module gld_frag_buffer
     );
   end
 
-  // Page releases and abandoned chains into the allocator. The allocator may refuse a release
-  // for a spare return, so a refused reader keeps its grant and its page stays on the port. A
-  // page waiting here keeps its reader busy, which holds off the rebuild.
+  // Page releases and abandoned chains into the allocator. The allocator takes every release,
+  // so the two readers alternate when both offer one. A page waiting in a reader keeps that
+  // reader busy, which holds off the rebuild.
   gld_pair_arb u_release_arb (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -5,6 +5,8 @@
 // per cycle by round robin among the writers, and the quota is decided at that grant: the page
 // is charged to the chip as it leaves, and uncharged when the reader frees it or the writer
 // returns it unused. A writer taking its spare into a chain therefore never touches the counts.
+// A page freed by a reader is taken at once, and the writers' spare returns share the cycles
+// without one by round robin.
 //
 // Every page is free, charged or lost. We count the pages each writer holds and the chains each
 // chip has stored, so that the charge of a chain that can no longer be read (its descriptor or a
@@ -70,8 +72,6 @@ module gld_page_alloc
   localparam int unsigned PageIndexW = $clog2(NumPages);
   localparam int unsigned CountW = $clog2(NumPages + 1);
   localparam logic [CountW-1:0] AllPages = CountW'(NumPages);
-  localparam int unsigned Sources = NumChips + 1;
-  localparam int unsigned SourceW = $clog2(Sources);
   localparam int unsigned PrefetchDepth = 2;
   localparam int unsigned PrefetchCountW = $clog2(PrefetchDepth + 1);
   localparam logic [NumChips-1:0] FirstChip = NumChips'(1'b1);
@@ -168,10 +168,9 @@ module gld_page_alloc
   logic [$clog2(NumChips)-1:0] grant_index;
 
   // Releases and returns
-  logic [Sources-1:0] source_request;
-  logic [Sources-1:0] source_grant;
-  logic [SourceW-1:0] source_index;
-  logic source_valid;
+  logic [NumChips-1:0] return_request;
+  logic [ChipW-1:0] return_index;
+  logic return_valid;
   logic [PageW-1:0] released_page;
   logic [ChipW-1:0] released_owner;
 
@@ -255,35 +254,37 @@ module gld_page_alloc
       .tmr_mismatch(grant_arb_mismatch)
   );
 
-  // Releases and spare returns share the FIFO's write port
-  assign source_request = {spare_return_valid, release_valid};
+  // Releases and spare returns share the FIFO's write port. A release is taken at once, which
+  // keeps the readers' release FIFOs from filling. A spare return waits meanwhile, but only as
+  // long as the readers free a page on every cycle, which takes a read of a page's last word on
+  // every cycle.
+  assign return_request = release_valid ? '0 : spare_return_valid;
 
   gld_rr_arb #(
-      .N(Sources)
-  ) u_release_arb (
+      .N(NumChips)
+  ) u_return_arb (
       .clk         (clk),
       .rst_n       (rst_n),
-      .request     (source_request),
+      .request     (return_request),
       .advance     (1'b1),
-      .grant       (source_grant),
-      .grant_index (source_index),
-      .grant_valid (source_valid),
+      .grant       (spare_return_ready),
+      .grant_index (return_index),
+      .grant_valid (return_valid),
       .tmr_mismatch(release_arb_mismatch)
   );
 
-  assign release_ready = source_grant[0];
-  assign spare_return_ready = source_grant[Sources-1:1];
+  assign release_ready = 1'b1;
 
   always_comb begin
     released_page  = release_page.page;
     released_owner = release_page.owner;
-    if (source_index != '0) begin
-      released_page  = spare_return_page[ChipW'(source_index-1'b1)];
-      released_owner = ChipW'(source_index - 1'b1);
+    if (!release_valid) begin
+      released_page  = spare_return_page[return_index];
+      released_owner = return_index;
     end
   end
 
-  assign ram_write = source_valid;
+  assign ram_write = release_valid || return_valid;
   assign ram_write_page = released_page[PageIndexW-1:0];
 
   // Read ahead into the prefetch FIFO, one page in flight. A rebuild first drains the prefetch
@@ -822,6 +823,11 @@ module gld_page_alloc
       release_valid && !release_ready |=> release_valid && $stable(
       release_page
   ));
+
+  // A spare return waits only for a release or another writer's return
+  return_served_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (spare_return_valid != '0) && !release_valid |-> return_valid);
 `endif
 
 endmodule

@@ -1900,17 +1900,16 @@ module tb_gld_frag_buffer;
 
   // Two chains of chips 0 and 1 read on the two readers, their commands skewed so that both last
   // pages are fetched within a cycle or two. One word is fetched a cycle, so the two chains end
-  // on adjacent edges at the closest, and both last pages sit in the release path at once only
-  // when the allocator refuses the first for a spare return. Empty fragments of chips 2 and 3
-  // hand their spares back gap cycles after their headers, which can hold a release for two
-  // cycles, and a sweep of the gap brings the returns onto the last pages. With loss, a chain of
-  // chip 3 is stranded first, so pages are lost and the rebuild waits for idle.
+  // on adjacent edges at the closest. Empty fragments of chips 2 and 3 hand their spares back gap
+  // cycles after their headers, and a sweep of the gap brings the returns onto the last pages,
+  // which the allocator takes first while the returns wait. With loss, a chain of chip 3 is
+  // stranded first, so pages are lost and the rebuild waits for idle.
   int pair_hits[2];
-  int pair_both[2];
+  int pair_held[2];
   bit pair_watch;
   bit pair_loss;
   bit pair_hit;
-  bit pair_both_seen;
+  bit pair_held_seen;
   longint pair_last_from[Readers];
   bit pair_last_before[Readers];
   int pair_max_lost;
@@ -1962,9 +1961,9 @@ module tb_gld_frag_buffer;
       begin
         pair_hit = 1'b1;
       end
-      if (u_dut.reader_release_valid == '1 && u_dut.reader_release_page[0].last
-          && u_dut.reader_release_page[1].last) begin
-        pair_both_seen = 1'b1;
+      if (u_dut.release_valid && u_dut.release_page.last
+          && (u_dut.spare_return_valid & ~u_dut.spare_return_ready) != '0) begin
+        pair_held_seen = 1'b1;
       end
     end
   end
@@ -2302,7 +2301,7 @@ module tb_gld_frag_buffer;
     hold_reads = 1'b1;
     pair_loss = with_loss;
     pair_hit = 1'b0;
-    pair_both_seen = 1'b0;
+    pair_held_seen = 1'b0;
     pair_last_from = '{0, 0};
     pair_last_before = '{0, 0};
     pair_max_lost = 0;
@@ -2413,7 +2412,7 @@ module tb_gld_frag_buffer;
     repeat (8) @(negedge clk);
     pair_watch = 1'b0;
     if (pair_hit) pair_hits[with_loss]++;
-    if (pair_both_seen) pair_both[with_loss]++;
+    if (pair_held_seen) pair_held[with_loss]++;
     desc_hold = 1'b0;
     hold_reads = 1'b0;
     reader_ready_percent[0] = read_ready_percent;
@@ -3315,7 +3314,7 @@ module tb_gld_frag_buffer;
     if (mode == "chain_pair") begin
       stop_traffic = 1'b1;
       pair_hits = '{0, 0};
-      pair_both = '{0, 0};
+      pair_held = '{0, 0};
       repeat (20) @(negedge clk);
       for (int offset = -3; offset <= 3; offset++) begin
         for (int gap = 8; gap < 40; gap++) begin
@@ -3325,10 +3324,10 @@ module tb_gld_frag_buffer;
       end
       $display("chain pair: last pages on the same or adjacent edges in %0d sweep steps with nothing lost and %0d with pages lost",
                pair_hits[0], pair_hits[1]);
-      $display("chain pair: both last pages in the release path at once in %0d and %0d steps",
-               pair_both[0], pair_both[1]);
-      if (pair_hits[0] == 0 || pair_hits[1] == 0 || pair_both[0] == 0 || pair_both[1] == 0) begin
-        $error("chain pair: the sweep missed both last pages on adjacent edges or at once");
+      $display("chain pair: a last page taken ahead of a waiting spare return in %0d and %0d steps",
+               pair_held[0], pair_held[1]);
+      if (pair_hits[0] == 0 || pair_hits[1] == 0 || pair_held[0] == 0 || pair_held[1] == 0) begin
+        $error("chain pair: the sweep missed both last pages on adjacent edges or a spare return held by one");
         errors++;
       end
       stop_traffic = 1'b0;
