@@ -616,6 +616,16 @@ module gld_frag_buffer
   assert property (@(posedge clk) disable iff (!rst_n)
       (reader_release_valid != '0) |-> !reader_idle);
 
+  // A head page that waits in its reader for the decode is not offered, so the strand check does
+  // not see it. Its chain stays stored until the chain's last page is taken, so its chip cannot
+  // be stranded meanwhile.
+  for (genvar uplink = 0; uplink < NumUplinks; uplink++) begin : g_unoffered_check
+    unoffered_release_stored_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gen_reader[uplink].u_reader.release_held && !reader_release_valid[uplink]
+        |-> u_page_alloc.chains[gen_reader[uplink].u_reader.release_out.page.owner].stored != '0);
+  end
+
   done_follows_request_a :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> $past(
       (done_request_valid & done_request_ready) != '0

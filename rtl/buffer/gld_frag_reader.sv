@@ -5,9 +5,10 @@
 // decoder before they enter the prefetch FIFO. A link entry with a double error ends the walk, and
 // the rest of the fragment goes out as zero words marked corrupt, so its length holds. The link
 // table, the buffer port and the page release path may be shared with another reader, so each
-// request is held until it is granted. A command that the walker cannot take at once waits in
-// a skid register, so the ready to the scheduler leaves a register. Control state is held in
-// protected registers.
+// request is held until it is granted. Freed pages wait in a release FIFO, so a buffer read
+// waits only for a page and for room in the prefetch path. A command that the walker cannot
+// take at once waits in a skid register, so the ready to the scheduler leaves a register. Control
+// state is held in protected registers.
 module gld_frag_reader
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -67,6 +68,8 @@ module gld_frag_reader
   localparam int unsigned PrefetchDepth = 4;
   localparam int unsigned PrefetchCountW = $clog2(PrefetchDepth + 1);
   localparam int unsigned PageQueueCountW = $clog2(PageQueueDepth + 1);
+  localparam int unsigned ReleaseDepth = 3;
+  localparam int unsigned ReleaseCountW = $clog2(ReleaseDepth + 1);
   localparam int unsigned PageShift = $clog2(PageLanes);
 
   typedef enum logic [1:0] {
@@ -85,10 +88,12 @@ module gld_frag_reader
     logic                  broken;
   } walk_t;
 
+  // Freed page. The head page of a chain can be freed before its link entry is decoded, and then
+  // takes its chain end from the head register.
   typedef struct packed {
-    logic           valid;
     gld_page_free_t page;
-  } pending_release_t;
+    logic           head;
+  } release_entry_t;
 
   // Head page of a chain, queued before its link entry is decoded
   typedef struct packed {
@@ -135,21 +140,27 @@ module gld_frag_reader
   gld_read_page_t page_head;
   logic page_pop;
   logic fetch_head;
-  logic head_ready;
   logic [PageQueueCountW-1:0] page_count;
   logic [WordIndexW-1:0] fetch_word;
   logic [WordIndexW-1:0] fetch_word_next;
   logic fetch_last_word;
   logic [LaneW-1:0] fetch_last_lane;
   logic fetch_room;
-  logic release_room;
   logic fill_issue;
   logic word_issue;
   gld_read_tag_t inflight;
   gld_read_tag_t inflight_next;
   gld_read_tag_t read_tag;
-  pending_release_t pending_release;
-  pending_release_t pending_release_next;
+
+  // Release FIFO
+  release_entry_t release_in;
+  release_entry_t release_out;
+  logic release_push;
+  logic release_room;
+  logic release_held;
+  logic release_take;
+  logic release_head_take;
+  logic [ReleaseCountW-1:0] release_count;
 
   // Read flops and decoder
   logic [BufWordW-1:0] read_word;
@@ -229,8 +240,8 @@ module gld_frag_reader
   // macro and is decoded in the next cycle, since the macro's read data arrives too late for
   // the decoder and the page queue in one cycle. We queue a command's head page as the command
   // is taken, and the head page's link entry then decides only what follows it. A chain's command
-  // waits until the fetcher has finished the previous chain's head page, so the head register
-  // below always speaks of the head page that the fetcher will meet next.
+  // waits until the previous chain's head page has been freed with its chain end, so the head
+  // register below always speaks of a single head page.
   assign command_single = (command.words <= FragWordsW'(PageLanes));
   assign command_push = (walk.state == WalkIdle) && command_valid && page_in_ready
       && (command_single || !head.open);
@@ -336,8 +347,9 @@ module gld_frag_reader
   assign link_corrected = walk_step && link_checked && link_single;
   assign link_uncorrectable = walk_step && link_broken;
 
-  // Head page's chain end, set when its link entry is decoded and cleared as the fetcher
-  // finishes the page
+  // Head page's chain end, set when its link entry is decoded. The fetcher may finish the page
+  // before that, and then the page's release waits in the FIFO and the register stays open until
+  // the release leaves with the decided end.
   always_comb begin
     head_next = head;
     if (command_accept && !command_single) begin
@@ -345,7 +357,7 @@ module gld_frag_reader
     end else if (walk_step && walk.first) begin
       head_next.decided   = 1'b1;
       head_next.chain_end = link_broken;
-    end else if (page_pop && fetch_head) begin
+    end else if ((page_pop && fetch_head && head.decided) || release_head_take) begin
       head_next.open = 1'b0;
     end
   end
@@ -385,17 +397,12 @@ module gld_frag_reader
   assign fetch_last_lane = fetch_last_word ? page_head.last_lane[LaneW-1:0] : '1;
   assign fetch_room = (32'(prefetch_count) + 32'(inflight.valid) + 32'(read_tag.valid))
       < PrefetchDepth;
-  assign release_room = !pending_release.valid || release_ready;
 
-  // The head page's last word waits for the decode of its link entry, which makes the page's
-  // release the chain's end when the entry is broken. With an at once link grant the decision
-  // is registered four cycles after the command is taken, which is the earliest cycle the last
-  // word can come up from the queue. Own slots put that word twelve cycles after the first, so
-  // only a wait at the link or abandon port can hold this read.
+  // The request rests on this reader's registers alone. A last word also needs a free entry in
+  // the release FIFO, which the allocator's priority for releases keeps from filling.
   assign fetch_head = page_head.fragment_start && !page_head.chain_end;
-  assign head_ready = !fetch_head || head.decided;
   assign buf_read_request = page_valid && !page_head.fill && fetch_room
-      && (!fetch_last_word || (release_room && head_ready));
+      && (!fetch_last_word || release_room);
   assign buf_read_address = {page_head.page, fetch_word};
   assign fill_issue = page_valid && page_head.fill && fetch_room;
   assign word_issue = buf_read_grant || fill_issue;
@@ -458,33 +465,40 @@ module gld_frag_reader
   end
 
   // Page release
-  always_comb begin
-    pending_release_next = pending_release;
-    if (page_pop && !page_head.fill) begin
-      pending_release_next.valid = 1'b1;
-      pending_release_next.page = '{
-          page: page_head.page,
-          owner: page_head.owner,
-          last: page_head.chain_end || (fetch_head && head.chain_end)
-      };
-    end else if (release_ready) begin
-      pending_release_next.valid = 1'b0;
-    end
-  end
+  // A head page freed before its decode goes in marked and is offered once the decode is in. The
+  // two readers push one entry a cycle at most, since the buffer port grants one read a cycle,
+  // and the allocator takes one a cycle. Only a marked entry lets both FIFOs hold two entries
+  // together, so a depth of three never fills.
+  assign release_push = page_pop && !page_head.fill;
+  assign release_in.page.page = page_head.page;
+  assign release_in.page.owner = page_head.owner;
+  assign release_in.page.last = page_head.chain_end || (fetch_head && head.decided
+      && head.chain_end);
+  assign release_in.head = fetch_head && !head.decided;
 
-  gld_tmr_reg #(
-      .T(pending_release_t)
-  ) u_tmr_release (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .load    (1'b1),
-      .next    (pending_release_next),
-      .value   (pending_release),
-      .mismatch(release_mismatch)
+  gld_fifo #(
+      .T           (release_entry_t),
+      .DEPTH       (ReleaseDepth),
+      .PROTECT_DATA(1'b1)
+  ) u_release (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (release_push),
+      .in_ready    (release_room),
+      .in_data     (release_in),
+      .out_valid   (release_held),
+      .out_ready   (release_take),
+      .out_data    (release_out),
+      .count       (release_count),
+      .tmr_mismatch(release_mismatch)
   );
 
-  assign release_valid = pending_release.valid;
-  assign release_page  = pending_release.page;
+  assign release_valid = release_held && (!release_out.head || head.decided);
+  assign release_page.page = release_out.page.page;
+  assign release_page.owner = release_out.page.owner;
+  assign release_page.last = release_out.page.last || (release_out.head && head.chain_end);
+  assign release_take = release_valid && release_ready;
+  assign release_head_take = release_take && release_out.head;
 
   // Decoder, codeword 0 over the even bits and codeword 1 over the odd bits
   always_comb begin
@@ -595,7 +609,7 @@ module gld_frag_reader
   );
 
   assign idle = (walk.state == WalkIdle) && !head.open && (page_count == '0) && !inflight.valid
-      && !read_tag.valid && (prefetch_count == '0) && !pending_release.valid;
+      && !read_tag.valid && (prefetch_count == '0) && (release_count == '0);
 
   assign tmr_mismatch = command_mismatch || walk_mismatch || head_mismatch || page_queue_mismatch
       || fetch_word_mismatch || inflight_mismatch || read_tag_mismatch || marked_mismatch
@@ -611,10 +625,24 @@ module gld_frag_reader
   page_held_a :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_word != '0 |-> page_count != '0);
 
-  // The head page's release carries its decided chain end
+  // The head page is freed while the head register speaks of it
   head_release_a :
+  assert property (@(posedge clk) disable iff (!rst_n) page_pop && fetch_head |-> head.open);
+
+  // A marked head page leaves the FIFO before anything is pushed behind it
+  head_entry_last_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      page_pop && fetch_head |-> head.open && head.decided);
+      release_held && release_out.head |-> release_count == ReleaseCountW'(1) && !release_push);
+
+  // The FIFO has room whenever a last word is to be read
+  release_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      page_valid && !page_head.fill && fetch_last_word |-> release_room);
+
+  // A word at the page queue's head with room in the prefetch path is always asked for
+  request_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      page_valid && !page_head.fill && fetch_room |-> buf_read_request);
 
   // One chain's head page at a time
   head_single_a :
