@@ -157,6 +157,28 @@ module tb_gld_frag_buffer;
     end
   end
 
+  // Reader state: a word to read at the page queue's head with room in the prefetch path, and the
+  // walker still on a chain while the page queue is empty
+  wire [Readers-1:0] reader_wants;
+  wire [Readers-1:0] reader_last_word;
+  wire [Readers-1:0] reader_walker_behind;
+  wire [Readers-1:0] reader_head_link_wait;
+  wire [Readers-1:0] reader_room;
+  wire [Readers-1:0] reader_head_undecided;
+
+  for (genvar u = 0; u < Readers; u++) begin : gen_reader_probe
+    assign reader_room[u] = u_dut.gen_reader[u].u_reader.fetch_room;
+    assign reader_head_undecided[u] = u_dut.gen_reader[u].u_reader.fetch_head
+        && !u_dut.gen_reader[u].u_reader.head.decided;
+    assign reader_wants[u] = u_dut.gen_reader[u].u_reader.page_valid
+        && !u_dut.gen_reader[u].u_reader.page_head.fill && reader_room[u];
+    assign reader_last_word[u] = u_dut.gen_reader[u].u_reader.fetch_last_word;
+    assign reader_walker_behind[u] = !u_dut.gen_reader[u].u_reader.page_valid && reader_room[u]
+        && (u_dut.gen_reader[u].u_reader.walk.state != 2'd0);
+    assign reader_head_link_wait[u] = u_dut.link_read_request[u] && !u_dut.link_read_grant[u]
+        && u_dut.gen_reader[u].u_reader.walk.first;
+  end
+
   gld_frag_buffer #(
       .token_t   (gld_token_t),
       .done_t    (gld_done_t),
@@ -875,6 +897,7 @@ module tb_gld_frag_buffer;
   // Scheduler: read commands and payload checks, one scheduler per reader. A fragment goes to
   // whichever reader picks it first, so flips land on both readers' paths.
   int active_readers;
+  int command_percent;
   bit command_taken[Readers];
   Frag command_frag[Readers];
   Frag command_pick[Readers];
@@ -900,7 +923,7 @@ module tb_gld_frag_buffer;
               end
             end
           end else if (u < active_readers && !hold_reads && read_pool.size() != 0
-                       && $urandom_range(99) < 50) begin
+                       && $urandom_range(99) < command_percent) begin
             automatic int pick = $urandom_range(read_pool.size() - 1);
             f = read_pool[pick];
             read_pool.delete(pick);
@@ -994,10 +1017,27 @@ module tb_gld_frag_buffer;
   int max_reader_wait[Readers];
   int max_writer_wait[Chips];
 
+  // A reader with a word at its page queue's head and room in its prefetch path must ask for the
+  // port on every cycle, and is then granted within four cycles. The counts below show how often
+  // it had a last word to read while the release port was busy, and how often the fetcher had
+  // room but waited for the walker.
+  int want_wait[Readers];
+  int max_want_wait[Readers];
+  longint unasked_cycles[Readers];
+  longint first_unasked[Readers];
+  longint busy_last_words[Readers];
+  longint walker_behind_cycles[Readers];
+  longint head_link_waits[Readers];
+  longint head_reads_undecided[Readers];
+  int return_wait[Chips];
+  int max_return_wait[Chips];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (reader_wait[u]) reader_wait[u] = 0;
       foreach (writer_wait[c]) writer_wait[c] = 0;
+      foreach (want_wait[u]) want_wait[u] = 0;
+      foreach (return_wait[c]) return_wait[c] = 0;
     end else begin
       for (int u = 0; u < Readers; u++) begin
         if (u_dut.buf_read_request[u] && !u_dut.buf_read_grant[u]) begin
@@ -1006,6 +1046,25 @@ module tb_gld_frag_buffer;
         end else begin
           reader_wait[u] = 0;
         end
+        if (reader_wants[u] && !u_dut.buf_read_request[u]) begin
+          if (unasked_cycles[u] == 0) first_unasked[u] = cycle;
+          unasked_cycles[u]++;
+        end
+        if (reader_wants[u] && !u_dut.buf_read_grant[u]) begin
+          want_wait[u]++;
+          if (want_wait[u] > max_want_wait[u]) max_want_wait[u] = want_wait[u];
+        end else begin
+          want_wait[u] = 0;
+        end
+        if (reader_wants[u] && reader_last_word[u] && u_dut.reader_release_valid[1-u]
+            && (u_dut.spare_return_valid & ~u_dut.spare_return_ready) != '0) begin
+          busy_last_words[u]++;
+        end
+        if (reader_walker_behind[u]) walker_behind_cycles[u]++;
+        if (reader_head_link_wait[u]) head_link_waits[u]++;
+        if (u_dut.buf_read_grant[u] && reader_last_word[u] && reader_head_undecided[u]) begin
+          head_reads_undecided[u]++;
+        end
       end
       for (int c = 0; c < Chips; c++) begin
         if (u_dut.buf_write_valid[c] && !u_dut.buf_write_ready[c]) begin
@@ -1013,6 +1072,12 @@ module tb_gld_frag_buffer;
           if (writer_wait[c] > max_writer_wait[c]) max_writer_wait[c] = writer_wait[c];
         end else begin
           writer_wait[c] = 0;
+        end
+        if (u_dut.spare_return_valid[c] && !u_dut.spare_return_ready[c]) begin
+          return_wait[c]++;
+          if (return_wait[c] > max_return_wait[c]) max_return_wait[c] = return_wait[c];
+        end else begin
+          return_wait[c] = 0;
         end
         if (u_dut.done_request_valid[c] && !u_dut.done_request_ready[c]) done_wait[c]++;
         if (u_dut.buf_write_valid[c] && !u_dut.buf_write_ready[c]) write_refused[c] = 1'b1;
@@ -2440,6 +2505,137 @@ module tb_gld_frag_buffer;
     end
   endtask
 
+  // A chain's head page whose link read loses the link port to the other reader. The rival reader
+  // holds a full prefetch path, so the reader under test has the buffer port alone and can read
+  // the head page's four words on consecutive cycles, the last one before the delayed decode is
+  // in. The reader under test first reads a chain of its own, so that its walker was served last
+  // and the rival wins when both walkers ask on one edge. The offset moves the rival's command
+  // against the tested one. With broken set, the head page's link entry has a double error, so
+  // the page freed before its decode must still end the chain.
+  int head_delay_hits[2] = '{0, 0};
+
+  task automatic directed_fragment(int chip, int records, output Frag f);
+    record_hits[chip] = HitMapW;
+    directed_records[chip] = records;
+    wait (directed_frag[chip] != null);
+    f = directed_frag[chip];
+    directed_frag[chip] = null;
+    record_hits[chip] = 0;
+  endtask
+
+  task automatic directed_head_delay(int reader, int offset, bit broken);
+    localparam int HeadWords = 4;
+    int rival = 1 - reader;
+    Frag step[4];
+    longint links_before;
+    longint early_before;
+    longint grants[$];
+    longint taken_at;
+    int waited = 0;
+    desc_hold = 1'b1;
+    hold_reads = 1'b1;
+    step = '{null, null, null, null};
+
+    // Blocker for the rival (one page of four words), a warm-up chain and the tested chain (two
+    // pages each), and the rival's chain (three pages)
+    directed_fragment(0, 8, step[0]);
+    directed_fragment(1, 12, step[1]);
+    directed_fragment(2, 12, step[2]);
+    directed_fragment(3, 24, step[3]);
+    for (int i = 0; i < 4; i++) begin
+      wait (step[i] != null && step[i].done_seen);
+      @(negedge clk);
+      desc_pick = step[i];
+      wait (step[i] != null && step[i].desc_checked);
+    end
+    if (step[0].words != 14 || step[1].pages != 2 || step[2].pages != 2 || step[3].pages != 3) begin
+      $error("head delay: fragments of %0d words and %0d, %0d and %0d pages", step[0].words,
+             step[1].pages, step[2].pages, step[3].pages);
+      errors++;
+    end
+    if (broken) begin
+      automatic int first = $urandom_range(15);
+      automatic int second = (first + 1 + $urandom_range(14)) % 16;
+      `GLD_LINK_ARRAY[step[2].head][first] = ~`GLD_LINK_ARRAY[step[2].head][first];
+      `GLD_LINK_ARRAY[step[2].head][second] = ~`GLD_LINK_ARRAY[step[2].head][second];
+      step[2].ecc_touched = 1'b1;
+      step[2].zero_from = PageLanes;
+      expected_uncorrectable++;
+      expected_corrupted[step[2].chip]++;
+      expect_fatal(ArrayLink, step[2].head);
+      expected_lost += step[2].pages - 1;
+    end
+
+    reader_ready_percent[reader] = 100;
+    reader_ready_percent[rival] = 0;
+    @(negedge clk);
+    command_pick[rival] = step[0];
+    while ((reader_room[rival] || u_dut.gen_reader[0].u_reader.page_valid
+            || u_dut.gen_reader[1].u_reader.page_valid) && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    @(negedge clk);
+    command_pick[reader] = step[1];
+    while ((step[1].words != 0 || !u_dut.reader_idle_each[reader]) && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+
+    // Both commands leave their schedulers on the negedge after these picks, offset apart
+    links_before = head_link_waits[reader];
+    early_before = head_reads_undecided[reader];
+    @(posedge clk);
+    #1ns;
+    if (offset <= 0) command_pick[reader] = step[2];
+    if (offset < 0) repeat (-offset) @(posedge clk);
+    #1ns;
+    command_pick[rival] = step[3];
+    if (offset > 0) repeat (offset) @(posedge clk);
+    #1ns;
+    if (offset > 0) command_pick[reader] = step[2];
+
+    // Grants of the tested chain's head page
+    while (!(read_cmd_valid[reader] && read_cmd_ready[reader] && command_frag[reader] == step[2])
+           && waited < 600) begin
+      @(posedge clk);
+      waited++;
+    end
+    taken_at = cycle;
+    while (grants.size() < HeadWords && waited < 600) begin
+      @(posedge clk);
+      waited++;
+      if (u_dut.buf_read_grant[reader]) grants.push_back(cycle);
+    end
+    #1ns;
+    if (head_link_waits[reader] != links_before) begin
+      if (grants.size() != HeadWords || grants[HeadWords-1] - grants[0] != HeadWords - 1) begin
+        $error("head delay, reader %0d, offset %0d, broken %0b: head page words read on cycles %p after the command on %0d",
+               reader, offset, broken, grants, taken_at);
+        errors++;
+      end else if (head_reads_undecided[reader] != early_before) begin
+        head_delay_hits[broken]++;
+      end
+    end
+
+    reader_ready_percent[rival] = 100;
+    while ((step[0].words != 0 || step[2].words != 0 || step[3].words != 0) && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (8) @(negedge clk);
+    desc_hold = 1'b0;
+    hold_reads = 1'b0;
+    reader_ready_percent[0] = read_ready_percent;
+    reader_ready_percent[1] = second_ready_percent;
+    if (waited >= 2000 || live_frags[0] != 0 || live_frags[1] != 0 || live_frags[2] != 0
+        || live_frags[3] != 0) begin
+      $error("head delay, reader %0d, offset %0d, broken %0b: fragments not read back", reader,
+             offset, broken);
+      errors++;
+    end
+  endtask
+
   // Lone truncations against a full buffer port. Both readers read a backlog at full rate and
   // the other writers stream long fragments, so that every owner asks for its own slot. The
   // target writer takes records of eight hits and is cut at every phase of the frame and after
@@ -2799,6 +2995,7 @@ module tb_gld_frag_buffer;
     sync_percent = 0;
     live_limit = 8;
     sync_patience = 80;
+    command_percent = 50;
     exact_prediction = 1'b0;
     hold_reads = 1'b0;
     chip_enabled = '1;
@@ -2914,6 +3111,23 @@ module tb_gld_frag_buffer;
         second_ready_percent = 35;
         live_limit = 24;
         max_records = 40;
+      end
+      // Head pages read while their decode waits for the link port, then bursts of one-word
+      // fragments on both readers while the writers return spares
+      "reader_asks": begin
+        active_readers = 2;
+        cfg.guarantee_pages = 9'd128;
+        cfg.credit_depth = 16'hFFFF;
+        cfg.credit_rate = 12'hFFF;
+        read_ready_percent = 100;
+        second_ready_percent = 100;
+        command_percent = 100;
+        min_records = 1;
+        max_records = 2;
+        zero_percent = 30;
+        gap_max = 3;
+        live_limit = 24;
+        frags_per_chip = 600;
       end
       // Two chains ending on one edge, with pages lost and with none, then traffic on both
       "chain_pair": begin
@@ -3333,6 +3547,45 @@ module tb_gld_frag_buffer;
       stop_traffic = 1'b0;
     end
 
+    if (mode == "reader_asks") begin
+      stop_traffic = 1'b1;
+      repeat (20) @(negedge clk);
+      for (int reader = 0; reader < Readers; reader++) begin
+        for (int offset = -3; offset <= 3; offset++) begin
+          directed_head_delay(reader, offset, 1'b0);
+          directed_head_delay(reader, offset, 1'b1);
+        end
+      end
+      $display("head delay: %0d steps with a whole head page read before its decode, %0d of them with a broken link",
+               head_delay_hits[0] + head_delay_hits[1], head_delay_hits[1]);
+      for (int u = 0; u < Readers; u++) begin
+        $display("head delay: reader %0d had a word and room without asking in %0d cycles", u,
+                 unasked_cycles[u]);
+      end
+      if (head_delay_hits[0] == 0 || head_delay_hits[1] == 0) begin
+        $error("head delay: no step read a whole head page before its decode, with and without a broken link");
+        errors++;
+      end
+      stop_traffic = 1'b0;
+
+      // A backlog builds while reads are held, then both readers free a page on almost every cycle
+      while (sent_counter[0] < frags_per_chip || sent_counter[1] < frags_per_chip
+             || sent_counter[2] < frags_per_chip || sent_counter[3] < frags_per_chip) begin
+        hold_reads = 1'b1;
+        repeat (300) @(negedge clk);
+        hold_reads = 1'b0;
+        repeat (200) @(negedge clk);
+      end
+      for (int u = 0; u < Readers; u++) begin
+        $display("reader %0d: %0d cycles with a last word to read while the other reader freed a page and a spare return waited",
+                 u, busy_last_words[u]);
+        if (busy_last_words[u] == 0) begin
+          $error("reader %0d never had a last word to read with the release port busy", u);
+          errors++;
+        end
+      end
+    end
+
     // Only the modes that flip bits start the injector, so the others keep their random streams
     if (inject_enabled) begin
       fork
@@ -3425,8 +3678,27 @@ module tb_gld_frag_buffer;
         errors++;
       end
     end
+
+    // A reader with a word and room asks on every cycle and is granted within four
+    for (int u = 0; u < Readers; u++) begin
+      $display("reader %0d: longest wait for the port with a word and room %0d cycles, %0d such cycles without a request",
+               u, max_want_wait[u], unasked_cycles[u]);
+      $display("reader %0d: %0d cycles with room and no page while the walker was on a chain, %0d cycles with a head page's link read held, %0d head pages finished before their decode",
+               u, walker_behind_cycles[u], head_link_waits[u], head_reads_undecided[u]);
+      if (unasked_cycles[u] != 0) begin
+        $error("reader %0d had a word and room without asking for the port in %0d cycles, first at cycle %0d",
+               u, unasked_cycles[u], first_unasked[u]);
+        errors++;
+      end
+      if (max_want_wait[u] > 3) begin
+        $error("reader %0d had a word and room for %0d cycles without a grant", u,
+               max_want_wait[u]);
+        errors++;
+      end
+    end
     for (int c = 0; c < Chips; c++) begin
-      $display("writer %0d: longest wait for the buffer port %0d cycles", c, max_writer_wait[c]);
+      $display("writer %0d: longest wait for the buffer port %0d cycles, for a spare return %0d cycles",
+               c, max_writer_wait[c], max_return_wait[c]);
       if (max_writer_wait[c] > 7) begin
         $error("writer %0d waited %0d cycles for the buffer port", c, max_writer_wait[c]);
         errors++;
