@@ -1,5 +1,5 @@
-// Page allocator checker: no page granted while it is out, every page free or out, and a
-// reader's release taken ahead of the spare returns
+// Page allocator checker: no page granted while it is out, every page free or out, and releases
+// and spare returns taken on the cycle they are offered
 module gld_page_alloc_props
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -83,13 +83,12 @@ module gld_page_alloc_props
   assign pages_conserved = (32'(out_count_q) + 32'(free_pages) == NumPages);
   assign out_counted = (32'(out_count_q) == 32'($countones(out_q)));
 
-  // A release is taken at once, and a spare return waits only for a release or another return
+  // Releases and spare returns are taken at once
   logic release_taken;
   logic return_served;
 
   assign release_taken = !release_valid || release_ready;
-  assign return_served = (spare_return_valid == '0) || release_valid
-      || ((spare_return_valid & spare_return_ready) != '0);
+  assign return_served = (spare_return_valid & ~spare_return_ready) == '0;
 
 `ifdef FORMAL
   // Writers and the reader hand back only pages they hold, each on one port at a time

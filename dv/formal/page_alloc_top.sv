@@ -60,6 +60,35 @@ module page_alloc_top
   always @(posedge clk) started <= 1'b1;
   always @(*) if (!started) assume (!rst_n);
 
+  // A writer holds one spare at a time and gets it only by a grant, so it returns at most one
+  // page between two grants of its own, and never asks for a page while it returns one
+  logic [NumChips-1:0] returned_since_grant;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      returned_since_grant <= '0;
+    end else begin
+      returned_since_grant <= (returned_since_grant | spare_return_valid) & ~page_grant;
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      assume ((spare_return_valid & returned_since_grant) == '0);
+      assume ((spare_return_valid & page_request) == '0);
+    end
+  end
+
+  // So a chip's slot is empty whenever its writer returns a spare
+  for (genvar chip = 0; chip < NumChips; chip++) begin : g_slot_check
+    always @(posedge clk) begin
+      if (rst_n) begin
+        slot_returned_f : assert (!u_page_alloc.spare_slot[chip].valid
+            || returned_since_grant[chip]);
+      end
+    end
+  end
+
   gld_page_alloc #(
       .NumPages(NumPages)
   ) u_page_alloc (
@@ -161,8 +190,9 @@ module page_alloc_top
   end
 
   // Induction needs to know where the allocator keeps each free page: the fresh range, the
-  // returned-page RAM between its pointers, the read in flight and the prefetch FIFO. We only
-  // state this below full size, where the RAM is in flops and its words can be named.
+  // returned-page RAM between its pointers, the read in flight, the prefetch FIFO and the chips'
+  // slots of returned spares. We only state this below full size, where the RAM is in flops and
+  // its words can be named.
   if (NumPages < Pages) begin : g_queue_invariants
     localparam int unsigned PageIndexW = $clog2(NumPages);
     localparam int unsigned CountW = $clog2(NumPages + 1);
@@ -203,6 +233,11 @@ module page_alloc_top
         if (slot < 32'(u_page_alloc.u_prefetch.count)) begin
           free_mask = free_mask | (FirstPage << u_page_alloc.u_prefetch.storage[
               PrefetchIndexW'(prefetch_read + PrefetchIndexW'(slot))]);
+        end
+      end
+      for (int unsigned chip = 0; chip < NumChips; chip++) begin
+        if (u_page_alloc.spare_slot[chip].valid) begin
+          free_mask = free_mask | (FirstPage << u_page_alloc.spare_slot[chip].page);
         end
       end
     end

@@ -5,8 +5,9 @@
 // per cycle by round robin among the writers, and the quota is decided at that grant: the page
 // is charged to the chip as it leaves, and uncharged when the reader frees it or the writer
 // returns it unused. A writer taking its spare into a chain therefore never touches the counts.
-// A page freed by a reader is taken at once, and the writers' spare returns share the cycles
-// without one by round robin.
+// Releases and returns are both taken on the cycle they are offered. A page freed by a reader
+// goes into the FIFO at once, and a returned spare waits in a slot of its chip for a cycle
+// without a release, or goes back to its own writer at the chip's next grant.
 //
 // Every page is free, charged or lost. We count the pages each writer holds and the chains each
 // chip has stored, so that the charge of a chain that can no longer be read (its descriptor or a
@@ -167,12 +168,24 @@ module gld_page_alloc
   logic grant_any;
   logic [$clog2(NumChips)-1:0] grant_index;
 
-  // Releases and returns
-  logic [NumChips-1:0] return_request;
-  logic [ChipW-1:0] return_index;
-  logic return_valid;
-  logic [PageW-1:0] released_page;
-  logic [ChipW-1:0] released_owner;
+  // Releases, returns and the returned spares waiting for the FIFO
+  typedef struct packed {
+    logic                  valid;
+    logic [PageIndexW-1:0] page;
+  } spare_slot_t;
+
+  spare_slot_t [NumChips-1:0] spare_slot;
+  spare_slot_t [NumChips-1:0] spare_slot_next;
+  logic [NumChips-1:0] spare_slot_mismatch;
+  logic [NumChips-1:0] slot_offer;
+  logic [NumChips-1:0] grant_request;
+  logic own_spare;
+  logic [NumChips-1:0] slot_request;
+  logic [NumChips-1:0] slot_write;
+  logic [ChipW-1:0] slot_index;
+  logic slot_write_any;
+  logic [2:0] slot_count;
+  logic [2:0] returned_count;
 
   // Pages out
   logic [PageCountW-1:0] used_pages_next;
@@ -180,17 +193,22 @@ module gld_page_alloc
   // Quota
   chip_quota_t [NumChips-1:0] quota;
   chip_quota_t [NumChips-1:0] quota_next;
-  logic [NumChips-1:0] uncharge;
+  logic [NumChips-1:0] release_uncharge;
+  logic [NumChips-1:0] return_uncharge;
   (* keep *) logic [NumChips-1:0][CountW-1:0] charged_up;
   logic [NumChips-1:0][CountW-1:0] held_up;
   logic [NumChips-1:0][CountW-1:0] held_down;
+  logic [NumChips-1:0][CountW-1:0] held_down_two;
   logic [NumChips-1:0][CountW-1:0] kept;
   logic [NumChips-1:0][CountW-1:0] kept_up;
   logic [NumChips-1:0][CountW-1:0] kept_down;
+  logic [NumChips-1:0][CountW-1:0] kept_down_two;
   (* keep *) logic [NumChips-1:0][CountW-1:0] charged_stay;
   (* keep *) logic [NumChips-1:0][CountW-1:0] charged_rise;
   (* keep *) logic [NumChips-1:0][CountW-1:0] charged_fall;
+  (* keep *) logic [NumChips-1:0][CountW-1:0] charged_fall_two;
   (* keep *) logic [NumChips-1:0][CountW-1:0] charged_down;
+  (* keep *) logic [NumChips-1:0][CountW-1:0] charged_down_two;
   logic [QuotaW-1:0] guarantee;
   logic [PoolTotalW-1:0] guaranteed_total;
   pool_t pool;
@@ -232,21 +250,31 @@ module gld_page_alloc
   logic [NumChips-1:0] quota_mismatch;
   logic pool_mismatch;
   logic grant_arb_mismatch;
-  logic release_arb_mismatch;
+  logic slot_arb_mismatch;
   logic prefetch_mismatch;
 
-  // Page on offer
+  // Page on offer. A chip whose returned spare still waits in its slot gets that page back, and
+  // the others get a fresh page or one from the FIFO.
   assign fresh_left = (fresh_count != AllPages);
   assign offer_valid = fresh_left || prefetch_valid;
-  assign page_granted = fresh_left ? fresh_count[PageIndexW-1:0] : prefetch_page;
-  assign page_available = offer_valid || queue.fetch_inflight || (queue.count != '0);
+  assign own_spare = spare_slot[grant_index].valid;
+  assign page_granted = own_spare ? spare_slot[grant_index].page
+      : fresh_left ? fresh_count[PageIndexW-1:0] : prefetch_page;
+  assign page_available = offer_valid || queue.fetch_inflight || (queue.count != '0)
+      || (slot_count != '0);
+
+  for (genvar chip = 0; chip < NumChips; chip++) begin : gen_offer
+    assign slot_offer[chip] = spare_slot[chip].valid || offer_valid;
+  end
+
+  assign grant_request = page_request & grant_eligible & slot_offer & {NumChips{!loss.hold}};
 
   gld_rr_arb #(
       .N(NumChips)
   ) u_grant_arb (
       .clk         (clk),
       .rst_n       (rst_n),
-      .request     (page_request & grant_eligible & {NumChips{offer_valid && !loss.hold}}),
+      .request     (grant_request),
       .advance     (1'b1),
       .grant       (page_grant),
       .grant_index (grant_index),
@@ -254,43 +282,76 @@ module gld_page_alloc
       .tmr_mismatch(grant_arb_mismatch)
   );
 
-  // Releases and spare returns share the FIFO's write port. A release is taken at once, which
-  // keeps the readers' release FIFOs from filling. A spare return waits meanwhile, but only as
-  // long as the readers free a page on every cycle, which takes a read of a page's last word on
-  // every cycle.
-  assign return_request = release_valid ? '0 : spare_return_valid;
-
-  gld_rr_arb #(
-      .N(NumChips)
-  ) u_return_arb (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .request     (return_request),
-      .advance     (1'b1),
-      .grant       (spare_return_ready),
-      .grant_index (return_index),
-      .grant_valid (return_valid),
-      .tmr_mismatch(release_arb_mismatch)
-  );
-
+  // Releases and returns
+  // Both are taken at once, so a returned spare is uncharged on the cycle its writer offers it
+  // and can never be taken back into a new fragment unseen. The slot of a chip is always empty
+  // when its writer returns a spare, because the writer first needs a grant, which empties it.
   assign release_ready = 1'b1;
+  assign spare_return_ready = '1;
 
   always_comb begin
-    released_page  = release_page.page;
-    released_owner = release_page.owner;
-    if (!release_valid) begin
-      released_page  = spare_return_page[return_index];
-      released_owner = return_index;
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      spare_slot_next[chip] = spare_slot[chip];
+      if (rebuild || (page_grant[chip] && own_spare) || slot_write[chip]) begin
+        spare_slot_next[chip].valid = 1'b0;
+      end
+      if (spare_return_valid[chip]) begin
+        spare_slot_next[chip].valid = 1'b1;
+        spare_slot_next[chip].page  = spare_return_page[chip][PageIndexW-1:0];
+      end
     end
   end
 
-  assign ram_write = release_valid || return_valid;
-  assign ram_write_page = released_page[PageIndexW-1:0];
+  for (genvar chip = 0; chip < NumChips; chip++) begin : gen_spare_slot
+    gld_tmr_reg #(
+        .T(spare_slot_t)
+    ) u_tmr_slot (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (1'b1),
+        .next    (spare_slot_next[chip]),
+        .value   (spare_slot[chip]),
+        .mismatch(spare_slot_mismatch[chip])
+    );
+  end
+
+  // A waiting spare goes into the FIFO on a cycle without a release, unless its chip may be
+  // granted it in the same cycle
+  for (genvar chip = 0; chip < NumChips; chip++) begin : gen_slot_request
+    assign slot_request[chip] = spare_slot[chip].valid && !release_valid && !rebuild
+        && !grant_request[chip];
+  end
+
+  gld_rr_arb #(
+      .N(NumChips)
+  ) u_slot_arb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (slot_request),
+      .advance     (1'b1),
+      .grant       (slot_write),
+      .grant_index (slot_index),
+      .grant_valid (slot_write_any),
+      .tmr_mismatch(slot_arb_mismatch)
+  );
+
+  always_comb begin
+    slot_count = '0;
+    returned_count = '0;
+    for (int unsigned chip = 0; chip < NumChips; chip++) begin
+      slot_count = slot_count + 3'(spare_slot[chip].valid);
+      returned_count = returned_count + 3'(spare_return_valid[chip]);
+    end
+  end
+
+  assign ram_write = release_valid || slot_write_any;
+  assign ram_write_page = release_valid ? release_page.page[PageIndexW-1:0]
+      : spare_slot[slot_index].page;
 
   // Read ahead into the prefetch FIFO, one page in flight. A rebuild first drains the prefetch
   // FIFO into the lost count, which it then clears.
   assign drain_pop = loss.draining && prefetch_valid;
-  assign prefetch_pop = (grant_any && !fresh_left) || drain_pop;
+  assign prefetch_pop = (grant_any && !own_spare && !fresh_left) || drain_pop;
   assign ram_read = (queue.count != '0) && !loss.draining
       && ((32'(prefetch_count) + 32'(queue.fetch_inflight) - 32'(prefetch_pop)) < PrefetchDepth);
 
@@ -370,7 +431,7 @@ module gld_page_alloc
   always_comb begin
     if (rebuild) begin
       fresh_count_next = '0;
-    end else if (grant_any && fresh_left) begin
+    end else if (grant_any && !own_spare && fresh_left) begin
       fresh_count_next = fresh_count + 1'b1;
     end else begin
       fresh_count_next = fresh_count;
@@ -420,8 +481,8 @@ module gld_page_alloc
     if (rebuild) begin
       used_pages_next = '0;
     end else begin
-      used_pages_next = used_pages + PageCountW'(grant_any) - PageCountW'(ram_write)
-          + PageCountW'(drop_pending) + PageCountW'(drain_pop);
+      used_pages_next = used_pages + PageCountW'(grant_any) - PageCountW'(release_valid)
+          - PageCountW'(returned_count) + PageCountW'(drop_pending) + PageCountW'(drain_pop);
     end
   end
 
@@ -437,7 +498,7 @@ module gld_page_alloc
   );
 
   assign free_pages = (AllPages - fresh_count) + queue.count + CountW'(prefetch_count)
-      + CountW'(queue.fetch_inflight) + CountW'(drop_pending);
+      + CountW'(queue.fetch_inflight) + CountW'(drop_pending) + CountW'(slot_count);
 
   // Quota, two register stages and a third for the pool total, so a decision sees counts up to
   // three cycles old
@@ -463,21 +524,26 @@ module gld_page_alloc
     assign charged_up[chip] = quota[chip].charged + 1'b1;
     assign held_up[chip] = chains[chip].held + 1'b1;
     assign held_down[chip] = chains[chip].held - 1'b1;
+    assign held_down_two[chip] = chains[chip].held - CountW'(2);
     assign kept[chip] = quota[chip].charged - abandon.amount;
     assign kept_up[chip] = kept[chip] + 1'b1;
     assign kept_down[chip] = kept[chip] - 1'b1;
+    assign kept_down_two[chip] = kept[chip] - CountW'(2);
     assign charged_down[chip] = quota[chip].charged - 1'b1;
+    assign charged_down_two[chip] = quota[chip].charged - CountW'(2);
   end
 
   assign pool_grant = grant_any && !quota[grant_index].below_guarantee;
 
   for (genvar chip = 0; chip < NumChips; chip++) begin : gen_uncharge
-    assign uncharge[chip] = ram_write && (released_owner == ChipW'(chip));
+    assign release_uncharge[chip] = release_valid && (release_page.owner == ChipW'(chip));
+    assign return_uncharge[chip]  = spare_return_valid[chip];
   end
 
   // Charged pages, pool use and decision per chip
-  // The count moves by one at most. Its three next values are kept nets, because synthesis
-  // otherwise folds the late grant and uncharge into the adders, and these two only select.
+  // A chip's release and its spare return can come in one cycle, so the count moves by two at
+  // most. Its next values are kept nets, because synthesis otherwise folds the late grant and
+  // uncharge into the adders, and these only select.
   always_comb begin
     pool_total_next = '0;
     for (int unsigned chip = 0; chip < NumChips; chip++) begin
@@ -488,29 +554,35 @@ module gld_page_alloc
         charged_stay[chip] = '0;
         charged_rise[chip] = '0;
         charged_fall[chip] = '0;
+        charged_fall_two[chip] = '0;
       end else if (strand[chip]) begin
         charged_stay[chip] = chains[chip].held;
         charged_rise[chip] = held_up[chip];
         charged_fall[chip] = held_down[chip];
+        charged_fall_two[chip] = held_down_two[chip];
       end else if (transfer[chip]) begin
         charged_stay[chip] = kept[chip];
         charged_rise[chip] = kept_up[chip];
         charged_fall[chip] = kept_down[chip];
+        charged_fall_two[chip] = kept_down_two[chip];
       end else begin
         charged_stay[chip] = quota[chip].charged;
         charged_rise[chip] = charged_up[chip];
         charged_fall[chip] = charged_down[chip];
+        charged_fall_two[chip] = charged_down_two[chip];
       end
       case ({
-        page_grant[chip], uncharge[chip]
+        page_grant[chip], release_uncharge[chip], return_uncharge[chip]
       })
-        2'b10:   quota_next[chip].charged = charged_rise[chip];
-        2'b01:   quota_next[chip].charged = charged_fall[chip];
-        default: quota_next[chip].charged = charged_stay[chip];
+        3'b100:                 quota_next[chip].charged = charged_rise[chip];
+        3'b010, 3'b001, 3'b111: quota_next[chip].charged = charged_fall[chip];
+        3'b011:                 quota_next[chip].charged = charged_fall_two[chip];
+        default:                quota_next[chip].charged = charged_stay[chip];
       endcase
       quota_next[chip].recent = {
         quota[chip].recent[1:0],
-        page_grant[chip] || uncharge[chip] || strand[chip] || transfer[chip] || rebuild
+        page_grant[chip] || release_uncharge[chip] || return_uncharge[chip] || strand[chip]
+            || transfer[chip] || rebuild
       };
       quota_next[chip].below_guarantee = (quota[chip].charged < guarantee);
       if (quota[chip].charged >= guarantee) begin
@@ -710,8 +782,8 @@ module gld_page_alloc
 
   assign tmr_mismatch = (chains_mismatch != '0) || abandon_mismatch || loss_mismatch
       || drop_mismatch || fresh_mismatch || queue_mismatch || used_mismatch
-      || (quota_mismatch != '0) || pool_mismatch || grant_arb_mismatch || release_arb_mismatch
-      || prefetch_mismatch;
+      || (quota_mismatch != '0) || pool_mismatch || grant_arb_mismatch || slot_arb_mismatch
+      || prefetch_mismatch || (spare_slot_mismatch != '0);
 
 `ifndef SYNTHESIS
   logic [PoolTotalW-1:0] charged_total;
@@ -738,7 +810,8 @@ module gld_page_alloc
   assert property (@(posedge clk) disable iff (!rst_n) queue.fetch_inflight |-> prefetch_in_ready);
 
   release_needs_used_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ram_write |-> used_pages != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(used_pages) >= 32'(release_valid) + 32'(returned_count));
 
   returned_count_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n) queue.count <= AllPages);
@@ -747,7 +820,13 @@ module gld_page_alloc
   for (genvar chip = 0; chip < NumChips; chip++) begin : g_chip_checks
     charge_no_underflow_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        uncharge[chip] |-> quota[chip].charged != '0);
+        32'(quota[chip].charged) >= 32'(release_uncharge[chip]) + 32'(return_uncharge[chip]));
+
+    // A writer returns a spare only once its slot is empty, and is never granted while it holds
+    // one
+    slot_free_at_return_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        spare_return_valid[chip] |-> !spare_slot[chip].valid && !page_grant[chip]);
 
     grant_decided_a :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -824,10 +903,15 @@ module gld_page_alloc
       release_page
   ));
 
-  // A spare return waits only for a release or another writer's return
-  return_served_a :
+  // A waiting spare goes into the FIFO on a cycle without a release unless its chip asks for a
+  // page it may be granted
+  slot_served_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_request != '0) |-> slot_write_any);
+
+  // A page leaves its slot once
+  slot_single_use_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (spare_return_valid != '0) && !release_valid |-> return_valid);
+      !(slot_write_any && grant_any && own_spare && (slot_index == grant_index)));
 `endif
 
 endmodule

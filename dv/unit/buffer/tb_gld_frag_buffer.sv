@@ -1056,8 +1056,7 @@ module tb_gld_frag_buffer;
         end else begin
           want_wait[u] = 0;
         end
-        if (reader_wants[u] && reader_last_word[u] && u_dut.reader_release_valid[1-u]
-            && (u_dut.spare_return_valid & ~u_dut.spare_return_ready) != '0) begin
+        if (reader_wants[u] && reader_last_word[u] && u_dut.reader_release_valid[1-u]) begin
           busy_last_words[u]++;
         end
         if (reader_walker_behind[u]) walker_behind_cycles[u]++;
@@ -1114,23 +1113,32 @@ module tb_gld_frag_buffer;
     end
   end
 
-  // Each page between its grant and its return, from the allocator's ports. A page granted while
-  // out, or returned while free, means two owners. A rebuild takes every page back.
+  // Each page between its grant and its release or return, from the allocator's ports. A page
+  // granted while out, or handed back while free, means two owners. A rebuild takes every page
+  // back.
   bit page_out[Pages];
   longint pages_granted = 0;
+
+  function automatic void page_back(int page, string how);
+    if (!page_out[page]) begin
+      $error("page %0d %s while free", page, how);
+      errors++;
+    end
+    page_out[page] = 1'b0;
+    page_returned[page] = cycle;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n || u_dut.u_page_alloc.rebuild) begin
       foreach (page_out[p]) page_out[p] = 1'b0;
     end else begin
-      if (u_dut.u_page_alloc.ram_write) begin
-        automatic int page = int'(u_dut.u_page_alloc.released_page);
-        if (!page_out[page]) begin
-          $error("page %0d returned to the allocator while free", page);
-          errors++;
+      if (u_dut.release_valid && u_dut.release_ready) begin
+        page_back(int'(u_dut.release_page.page), "released");
+      end
+      for (int c = 0; c < Chips; c++) begin
+        if (u_dut.spare_return_valid[c] && u_dut.spare_return_ready[c]) begin
+          page_back(int'(u_dut.spare_return_page[c]), "returned");
         end
-        page_out[page] = 1'b0;
-        page_returned[page] = cycle;
       end
       if (u_dut.page_grant != '0) begin
         automatic int page = int'(u_dut.page_granted);
@@ -1967,7 +1975,7 @@ module tb_gld_frag_buffer;
   // pages are fetched within a cycle or two. One word is fetched a cycle, so the two chains end
   // on adjacent edges at the closest. Empty fragments of chips 2 and 3 hand their spares back gap
   // cycles after their headers, and a sweep of the gap brings the returns onto the last pages,
-  // which the allocator takes first while the returns wait. With loss, a chain of chip 3 is
+  // which the allocator takes on the same edge. With loss, a chain of chip 3 is
   // stranded first, so pages are lost and the rebuild waits for idle.
   int pair_hits[2];
   int pair_held[2];
@@ -2026,8 +2034,7 @@ module tb_gld_frag_buffer;
       begin
         pair_hit = 1'b1;
       end
-      if (u_dut.release_valid && u_dut.release_page.last
-          && (u_dut.spare_return_valid & ~u_dut.spare_return_ready) != '0) begin
+      if (u_dut.release_valid && u_dut.release_page.last && u_dut.spare_return_valid != '0) begin
         pair_held_seen = 1'b1;
       end
     end
@@ -3538,10 +3545,10 @@ module tb_gld_frag_buffer;
       end
       $display("chain pair: last pages on the same or adjacent edges in %0d sweep steps with nothing lost and %0d with pages lost",
                pair_hits[0], pair_hits[1]);
-      $display("chain pair: a last page taken ahead of a waiting spare return in %0d and %0d steps",
+      $display("chain pair: a last page taken on the edge of a spare return in %0d and %0d steps",
                pair_held[0], pair_held[1]);
       if (pair_hits[0] == 0 || pair_hits[1] == 0 || pair_held[0] == 0 || pair_held[1] == 0) begin
-        $error("chain pair: the sweep missed both last pages on adjacent edges or a spare return held by one");
+        $error("chain pair: the sweep missed both last pages on adjacent edges or a spare return on the edge of one");
         errors++;
       end
       stop_traffic = 1'b0;
@@ -3577,7 +3584,7 @@ module tb_gld_frag_buffer;
         repeat (200) @(negedge clk);
       end
       for (int u = 0; u < Readers; u++) begin
-        $display("reader %0d: %0d cycles with a last word to read while the other reader freed a page and a spare return waited",
+        $display("reader %0d: %0d cycles with a last word to read while the other reader freed a page",
                  u, busy_last_words[u]);
         if (busy_last_words[u] == 0) begin
           $error("reader %0d never had a last word to read with the release port busy", u);
@@ -3701,6 +3708,11 @@ module tb_gld_frag_buffer;
                c, max_writer_wait[c], max_return_wait[c]);
       if (max_writer_wait[c] > 7) begin
         $error("writer %0d waited %0d cycles for the buffer port", c, max_writer_wait[c]);
+        errors++;
+      end
+      // The allocator takes every spare return on the cycle it is offered
+      if (max_return_wait[c] != 0) begin
+        $error("writer %0d waited %0d cycles to return a spare", c, max_return_wait[c]);
         errors++;
       end
     end
