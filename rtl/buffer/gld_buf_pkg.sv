@@ -10,7 +10,6 @@ package gld_buf_pkg;
   localparam int unsigned LanesPerWord = BufWordW / UpW;
   localparam int unsigned LaneW = $clog2(LanesPerWord);
   localparam int unsigned PageLanes = WordsPerPage * LanesPerWord;
-  localparam int unsigned PageLaneW = $clog2(PageLanes);
   localparam int unsigned UpShift = $clog2(UpW);
   localparam int unsigned FragBitsW = FragWordsW + UpShift;
 
@@ -75,29 +74,31 @@ package gld_buf_pkg;
     logic             last;
   } gld_page_free_t;
 
-  // Chain page to read. A fill page stands for words lost behind a broken link and is sent as
-  // zero words without a buffer read.
+  // Chain page to read. Only the full buffer words of a fragment are read, so a page gives words
+  // 0 to last_word, and an empty page, which holds only the fragment's partial last word, is freed
+  // without a read. A fill page stands for words lost behind a broken link and is sent as zero
+  // words without a buffer read. A broken-end page is the last one read of a chain broken past
+  // it with no full word left to fill, so its last word carries the fragment's corrupt mark.
   typedef struct packed {
-    logic [PageW-1:0]     page;
-    logic [ChipW-1:0]     owner;
-    logic [PageLaneW-1:0] last_lane;
-    logic                 fill;
-    logic                 fragment_start;
-    logic                 chain_end;
+    logic [PageW-1:0]      page;
+    logic [ChipW-1:0]      owner;
+    logic [WordIndexW-1:0] last_word;
+    logic                  empty;
+    logic                  fill;
+    logic                  fragment_start;
+    logic                  chain_end;
+    logic                  broken_end;
   } gld_read_page_t;
 
-  // Buffer word on its way from the SRAM to the prefetch FIFO
+  // Buffer word on its way from the SRAM to the prefetch FIFO. The mark of a head page's last
+  // word may still wait for the head's link decode in the first stage.
   typedef struct packed {
     logic             valid;
-    logic [LaneW-1:0] last_lane;
     logic [ChipW-1:0] owner;
     logic             fill;
     logic             fragment_start;
+    logic             broken_end;
+    logic             head_end;
   } gld_read_tag_t;
-
-  typedef struct packed {
-    logic [LaneW-1:0] last_lane;
-    logic             corrupt;
-  } gld_read_lanes_t;
 
 endpackage

@@ -134,6 +134,8 @@ module gld_frag_buffer
   logic [NumUplinks-1:0] reader_release_valid;
   logic [NumUplinks-1:0] reader_release_ready;
   gld_page_free_t [NumUplinks-1:0] reader_release_page;
+  logic [NumUplinks-1:0] reader_release_urgent;
+  logic [NumUplinks-1:0] release_request;
   logic [NumUplinks-1:0] release_grant;
   logic release_index;
   logic [NumUplinks-1:0] reader_abandon_valid;
@@ -453,6 +455,7 @@ module gld_frag_buffer
         .release_valid     (reader_release_valid[uplink]),
         .release_ready     (reader_release_ready[uplink]),
         .release_page      (reader_release_page[uplink]),
+        .release_urgent    (reader_release_urgent[uplink]),
         .abandon_valid     (reader_abandon_valid[uplink]),
         .abandon_ready     (reader_abandon_ready[uplink]),
         .abandon_owner     (reader_abandon_owner[uplink]),
@@ -468,13 +471,17 @@ module gld_frag_buffer
     );
   end
 
-  // Page releases and abandoned chains into the allocator. The allocator takes every release,
-  // so the two readers alternate when both offer one. A page waiting in a reader keeps that
-  // reader busy, which holds off the rebuild.
+  // Page releases and abandoned chains into the allocator. The allocator takes every release.
+  // A reader whose release FIFO is past its empty-page limit goes first, which keeps room in
+  // both FIFOs for every read, and otherwise the two readers alternate when both offer one. A
+  // page waiting in a reader keeps that reader busy, which holds off the rebuild.
+  assign release_request = ((reader_release_urgent & reader_release_valid) != '0)
+      ? (reader_release_urgent & reader_release_valid) : reader_release_valid;
+
   gld_pair_arb u_release_arb (
       .clk         (clk),
       .rst_n       (rst_n),
-      .request     (reader_release_valid),
+      .request     (release_request),
       .taken       (release_ready),
       .grant       (release_grant),
       .grant_index (release_index),
@@ -610,6 +617,14 @@ module gld_frag_buffer
   readers_apart_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       (reader_release_valid == '1) |-> reader_release_page[0].page != reader_release_page[1].page);
+
+  // Only one reader at a time is past its empty-page limit, and it is offering
+  urgent_single_a :
+  assert property (@(posedge clk) disable iff (!rst_n) reader_release_urgent != '1);
+
+  urgent_offered_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (reader_release_urgent & ~reader_release_valid) == '0);
 
   // A release held back by the other reader keeps the buffer from idle
   held_release_not_idle_a :

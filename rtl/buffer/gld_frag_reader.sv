@@ -1,14 +1,16 @@
 // Fragment reader
 //
 // A walker follows each command's page chain through the link table, and a fetcher reads the
-// pages' words and frees each page after its last word. The words pass a register stage and the
-// decoder before they enter the prefetch FIFO. A link entry with a double error ends the walk, and
-// the rest of the fragment goes out as zero words marked corrupt, so its length holds. The link
-// table, the buffer port and the page release path may be shared with another reader, so each
-// request is held until it is granted. Freed pages wait in a release FIFO, so a buffer read
-// waits only for a page and for room in the prefetch path. A command that the walker cannot
-// take at once waits in a skid register, so the ready to the scheduler leaves a register. Control
-// state is held in protected registers.
+// full buffer words of each page and frees the page after its last one. The payload words of a
+// fragment's partial last word travel with its descriptor, so that word is never read, and a page
+// that holds only it is freed without a read. The words pass a register stage and the decoder
+// before they enter the prefetch FIFO. A link entry with a double error ends the walk, and the
+// rest of the fragment's full words go out as zero words marked corrupt, so its length holds. The
+// link table and the buffer port may be shared with another reader, so each request is held until
+// it is granted. Freed pages wait in a release FIFO that never holds a read, so a buffer read
+// waits only for a page and for room in the prefetch path. A command that the walker cannot take
+// at once waits in a skid register, so the ready to the scheduler leaves a register. Control state
+// is held in protected registers.
 module gld_frag_reader
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -45,6 +47,7 @@ module gld_frag_reader
     output logic                            release_valid,
     input  logic                            release_ready,
     output gld_page_free_t                  release_page,
+    output logic                            release_urgent,
     output logic                            abandon_valid,
     input  logic                            abandon_ready,
     output logic           [     ChipW-1:0] abandon_owner,
@@ -68,9 +71,13 @@ module gld_frag_reader
   localparam int unsigned PrefetchDepth = 4;
   localparam int unsigned PrefetchCountW = $clog2(PrefetchDepth + 1);
   localparam int unsigned PageQueueCountW = $clog2(PageQueueDepth + 1);
-  localparam int unsigned ReleaseDepth = 3;
+  localparam int unsigned ReleaseDepth = 4;
   localparam int unsigned ReleaseCountW = $clog2(ReleaseDepth + 1);
   localparam int unsigned PageShift = $clog2(PageLanes);
+  // Entries below which a page is freed without a read. A read may fill the two entries above.
+  localparam logic [ReleaseCountW-1:0] EmptyFreeLimit = ReleaseCountW'(ReleaseDepth - 2);
+  // A chain with fewer lanes than this has no full word past its head page
+  localparam logic [FragWordsW-1:0] HeadOnlyLanes = FragWordsW'(PageLanes + LanesPerWord);
 
   typedef enum logic [1:0] {
     WalkIdle   = 2'd0,
@@ -95,11 +102,14 @@ module gld_frag_reader
     logic           head;
   } release_entry_t;
 
-  // Head page of a chain, queued before its link entry is decoded
+  // Head page of a chain, queued before its link entry is decoded. The decode is known as soon as
+  // the walker has it, and decided once the abandon behind a broken entry has been taken.
   typedef struct packed {
     logic open;
+    logic known;
     logic decided;
     logic chain_end;
+    logic only_full;
   } head_t;
 
   // Command skid register
@@ -121,7 +131,9 @@ module gld_frag_reader
   logic command_single;
   logic command_push;
   logic walk_step;
+  logic walk_push;
   logic walk_last_page;
+  logic [FragWordsW-1:0] entry_lanes;
   gld_read_page_t walk_entry;
   logic page_push;
   logic page_in_ready;
@@ -144,19 +156,22 @@ module gld_frag_reader
   logic [WordIndexW-1:0] fetch_word;
   logic [WordIndexW-1:0] fetch_word_next;
   logic fetch_last_word;
-  logic [LaneW-1:0] fetch_last_lane;
   logic fetch_room;
   logic fill_issue;
+  logic empty_free;
   logic word_issue;
   gld_read_tag_t inflight;
   gld_read_tag_t inflight_next;
+  gld_read_tag_t inflight_marked;
   gld_read_tag_t read_tag;
+  logic unused_read_tag_head;
 
   // Release FIFO
   release_entry_t release_in;
   release_entry_t release_out;
   logic release_push;
   logic release_room;
+  logic release_spare;
   logic release_held;
   logic release_take;
   logic release_head_take;
@@ -172,14 +187,14 @@ module gld_frag_reader
   logic [BufWordW-1:0] decoded_word;
   logic word_checked;
   logic word_double;
+  logic word_marked;
   logic word_corrupt;
   logic marked;
   logic marked_next;
   logic fragment_hit;
 
   // Prefetch FIFO and output
-  gld_read_lanes_t prefetch_lanes_in;
-  gld_read_lanes_t prefetch_lanes;
+  logic prefetch_corrupt;
   logic [BufWordW-1:0] prefetch_word_in;
   logic [BufWordW-1:0] prefetch_word;
   logic prefetch_in_ready;
@@ -241,7 +256,8 @@ module gld_frag_reader
   // the decoder and the page queue in one cycle. We queue a command's head page as the command
   // is taken, and the head page's link entry then decides only what follows it. A chain's command
   // waits until the previous chain's head page has been freed with its chain end, so the head
-  // register below always speaks of a single head page.
+  // register below always speaks of a single head page. Every page is queued, also one with no
+  // full word, because its release frees it, but a fill page with no full word is left out.
   assign command_single = (command.words <= FragWordsW'(PageLanes));
   assign command_push = (walk.state == WalkIdle) && command_valid && page_in_ready
       && (command_single || !head.open);
@@ -275,28 +291,40 @@ module gld_frag_reader
   assign link_broken = link_checked && link_double;
   // The pages behind a broken link are given up as the walk stops, one chain at a time. The
   // head page is queued already, so its decode waits for no room in the page queue.
-  assign walk_step = (walk.state == WalkDecode) && (walk.first || page_in_ready)
+  assign walk_push = !walk.first && !(walk.broken && walk_entry.empty);
+  assign walk_step = (walk.state == WalkDecode) && (!walk_push || page_in_ready)
       && (!link_broken || abandon_ready);
-  assign page_push = command_push || (walk_step && !walk.first);
-  assign abandon_valid = (walk.state == WalkDecode) && (walk.first || page_in_ready) && link_broken;
+  assign page_push = command_push || (walk_step && walk_push);
+  assign abandon_valid = (walk.state == WalkDecode) && (!walk_push || page_in_ready) && link_broken;
   assign abandon_owner = walk.owner;
   assign abandon_pages = PageCountW'((walk.lanes_left - 1'b1) >> PageShift);
 
+  // Lanes of the page to queue, a whole page unless it is the fragment's last
   always_comb begin
+    if (walk.state == WalkIdle) begin
+      entry_lanes = command_single ? command.words : FragWordsW'(PageLanes);
+    end else begin
+      entry_lanes = walk_last_page ? walk.lanes_left : FragWordsW'(PageLanes);
+    end
+  end
+
+  always_comb begin
+    walk_entry.last_word = WordIndexW'((entry_lanes >> LaneW) - 1'b1);
+    walk_entry.empty = (entry_lanes < FragWordsW'(LanesPerWord));
     if (walk.state == WalkIdle) begin
       walk_entry.page = command.head_page;
       walk_entry.owner = command.chip;
-      walk_entry.last_lane = command_single ? PageLaneW'(command.words - 1'b1) : '1;
       walk_entry.fill = 1'b0;
       walk_entry.fragment_start = 1'b1;
       walk_entry.chain_end = command_single;
+      walk_entry.broken_end = 1'b0;
     end else begin
       walk_entry.page = walk.page;
       walk_entry.owner = walk.owner;
-      walk_entry.last_lane = walk_last_page ? PageLaneW'(walk.lanes_left - 1'b1) : '1;
       walk_entry.fill = walk.broken;
       walk_entry.fragment_start = 1'b0;
       walk_entry.chain_end = !walk.broken && (walk_last_page || link_broken);
+      walk_entry.broken_end = link_broken && (walk.lanes_left < HeadOnlyLanes);
     end
   end
 
@@ -347,15 +375,23 @@ module gld_frag_reader
   assign link_corrected = walk_step && link_checked && link_single;
   assign link_uncorrectable = walk_step && link_broken;
 
-  // Head page's chain end, set when its link entry is decoded. The fetcher may finish the page
+  // Head page's chain end, known when its link entry is decoded. The fetcher may finish the page
   // before that, and then the page's release waits in the FIFO and the register stays open until
-  // the release leaves with the decided end.
+  // the release leaves with the decided end. A broken head entry is decided only once its abandon
+  // has been taken, so the allocator never sees the chain end before the pages given up.
   always_comb begin
     head_next = head;
     if (command_accept && !command_single) begin
-      head_next = '{open: 1'b1, decided: 1'b0, chain_end: 1'b0};
-    end else if (walk_step && walk.first) begin
-      head_next.decided   = 1'b1;
+      head_next = '{
+          open: 1'b1,
+          known: 1'b0,
+          decided: 1'b0,
+          chain_end: 1'b0,
+          only_full: command.words < HeadOnlyLanes
+      };
+    end else if ((walk.state == WalkDecode) && walk.first) begin
+      head_next.known = 1'b1;
+      head_next.decided = walk_step;
       head_next.chain_end = link_broken;
     end else if ((page_pop && fetch_head && head.decided) || release_head_take) begin
       head_next.open = 1'b0;
@@ -391,22 +427,22 @@ module gld_frag_reader
       .tmr_mismatch(page_queue_mismatch)
   );
 
-  // Fetcher, one word a cycle for fill pages. It reads only from the page queue's head, never
-  // from a command in the cycle it is taken, since that path missed the clock.
-  assign fetch_last_word = (fetch_word == page_head.last_lane[PageLaneW-1:LaneW]);
-  assign fetch_last_lane = fetch_last_word ? page_head.last_lane[LaneW-1:0] : '1;
+  // Fetcher, one word a cycle for fill pages and one cycle for an empty page. It reads only from
+  // the page queue's head, never from a command in the cycle it is taken, since that path missed
+  // the clock.
+  assign fetch_last_word = (fetch_word == page_head.last_word);
   assign fetch_room = (32'(prefetch_count) + 32'(inflight.valid) + 32'(read_tag.valid))
       < PrefetchDepth;
 
-  // The request rests on this reader's registers alone. A last word also needs a free entry in
-  // the release FIFO, which the allocator's priority for releases keeps from filling.
+  // The request rests on this reader's registers alone, and never on the release FIFO, which
+  // always has room for the page of a read (see below). An empty page waits for a lower fill.
   assign fetch_head = page_head.fragment_start && !page_head.chain_end;
-  assign buf_read_request = page_valid && !page_head.fill && fetch_room
-      && (!fetch_last_word || release_room);
+  assign buf_read_request = page_valid && !page_head.empty && !page_head.fill && fetch_room;
   assign buf_read_address = {page_head.page, fetch_word};
   assign fill_issue = page_valid && page_head.fill && fetch_room;
+  assign empty_free = page_valid && page_head.empty && release_spare;
   assign word_issue = buf_read_grant || fill_issue;
-  assign page_pop = word_issue && fetch_last_word;
+  assign page_pop = (word_issue && fetch_last_word) || empty_free;
 
   // Word counter
   assign fetch_word_next = fetch_last_word ? '0 : fetch_word + 1'b1;
@@ -422,13 +458,18 @@ module gld_frag_reader
       .mismatch(fetch_word_mismatch)
   );
 
-  // Word in the SRAM, then in the read flops
+  // Word in the SRAM, then in the read flops. When a broken head entry leaves no full word to
+  // fill, the head page's last word carries the corrupt mark. The walker decodes the head entry
+  // at most four cycles after the command, so the decode is known one stage after that word's
+  // read even when it was not known at the read.
   always_comb begin
     inflight_next.valid = word_issue;
-    inflight_next.last_lane = fetch_last_lane;
     inflight_next.owner = page_head.owner;
     inflight_next.fill = page_head.fill;
     inflight_next.fragment_start = page_head.fragment_start && (fetch_word == '0);
+    inflight_next.broken_end = fetch_last_word && (page_head.broken_end
+        || (fetch_head && head.only_full && head.known && head.chain_end));
+    inflight_next.head_end = fetch_last_word && fetch_head && head.only_full && !head.known;
   end
 
   gld_tmr_reg #(
@@ -442,13 +483,22 @@ module gld_frag_reader
       .mismatch(inflight_mismatch)
   );
 
+  // The mark is settled by the read flops, so their copy of the wait flag stays clear
+  assign unused_read_tag_head = read_tag.head_end;
+
+  always_comb begin
+    inflight_marked = inflight;
+    inflight_marked.broken_end = inflight.broken_end || (inflight.head_end && head.chain_end);
+    inflight_marked.head_end = 1'b0;
+  end
+
   gld_tmr_reg #(
       .T(gld_read_tag_t)
   ) u_tmr_read_tag (
       .clk     (clk),
       .rst_n   (rst_n),
       .load    (1'b1),
-      .next    (inflight),
+      .next    (inflight_marked),
       .value   (read_tag),
       .mismatch(read_tag_mismatch)
   );
@@ -466,9 +516,12 @@ module gld_frag_reader
 
   // Page release
   // A head page freed before its decode goes in marked and is offered once the decode is in. The
-  // two readers push one entry a cycle at most, since the buffer port grants one read a cycle,
-  // and the allocator takes one a cycle. Only a marked entry lets both FIFOs hold two entries
-  // together, so a depth of three never fills.
+  // allocator takes one release a cycle, and the buffer takes first from a reader that is above
+  // the empty-page limit. An empty page goes in only below that limit, so only reads fill the
+  // FIFOs past it, and one read is granted a cycle. The two FIFOs together therefore never hold
+  // more than one entry above the limit, and a read always finds room.
+  assign release_spare = (release_count < EmptyFreeLimit);
+  assign release_urgent = (release_count > EmptyFreeLimit);
   assign release_push = page_pop && !page_head.fill;
   assign release_in.page.page = page_head.page;
   assign release_in.page.owner = page_head.owner;
@@ -524,7 +577,8 @@ module gld_frag_reader
 
   assign word_checked = read_tag.valid && !read_tag.fill;
   assign word_double = word_checked && (half_double != '0);
-  assign word_corrupt = word_double || (read_tag.valid && read_tag.fill);
+  assign word_marked = read_tag.valid && (read_tag.fill || read_tag.broken_end);
+  assign word_corrupt = word_double || word_marked;
   assign word_corrected = 2'(word_checked && half_single[0]) + 2'(word_checked && half_single[1]);
   assign word_uncorrectable = 2'(word_checked && half_double[0])
       + 2'(word_checked && half_double[1]);
@@ -551,14 +605,12 @@ module gld_frag_reader
   end
 
   // Prefetch FIFO
-  assign prefetch_lanes_in.last_lane = read_tag.last_lane;
-  assign prefetch_lanes_in.corrupt = word_corrupt;
   assign prefetch_word_in = read_tag.fill ? '0 : decoded_word;
 
-  // The words are payload and sit in a FIFO of their own, so only the lane counts and the
-  // corrupt marks are triplicated. Both FIFOs push and pop together.
+  // The words are payload and sit in a FIFO of their own, so only the corrupt marks are
+  // triplicated. Both FIFOs push and pop together.
   gld_fifo #(
-      .T           (gld_read_lanes_t),
+      .T           (logic),
       .DEPTH       (PrefetchDepth),
       .PROTECT_DATA(1'b1)
   ) u_prefetch (
@@ -566,10 +618,10 @@ module gld_frag_reader
       .rst_n       (rst_n),
       .in_valid    (read_tag.valid),
       .in_ready    (prefetch_in_ready),
-      .in_data     (prefetch_lanes_in),
+      .in_data     (word_corrupt),
       .out_valid   (prefetch_valid),
       .out_ready   (prefetch_pop),
-      .out_data    (prefetch_lanes),
+      .out_data    (prefetch_corrupt),
       .count       (prefetch_count),
       .tmr_mismatch(prefetch_mismatch)
   );
@@ -590,11 +642,11 @@ module gld_frag_reader
       .tmr_mismatch(prefetch_data_mismatch)
   );
 
-  // Output lanes
+  // Output lanes, all four of every word
   assign read_valid = prefetch_valid;
   assign read_data = prefetch_word[int'(out_lane)*UpW+:UpW];
-  assign read_corrupt = prefetch_lanes.corrupt;
-  assign prefetch_pop = read_valid && read_ready && (out_lane == prefetch_lanes.last_lane);
+  assign read_corrupt = prefetch_corrupt;
+  assign prefetch_pop = read_valid && read_ready && (out_lane == '1);
   assign out_lane_next = prefetch_pop ? '0 : out_lane + 1'b1;
 
   gld_tmr_reg #(
@@ -634,15 +686,28 @@ module gld_frag_reader
   assert property (@(posedge clk) disable iff (!rst_n)
       release_held && release_out.head |-> release_count == ReleaseCountW'(1) && !release_push);
 
-  // The FIFO has room whenever a last word is to be read
+  // The FIFO has room for every page freed, and a read never fills it
   release_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) release_push |-> release_room);
+
+  release_read_room_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      page_valid && !page_head.fill && fetch_last_word |-> release_room);
+      release_count <= EmptyFreeLimit + ReleaseCountW'(1));
 
   // A word at the page queue's head with room in the prefetch path is always asked for
   request_ready_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      page_valid && !page_head.fill && fetch_room |-> buf_read_request);
+      page_valid && !page_head.empty && !page_head.fill && fetch_room |-> buf_read_request);
+
+  // A fill page always has a word to send
+  fill_not_empty_a :
+  assert property (@(posedge clk) disable iff (!rst_n) page_valid && page_head.fill |->
+      !page_head.empty);
+
+  // The head decode is in by the stage after the read of the head page's last word
+  head_end_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inflight.valid && inflight.head_end |-> head.open && head.known);
 
   // One chain's head page at a time
   head_single_a :
@@ -712,10 +777,6 @@ module gld_frag_reader
       release_valid && !release_ready |=> release_valid && $stable(
       release_page
   ));
-
-  lane_in_word_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid |-> out_lane <= prefetch_lanes.last_lane);
 
   // Decodes only of words written for this read
   decode_known_a :

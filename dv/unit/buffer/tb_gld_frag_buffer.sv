@@ -63,7 +63,11 @@ module tb_gld_frag_buffer;
     int room;
     int pages_taken;
     int kept;
+    // Words of the fragment, and from its read command on the payload words the reader still
+    // owes, which are those of its full buffer words
     int words;
+    int reader_lanes;
+    bit freed;
     int head;
     int pages;
     bit sync;
@@ -165,13 +169,25 @@ module tb_gld_frag_buffer;
   wire [Readers-1:0] reader_head_link_wait;
   wire [Readers-1:0] reader_room;
   wire [Readers-1:0] reader_head_undecided;
+  wire [Readers-1:0] reader_empty_wait;
+  wire [Readers-1:0] reader_empty_free;
+  wire [Readers-1:0] reader_head_end;
+  int reader_release_count[Readers];
 
   for (genvar u = 0; u < Readers; u++) begin : gen_reader_probe
     assign reader_room[u] = u_dut.gen_reader[u].u_reader.fetch_room;
     assign reader_head_undecided[u] = u_dut.gen_reader[u].u_reader.fetch_head
         && !u_dut.gen_reader[u].u_reader.head.decided;
     assign reader_wants[u] = u_dut.gen_reader[u].u_reader.page_valid
-        && !u_dut.gen_reader[u].u_reader.page_head.fill && reader_room[u];
+        && !u_dut.gen_reader[u].u_reader.page_head.fill
+        && !u_dut.gen_reader[u].u_reader.page_head.empty && reader_room[u];
+    assign reader_empty_wait[u] = u_dut.gen_reader[u].u_reader.page_valid
+        && u_dut.gen_reader[u].u_reader.page_head.empty
+        && !u_dut.gen_reader[u].u_reader.release_spare;
+    assign reader_release_count[u] = int'(u_dut.gen_reader[u].u_reader.release_count);
+    assign reader_empty_free[u] = u_dut.gen_reader[u].u_reader.empty_free;
+    assign reader_head_end[u] = u_dut.gen_reader[u].u_reader.inflight.valid
+        && u_dut.gen_reader[u].u_reader.inflight.head_end;
     assign reader_last_word[u] = u_dut.gen_reader[u].u_reader.fetch_last_word;
     assign reader_walker_behind[u] = !u_dut.gen_reader[u].u_reader.page_valid && reader_room[u]
         && (u_dut.gen_reader[u].u_reader.walk.state != 2'd0);
@@ -258,6 +274,7 @@ module tb_gld_frag_buffer;
   longint desc_due[$];
   logic [UpW-1:0] expected_words[Readers][$];
   Frag expected_owner[Readers][$];
+  Frag awaiting_free[Readers][$];
   longint expected_since[Readers][$];
   longint read_bubbles[Readers];
   longint read_cycles[Readers];
@@ -868,6 +885,18 @@ module tb_gld_frag_buffer;
     chip_pages[f.chip] -= f.pages_taken;
   endfunction
 
+  // A fragment is read back once the reader has sent its full words and freed its chain
+  function automatic void finish_read(Frag f);
+    if (f.words != 0 || !f.freed) return;
+    foreach (reading[i]) begin
+      if (reading[i] == f) begin
+        reading.delete(i);
+        break;
+      end
+    end
+    release_slot(f);
+  endfunction
+
   // Scheduler: descriptor reads in random order, and at once after a done for some
   always @(negedge clk) begin
     stamp_fatal_reads();
@@ -945,18 +974,45 @@ module tb_gld_frag_buffer;
     always @(posedge clk) begin
       command_taken[u] = read_cmd_valid[u] && read_cmd_ready[u];
       if (rst_n) begin
-        if (command_taken[u] && expected_words[u].size() == 0 && !read_valid[u]) begin
+        // The reader sends only the fragment's full buffer words. The payload words of a partial
+        // last word come with the descriptor, which check_descriptor compares.
+        if (command_taken[u] && expected_words[u].size() == 0 && !read_valid[u]
+            && command_frag[u].words >= 4) begin
           first_word_from[u] = cycle;
         end
         if (command_taken[u]) begin
           automatic Frag f = command_frag[u];
           f.read_from = cycle;
+          f.reader_lanes = 4 * (f.words / 4);
+          f.words = f.reader_lanes;
+          f.freed = 1'b0;
+          awaiting_free[u].push_back(f);
           reader_frags[u]++;
           if (f.ecc_touched) reader_flipped[u]++;
           for (int w = 0; w < f.words; w++) begin
             expected_words[u].push_back(payload_word(f, w));
             expected_owner[u].push_back(f);
             expected_since[u].push_back(cycle);
+          end
+        end
+
+        // Each chain ends with one release marked last, in command order. Only then, and once its
+        // words are in, is the fragment read back.
+        if (u_dut.reader_release_valid[u] && u_dut.reader_release_ready[u]
+            && u_dut.reader_release_page[u].last) begin
+          if (awaiting_free[u].size() == 0) begin
+            $error("reader %0d: chain end of page %0d with no chain being read", u,
+                   u_dut.reader_release_page[u].page);
+            errors++;
+          end else begin
+            automatic Frag f = awaiting_free[u].pop_front();
+            if (u_dut.reader_release_page[u].owner != ChipW'(f.chip)) begin
+              $error("reader %0d frag %0d: chain end freed for chip %0d, expected %0d", u, f.id,
+                     u_dut.reader_release_page[u].owner, f.chip);
+              errors++;
+            end
+            f.freed = 1'b1;
+            finish_read(f);
           end
         end
         // A word owed for longer than the first-word latency and not offered is a bubble
@@ -977,7 +1033,7 @@ module tb_gld_frag_buffer;
           end else begin
             automatic logic [UpW-1:0] expected = expected_words[u].pop_front();
             automatic Frag f = expected_owner[u].pop_front();
-            automatic int lane = f.total_words - f.words;
+            automatic int lane = f.reader_lanes - f.words;
             automatic bit want_corrupt = f.corrupt_lane.exists(lane) || (lane >= f.zero_from);
             void'(expected_since[u].pop_front());
             if (lane >= f.zero_from) expected = '0;
@@ -996,15 +1052,7 @@ module tb_gld_frag_buffer;
                      f.id, f.chip, lane, read_corrupt[u], want_corrupt);
               errors++;
             end
-            if (f.words == 0) begin
-              foreach (reading[i]) begin
-                if (reading[i] == f) begin
-                  reading.delete(i);
-                  break;
-                end
-              end
-              release_slot(f);
-            end
+            finish_read(f);
           end
         end
       end
@@ -1019,13 +1067,18 @@ module tb_gld_frag_buffer;
 
   // A reader with a word at its page queue's head and room in its prefetch path must ask for the
   // port on every cycle, and is then granted within four cycles. The counts below show how often
-  // it had a last word to read while the release port was busy, and how often the fetcher had
-  // room but waited for the walker.
+  // it read a page's last word with its release FIFO at the empty-page limit, how often an empty
+  // page waited for that limit, how full each release FIFO got, and how often the fetcher had room
+  // but waited for the walker.
   int want_wait[Readers];
   int max_want_wait[Readers];
   longint unasked_cycles[Readers];
   longint first_unasked[Readers];
   longint busy_last_words[Readers];
+  longint empty_waits[Readers];
+  longint empty_frees[Readers];
+  int max_release_count[Readers];
+  longint head_marks_late[Readers];
   longint walker_behind_cycles[Readers];
   longint head_link_waits[Readers];
   longint head_reads_undecided[Readers];
@@ -1056,9 +1109,15 @@ module tb_gld_frag_buffer;
         end else begin
           want_wait[u] = 0;
         end
-        if (reader_wants[u] && reader_last_word[u] && u_dut.reader_release_valid[1-u]) begin
+        if (u_dut.buf_read_grant[u] && reader_last_word[u] && reader_release_count[u] >= 2) begin
           busy_last_words[u]++;
         end
+        if (reader_empty_wait[u]) empty_waits[u]++;
+        if (reader_empty_free[u]) empty_frees[u]++;
+        if (reader_release_count[u] > max_release_count[u]) begin
+          max_release_count[u] = reader_release_count[u];
+        end
+        if (reader_head_end[u]) head_marks_late[u]++;
         if (reader_walker_behind[u]) walker_behind_cycles[u]++;
         if (reader_head_link_wait[u]) head_link_waits[u]++;
         if (u_dut.buf_read_grant[u] && reader_last_word[u] && reader_head_undecided[u]) begin
@@ -1544,6 +1603,20 @@ module tb_gld_frag_buffer;
     while (`GLD_FREE_MODEL.take_write(address)) ;
   endfunction
 
+  // A chain broken at its head page's link entry: the full words past the head page go out as
+  // zero words marked corrupt, or, when there are none, the head page's last word carries the mark
+  function automatic void break_after_head(Frag f);
+    f.zero_from = PageLanes;
+    if (f.total_words < PageLanes + 4) begin
+      for (int lane = PageLanes - 4; lane < PageLanes; lane++) f.corrupt_lane[lane] = 1'b1;
+    end
+  endfunction
+
+  // Words the reader marks corrupt for a chain broken at its head page
+  function automatic int head_break_marks(Frag f);
+    return (f.total_words < PageLanes + 4) ? 4 : 4 * (f.total_words / 4) - PageLanes;
+  endfunction
+
   function automatic Frag pick_untouched(ref Frag pool[$], input int min_words);
     Frag candidates[$];
     foreach (pool[i]) begin
@@ -1558,13 +1631,14 @@ module tb_gld_frag_buffer;
   task automatic inject_one(int kind);
     Frag f;
     case (kind)
-      // Buffer word of a fragment whose descriptor was read and whose chain was not
+      // Full buffer word of a fragment whose descriptor was read and whose chain was not. A
+      // partial last word is never read, so a flip there would never be seen.
       0, 1, 2, 3: begin
         int word;
         int address;
-        f = pick_untouched(read_pool, 1);
+        f = pick_untouched(read_pool, 4);
         if (f == null) return;
-        word = $urandom_range((f.total_words < PageLanes ? ceil_div(f.total_words, 4) : 4) - 1);
+        word = $urandom_range((f.total_words < PageLanes ? f.total_words / 4 : 4) - 1);
         address = f.head * WordsPerPage + word;
         if (kind == 0) begin
           flip_buffer_bit(address, $urandom_range(BufWordW - 1));
@@ -1645,7 +1719,7 @@ module tb_gld_frag_buffer;
           expected_corrected++;
         end else begin
           `GLD_LINK_ARRAY[f.head][second] = ~`GLD_LINK_ARRAY[f.head][second];
-          f.zero_from = PageLanes;
+          break_after_head(f);
           expected_uncorrectable++;
           expected_corrupted[f.chip]++;
           expect_fatal(ArrayLink, f.head);
@@ -2189,7 +2263,7 @@ module tb_gld_frag_buffer;
       `GLD_LINK_ARRAY[chain.head][first] = ~`GLD_LINK_ARRAY[chain.head][first];
       `GLD_LINK_ARRAY[chain.head][second] = ~`GLD_LINK_ARRAY[chain.head][second];
       chain.ecc_touched = 1'b1;
-      chain.zero_from = PageLanes;
+      break_after_head(chain);
       expected_uncorrectable++;
       expected_corrupted[MeetChain]++;
       expect_fatal(ArrayLink, chain.head);
@@ -2320,11 +2394,9 @@ module tb_gld_frag_buffer;
         errors++;
       end
     end
-    if (use_link && corrupt_words_checked - corrupt_words_before != chain.total_words - PageLanes)
-    begin
+    if (use_link && corrupt_words_checked - corrupt_words_before != head_break_marks(chain)) begin
       $error("fatal errors on one edge, kind %0d offset %0d: %0d words marked corrupt, expected %0d",
-             kind, offset, corrupt_words_checked - corrupt_words_before,
-             chain.total_words - PageLanes);
+             kind, offset, corrupt_words_checked - corrupt_words_before, head_break_marks(chain));
       errors++;
     end
     if (use_desc && last_corrupt_desc[MeetDescriptor] == corrupt_desc_before) begin
@@ -2518,8 +2590,11 @@ module tb_gld_frag_buffer;
   // in. The reader under test first reads a chain of its own, so that its walker was served last
   // and the rival wins when both walkers ask on one edge. The offset moves the rival's command
   // against the tested one. With broken set, the head page's link entry has a double error, so
-  // the page freed before its decode must still end the chain.
+  // the page freed before its decode must still end the chain. A tested chain of 18 words has no
+  // full word past its head page, so its head page's last word must take the corrupt mark from
+  // the late decode, and one of 21 words has a full word of fill.
   int head_delay_hits[2] = '{0, 0};
+  localparam int HeadDelayRecords[2] = '{10, 12};
 
   task automatic directed_fragment(int chip, int records, output Frag f);
     record_hits[chip] = HitMapW;
@@ -2530,7 +2605,7 @@ module tb_gld_frag_buffer;
     record_hits[chip] = 0;
   endtask
 
-  task automatic directed_head_delay(int reader, int offset, bit broken);
+  task automatic directed_head_delay(int reader, int offset, bit broken, int tested_records);
     localparam int HeadWords = 4;
     int rival = 1 - reader;
     Frag step[4];
@@ -2543,11 +2618,11 @@ module tb_gld_frag_buffer;
     hold_reads = 1'b1;
     step = '{null, null, null, null};
 
-    // Blocker for the rival (one page of four words), a warm-up chain and the tested chain (two
-    // pages each), and the rival's chain (three pages)
-    directed_fragment(0, 8, step[0]);
+    // Blocker for the rival (one page of four full words), a warm-up chain and the tested chain
+    // (two pages each), and the rival's chain (three pages)
+    directed_fragment(0, 9, step[0]);
     directed_fragment(1, 12, step[1]);
-    directed_fragment(2, 12, step[2]);
+    directed_fragment(2, tested_records, step[2]);
     directed_fragment(3, 24, step[3]);
     for (int i = 0; i < 4; i++) begin
       wait (step[i] != null && step[i].done_seen);
@@ -2555,7 +2630,7 @@ module tb_gld_frag_buffer;
       desc_pick = step[i];
       wait (step[i] != null && step[i].desc_checked);
     end
-    if (step[0].words != 14 || step[1].pages != 2 || step[2].pages != 2 || step[3].pages != 3) begin
+    if (step[0].words != 16 || step[1].pages != 2 || step[2].pages != 2 || step[3].pages != 3) begin
       $error("head delay: fragments of %0d words and %0d, %0d and %0d pages", step[0].words,
              step[1].pages, step[2].pages, step[3].pages);
       errors++;
@@ -2566,7 +2641,7 @@ module tb_gld_frag_buffer;
       `GLD_LINK_ARRAY[step[2].head][first] = ~`GLD_LINK_ARRAY[step[2].head][first];
       `GLD_LINK_ARRAY[step[2].head][second] = ~`GLD_LINK_ARRAY[step[2].head][second];
       step[2].ecc_touched = 1'b1;
-      step[2].zero_from = PageLanes;
+      break_after_head(step[2]);
       expected_uncorrectable++;
       expected_corrupted[step[2].chip]++;
       expect_fatal(ArrayLink, step[2].head);
@@ -3119,8 +3194,9 @@ module tb_gld_frag_buffer;
         live_limit = 24;
         max_records = 40;
       end
-      // Head pages read while their decode waits for the link port, then bursts of one-word
-      // fragments on both readers while the writers return spares
+      // Head pages read while their decode waits for the link port, then bursts of fragments of
+      // one to nine words on both readers while the writers return spares, so that pages with no
+      // full word and pages read for one word meet in the release FIFOs
       "reader_asks": begin
         active_readers = 2;
         cfg.guarantee_pages = 9'd128;
@@ -3130,7 +3206,7 @@ module tb_gld_frag_buffer;
         second_ready_percent = 100;
         command_percent = 100;
         min_records = 1;
-        max_records = 2;
+        max_records = 6;
         zero_percent = 30;
         gap_max = 3;
         live_limit = 24;
@@ -3208,6 +3284,7 @@ module tb_gld_frag_buffer;
     for (int u = 0; u < Readers; u++) begin
       expected_words[u].delete();
       expected_owner[u].delete();
+      awaiting_free[u].delete();
       expected_since[u].delete();
       command_frag[u] = null;
       first_word_from[u] = 0;
@@ -3559,18 +3636,26 @@ module tb_gld_frag_buffer;
       repeat (20) @(negedge clk);
       for (int reader = 0; reader < Readers; reader++) begin
         for (int offset = -3; offset <= 3; offset++) begin
-          directed_head_delay(reader, offset, 1'b0);
-          directed_head_delay(reader, offset, 1'b1);
+          foreach (HeadDelayRecords[i]) begin
+            directed_head_delay(reader, offset, 1'b0, HeadDelayRecords[i]);
+            directed_head_delay(reader, offset, 1'b1, HeadDelayRecords[i]);
+          end
         end
       end
       $display("head delay: %0d steps with a whole head page read before its decode, %0d of them with a broken link",
                head_delay_hits[0] + head_delay_hits[1], head_delay_hits[1]);
+      $display("head delay: %0d head pages' last words took their mark a stage after the read",
+               head_marks_late[0] + head_marks_late[1]);
       for (int u = 0; u < Readers; u++) begin
         $display("head delay: reader %0d had a word and room without asking in %0d cycles", u,
                  unasked_cycles[u]);
       end
       if (head_delay_hits[0] == 0 || head_delay_hits[1] == 0) begin
         $error("head delay: no step read a whole head page before its decode, with and without a broken link");
+        errors++;
+      end
+      if (head_marks_late[0] + head_marks_late[1] == 0) begin
+        $error("head delay: no head page's last word waited a stage for its mark");
         errors++;
       end
       stop_traffic = 1'b0;
@@ -3584,10 +3669,11 @@ module tb_gld_frag_buffer;
         repeat (200) @(negedge clk);
       end
       for (int u = 0; u < Readers; u++) begin
-        $display("reader %0d: %0d cycles with a last word to read while the other reader freed a page",
-                 u, busy_last_words[u]);
-        if (busy_last_words[u] == 0) begin
-          $error("reader %0d never had a last word to read with the release port busy", u);
+        $display("reader %0d: %0d empty pages freed, %0d cycles with an empty page held at the limit, %0d last words read at the limit, %0d entries in the release FIFO at most",
+                 u, empty_frees[u], empty_waits[u], busy_last_words[u], max_release_count[u]);
+        if (busy_last_words[u] == 0 || empty_waits[u] == 0) begin
+          $error("reader %0d: the bursts never held an empty page or read a last word at the empty-page limit",
+                 u);
           errors++;
         end
       end
