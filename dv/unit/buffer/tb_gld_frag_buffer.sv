@@ -2868,6 +2868,177 @@ module tb_gld_frag_buffer;
     end
   endtask
 
+  // Fragments of given lengths, one at a time on each reader, then in bursts on both. Records of
+  // one hit have 27 bits, so 1, 2, 3, 4, 5, 18, 19 and 22 of them fill 1, 2, 3, 4, 5, 16, 17 and 19
+  // words. A fragment of 1 to 3 words is read with no buffer read at all, and one of 17 or 19 words
+  // has a last page that holds only its partial last word. The reader must read exactly the full
+  // words, pulse read_fetched once for each, free every page, end every chain once, and leave the
+  // lost pages and error counts as the breaks give them. A broken chain either has its head
+  // page's link entry flipped, with no full word past the head page, or, for a chain of 33 words,
+  // the entry of its second page, whose last word then carries the mark.
+  localparam int LengthRecords[8] = '{1, 2, 3, 4, 5, 18, 19, 22};
+  localparam int LengthWords[8] = '{1, 2, 3, 4, 5, 16, 17, 19};
+  localparam int SecondBreakRecords = 38;
+  localparam int SecondBreakWords = 33;
+
+  longint reads_seen[Readers];
+  longint fetched_seen[Readers];
+  longint empty_seen[Readers];
+  int length_steps = 0;
+  int length_breaks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int u = 0; u < Readers; u++) begin
+        reads_seen[u] += longint'(u_dut.buf_read_grant[u]);
+        fetched_seen[u] += longint'(u_dut.read_fetched[u]);
+        empty_seen[u] += longint'(reader_empty_free[u]);
+      end
+    end
+  end
+
+  task automatic directed_one_hit(int chip, int records, output Frag f);
+    record_hits[chip] = 1;
+    directed_records[chip] = records;
+    wait (directed_frag[chip] != null);
+    f = directed_frag[chip];
+    directed_frag[chip] = null;
+    record_hits[chip] = 0;
+  endtask
+
+  // Two flips in a link entry, which breaks the chain where the reader decodes it
+  task automatic flip_link_double(Frag f, int page);
+    automatic int first = $urandom_range(15);
+    automatic int second = (first + 1 + $urandom_range(14)) % 16;
+    `GLD_LINK_ARRAY[page][first] = ~`GLD_LINK_ARRAY[page][first];
+    `GLD_LINK_ARRAY[page][second] = ~`GLD_LINK_ARRAY[page][second];
+    f.ecc_touched = 1'b1;
+    expected_uncorrectable++;
+    expected_corrupted[f.chip]++;
+    expect_fatal(ArrayLink, page);
+  endtask
+
+  // break_at: 0 none, 1 the head page's link entry, 2 the second page's
+  task automatic directed_length(int reader, int records, int words, int break_at);
+    automatic int chip = length_steps % Chips;
+    automatic longint reads_before = reads_seen[reader];
+    automatic longint fetched_before = fetched_seen[reader];
+    automatic longint empty_before = empty_seen[reader];
+    automatic longint lost_before = seen_lost;
+    automatic int waited = 0;
+    automatic int full = words / 4;
+    Frag f;
+    directed_one_hit(chip, records, f);
+    wait (f.done_seen);
+    @(negedge clk);
+    desc_pick = f;
+    wait (f.desc_checked);
+    length_steps++;
+    if (f.words != words) begin
+      $error("lengths: fragment of %0d records has %0d words, expected %0d", records, f.words,
+             words);
+      errors++;
+      return;
+    end
+    if (break_at == 1) begin
+      flip_link_double(f, f.head);
+      break_after_head(f);
+      expected_lost += f.pages - 1;
+    end else if (break_at == 2) begin
+      // The head page's link entry names the second page
+      automatic int second_page = int'(`GLD_LINK_ARRAY[f.head][PageW-1:0]);
+      flip_link_double(f, second_page);
+      for (int lane = 2 * PageLanes - 4; lane < 2 * PageLanes; lane++) f.corrupt_lane[lane] = 1'b1;
+      expected_lost += f.pages - 2;
+    end
+    if (break_at != 0) length_breaks++;
+    @(negedge clk);
+    command_pick[reader] = f;
+    while ((live_frags[chip] != 0 || !u_dut.reader_idle_each[reader]) && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 400) begin
+      $error("lengths: fragment of %0d words on reader %0d not read back", words, reader);
+      errors++;
+    end
+    if (reads_seen[reader] - reads_before != full || fetched_seen[reader] - fetched_before != full)
+    begin
+      $error("lengths: fragment of %0d words, break %0d, on reader %0d: %0d buffer reads and %0d read_fetched pulses, expected %0d",
+             words, break_at, reader, reads_seen[reader] - reads_before,
+             fetched_seen[reader] - fetched_before, full);
+      errors++;
+    end
+    // Only a last page with no full word is freed without a read, and a break leaves none
+    if (empty_seen[reader] - empty_before
+        != longint'(break_at == 0 && words % PageLanes != 0 && words % PageLanes < 4)) begin
+      $error("lengths: fragment of %0d words, break %0d, on reader %0d: %0d pages freed without a read",
+             words, break_at, reader, empty_seen[reader] - empty_before);
+      errors++;
+    end
+    if (u_dut.u_page_alloc.chains[chip].stored != '0 || u_dut.reader_release_valid != '0) begin
+      $error("lengths: fragment of %0d words on reader %0d: chip %0d keeps %0d chains stored",
+             words, reader, chip, u_dut.u_page_alloc.chains[chip].stored);
+      errors++;
+    end
+  endtask
+
+  task automatic directed_lengths();
+    Frag burst[$];
+    int waited = 0;
+    desc_hold = 1'b1;
+    hold_reads = 1'b1;
+    reader_ready_percent[0] = 100;
+    reader_ready_percent[1] = 100;
+    for (int reader = 0; reader < Readers; reader++) begin
+      foreach (LengthRecords[i]) directed_length(reader, LengthRecords[i], LengthWords[i], 0);
+      directed_length(reader, LengthRecords[6], LengthWords[6], 1);
+      directed_length(reader, LengthRecords[7], LengthWords[7], 1);
+      directed_length(reader, SecondBreakRecords, SecondBreakWords, 2);
+    end
+
+    // Bursts: every length on each chip, stored with the reads held, then read on both readers
+    // with commands back to back
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < $size(LengthRecords); i++) begin
+        automatic Frag f;
+        automatic int chip = (i + round) % Chips;
+        directed_one_hit(chip, LengthRecords[(i + 3 * round) % $size(LengthRecords)], f);
+        burst.push_back(f);
+      end
+    end
+    foreach (burst[i]) begin
+      wait (burst[i].done_seen);
+      @(negedge clk);
+      desc_pick = burst[i];
+      wait (burst[i].desc_checked);
+    end
+    @(negedge clk);
+    while (burst.size() != 0) begin
+      for (int u = 0; u < Readers; u++) begin
+        if (command_pick[u] == null && burst.size() != 0) command_pick[u] = burst.pop_front();
+      end
+      @(negedge clk);
+    end
+    while ((live_frags[0] != 0 || live_frags[1] != 0 || live_frags[2] != 0 || live_frags[3] != 0)
+           && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 2000) begin
+      $error("lengths: burst not read back");
+      errors++;
+    end
+    repeat (8) @(negedge clk);
+    desc_hold = 1'b0;
+    hold_reads = 1'b0;
+    reader_ready_percent[0] = read_ready_percent;
+    reader_ready_percent[1] = second_ready_percent;
+    $display("lengths: %0d fragments one at a time, %0d of them broken, then %0d in bursts; %0d and %0d pages freed without a read",
+             length_steps, length_breaks, 4 * $size(LengthRecords),
+             empty_seen[0], empty_seen[1]);
+  endtask
+
   task automatic check_ecc(string when);
     settle_beaten_links();
     if (seen_corrected != expected_corrected || seen_uncorrectable != expected_uncorrectable) begin
@@ -3212,6 +3383,15 @@ module tb_gld_frag_buffer;
         live_limit = 24;
         frags_per_chip = 600;
       end
+      // Fragments of 1 to 19 words and chains broken before a page with no full word, then traffic
+      "full_words": begin
+        active_readers = 2;
+        cfg.guarantee_pages = 9'd128;
+        cfg.credit_depth = 16'hFFFF;
+        cfg.credit_rate = 12'hFFF;
+        frags_per_chip = 60;
+        live_limit = 16;
+      end
       // Two chains ending on one edge, with pages lost and with none, then traffic on both
       "chain_pair": begin
         active_readers = 2;
@@ -3328,6 +3508,20 @@ module tb_gld_frag_buffer;
   task automatic check_idle(string when);
     repeat (5) @(negedge clk);
     check_ecc(when);
+    for (int u = 0; u < Readers; u++) begin
+      if (awaiting_free[u].size() != 0) begin
+        $error("%s: reader %0d has %0d chains whose end was never freed", when, u,
+               awaiting_free[u].size());
+        errors++;
+      end
+    end
+    for (int c = 0; c < Chips; c++) begin
+      if (u_dut.u_page_alloc.chains[c].stored != '0) begin
+        $error("%s: chip %0d still counts %0d stored chains", when, c,
+               u_dut.u_page_alloc.chains[c].stored);
+        errors++;
+      end
+    end
     if (used_pages != '0 || u_dut.u_page_alloc.free_pages != PageCountW'(Pages)) begin
       $error("%s: %0d pages used and %0d free at idle", when, used_pages,
              u_dut.u_page_alloc.free_pages);
@@ -3606,6 +3800,13 @@ module tb_gld_frag_buffer;
         $error("truncation sweep: no trial reached the bound of %0d", TruncateBound);
         errors++;
       end
+      stop_traffic = 1'b0;
+    end
+
+    if (mode == "full_words") begin
+      stop_traffic = 1'b1;
+      repeat (20) @(negedge clk);
+      directed_lengths();
       stop_traffic = 1'b0;
     end
 
