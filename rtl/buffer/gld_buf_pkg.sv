@@ -76,9 +76,8 @@ package gld_buf_pkg;
 
   // Chain page to read. Only the full buffer words of a fragment are read, so a page gives words
   // 0 to last_word, and an empty page, which holds only the fragment's partial last word, is freed
-  // without a read. A fill page stands for words lost behind a broken link and is sent as zero
-  // words without a buffer read. A broken-end page is the last one read of a chain broken past
-  // it with no full word left to fill, so its last word carries the fragment's corrupt mark.
+  // without a read. A fill page stands for full words lost behind a broken link and is sent as
+  // zero words without a buffer read.
   typedef struct packed {
     logic [PageW-1:0]      page;
     logic [ChipW-1:0]      owner;
@@ -87,18 +86,14 @@ package gld_buf_pkg;
     logic                  fill;
     logic                  fragment_start;
     logic                  chain_end;
-    logic                  broken_end;
   } gld_read_page_t;
 
-  // Buffer word on its way from the SRAM to the prefetch FIFO. The mark of a head page's last
-  // word may still wait for the head's link decode in the first stage.
+  // Buffer word on its way from the SRAM to the prefetch FIFO
   typedef struct packed {
     logic             valid;
     logic [ChipW-1:0] owner;
     logic             fill;
     logic             fragment_start;
-    logic             broken_end;
-    logic             head_end;
   } gld_read_tag_t;
 
 endpackage

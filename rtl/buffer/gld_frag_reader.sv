@@ -76,8 +76,6 @@ module gld_frag_reader
   localparam int unsigned PageShift = $clog2(PageLanes);
   // Entries below which a page is freed without a read. A read may fill the two entries above.
   localparam logic [ReleaseCountW-1:0] EmptyFreeLimit = ReleaseCountW'(ReleaseDepth - 2);
-  // A chain with fewer lanes than this has no full word past its head page
-  localparam logic [FragWordsW-1:0] HeadOnlyLanes = FragWordsW'(PageLanes + LanesPerWord);
 
   typedef enum logic [1:0] {
     WalkIdle   = 2'd0,
@@ -102,14 +100,11 @@ module gld_frag_reader
     logic           head;
   } release_entry_t;
 
-  // Head page of a chain, queued before its link entry is decoded. The decode is known as soon as
-  // the walker has it, and decided once the abandon behind a broken entry has been taken.
+  // Head page of a chain, queued before its link entry is decoded
   typedef struct packed {
     logic open;
-    logic known;
     logic decided;
     logic chain_end;
-    logic only_full;
   } head_t;
 
   // Command skid register
@@ -162,9 +157,7 @@ module gld_frag_reader
   logic word_issue;
   gld_read_tag_t inflight;
   gld_read_tag_t inflight_next;
-  gld_read_tag_t inflight_marked;
   gld_read_tag_t read_tag;
-  logic unused_read_tag_head;
 
   // Release FIFO
   release_entry_t release_in;
@@ -187,7 +180,6 @@ module gld_frag_reader
   logic [BufWordW-1:0] decoded_word;
   logic word_checked;
   logic word_double;
-  logic word_marked;
   logic word_corrupt;
   logic marked;
   logic marked_next;
@@ -317,14 +309,12 @@ module gld_frag_reader
       walk_entry.fill = 1'b0;
       walk_entry.fragment_start = 1'b1;
       walk_entry.chain_end = command_single;
-      walk_entry.broken_end = 1'b0;
     end else begin
       walk_entry.page = walk.page;
       walk_entry.owner = walk.owner;
       walk_entry.fill = walk.broken;
       walk_entry.fragment_start = 1'b0;
       walk_entry.chain_end = !walk.broken && (walk_last_page || link_broken);
-      walk_entry.broken_end = link_broken && (walk.lanes_left < HeadOnlyLanes);
     end
   end
 
@@ -375,23 +365,16 @@ module gld_frag_reader
   assign link_corrected = walk_step && link_checked && link_single;
   assign link_uncorrectable = walk_step && link_broken;
 
-  // Head page's chain end, known when its link entry is decoded. The fetcher may finish the page
+  // Head page's chain end, set when its link entry is decoded. The fetcher may finish the page
   // before that, and then the page's release waits in the FIFO and the register stays open until
   // the release leaves with the decided end. A broken head entry is decided only once its abandon
   // has been taken, so the allocator never sees the chain end before the pages given up.
   always_comb begin
     head_next = head;
     if (command_accept && !command_single) begin
-      head_next = '{
-          open: 1'b1,
-          known: 1'b0,
-          decided: 1'b0,
-          chain_end: 1'b0,
-          only_full: command.words < HeadOnlyLanes
-      };
-    end else if ((walk.state == WalkDecode) && walk.first) begin
-      head_next.known = 1'b1;
-      head_next.decided = walk_step;
+      head_next = '{open: 1'b1, decided: 1'b0, chain_end: 1'b0};
+    end else if (walk_step && walk.first) begin
+      head_next.decided   = 1'b1;
       head_next.chain_end = link_broken;
     end else if ((page_pop && fetch_head && head.decided) || release_head_take) begin
       head_next.open = 1'b0;
@@ -458,18 +441,12 @@ module gld_frag_reader
       .mismatch(fetch_word_mismatch)
   );
 
-  // Word in the SRAM, then in the read flops. When a broken head entry leaves no full word to
-  // fill, the head page's last word carries the corrupt mark. The walker decodes the head entry
-  // at most four cycles after the command, so the decode is known one stage after that word's
-  // read even when it was not known at the read.
+  // Word in the SRAM, then in the read flops
   always_comb begin
     inflight_next.valid = word_issue;
     inflight_next.owner = page_head.owner;
     inflight_next.fill = page_head.fill;
     inflight_next.fragment_start = page_head.fragment_start && (fetch_word == '0);
-    inflight_next.broken_end = fetch_last_word && (page_head.broken_end
-        || (fetch_head && head.only_full && head.known && head.chain_end));
-    inflight_next.head_end = fetch_last_word && fetch_head && head.only_full && !head.known;
   end
 
   gld_tmr_reg #(
@@ -483,22 +460,13 @@ module gld_frag_reader
       .mismatch(inflight_mismatch)
   );
 
-  // The mark is settled by the read flops, so their copy of the wait flag stays clear
-  assign unused_read_tag_head = read_tag.head_end;
-
-  always_comb begin
-    inflight_marked = inflight;
-    inflight_marked.broken_end = inflight.broken_end || (inflight.head_end && head.chain_end);
-    inflight_marked.head_end = 1'b0;
-  end
-
   gld_tmr_reg #(
       .T(gld_read_tag_t)
   ) u_tmr_read_tag (
       .clk     (clk),
       .rst_n   (rst_n),
       .load    (1'b1),
-      .next    (inflight_marked),
+      .next    (inflight),
       .value   (read_tag),
       .mismatch(read_tag_mismatch)
   );
@@ -577,8 +545,7 @@ module gld_frag_reader
 
   assign word_checked = read_tag.valid && !read_tag.fill;
   assign word_double = word_checked && (half_double != '0);
-  assign word_marked = read_tag.valid && (read_tag.fill || read_tag.broken_end);
-  assign word_corrupt = word_double || word_marked;
+  assign word_corrupt = word_double || (read_tag.valid && read_tag.fill);
   assign word_corrected = 2'(word_checked && half_single[0]) + 2'(word_checked && half_single[1]);
   assign word_uncorrectable = 2'(word_checked && half_double[0])
       + 2'(word_checked && half_double[1]);
@@ -703,11 +670,6 @@ module gld_frag_reader
   fill_not_empty_a :
   assert property (@(posedge clk) disable iff (!rst_n) page_valid && page_head.fill |->
       !page_head.empty);
-
-  // The head decode is in by the stage after the read of the head page's last word
-  head_end_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      inflight.valid && inflight.head_end |-> head.open && head.known);
 
   // One chain's head page at a time
   head_single_a :

@@ -171,7 +171,6 @@ module tb_gld_frag_buffer;
   wire [Readers-1:0] reader_head_undecided;
   wire [Readers-1:0] reader_empty_wait;
   wire [Readers-1:0] reader_empty_free;
-  wire [Readers-1:0] reader_head_end;
   int reader_release_count[Readers];
 
   for (genvar u = 0; u < Readers; u++) begin : gen_reader_probe
@@ -186,8 +185,6 @@ module tb_gld_frag_buffer;
         && !u_dut.gen_reader[u].u_reader.release_spare;
     assign reader_release_count[u] = int'(u_dut.gen_reader[u].u_reader.release_count);
     assign reader_empty_free[u] = u_dut.gen_reader[u].u_reader.empty_free;
-    assign reader_head_end[u] = u_dut.gen_reader[u].u_reader.inflight.valid
-        && u_dut.gen_reader[u].u_reader.inflight.head_end;
     assign reader_last_word[u] = u_dut.gen_reader[u].u_reader.fetch_last_word;
     assign reader_walker_behind[u] = !u_dut.gen_reader[u].u_reader.page_valid && reader_room[u]
         && (u_dut.gen_reader[u].u_reader.walk.state != 2'd0);
@@ -1078,7 +1075,6 @@ module tb_gld_frag_buffer;
   longint empty_waits[Readers];
   longint empty_frees[Readers];
   int max_release_count[Readers];
-  longint head_marks_late[Readers];
   longint walker_behind_cycles[Readers];
   longint head_link_waits[Readers];
   longint head_reads_undecided[Readers];
@@ -1117,7 +1113,6 @@ module tb_gld_frag_buffer;
         if (reader_release_count[u] > max_release_count[u]) begin
           max_release_count[u] = reader_release_count[u];
         end
-        if (reader_head_end[u]) head_marks_late[u]++;
         if (reader_walker_behind[u]) walker_behind_cycles[u]++;
         if (reader_head_link_wait[u]) head_link_waits[u]++;
         if (u_dut.buf_read_grant[u] && reader_last_word[u] && reader_head_undecided[u]) begin
@@ -1604,17 +1599,16 @@ module tb_gld_frag_buffer;
   endfunction
 
   // A chain broken at its head page's link entry: the full words past the head page go out as
-  // zero words marked corrupt, or, when there are none, the head page's last word carries the mark
-  function automatic void break_after_head(Frag f);
-    f.zero_from = PageLanes;
-    if (f.total_words < PageLanes + 4) begin
-      for (int lane = PageLanes - 4; lane < PageLanes; lane++) f.corrupt_lane[lane] = 1'b1;
-    end
+  // zero words marked corrupt, and the fragment counts as corrupted. When there are none, because
+  // the pages left hold only the partial last word, which the descriptor carries, no payload is
+  // lost and nothing is marked.
+  function automatic int head_break_marks(Frag f);
+    return (f.total_words < PageLanes + 4) ? 0 : 4 * (f.total_words / 4) - PageLanes;
   endfunction
 
-  // Words the reader marks corrupt for a chain broken at its head page
-  function automatic int head_break_marks(Frag f);
-    return (f.total_words < PageLanes + 4) ? 4 : 4 * (f.total_words / 4) - PageLanes;
+  function automatic void break_after_head(Frag f);
+    f.zero_from = PageLanes;
+    if (head_break_marks(f) != 0) expected_corrupted[f.chip]++;
   endfunction
 
   function automatic Frag pick_untouched(ref Frag pool[$], input int min_words);
@@ -1721,7 +1715,6 @@ module tb_gld_frag_buffer;
           `GLD_LINK_ARRAY[f.head][second] = ~`GLD_LINK_ARRAY[f.head][second];
           break_after_head(f);
           expected_uncorrectable++;
-          expected_corrupted[f.chip]++;
           expect_fatal(ArrayLink, f.head);
           expected_lost += f.pages - 1;
         end
@@ -2265,7 +2258,6 @@ module tb_gld_frag_buffer;
       chain.ecc_touched = 1'b1;
       break_after_head(chain);
       expected_uncorrectable++;
-      expected_corrupted[MeetChain]++;
       expect_fatal(ArrayLink, chain.head);
       expected_lost += chain.pages - 1;
       expect_lost += chain.pages - 1;
@@ -2387,7 +2379,8 @@ module tb_gld_frag_buffer;
       errors++;
     end
     for (int c = 0; c < Chips; c++) begin
-      automatic longint want = ((c == MeetChain) && use_link) || ((c == MeetDescriptor) && use_desc);
+      automatic longint want = ((c == MeetChain) && use_link && head_break_marks(chain) != 0)
+          || ((c == MeetDescriptor) && use_desc);
       if (seen_corrupted[c] - corrupted_before[c] != want) begin
         $error("fatal errors on one edge, kind %0d offset %0d: chip %0d counted %0d corrupted fragments, expected %0d",
                kind, offset, c, seen_corrupted[c] - corrupted_before[c], want);
@@ -2591,8 +2584,8 @@ module tb_gld_frag_buffer;
   // and the rival wins when both walkers ask on one edge. The offset moves the rival's command
   // against the tested one. With broken set, the head page's link entry has a double error, so
   // the page freed before its decode must still end the chain. A tested chain of 18 words has no
-  // full word past its head page, so its head page's last word must take the corrupt mark from
-  // the late decode, and one of 21 words has a full word of fill.
+  // full word past its head page, so nothing is marked, and one of 21 words has a full word of
+  // fill.
   int head_delay_hits[2] = '{0, 0};
   localparam int HeadDelayRecords[2] = '{10, 12};
 
@@ -2643,7 +2636,6 @@ module tb_gld_frag_buffer;
       step[2].ecc_touched = 1'b1;
       break_after_head(step[2]);
       expected_uncorrectable++;
-      expected_corrupted[step[2].chip]++;
       expect_fatal(ArrayLink, step[2].head);
       expected_lost += step[2].pages - 1;
     end
@@ -2873,9 +2865,10 @@ module tb_gld_frag_buffer;
   // words. A fragment of 1 to 3 words is read with no buffer read at all, and one of 17 or 19 words
   // has a last page that holds only its partial last word. The reader must read exactly the full
   // words, pulse read_fetched once for each, free every page, end every chain once, and leave the
-  // lost pages and error counts as the breaks give them. A broken chain either has its head
-  // page's link entry flipped, with no full word past the head page, or, for a chain of 33 words,
-  // the entry of its second page, whose last word then carries the mark.
+  // lost pages and error counts as the breaks give them. A broken chain has its head page's link
+  // entry flipped, with no full word past the head page, or, for a chain of 33 words, the entry of
+  // its second page. Neither break loses a payload word, so no word is marked corrupt and the
+  // fragment is not counted as corrupted, while the link error and the lost page are counted.
   localparam int LengthRecords[8] = '{1, 2, 3, 4, 5, 18, 19, 22};
   localparam int LengthWords[8] = '{1, 2, 3, 4, 5, 16, 17, 19};
   localparam int SecondBreakRecords = 38;
@@ -2914,7 +2907,6 @@ module tb_gld_frag_buffer;
     `GLD_LINK_ARRAY[page][second] = ~`GLD_LINK_ARRAY[page][second];
     f.ecc_touched = 1'b1;
     expected_uncorrectable++;
-    expected_corrupted[f.chip]++;
     expect_fatal(ArrayLink, page);
   endtask
 
@@ -2945,10 +2937,10 @@ module tb_gld_frag_buffer;
       break_after_head(f);
       expected_lost += f.pages - 1;
     end else if (break_at == 2) begin
-      // The head page's link entry names the second page
+      // The head page's link entry names the second page. The third holds only the partial last
+      // word, so nothing is marked.
       automatic int second_page = int'(`GLD_LINK_ARRAY[f.head][PageW-1:0]);
       flip_link_double(f, second_page);
-      for (int lane = 2 * PageLanes - 4; lane < 2 * PageLanes; lane++) f.corrupt_lane[lane] = 1'b1;
       expected_lost += f.pages - 2;
     end
     if (break_at != 0) length_breaks++;
@@ -3845,18 +3837,12 @@ module tb_gld_frag_buffer;
       end
       $display("head delay: %0d steps with a whole head page read before its decode, %0d of them with a broken link",
                head_delay_hits[0] + head_delay_hits[1], head_delay_hits[1]);
-      $display("head delay: %0d head pages' last words took their mark a stage after the read",
-               head_marks_late[0] + head_marks_late[1]);
       for (int u = 0; u < Readers; u++) begin
         $display("head delay: reader %0d had a word and room without asking in %0d cycles", u,
                  unasked_cycles[u]);
       end
       if (head_delay_hits[0] == 0 || head_delay_hits[1] == 0) begin
         $error("head delay: no step read a whole head page before its decode, with and without a broken link");
-        errors++;
-      end
-      if (head_marks_late[0] + head_marks_late[1] == 0) begin
-        $error("head delay: no head page's last word waited a stage for its mark");
         errors++;
       end
       stop_traffic = 1'b0;
