@@ -135,7 +135,6 @@ module gld_frag_buffer
   logic [NumUplinks-1:0] reader_release_ready;
   gld_page_free_t [NumUplinks-1:0] reader_release_page;
   logic [NumUplinks-1:0] reader_release_urgent;
-  logic [NumUplinks-1:0] release_request;
   logic [NumUplinks-1:0] release_grant;
   logic release_index;
   logic [NumUplinks-1:0] reader_abandon_valid;
@@ -475,13 +474,11 @@ module gld_frag_buffer
   // A reader whose release FIFO is past its empty-page limit goes first, which keeps room in
   // both FIFOs for every read, and otherwise the two readers alternate when both offer one. A
   // page waiting in a reader keeps that reader busy, which holds off the rebuild.
-  assign release_request = ((reader_release_urgent & reader_release_valid) != '0)
-      ? (reader_release_urgent & reader_release_valid) : reader_release_valid;
-
-  gld_pair_arb u_release_arb (
+  gld_release_arb u_release_arb (
       .clk         (clk),
       .rst_n       (rst_n),
-      .request     (release_request),
+      .request     (reader_release_valid),
+      .urgent      (reader_release_urgent),
       .taken       (release_ready),
       .grant       (release_grant),
       .grant_index (release_index),
