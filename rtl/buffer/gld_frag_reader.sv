@@ -3,7 +3,8 @@
 // A walker follows each command's page chain through the link table, and a fetcher reads the
 // full buffer words of each page and frees the page after its last one. The payload words of a
 // fragment's partial last word travel with its descriptor, so that word is never read, and a page
-// that holds only it is freed without a read. The words pass a register stage and the decoder
+// that holds only it is freed without a read: by the walker as it takes the command of a fragment
+// of one to three words, and by the fetcher in chain order otherwise. The words pass a register stage and the decoder
 // before they enter the prefetch FIFO. A link entry with a double error ends the walk, and the
 // rest of the fragment's full words go out as zero words marked corrupt, so its length holds. The
 // link table and the buffer port may be shared with another reader, so each request is held until
@@ -73,6 +74,8 @@ module gld_frag_reader
   localparam int unsigned PageQueueCountW = $clog2(PageQueueDepth + 1);
   localparam int unsigned ReleaseDepth = 4;
   localparam int unsigned ReleaseCountW = $clog2(ReleaseDepth + 1);
+  localparam int unsigned ShortDepth = 2;
+  localparam int unsigned ShortCountW = $clog2(ShortDepth + 1);
   localparam int unsigned PageShift = $clog2(PageLanes);
   // Entries below which a page is freed without a read. A read may fill the two entries above.
   localparam logic [ReleaseCountW-1:0] EmptyFreeLimit = ReleaseCountW'(ReleaseDepth - 2);
@@ -124,6 +127,7 @@ module gld_frag_reader
   walk_t walk_next;
   logic command_accept;
   logic command_single;
+  logic command_short;
   logic command_push;
   logic walk_step;
   logic walk_push;
@@ -159,8 +163,18 @@ module gld_frag_reader
   gld_read_tag_t inflight_next;
   gld_read_tag_t read_tag;
 
+  // Pages of fragments with no full word, freed as their commands are taken
+  gld_page_free_t short_in;
+  gld_page_free_t short_page;
+  logic short_in_ready;
+  logic short_valid;
+  logic short_move;
+  logic [ShortCountW-1:0] short_count;
+  logic short_mismatch;
+
   // Release FIFO
   release_entry_t release_in;
+  logic fetch_release;
   release_entry_t release_out;
   logic release_push;
   logic release_room;
@@ -248,11 +262,15 @@ module gld_frag_reader
   // the decoder and the page queue in one cycle. We queue a command's head page as the command
   // is taken, and the head page's link entry then decides only what follows it. A chain's command
   // waits until the previous chain's head page has been freed with its chain end, so the head
-  // register below always speaks of a single head page. Every page is queued, also one with no
-  // full word, because its release frees it, but a fill page with no full word is left out.
+  // register below always speaks of a single head page. A fragment of one to three words has no
+  // page to read, so its page goes straight to the release path and the next command follows on
+  // the next cycle. Every page of a longer chain is queued, also a last one with no full word,
+  // because its release must follow the pages before it, but a fill page with no full word is
+  // left out.
   assign command_single = (command.words <= FragWordsW'(PageLanes));
-  assign command_push = (walk.state == WalkIdle) && command_valid && page_in_ready
-      && (command_single || !head.open);
+  assign command_short = (command.words < FragWordsW'(LanesPerWord));
+  assign command_push = (walk.state == WalkIdle) && command_valid
+      && (command_short ? short_in_ready : page_in_ready) && (command_single || !head.open);
   assign link_read_request = (walk.state == WalkRead) && !walk.broken;
   assign link_read_page = walk.page;
   assign command_accept = command_push;
@@ -286,7 +304,7 @@ module gld_frag_reader
   assign walk_push = !walk.first && !(walk.broken && walk_entry.empty);
   assign walk_step = (walk.state == WalkDecode) && (!walk_push || page_in_ready)
       && (!link_broken || abandon_ready);
-  assign page_push = command_push || (walk_step && walk_push);
+  assign page_push = (command_push && !command_short) || (walk_step && walk_push);
   assign abandon_valid = (walk.state == WalkDecode) && (!walk_push || page_in_ready) && link_broken;
   assign abandon_owner = walk.owner;
   assign abandon_pages = PageCountW'((walk.lanes_left - 1'b1) >> PageShift);
@@ -488,14 +506,48 @@ module gld_frag_reader
   // the empty-page limit. An empty page goes in only below that limit, so only reads fill the
   // FIFOs past it, and one read is granted a cycle. The two FIFOs together therefore never hold
   // more than one entry above the limit, and a read always finds room.
-  assign release_spare = (release_count < EmptyFreeLimit);
+  assign release_spare  = (release_count < EmptyFreeLimit);
   assign release_urgent = (release_count > EmptyFreeLimit);
-  assign release_push = page_pop && !page_head.fill;
-  assign release_in.page.page = page_head.page;
-  assign release_in.page.owner = page_head.owner;
-  assign release_in.page.last = page_head.chain_end || (fetch_head && head.decided
-      && head.chain_end);
-  assign release_in.head = fetch_head && !head.decided;
+
+  // A short fragment's page waits here for a cycle in which the fetcher frees none, and not behind
+  // a head page that waits for its decode. It may pass pages of earlier chains, which are still
+  // stored until their own last page is freed.
+  assign short_in.page  = command.head_page;
+  assign short_in.owner = command.chip;
+  assign short_in.last  = 1'b1;
+
+  gld_fifo #(
+      .T           (gld_page_free_t),
+      .DEPTH       (ShortDepth),
+      .PROTECT_DATA(1'b1)
+  ) u_short (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (command_push && command_short),
+      .in_ready    (short_in_ready),
+      .in_data     (short_in),
+      .out_valid   (short_valid),
+      .out_ready   (short_move),
+      .out_data    (short_page),
+      .count       (short_count),
+      .tmr_mismatch(short_mismatch)
+  );
+
+  assign fetch_release = page_pop && !page_head.fill;
+  assign short_move = short_valid && !fetch_release && release_spare
+      && !(release_held && release_out.head);
+  assign release_push = fetch_release || short_move;
+
+  always_comb begin
+    release_in.page = short_page;
+    release_in.head = 1'b0;
+    if (fetch_release) begin
+      release_in.page.page = page_head.page;
+      release_in.page.owner = page_head.owner;
+      release_in.page.last = page_head.chain_end || (fetch_head && head.decided && head.chain_end);
+      release_in.head = fetch_head && !head.decided;
+    end
+  end
 
   gld_fifo #(
       .T           (release_entry_t),
@@ -628,11 +680,12 @@ module gld_frag_reader
   );
 
   assign idle = (walk.state == WalkIdle) && !head.open && (page_count == '0) && !inflight.valid
-      && !read_tag.valid && (prefetch_count == '0) && (release_count == '0);
+      && !read_tag.valid && (prefetch_count == '0) && (release_count == '0) && (short_count == '0);
 
   assign tmr_mismatch = command_mismatch || walk_mismatch || head_mismatch || page_queue_mismatch
       || fetch_word_mismatch || inflight_mismatch || read_tag_mismatch || marked_mismatch
-      || release_mismatch || prefetch_mismatch || prefetch_data_mismatch || out_lane_mismatch;
+      || release_mismatch || short_mismatch || prefetch_mismatch || prefetch_data_mismatch
+      || out_lane_mismatch;
 
 `ifndef SYNTHESIS
   // Prefetch room bound
@@ -665,6 +718,11 @@ module gld_frag_reader
   request_ready_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       page_valid && !page_head.empty && !page_head.fill && fetch_room |-> buf_read_request);
+
+  // Only the last page of a longer chain can be empty
+  empty_last_a :
+  assert property (@(posedge clk) disable iff (!rst_n) page_valid && page_head.empty |->
+      page_head.chain_end && !page_head.fragment_start);
 
   // A fill page always has a word to send
   fill_not_empty_a :

@@ -77,6 +77,8 @@ module tb_gld_frag_buffer;
     int words;
     int reader_lanes;
     bit freed;
+    // Pages the reader frees, all of the chain unless a broken link gives the rest up
+    int freed_pages;
     int head;
     int pages;
     bit sync;
@@ -180,6 +182,7 @@ module tb_gld_frag_buffer;
   wire [Readers-1:0] reader_head_undecided;
   wire [Readers-1:0] reader_empty_wait;
   wire [Readers-1:0] reader_empty_free;
+  wire [Readers-1:0] reader_short_move;
   int reader_release_count[Readers];
 
   for (genvar u = 0; u < Readers; u++) begin : gen_reader_probe
@@ -189,11 +192,12 @@ module tb_gld_frag_buffer;
     assign reader_wants[u] = u_dut.gen_reader[u].u_reader.page_valid
         && !u_dut.gen_reader[u].u_reader.page_head.fill
         && !u_dut.gen_reader[u].u_reader.page_head.empty && reader_room[u];
-    assign reader_empty_wait[u] = u_dut.gen_reader[u].u_reader.page_valid
-        && u_dut.gen_reader[u].u_reader.page_head.empty
+    assign reader_empty_wait[u] = ((u_dut.gen_reader[u].u_reader.page_valid
+        && u_dut.gen_reader[u].u_reader.page_head.empty) || u_dut.gen_reader[u].u_reader.short_valid)
         && !u_dut.gen_reader[u].u_reader.release_spare;
     assign reader_release_count[u] = int'(u_dut.gen_reader[u].u_reader.release_count);
     assign reader_empty_free[u] = u_dut.gen_reader[u].u_reader.empty_free;
+    assign reader_short_move[u] = u_dut.gen_reader[u].u_reader.short_move;
     assign reader_last_word[u] = u_dut.gen_reader[u].u_reader.fetch_last_word;
     assign reader_walker_behind[u] = !u_dut.gen_reader[u].u_reader.page_valid && reader_room[u]
         && (u_dut.gen_reader[u].u_reader.walk.state != 2'd0);
@@ -281,6 +285,10 @@ module tb_gld_frag_buffer;
   logic [UpW-1:0] expected_words[Readers][$];
   Frag expected_owner[Readers][$];
   Frag awaiting_free[Readers][$];
+  int chain_releases[Readers];
+  int chain_first[Readers];
+  longint short_frees[Readers];
+  longint empty_chain_ends[Readers];
   longint expected_since[Readers][$];
   longint read_bubbles[Readers];
   longint read_cycles[Readers];
@@ -805,6 +813,7 @@ module tb_gld_frag_buffer;
     f.words = ceil_div(kept_bits(f, f.kept), UpW);
     f.total_words = f.words;
     f.pages = ceil_div(f.words, PageLanes);
+    f.freed_pages = f.pages;
     f.head  = desc.head_page;
     if (desc.words != FragWordsW'(f.words)) begin
       $error("frag %0d: descriptor words %0d, expected %0d", f.id, desc.words, f.words);
@@ -1020,20 +1029,60 @@ module tb_gld_frag_buffer;
           end
         end
 
-        // Each chain ends with one release marked last, in command order. Only then, and once its
-        // words are in, is the fragment read back.
-        if (u_dut.reader_release_valid[u] && u_dut.reader_release_ready[u]
-            && u_dut.reader_release_page[u].last) begin
-          if (awaiting_free[u].size() == 0) begin
-            $error("reader %0d: chain end of page %0d with no chain being read", u,
-                   u_dut.reader_release_page[u].page);
-            errors++;
-          end else begin
-            automatic Frag f = awaiting_free[u].pop_front();
+        // Each chain ends with one release marked last. A fragment of one to three words frees its
+        // only page as its command is taken, which may pass the pages of longer chains. Those are
+        // freed in command order, each chain from its head page on, with the page marked last after
+        // every other page of the chain, so that the chip's stored chain is never counted gone
+        // while one of its pages is still charged. Only then, and once its words are in, is the
+        // fragment read back.
+        if (u_dut.reader_release_valid[u] && u_dut.reader_release_ready[u]) begin
+          automatic int page = int'(u_dut.reader_release_page[u].page);
+          automatic bit last = u_dut.reader_release_page[u].last;
+          automatic Frag f = null;
+          foreach (awaiting_free[u][i]) begin
+            if (awaiting_free[u][i].total_words < 4 && awaiting_free[u][i].head == page) begin
+              f = awaiting_free[u][i];
+              awaiting_free[u].delete(i);
+              short_frees[u]++;
+              if (!last) begin
+                $error("reader %0d frag %0d: its only page %0d freed without the chain end", u,
+                       f.id, page);
+                errors++;
+              end
+              break;
+            end
+          end
+          if (f == null) begin
+            if (chain_releases[u] == 0) chain_first[u] = page;
+            chain_releases[u]++;
+          end
+          if (f == null && last) begin
+            foreach (awaiting_free[u][i]) begin
+              if (awaiting_free[u][i].total_words >= 4) begin
+                f = awaiting_free[u][i];
+                awaiting_free[u].delete(i);
+                break;
+              end
+            end
+            if (f == null) begin
+              $error("reader %0d: chain end of page %0d with no chain being read", u, page);
+              errors++;
+            end else if (chain_first[u] != f.head || chain_releases[u] != f.freed_pages) begin
+              $error("reader %0d frag %0d: chain from page %0d freed as %0d pages from page %0d, the chain end last",
+                     u, f.id, f.head, chain_releases[u], chain_first[u]);
+              errors++;
+            end
+            chain_releases[u] = 0;
+          end
+          if (f != null) begin
             if (u_dut.reader_release_page[u].owner != ChipW'(f.chip)) begin
               $error("reader %0d frag %0d: chain end freed for chip %0d, expected %0d", u, f.id,
                      u_dut.reader_release_page[u].owner, f.chip);
               errors++;
+            end
+            if (f.pages > 1 && page != f.head && f.freed_pages == f.pages
+                && f.total_words % PageLanes != 0 && f.total_words % PageLanes < 4) begin
+              empty_chain_ends[u]++;
             end
             f.freed = 1'b1;
             finish_read(f);
@@ -1091,9 +1140,9 @@ module tb_gld_frag_buffer;
 
   // A reader with a word at its page queue's head and room in its prefetch path must ask for the
   // port on every cycle, and is then granted within four cycles. The counts below show how often
-  // it read a page's last word with its release FIFO at the empty-page limit, how often an empty
-  // page waited for that limit, how full each release FIFO got, and how often the fetcher had room
-  // but waited for the walker.
+  // it read a page's last word with its release FIFO at the empty-page limit, how often a page
+  // freed without a read waited for that limit, how full each release FIFO got, and how often the
+  // fetcher had room but waited for the walker.
   int want_wait[Readers];
   int max_want_wait[Readers];
   longint unasked_cycles[Readers];
@@ -1136,7 +1185,7 @@ module tb_gld_frag_buffer;
           busy_last_words[u]++;
         end
         if (reader_empty_wait[u]) empty_waits[u]++;
-        if (reader_empty_free[u]) empty_frees[u]++;
+        if (reader_empty_free[u] || reader_short_move[u]) empty_frees[u]++;
         if (reader_release_count[u] > max_release_count[u]) begin
           max_release_count[u] = reader_release_count[u];
         end
@@ -1654,6 +1703,7 @@ module tb_gld_frag_buffer;
 
   function automatic void break_after_head(Frag f);
     f.zero_from = PageLanes;
+    f.freed_pages = 1;
     if (head_break_marks(f) != 0) expected_corrupted[f.chip]++;
   endfunction
 
@@ -2962,7 +3012,7 @@ module tb_gld_frag_buffer;
     automatic longint reads_before = reads_seen[reader];
     automatic longint fetched_before = fetched_seen[reader];
     automatic longint empty_before = empty_seen[reader];
-    automatic longint lost_before = seen_lost;
+    automatic longint short_before = short_frees[reader];
     automatic int waited = 0;
     automatic int full = words / 4;
     Frag f;
@@ -2987,6 +3037,7 @@ module tb_gld_frag_buffer;
       // word, so nothing is marked.
       automatic int second_page = int'(`GLD_LINK_ARRAY[f.head][PageW-1:0]);
       flip_link_double(f, second_page);
+      f.freed_pages = 2;
       expected_lost += f.pages - 2;
     end
     if (break_at != 0) length_breaks++;
@@ -3007,11 +3058,14 @@ module tb_gld_frag_buffer;
              fetched_seen[reader] - fetched_before, full);
       errors++;
     end
-    // Only a last page with no full word is freed without a read, and a break leaves none
-    if (empty_seen[reader] - empty_before
-        != longint'(break_at == 0 && words % PageLanes != 0 && words % PageLanes < 4)) begin
-      $error("lengths: fragment of %0d words, break %0d, on reader %0d: %0d pages freed without a read",
-             words, break_at, reader, empty_seen[reader] - empty_before);
+    // A fragment of one to three words frees its page as its command is taken, and the fetcher
+    // frees without a read only a longer chain's last page with no full word, which a break leaves
+    // out
+    if (short_frees[reader] - short_before != longint'(words < 4) || empty_seen[reader] - empty_before
+        != longint'(break_at == 0 && words > PageLanes && words % PageLanes < 4)) begin
+      $error("lengths: fragment of %0d words, break %0d, on reader %0d: %0d pages freed at the command and %0d by the fetcher without a read",
+             words, break_at, reader, short_frees[reader] - short_before,
+             empty_seen[reader] - empty_before);
       errors++;
     end
     if (u_dut.u_page_alloc.chains[chip].stored != '0 || u_dut.reader_release_valid != '0) begin
@@ -3072,9 +3126,14 @@ module tb_gld_frag_buffer;
     hold_reads = 1'b0;
     reader_ready_percent[0] = read_ready_percent;
     reader_ready_percent[1] = second_ready_percent;
-    $display("lengths: %0d fragments one at a time, %0d of them broken, then %0d in bursts; %0d and %0d pages freed without a read",
-             length_steps, length_breaks, 4 * $size(LengthRecords),
-             empty_seen[0], empty_seen[1]);
+    $display("lengths: %0d fragments one at a time, %0d of them broken, then %0d in bursts; pages freed at the command %0d and %0d, by the fetcher without a read %0d and %0d, chains ending on such a page %0d and %0d",
+             length_steps, length_breaks, 4 * $size(LengthRecords), short_frees[0],
+             short_frees[1], empty_seen[0], empty_seen[1], empty_chain_ends[0],
+             empty_chain_ends[1]);
+    if (empty_chain_ends[0] == 0 || empty_chain_ends[1] == 0) begin
+      $error("lengths: no chain ended on a page freed without a read on each reader");
+      errors++;
+    end
   endtask
 
   task automatic check_ecc(string when);
@@ -3503,6 +3562,7 @@ module tb_gld_frag_buffer;
       expected_words[u].delete();
       expected_owner[u].delete();
       awaiting_free[u].delete();
+      chain_releases[u] = 0;
       expected_since[u].delete();
       command_frag[u] = null;
       first_word_from[u] = 0;
@@ -3902,10 +3962,10 @@ module tb_gld_frag_buffer;
         repeat (200) @(negedge clk);
       end
       for (int u = 0; u < Readers; u++) begin
-        $display("reader %0d: %0d empty pages freed, %0d cycles with an empty page held at the limit, %0d last words read at the limit, %0d entries in the release FIFO at most",
+        $display("reader %0d: %0d pages freed without a read, %0d cycles with such a page held at the limit, %0d last words read at the limit, %0d entries in the release FIFO at most",
                  u, empty_frees[u], empty_waits[u], busy_last_words[u], max_release_count[u]);
         if (busy_last_words[u] == 0 || empty_waits[u] == 0) begin
-          $error("reader %0d: the bursts never held an empty page or read a last word at the empty-page limit",
+          $error("reader %0d: the bursts never held a page freed without a read or read a last word at the empty-page limit",
                  u);
           errors++;
         end
