@@ -180,10 +180,29 @@ record.
 The page allocator enforces the per-chip guarantee and the shared pool with its dynamic
 threshold when it grants a writer its spare page, and the page is charged to the chip from that
 grant. A record that takes the spare into its chain therefore leaves the counts alone, and the
-record decision stays inside the writer. Each writer also holds a share credit that keeps its
-chip to a fair part of the uplink. The cost of a kept record is registered and taken from the
-balance on the next cycle, and the next record is checked against the balance less that cost.
-Both limits cut only the fragment of the chip that is short.
+record decision stays inside the writer. The allocator takes a reader's release and every spare
+return on the cycle they are offered and uncharges the chip there, so a returned spare counts as
+free in every chip's decisions within three cycles, as the specification asks (section Buffer
+space and share credit). The FIFO of returned pages has one write
+port, and a release takes it first. A returned spare therefore waits in a protected slot of its
+chip for a cycle without a release, or goes straight back to its own writer when the chip is
+granted a page first. The slot is always empty when its writer returns a spare, because the
+writer gets a new spare only by a grant, which empties the slot. Pages in the slots count as
+free, and a rebuild empties them. Each writer also holds a share credit that keeps its chip to a
+fair part of the uplink. The cost of a kept record is registered and taken from the balance on
+the next cycle, and the next record is checked against the balance less that cost. Both limits
+cut only the fragment of the chip that is short.
+
+A reader reads only the full buffer words of a fragment, ``floor(words / 4)`` of them. The
+writer still stores a partial last word, but it also copies its one to three payload words into
+the descriptor, and the formatter takes them from there. A page that holds only such a word is
+freed without a read. For a fragment of one to three words the walker frees the page as it takes
+the command, and the next command follows on the next cycle. A longer chain keeps such a last
+page in its page queue, and the fetcher frees it in one cycle when it comes up, so its release,
+which ends the chain, follows every other page of the chain. For example, a fragment of 17
+words is read as the four buffer words of its head page, and its second page is freed after the
+head page without a read. ``read_fetched`` pulses once for each buffer word issued, read or fill,
+and every word goes to the scheduler as four payload words.
 
 Error correction in the buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -199,11 +218,12 @@ link entry before decoding it, so a page takes three cycles to walk. The walker 
 page of every fragment in the cycle it takes the command, without waiting for a link read, and
 the head page's link entry then decides only what follows it. The fetcher reads only from the
 page queue, so an idle reader offers the first word of any fragment four cycles after taking its
-command when its slot comes at once. The head page's last word is read only once its link entry
-has been decoded, four cycles after the command when the link port grants at once, which is
-also the earliest cycle that word can be read. The walker takes a chain's command only after
-the previous chain's head page has been read. An injected flip from
-``ECC_INJECT`` is XORed into the check bits of the next word that the arbiter writes.
+command when its slot comes at once. The fetcher does not wait for the head page's decode. A
+head page finished before it goes into the release FIFO marked, and is offered to the allocator
+once the decode has set its chain end. The walker takes a chain's command only after the
+previous chain's head page has left with its chain end, so one protected register holds the
+decision. An injected flip from ``ECC_INJECT`` is XORed into the check bits of the next word
+that the arbiter writes.
 
 The link table (16,11), the returned-page FIFO (14,9) and the descriptors (43,36) keep their
 check bits in the spare columns of their macros and are decoded in the cycle after the read,
@@ -217,11 +237,15 @@ The reader takes each page's owner from the read command, which carries the chip
 link entry never leaves a page without an owner. A link entry is decoded only where the chain
 goes on past its page. When the entry has a double error, the walker hands the number of pages
 left in the chain to the allocator at once, and the page it is on is freed after its words as
-the chain's last. For a head page, which is queued before the decode, the fetcher takes that
-mark from a protected register that the decode sets. The walker then queues fill pages until the fragment's length is reached, and the fetcher turns
-them into zero words marked corrupt without a buffer read. A fragment is counted as corrupted
-when its first corrupt word leaves the decoder, so a fragment with several bad words counts
-once.
+the chain's last. For a head page, which is queued before the decode, the release takes that
+mark from the head register, and only once the allocator has taken the pages given up, so the
+stranding check never sees the chain end first. The walker then queues fill pages for the
+fragment's remaining full words, and the fetcher turns them into zero words marked corrupt
+without a buffer read. When the pages left hold only the partial last word, no fill word
+follows and nothing is marked, because the descriptor carries that word. The fragment is then
+not counted as corrupted, while the link error is counted and reported. A fragment is counted as
+corrupted when its first corrupt word leaves the decoder, so a fragment with several bad words
+counts once.
 
 The allocator keeps free, charged and lost pages summing to 512, and counts lost pages as used.
 For each chip it counts the pages its writer holds (grants, less spare returns, less the pages of
@@ -468,7 +492,8 @@ ports become one per uplink, each with today's handshake:
    * - ``read_data``
      - ``[NumUplinks-1:0][UpW-1:0]``
      - buffer
-     - payload word for uplink ``u``
+     - payload word for uplink ``u``, four from each full buffer word of a fragment and none
+       from a partial last word
    * - ``read_corrupt``
      - ``[NumUplinks-1:0]``
      - buffer
@@ -532,9 +557,10 @@ Link table read port and page release path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The two walkers share the link table's read port, and the two readers share the allocator's
-release and abandon ports. Each sharing is a ``gld_rr_arb`` in ``gld_frag_buffer`` with no
-storage, so a request waits in its reader until granted, and the allocator's ports do not
-change. The reader's link port gains a grant:
+release and abandon ports. The link port and the abandon port are shared by round robin with no
+storage, so a request waits in its reader until granted. The allocator takes every release on
+the cycle it is offered, and ``gld_release_arb`` picks one reader a cycle. The reader's link port
+gains a grant, and its release port a fill flag:
 
 .. list-table::
    :header-rows: 1
@@ -559,7 +585,11 @@ change. The reader's link port gains a grant:
    * - ``release_valid``, ``release_ready``, ``release_page``
      - 1, 1, ``gld_page_free_t``
      - reader, buffer
-     - as today, with ``release_ready`` now also waiting for the round robin
+     - head of the reader's release FIFO, and ``release_ready`` when the arbiter picks it
+   * - ``release_urgent``
+     - 1
+     - reader
+     - the release FIFO holds more than two entries
    * - ``abandon_valid``, ``abandon_ready``, ``abandon_owner``, ``abandon_pages``
      - as today
      - reader, buffer
@@ -569,8 +599,22 @@ change. The reader's link port gains a grant:
      - reader
      - as today; the allocator's ``reader_idle`` is the AND of both
 
-Because the round robins hold nothing, a page that a reader has handed over has reached the
-allocator, and the idle condition of the rebuild and the stranding check stay as they are.
+Each reader keeps its freed pages in a four-entry release FIFO, so a read never waits for the
+allocator. A page freed without a read goes in only while the FIFO holds fewer than two
+entries, and a page freed by a read goes in at any fill. The arbiter takes first from a reader
+whose FIFO holds more than two entries, and otherwise alternates. One read is granted a cycle
+over both readers, so the two FIFOs together hold at most one entry above two, and each keeps
+room for every read (proof ``release_fifos``). A page freed without a read can wait while its
+FIFO holds two entries, and the allocator then takes one of them at least every other cycle
+unless the other reader is above two, which takes a read of a page's last word on each of those
+cycles. The formatter never waits for such a page itself, because its payload words come with
+the descriptor.
+
+The pages in a reader's FIFOs are part of its ``idle``, so the rebuild waits for them. The
+stranding check sees only the offered release, but every page still in a reader belongs to a
+chain that stays stored until that chain's last page is taken, because each chain's pages leave
+in order with the chain end last. The page of a fragment of one to three words may pass the
+pages of an earlier chain, which is stored on its own.
 Only one link entry is decoded in a cycle, so the buffer's ``link_corrected``,
 ``link_uncorrectable`` and ``link_error_page`` come from the granted reader, and the error report
 sums ``word_corrected`` and ``word_uncorrectable`` of both readers. The report's three-bit
