@@ -1,13 +1,17 @@
 // Fragment reader
 //
 // A walker follows each command's page chain through the link table, and a fetcher reads the
-// pages' words and frees each page after its last word. The words pass a register stage and the
-// decoder before they enter the prefetch FIFO. A link entry with a double error ends the walk, and
-// the rest of the fragment goes out as zero words marked corrupt, so its length holds. The link
-// table, the buffer port and the page release path may be shared with another reader, so each
-// request is held until it is granted. A command that the walker cannot take at once waits in
-// a skid register, so the ready to the scheduler leaves a register. Control state is held in
-// protected registers.
+// full buffer words of each page and frees the page after its last one. The payload words of a
+// fragment's partial last word travel with its descriptor, so that word is never read, and a page
+// that holds only it is freed without a read: by the walker as it takes the command of a fragment
+// of one to three words, and by the fetcher in chain order otherwise. The words pass a register stage and the decoder
+// before they enter the prefetch FIFO. A link entry with a double error ends the walk, and the
+// rest of the fragment's full words go out as zero words marked corrupt, so its length holds. The
+// link table and the buffer port may be shared with another reader, so each request is held until
+// it is granted. Freed pages wait in a release FIFO that never holds a read, so a buffer read
+// waits only for a page and for room in the prefetch path. A command that the walker cannot take
+// at once waits in a skid register, so the ready to the scheduler leaves a register. Control state
+// is held in protected registers.
 module gld_frag_reader
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -44,6 +48,7 @@ module gld_frag_reader
     output logic                            release_valid,
     input  logic                            release_ready,
     output gld_page_free_t                  release_page,
+    output logic                            release_urgent,
     output logic                            abandon_valid,
     input  logic                            abandon_ready,
     output logic           [     ChipW-1:0] abandon_owner,
@@ -67,7 +72,13 @@ module gld_frag_reader
   localparam int unsigned PrefetchDepth = 4;
   localparam int unsigned PrefetchCountW = $clog2(PrefetchDepth + 1);
   localparam int unsigned PageQueueCountW = $clog2(PageQueueDepth + 1);
+  localparam int unsigned ReleaseDepth = 4;
+  localparam int unsigned ReleaseCountW = $clog2(ReleaseDepth + 1);
+  localparam int unsigned ShortDepth = 2;
+  localparam int unsigned ShortCountW = $clog2(ShortDepth + 1);
   localparam int unsigned PageShift = $clog2(PageLanes);
+  // Entries below which a page is freed without a read. A read may fill the two entries above.
+  localparam logic [ReleaseCountW-1:0] EmptyFreeLimit = ReleaseCountW'(ReleaseDepth - 2);
 
   typedef enum logic [1:0] {
     WalkIdle   = 2'd0,
@@ -85,10 +96,12 @@ module gld_frag_reader
     logic                  broken;
   } walk_t;
 
+  // Freed page. The head page of a chain can be freed before its link entry is decoded, and then
+  // takes its chain end from the head register.
   typedef struct packed {
-    logic           valid;
     gld_page_free_t page;
-  } pending_release_t;
+    logic           head;
+  } release_entry_t;
 
   // Head page of a chain, queued before its link entry is decoded
   typedef struct packed {
@@ -114,9 +127,12 @@ module gld_frag_reader
   walk_t walk_next;
   logic command_accept;
   logic command_single;
+  logic command_short;
   logic command_push;
   logic walk_step;
+  logic walk_push;
   logic walk_last_page;
+  logic [FragWordsW-1:0] entry_lanes;
   gld_read_page_t walk_entry;
   logic page_push;
   logic page_in_ready;
@@ -135,21 +151,38 @@ module gld_frag_reader
   gld_read_page_t page_head;
   logic page_pop;
   logic fetch_head;
-  logic head_ready;
   logic [PageQueueCountW-1:0] page_count;
   logic [WordIndexW-1:0] fetch_word;
   logic [WordIndexW-1:0] fetch_word_next;
   logic fetch_last_word;
-  logic [LaneW-1:0] fetch_last_lane;
   logic fetch_room;
-  logic release_room;
   logic fill_issue;
+  logic empty_free;
   logic word_issue;
   gld_read_tag_t inflight;
   gld_read_tag_t inflight_next;
   gld_read_tag_t read_tag;
-  pending_release_t pending_release;
-  pending_release_t pending_release_next;
+
+  // Pages of fragments with no full word, freed as their commands are taken
+  gld_page_free_t short_in;
+  gld_page_free_t short_page;
+  logic short_in_ready;
+  logic short_valid;
+  logic short_move;
+  logic [ShortCountW-1:0] short_count;
+  logic short_mismatch;
+
+  // Release FIFO
+  release_entry_t release_in;
+  logic fetch_release;
+  release_entry_t release_out;
+  logic release_push;
+  logic release_room;
+  logic release_spare;
+  logic release_held;
+  logic release_take;
+  logic release_head_take;
+  logic [ReleaseCountW-1:0] release_count;
 
   // Read flops and decoder
   logic [BufWordW-1:0] read_word;
@@ -167,8 +200,7 @@ module gld_frag_reader
   logic fragment_hit;
 
   // Prefetch FIFO and output
-  gld_read_lanes_t prefetch_lanes_in;
-  gld_read_lanes_t prefetch_lanes;
+  logic prefetch_corrupt;
   logic [BufWordW-1:0] prefetch_word_in;
   logic [BufWordW-1:0] prefetch_word;
   logic prefetch_in_ready;
@@ -229,11 +261,16 @@ module gld_frag_reader
   // macro and is decoded in the next cycle, since the macro's read data arrives too late for
   // the decoder and the page queue in one cycle. We queue a command's head page as the command
   // is taken, and the head page's link entry then decides only what follows it. A chain's command
-  // waits until the fetcher has finished the previous chain's head page, so the head register
-  // below always speaks of the head page that the fetcher will meet next.
+  // waits until the previous chain's head page has been freed with its chain end, so the head
+  // register below always speaks of a single head page. A fragment of one to three words has no
+  // page to read, so its page goes straight to the release path and the next command follows on
+  // the next cycle. Every page of a longer chain is queued, also a last one with no full word,
+  // because its release must follow the pages before it, but a fill page with no full word is
+  // left out.
   assign command_single = (command.words <= FragWordsW'(PageLanes));
-  assign command_push = (walk.state == WalkIdle) && command_valid && page_in_ready
-      && (command_single || !head.open);
+  assign command_short = (command.words < FragWordsW'(LanesPerWord));
+  assign command_push = (walk.state == WalkIdle) && command_valid
+      && (command_short ? short_in_ready : page_in_ready) && (command_single || !head.open);
   assign link_read_request = (walk.state == WalkRead) && !walk.broken;
   assign link_read_page = walk.page;
   assign command_accept = command_push;
@@ -264,25 +301,35 @@ module gld_frag_reader
   assign link_broken = link_checked && link_double;
   // The pages behind a broken link are given up as the walk stops, one chain at a time. The
   // head page is queued already, so its decode waits for no room in the page queue.
-  assign walk_step = (walk.state == WalkDecode) && (walk.first || page_in_ready)
+  assign walk_push = !walk.first && !(walk.broken && walk_entry.empty);
+  assign walk_step = (walk.state == WalkDecode) && (!walk_push || page_in_ready)
       && (!link_broken || abandon_ready);
-  assign page_push = command_push || (walk_step && !walk.first);
-  assign abandon_valid = (walk.state == WalkDecode) && (walk.first || page_in_ready) && link_broken;
+  assign page_push = (command_push && !command_short) || (walk_step && walk_push);
+  assign abandon_valid = (walk.state == WalkDecode) && (!walk_push || page_in_ready) && link_broken;
   assign abandon_owner = walk.owner;
   assign abandon_pages = PageCountW'((walk.lanes_left - 1'b1) >> PageShift);
 
+  // Lanes of the page to queue, a whole page unless it is the fragment's last
   always_comb begin
+    if (walk.state == WalkIdle) begin
+      entry_lanes = command_single ? command.words : FragWordsW'(PageLanes);
+    end else begin
+      entry_lanes = walk_last_page ? walk.lanes_left : FragWordsW'(PageLanes);
+    end
+  end
+
+  always_comb begin
+    walk_entry.last_word = WordIndexW'((entry_lanes >> LaneW) - 1'b1);
+    walk_entry.empty = (entry_lanes < FragWordsW'(LanesPerWord));
     if (walk.state == WalkIdle) begin
       walk_entry.page = command.head_page;
       walk_entry.owner = command.chip;
-      walk_entry.last_lane = command_single ? PageLaneW'(command.words - 1'b1) : '1;
       walk_entry.fill = 1'b0;
       walk_entry.fragment_start = 1'b1;
       walk_entry.chain_end = command_single;
     end else begin
       walk_entry.page = walk.page;
       walk_entry.owner = walk.owner;
-      walk_entry.last_lane = walk_last_page ? PageLaneW'(walk.lanes_left - 1'b1) : '1;
       walk_entry.fill = walk.broken;
       walk_entry.fragment_start = 1'b0;
       walk_entry.chain_end = !walk.broken && (walk_last_page || link_broken);
@@ -336,8 +383,10 @@ module gld_frag_reader
   assign link_corrected = walk_step && link_checked && link_single;
   assign link_uncorrectable = walk_step && link_broken;
 
-  // Head page's chain end, set when its link entry is decoded and cleared as the fetcher
-  // finishes the page
+  // Head page's chain end, set when its link entry is decoded. The fetcher may finish the page
+  // before that, and then the page's release waits in the FIFO and the register stays open until
+  // the release leaves with the decided end. A broken head entry is decided only once its abandon
+  // has been taken, so the allocator never sees the chain end before the pages given up.
   always_comb begin
     head_next = head;
     if (command_accept && !command_single) begin
@@ -345,7 +394,7 @@ module gld_frag_reader
     end else if (walk_step && walk.first) begin
       head_next.decided   = 1'b1;
       head_next.chain_end = link_broken;
-    end else if (page_pop && fetch_head) begin
+    end else if ((page_pop && fetch_head && head.decided) || release_head_take) begin
       head_next.open = 1'b0;
     end
   end
@@ -379,27 +428,22 @@ module gld_frag_reader
       .tmr_mismatch(page_queue_mismatch)
   );
 
-  // Fetcher, one word a cycle for fill pages. It reads only from the page queue's head, never
-  // from a command in the cycle it is taken, since that path missed the clock.
-  assign fetch_last_word = (fetch_word == page_head.last_lane[PageLaneW-1:LaneW]);
-  assign fetch_last_lane = fetch_last_word ? page_head.last_lane[LaneW-1:0] : '1;
+  // Fetcher, one word a cycle for fill pages and one cycle for an empty page. It reads only from
+  // the page queue's head, never from a command in the cycle it is taken, since that path missed
+  // the clock.
+  assign fetch_last_word = (fetch_word == page_head.last_word);
   assign fetch_room = (32'(prefetch_count) + 32'(inflight.valid) + 32'(read_tag.valid))
       < PrefetchDepth;
-  assign release_room = !pending_release.valid || release_ready;
 
-  // The head page's last word waits for the decode of its link entry, which makes the page's
-  // release the chain's end when the entry is broken. With an at once link grant the decision
-  // is registered four cycles after the command is taken, which is the earliest cycle the last
-  // word can come up from the queue. Own slots put that word twelve cycles after the first, so
-  // only a wait at the link or abandon port can hold this read.
+  // The request rests on this reader's registers alone, and never on the release FIFO, which
+  // always has room for the page of a read (see below). An empty page waits for a lower fill.
   assign fetch_head = page_head.fragment_start && !page_head.chain_end;
-  assign head_ready = !fetch_head || head.decided;
-  assign buf_read_request = page_valid && !page_head.fill && fetch_room
-      && (!fetch_last_word || (release_room && head_ready));
+  assign buf_read_request = page_valid && !page_head.empty && !page_head.fill && fetch_room;
   assign buf_read_address = {page_head.page, fetch_word};
   assign fill_issue = page_valid && page_head.fill && fetch_room;
+  assign empty_free = page_valid && page_head.empty && release_spare;
   assign word_issue = buf_read_grant || fill_issue;
-  assign page_pop = word_issue && fetch_last_word;
+  assign page_pop = (word_issue && fetch_last_word) || empty_free;
 
   // Word counter
   assign fetch_word_next = fetch_last_word ? '0 : fetch_word + 1'b1;
@@ -418,7 +462,6 @@ module gld_frag_reader
   // Word in the SRAM, then in the read flops
   always_comb begin
     inflight_next.valid = word_issue;
-    inflight_next.last_lane = fetch_last_lane;
     inflight_next.owner = page_head.owner;
     inflight_next.fill = page_head.fill;
     inflight_next.fragment_start = page_head.fragment_start && (fetch_word == '0);
@@ -458,33 +501,77 @@ module gld_frag_reader
   end
 
   // Page release
+  // A head page freed before its decode goes in marked and is offered once the decode is in. The
+  // allocator takes one release a cycle, and the buffer takes first from a reader that is above
+  // the empty-page limit. An empty page goes in only below that limit, so only reads fill the
+  // FIFOs past it, and one read is granted a cycle. The two FIFOs together therefore never hold
+  // more than one entry above the limit, and a read always finds room.
+  assign release_spare  = (release_count < EmptyFreeLimit);
+  assign release_urgent = (release_count > EmptyFreeLimit);
+
+  // A short fragment's page waits here for a cycle in which the fetcher frees none, and not behind
+  // a head page that waits for its decode. It may pass pages of earlier chains, which are still
+  // stored until their own last page is freed.
+  assign short_in.page  = command.head_page;
+  assign short_in.owner = command.chip;
+  assign short_in.last  = 1'b1;
+
+  gld_fifo #(
+      .T           (gld_page_free_t),
+      .DEPTH       (ShortDepth),
+      .PROTECT_DATA(1'b1)
+  ) u_short (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (command_push && command_short),
+      .in_ready    (short_in_ready),
+      .in_data     (short_in),
+      .out_valid   (short_valid),
+      .out_ready   (short_move),
+      .out_data    (short_page),
+      .count       (short_count),
+      .tmr_mismatch(short_mismatch)
+  );
+
+  assign fetch_release = page_pop && !page_head.fill;
+  assign short_move = short_valid && !fetch_release && release_spare
+      && !(release_held && release_out.head);
+  assign release_push = fetch_release || short_move;
+
   always_comb begin
-    pending_release_next = pending_release;
-    if (page_pop && !page_head.fill) begin
-      pending_release_next.valid = 1'b1;
-      pending_release_next.page = '{
-          page: page_head.page,
-          owner: page_head.owner,
-          last: page_head.chain_end || (fetch_head && head.chain_end)
-      };
-    end else if (release_ready) begin
-      pending_release_next.valid = 1'b0;
+    release_in.page = short_page;
+    release_in.head = 1'b0;
+    if (fetch_release) begin
+      release_in.page.page = page_head.page;
+      release_in.page.owner = page_head.owner;
+      release_in.page.last = page_head.chain_end || (fetch_head && head.decided && head.chain_end);
+      release_in.head = fetch_head && !head.decided;
     end
   end
 
-  gld_tmr_reg #(
-      .T(pending_release_t)
-  ) u_tmr_release (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .load    (1'b1),
-      .next    (pending_release_next),
-      .value   (pending_release),
-      .mismatch(release_mismatch)
+  gld_fifo #(
+      .T           (release_entry_t),
+      .DEPTH       (ReleaseDepth),
+      .PROTECT_DATA(1'b1)
+  ) u_release (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (release_push),
+      .in_ready    (release_room),
+      .in_data     (release_in),
+      .out_valid   (release_held),
+      .out_ready   (release_take),
+      .out_data    (release_out),
+      .count       (release_count),
+      .tmr_mismatch(release_mismatch)
   );
 
-  assign release_valid = pending_release.valid;
-  assign release_page  = pending_release.page;
+  assign release_valid = release_held && (!release_out.head || head.decided);
+  assign release_page.page = release_out.page.page;
+  assign release_page.owner = release_out.page.owner;
+  assign release_page.last = release_out.page.last || (release_out.head && head.chain_end);
+  assign release_take = release_valid && release_ready;
+  assign release_head_take = release_take && release_out.head;
 
   // Decoder, codeword 0 over the even bits and codeword 1 over the odd bits
   always_comb begin
@@ -537,14 +624,12 @@ module gld_frag_reader
   end
 
   // Prefetch FIFO
-  assign prefetch_lanes_in.last_lane = read_tag.last_lane;
-  assign prefetch_lanes_in.corrupt = word_corrupt;
   assign prefetch_word_in = read_tag.fill ? '0 : decoded_word;
 
-  // The words are payload and sit in a FIFO of their own, so only the lane counts and the
-  // corrupt marks are triplicated. Both FIFOs push and pop together.
+  // The words are payload and sit in a FIFO of their own, so only the corrupt marks are
+  // triplicated. Both FIFOs push and pop together.
   gld_fifo #(
-      .T           (gld_read_lanes_t),
+      .T           (logic),
       .DEPTH       (PrefetchDepth),
       .PROTECT_DATA(1'b1)
   ) u_prefetch (
@@ -552,10 +637,10 @@ module gld_frag_reader
       .rst_n       (rst_n),
       .in_valid    (read_tag.valid),
       .in_ready    (prefetch_in_ready),
-      .in_data     (prefetch_lanes_in),
+      .in_data     (word_corrupt),
       .out_valid   (prefetch_valid),
       .out_ready   (prefetch_pop),
-      .out_data    (prefetch_lanes),
+      .out_data    (prefetch_corrupt),
       .count       (prefetch_count),
       .tmr_mismatch(prefetch_mismatch)
   );
@@ -576,11 +661,11 @@ module gld_frag_reader
       .tmr_mismatch(prefetch_data_mismatch)
   );
 
-  // Output lanes
+  // Output lanes, all four of every word
   assign read_valid = prefetch_valid;
   assign read_data = prefetch_word[int'(out_lane)*UpW+:UpW];
-  assign read_corrupt = prefetch_lanes.corrupt;
-  assign prefetch_pop = read_valid && read_ready && (out_lane == prefetch_lanes.last_lane);
+  assign read_corrupt = prefetch_corrupt;
+  assign prefetch_pop = read_valid && read_ready && (out_lane == '1);
   assign out_lane_next = prefetch_pop ? '0 : out_lane + 1'b1;
 
   gld_tmr_reg #(
@@ -595,11 +680,12 @@ module gld_frag_reader
   );
 
   assign idle = (walk.state == WalkIdle) && !head.open && (page_count == '0) && !inflight.valid
-      && !read_tag.valid && (prefetch_count == '0) && !pending_release.valid;
+      && !read_tag.valid && (prefetch_count == '0) && (release_count == '0) && (short_count == '0);
 
   assign tmr_mismatch = command_mismatch || walk_mismatch || head_mismatch || page_queue_mismatch
       || fetch_word_mismatch || inflight_mismatch || read_tag_mismatch || marked_mismatch
-      || release_mismatch || prefetch_mismatch || prefetch_data_mismatch || out_lane_mismatch;
+      || release_mismatch || short_mismatch || prefetch_mismatch || prefetch_data_mismatch
+      || out_lane_mismatch;
 
 `ifndef SYNTHESIS
   // Prefetch room bound
@@ -611,10 +697,37 @@ module gld_frag_reader
   page_held_a :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_word != '0 |-> page_count != '0);
 
-  // The head page's release carries its decided chain end
+  // The head page is freed while the head register speaks of it
   head_release_a :
+  assert property (@(posedge clk) disable iff (!rst_n) page_pop && fetch_head |-> head.open);
+
+  // A marked head page leaves the FIFO before anything is pushed behind it
+  head_entry_last_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      page_pop && fetch_head |-> head.open && head.decided);
+      release_held && release_out.head |-> release_count == ReleaseCountW'(1) && !release_push);
+
+  // The FIFO has room for every page freed, and a read never fills it
+  release_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n) release_push |-> release_room);
+
+  release_read_room_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_count <= EmptyFreeLimit + ReleaseCountW'(1));
+
+  // A word at the page queue's head with room in the prefetch path is always asked for
+  request_ready_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      page_valid && !page_head.empty && !page_head.fill && fetch_room |-> buf_read_request);
+
+  // Only the last page of a longer chain can be empty
+  empty_last_a :
+  assert property (@(posedge clk) disable iff (!rst_n) page_valid && page_head.empty |->
+      page_head.chain_end && !page_head.fragment_start);
+
+  // A fill page always has a word to send
+  fill_not_empty_a :
+  assert property (@(posedge clk) disable iff (!rst_n) page_valid && page_head.fill |->
+      !page_head.empty);
 
   // One chain's head page at a time
   head_single_a :
@@ -684,10 +797,6 @@ module gld_frag_reader
       release_valid && !release_ready |=> release_valid && $stable(
       release_page
   ));
-
-  lane_in_word_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid |-> out_lane <= prefetch_lanes.last_lane);
 
   // Decodes only of words written for this read
   decode_known_a :

@@ -72,7 +72,13 @@ module tb_gld_frag_buffer;
     int room;
     int pages_taken;
     int kept;
+    // Words of the fragment, and from its read command on the payload words the reader still
+    // owes, which are those of its full buffer words
     int words;
+    int reader_lanes;
+    bit freed;
+    // Pages the reader frees, all of the chain unless a broken link gives the rest up
+    int freed_pages;
     int head;
     int pages;
     bit sync;
@@ -166,6 +172,39 @@ module tb_gld_frag_buffer;
     end
   end
 
+  // Reader state: a word to read at the page queue's head with room in the prefetch path, and the
+  // walker still on a chain while the page queue is empty
+  wire [Readers-1:0] reader_wants;
+  wire [Readers-1:0] reader_last_word;
+  wire [Readers-1:0] reader_walker_behind;
+  wire [Readers-1:0] reader_head_link_wait;
+  wire [Readers-1:0] reader_room;
+  wire [Readers-1:0] reader_head_undecided;
+  wire [Readers-1:0] reader_empty_wait;
+  wire [Readers-1:0] reader_empty_free;
+  wire [Readers-1:0] reader_short_move;
+  int reader_release_count[Readers];
+
+  for (genvar u = 0; u < Readers; u++) begin : gen_reader_probe
+    assign reader_room[u] = u_dut.gen_reader[u].u_reader.fetch_room;
+    assign reader_head_undecided[u] = u_dut.gen_reader[u].u_reader.fetch_head
+        && !u_dut.gen_reader[u].u_reader.head.decided;
+    assign reader_wants[u] = u_dut.gen_reader[u].u_reader.page_valid
+        && !u_dut.gen_reader[u].u_reader.page_head.fill
+        && !u_dut.gen_reader[u].u_reader.page_head.empty && reader_room[u];
+    assign reader_empty_wait[u] = ((u_dut.gen_reader[u].u_reader.page_valid
+        && u_dut.gen_reader[u].u_reader.page_head.empty) || u_dut.gen_reader[u].u_reader.short_valid)
+        && !u_dut.gen_reader[u].u_reader.release_spare;
+    assign reader_release_count[u] = int'(u_dut.gen_reader[u].u_reader.release_count);
+    assign reader_empty_free[u] = u_dut.gen_reader[u].u_reader.empty_free;
+    assign reader_short_move[u] = u_dut.gen_reader[u].u_reader.short_move;
+    assign reader_last_word[u] = u_dut.gen_reader[u].u_reader.fetch_last_word;
+    assign reader_walker_behind[u] = !u_dut.gen_reader[u].u_reader.page_valid && reader_room[u]
+        && (u_dut.gen_reader[u].u_reader.walk.state != 2'd0);
+    assign reader_head_link_wait[u] = u_dut.link_read_request[u] && !u_dut.link_read_grant[u]
+        && u_dut.gen_reader[u].u_reader.walk.first;
+  end
+
   gld_frag_buffer #(
       .token_t   (gld_token_t),
       .done_t    (gld_done_t),
@@ -245,6 +284,11 @@ module tb_gld_frag_buffer;
   longint desc_due[$];
   logic [UpW-1:0] expected_words[Readers][$];
   Frag expected_owner[Readers][$];
+  Frag awaiting_free[Readers][$];
+  int chain_releases[Readers];
+  int chain_first[Readers];
+  longint short_frees[Readers];
+  longint empty_chain_ends[Readers];
   longint expected_since[Readers][$];
   longint read_bubbles[Readers];
   longint read_cycles[Readers];
@@ -769,6 +813,7 @@ module tb_gld_frag_buffer;
     f.words = ceil_div(kept_bits(f, f.kept), UpW);
     f.total_words = f.words;
     f.pages = ceil_div(f.words, PageLanes);
+    f.freed_pages = f.pages;
     f.head  = desc.head_page;
     if (desc.words != FragWordsW'(f.words)) begin
       $error("frag %0d: descriptor words %0d, expected %0d", f.id, desc.words, f.words);
@@ -873,6 +918,18 @@ module tb_gld_frag_buffer;
     chip_pages[f.chip] -= f.pages_taken;
   endfunction
 
+  // A fragment is read back once the reader has sent its full words and freed its chain
+  function automatic void finish_read(Frag f);
+    if (f.words != 0 || !f.freed) return;
+    foreach (reading[i]) begin
+      if (reading[i] == f) begin
+        reading.delete(i);
+        break;
+      end
+    end
+    release_slot(f);
+  endfunction
+
   // Scheduler: descriptor reads in random order, and at once after a done for some
   always @(negedge clk) begin
     stamp_fatal_reads();
@@ -902,6 +959,7 @@ module tb_gld_frag_buffer;
   // Scheduler: read commands and payload checks, one scheduler per reader. A fragment goes to
   // whichever reader picks it first, so flips land on both readers' paths.
   int active_readers;
+  int command_percent;
   bit command_taken[Readers];
   Frag command_frag[Readers];
   Frag command_pick[Readers];
@@ -927,7 +985,7 @@ module tb_gld_frag_buffer;
               end
             end
           end else if (u < active_readers && !hold_reads && read_pool.size() != 0
-                       && $urandom_range(99) < 50) begin
+                       && $urandom_range(99) < command_percent) begin
             automatic int pick = $urandom_range(read_pool.size() - 1);
             f = read_pool[pick];
             read_pool.delete(pick);
@@ -949,18 +1007,85 @@ module tb_gld_frag_buffer;
     always @(posedge clk) begin
       command_taken[u] = read_cmd_valid[u] && read_cmd_ready[u];
       if (rst_n) begin
-        if (command_taken[u] && expected_words[u].size() == 0 && !read_valid[u]) begin
+        // The reader sends only the fragment's full buffer words. The payload words of a partial
+        // last word come with the descriptor, which check_descriptor compares.
+        if (command_taken[u] && expected_words[u].size() == 0 && !read_valid[u]
+            && command_frag[u].words >= 4) begin
           first_word_from[u] = cycle;
         end
         if (command_taken[u]) begin
           automatic Frag f = command_frag[u];
           f.read_from = cycle;
+          f.reader_lanes = 4 * (f.words / 4);
+          f.words = f.reader_lanes;
+          f.freed = 1'b0;
+          awaiting_free[u].push_back(f);
           reader_frags[u]++;
           if (f.ecc_touched) reader_flipped[u]++;
           for (int w = 0; w < f.words; w++) begin
             expected_words[u].push_back(payload_word(f, w));
             expected_owner[u].push_back(f);
             expected_since[u].push_back(cycle);
+          end
+        end
+
+        // Each chain ends with one release marked last. A fragment of one to three words frees its
+        // only page as its command is taken, which may pass the pages of longer chains. Those are
+        // freed in command order, each chain from its head page on, with the page marked last after
+        // every other page of the chain, so that the chip's stored chain is never counted gone
+        // while one of its pages is still charged. Only then, and once its words are in, is the
+        // fragment read back.
+        if (u_dut.reader_release_valid[u] && u_dut.reader_release_ready[u]) begin
+          automatic int page = int'(u_dut.reader_release_page[u].page);
+          automatic bit last = u_dut.reader_release_page[u].last;
+          automatic Frag f = null;
+          foreach (awaiting_free[u][i]) begin
+            if (awaiting_free[u][i].total_words < 4 && awaiting_free[u][i].head == page) begin
+              f = awaiting_free[u][i];
+              awaiting_free[u].delete(i);
+              short_frees[u]++;
+              if (!last) begin
+                $error("reader %0d frag %0d: its only page %0d freed without the chain end", u,
+                       f.id, page);
+                errors++;
+              end
+              break;
+            end
+          end
+          if (f == null) begin
+            if (chain_releases[u] == 0) chain_first[u] = page;
+            chain_releases[u]++;
+          end
+          if (f == null && last) begin
+            foreach (awaiting_free[u][i]) begin
+              if (awaiting_free[u][i].total_words >= 4) begin
+                f = awaiting_free[u][i];
+                awaiting_free[u].delete(i);
+                break;
+              end
+            end
+            if (f == null) begin
+              $error("reader %0d: chain end of page %0d with no chain being read", u, page);
+              errors++;
+            end else if (chain_first[u] != f.head || chain_releases[u] != f.freed_pages) begin
+              $error("reader %0d frag %0d: chain from page %0d freed as %0d pages from page %0d, the chain end last",
+                     u, f.id, f.head, chain_releases[u], chain_first[u]);
+              errors++;
+            end
+            chain_releases[u] = 0;
+          end
+          if (f != null) begin
+            if (u_dut.reader_release_page[u].owner != ChipW'(f.chip)) begin
+              $error("reader %0d frag %0d: chain end freed for chip %0d, expected %0d", u, f.id,
+                     u_dut.reader_release_page[u].owner, f.chip);
+              errors++;
+            end
+            if (f.pages > 1 && page != f.head && f.freed_pages == f.pages
+                && f.total_words % PageLanes != 0 && f.total_words % PageLanes < 4) begin
+              empty_chain_ends[u]++;
+            end
+            f.freed = 1'b1;
+            finish_read(f);
           end
         end
         // A word owed for longer than the first-word latency and not offered is a bubble
@@ -981,7 +1106,7 @@ module tb_gld_frag_buffer;
           end else begin
             automatic logic [UpW-1:0] expected = expected_words[u].pop_front();
             automatic Frag f = expected_owner[u].pop_front();
-            automatic int lane = f.total_words - f.words;
+            automatic int lane = f.reader_lanes - f.words;
             automatic bit want_corrupt = f.corrupt_lane.exists(lane) || (lane >= f.zero_from);
             void'(expected_since[u].pop_front());
             if (lane >= f.zero_from) expected = '0;
@@ -1000,15 +1125,7 @@ module tb_gld_frag_buffer;
                      f.id, f.chip, lane, read_corrupt[u], want_corrupt);
               errors++;
             end
-            if (f.words == 0) begin
-              foreach (reading[i]) begin
-                if (reading[i] == f) begin
-                  reading.delete(i);
-                  break;
-                end
-              end
-              release_slot(f);
-            end
+            finish_read(f);
           end
         end
       end
@@ -1021,10 +1138,31 @@ module tb_gld_frag_buffer;
   int max_reader_wait[Readers];
   int max_writer_wait[Chips];
 
+  // A reader with a word at its page queue's head and room in its prefetch path must ask for the
+  // port on every cycle, and is then granted within four cycles. The counts below show how often
+  // it read a page's last word with its release FIFO at the empty-page limit, how often a page
+  // freed without a read waited for that limit, how full each release FIFO got, and how often the
+  // fetcher had room but waited for the walker.
+  int want_wait[Readers];
+  int max_want_wait[Readers];
+  longint unasked_cycles[Readers];
+  longint first_unasked[Readers];
+  longint busy_last_words[Readers];
+  longint empty_waits[Readers];
+  longint empty_frees[Readers];
+  int max_release_count[Readers];
+  longint walker_behind_cycles[Readers];
+  longint head_link_waits[Readers];
+  longint head_reads_undecided[Readers];
+  int return_wait[Chips];
+  int max_return_wait[Chips];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (reader_wait[u]) reader_wait[u] = 0;
       foreach (writer_wait[c]) writer_wait[c] = 0;
+      foreach (want_wait[u]) want_wait[u] = 0;
+      foreach (return_wait[c]) return_wait[c] = 0;
     end else begin
       for (int u = 0; u < Readers; u++) begin
         if (u_dut.buf_read_request[u] && !u_dut.buf_read_grant[u]) begin
@@ -1033,6 +1171,29 @@ module tb_gld_frag_buffer;
         end else begin
           reader_wait[u] = 0;
         end
+        if (reader_wants[u] && !u_dut.buf_read_request[u]) begin
+          if (unasked_cycles[u] == 0) first_unasked[u] = cycle;
+          unasked_cycles[u]++;
+        end
+        if (reader_wants[u] && !u_dut.buf_read_grant[u]) begin
+          want_wait[u]++;
+          if (want_wait[u] > max_want_wait[u]) max_want_wait[u] = want_wait[u];
+        end else begin
+          want_wait[u] = 0;
+        end
+        if (u_dut.buf_read_grant[u] && reader_last_word[u] && reader_release_count[u] >= 2) begin
+          busy_last_words[u]++;
+        end
+        if (reader_empty_wait[u]) empty_waits[u]++;
+        if (reader_empty_free[u] || reader_short_move[u]) empty_frees[u]++;
+        if (reader_release_count[u] > max_release_count[u]) begin
+          max_release_count[u] = reader_release_count[u];
+        end
+        if (reader_walker_behind[u]) walker_behind_cycles[u]++;
+        if (reader_head_link_wait[u]) head_link_waits[u]++;
+        if (u_dut.buf_read_grant[u] && reader_last_word[u] && reader_head_undecided[u]) begin
+          head_reads_undecided[u]++;
+        end
       end
       for (int c = 0; c < Chips; c++) begin
         if (u_dut.buf_write_valid[c] && !u_dut.buf_write_ready[c]) begin
@@ -1040,6 +1201,12 @@ module tb_gld_frag_buffer;
           if (writer_wait[c] > max_writer_wait[c]) max_writer_wait[c] = writer_wait[c];
         end else begin
           writer_wait[c] = 0;
+        end
+        if (u_dut.spare_return_valid[c] && !u_dut.spare_return_ready[c]) begin
+          return_wait[c]++;
+          if (return_wait[c] > max_return_wait[c]) max_return_wait[c] = return_wait[c];
+        end else begin
+          return_wait[c] = 0;
         end
         if (u_dut.done_request_valid[c] && !u_dut.done_request_ready[c]) done_wait[c]++;
         if (u_dut.buf_write_valid[c] && !u_dut.buf_write_ready[c]) write_refused[c] = 1'b1;
@@ -1076,23 +1243,32 @@ module tb_gld_frag_buffer;
     end
   end
 
-  // Each page between its grant and its return, from the allocator's ports. A page granted while
-  // out, or returned while free, means two owners. A rebuild takes every page back.
+  // Each page between its grant and its release or return, from the allocator's ports. A page
+  // granted while out, or handed back while free, means two owners. A rebuild takes every page
+  // back.
   bit page_out[Pages];
   longint pages_granted = 0;
+
+  function automatic void page_back(int page, string how);
+    if (!page_out[page]) begin
+      $error("page %0d %s while free", page, how);
+      errors++;
+    end
+    page_out[page] = 1'b0;
+    page_returned[page] = cycle;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n || u_dut.u_page_alloc.rebuild) begin
       foreach (page_out[p]) page_out[p] = 1'b0;
     end else begin
-      if (u_dut.u_page_alloc.ram_write) begin
-        automatic int page = int'(u_dut.u_page_alloc.released_page);
-        if (!page_out[page]) begin
-          $error("page %0d returned to the allocator while free", page);
-          errors++;
+      if (u_dut.release_valid && u_dut.release_ready) begin
+        page_back(int'(u_dut.release_page.page), "released");
+      end
+      for (int c = 0; c < Chips; c++) begin
+        if (u_dut.spare_return_valid[c] && u_dut.spare_return_ready[c]) begin
+          page_back(int'(u_dut.spare_return_page[c]), "returned");
         end
-        page_out[page] = 1'b0;
-        page_returned[page] = cycle;
       end
       if (u_dut.page_grant != '0) begin
         automatic int page = int'(u_dut.page_granted);
@@ -1517,6 +1693,20 @@ module tb_gld_frag_buffer;
     while (`GLD_FREE_MODEL.take_write(address)) ;
   endfunction
 
+  // A chain broken at its head page's link entry: the full words past the head page go out as
+  // zero words marked corrupt, and the fragment counts as corrupted. When there are none, because
+  // the pages left hold only the partial last word, which the descriptor carries, no payload is
+  // lost and nothing is marked.
+  function automatic int head_break_marks(Frag f);
+    return (f.total_words < PageLanes + 4) ? 0 : 4 * (f.total_words / 4) - PageLanes;
+  endfunction
+
+  function automatic void break_after_head(Frag f);
+    f.zero_from = PageLanes;
+    f.freed_pages = 1;
+    if (head_break_marks(f) != 0) expected_corrupted[f.chip]++;
+  endfunction
+
   function automatic Frag pick_untouched(ref Frag pool[$], input int min_words);
     Frag candidates[$];
     foreach (pool[i]) begin
@@ -1531,13 +1721,14 @@ module tb_gld_frag_buffer;
   task automatic inject_one(int kind);
     Frag f;
     case (kind)
-      // Buffer word of a fragment whose descriptor was read and whose chain was not
+      // Full buffer word of a fragment whose descriptor was read and whose chain was not. A
+      // partial last word is never read, so a flip there would never be seen.
       0, 1, 2, 3: begin
         int word;
         int address;
-        f = pick_untouched(read_pool, 1);
+        f = pick_untouched(read_pool, 4);
         if (f == null) return;
-        word = $urandom_range((f.total_words < PageLanes ? ceil_div(f.total_words, 4) : 4) - 1);
+        word = $urandom_range((f.total_words < PageLanes ? f.total_words / 4 : 4) - 1);
         address = f.head * WordsPerPage + word;
         if (kind == 0) begin
           flip_buffer_bit(address, $urandom_range(BufWordW - 1));
@@ -1618,9 +1809,8 @@ module tb_gld_frag_buffer;
           expected_corrected++;
         end else begin
           `GLD_LINK_ARRAY[f.head][second] = ~`GLD_LINK_ARRAY[f.head][second];
-          f.zero_from = PageLanes;
+          break_after_head(f);
           expected_uncorrectable++;
-          expected_corrupted[f.chip]++;
           expect_fatal(ArrayLink, f.head);
           expected_lost += f.pages - 1;
         end
@@ -1947,17 +2137,16 @@ module tb_gld_frag_buffer;
 
   // Two chains of chips 0 and 1 read on the two readers, their commands skewed so that both last
   // pages are fetched within a cycle or two. One word is fetched a cycle, so the two chains end
-  // on adjacent edges at the closest, and both last pages sit in the release path at once only
-  // when the allocator refuses the first for a spare return. Empty fragments of chips 2 and 3
-  // hand their spares back gap cycles after their headers, which can hold a release for two
-  // cycles, and a sweep of the gap brings the returns onto the last pages. With loss, a chain of
-  // chip 3 is stranded first, so pages are lost and the rebuild waits for idle.
+  // on adjacent edges at the closest. Empty fragments of chips 2 and 3 hand their spares back gap
+  // cycles after their headers, and a sweep of the gap brings the returns onto the last pages,
+  // which the allocator takes on the same edge. With loss, a chain of chip 3 is
+  // stranded first, so pages are lost and the rebuild waits for idle.
   int pair_hits[2];
-  int pair_both[2];
+  int pair_held[2];
   bit pair_watch;
   bit pair_loss;
   bit pair_hit;
-  bit pair_both_seen;
+  bit pair_held_seen;
   longint pair_last_from[Readers];
   bit pair_last_before[Readers];
   int pair_max_lost;
@@ -2009,9 +2198,8 @@ module tb_gld_frag_buffer;
       begin
         pair_hit = 1'b1;
       end
-      if (u_dut.reader_release_valid == '1 && u_dut.reader_release_page[0].last
-          && u_dut.reader_release_page[1].last) begin
-        pair_both_seen = 1'b1;
+      if (u_dut.release_valid && u_dut.release_page.last && u_dut.spare_return_valid != '0) begin
+        pair_held_seen = 1'b1;
       end
     end
   end
@@ -2165,9 +2353,8 @@ module tb_gld_frag_buffer;
       `GLD_LINK_ARRAY[chain.head][first] = ~`GLD_LINK_ARRAY[chain.head][first];
       `GLD_LINK_ARRAY[chain.head][second] = ~`GLD_LINK_ARRAY[chain.head][second];
       chain.ecc_touched = 1'b1;
-      chain.zero_from = PageLanes;
+      break_after_head(chain);
       expected_uncorrectable++;
-      expected_corrupted[MeetChain]++;
       expect_fatal(ArrayLink, chain.head);
       expected_lost += chain.pages - 1;
       expect_lost += chain.pages - 1;
@@ -2289,18 +2476,17 @@ module tb_gld_frag_buffer;
       errors++;
     end
     for (int c = 0; c < Chips; c++) begin
-      automatic longint want = ((c == MeetChain) && use_link) || ((c == MeetDescriptor) && use_desc);
+      automatic longint want = ((c == MeetChain) && use_link && head_break_marks(chain) != 0)
+          || ((c == MeetDescriptor) && use_desc);
       if (seen_corrupted[c] - corrupted_before[c] != want) begin
         $error("fatal errors on one edge, kind %0d offset %0d: chip %0d counted %0d corrupted fragments, expected %0d",
                kind, offset, c, seen_corrupted[c] - corrupted_before[c], want);
         errors++;
       end
     end
-    if (use_link && corrupt_words_checked - corrupt_words_before != chain.total_words - PageLanes)
-    begin
+    if (use_link && corrupt_words_checked - corrupt_words_before != head_break_marks(chain)) begin
       $error("fatal errors on one edge, kind %0d offset %0d: %0d words marked corrupt, expected %0d",
-             kind, offset, corrupt_words_checked - corrupt_words_before,
-             chain.total_words - PageLanes);
+             kind, offset, corrupt_words_checked - corrupt_words_before, head_break_marks(chain));
       errors++;
     end
     if (use_desc && last_corrupt_desc[MeetDescriptor] == corrupt_desc_before) begin
@@ -2349,7 +2535,7 @@ module tb_gld_frag_buffer;
     hold_reads = 1'b1;
     pair_loss = with_loss;
     pair_hit = 1'b0;
-    pair_both_seen = 1'b0;
+    pair_held_seen = 1'b0;
     pair_last_from = '{0, 0};
     pair_last_before = '{0, 0};
     pair_max_lost = 0;
@@ -2459,7 +2645,7 @@ module tb_gld_frag_buffer;
     repeat (8) @(negedge clk);
     pair_watch = 1'b0;
     if (pair_hit) pair_hits[with_loss]++;
-    if (pair_both_seen) pair_both[with_loss]++;
+    if (pair_held_seen) pair_held[with_loss]++;
     desc_hold = 1'b0;
     hold_reads = 1'b0;
     reader_ready_percent[0] = read_ready_percent;
@@ -2483,6 +2669,139 @@ module tb_gld_frag_buffer;
         || u_dut.u_page_alloc.lost_pages != '0) begin
       $error("after chain pair, offset %0d: %0d pages used, %0d free, %0d lost", offset,
              used_pages, u_dut.u_page_alloc.free_pages, u_dut.u_page_alloc.lost_pages);
+      errors++;
+    end
+  endtask
+
+  // A chain's head page whose link read loses the link port to the other reader. The rival reader
+  // holds a full prefetch path, so the reader under test has the buffer port alone and can read
+  // the head page's four words on consecutive cycles, the last one before the delayed decode is
+  // in. The reader under test first reads a chain of its own, so that its walker was served last
+  // and the rival wins when both walkers ask on one edge. The offset moves the rival's command
+  // against the tested one. With broken set, the head page's link entry has a double error, so
+  // the page freed before its decode must still end the chain. A tested chain of 18 words has no
+  // full word past its head page, so nothing is marked, and one of 21 words has a full word of
+  // fill.
+  int head_delay_hits[2] = '{0, 0};
+  localparam int HeadDelayRecords[2] = '{10, 12};
+
+  task automatic directed_fragment(int chip, int records, output Frag f);
+    record_hits[chip] = HitMapW;
+    directed_records[chip] = records;
+    wait (directed_frag[chip] != null);
+    f = directed_frag[chip];
+    directed_frag[chip] = null;
+    record_hits[chip] = 0;
+  endtask
+
+  task automatic directed_head_delay(int reader, int offset, bit broken, int tested_records);
+    localparam int HeadWords = 4;
+    int rival = 1 - reader;
+    Frag step[4];
+    longint links_before;
+    longint early_before;
+    longint grants[$];
+    longint taken_at;
+    int waited = 0;
+    desc_hold = 1'b1;
+    hold_reads = 1'b1;
+    step = '{null, null, null, null};
+
+    // Blocker for the rival (one page of four full words), a warm-up chain and the tested chain
+    // (two pages each), and the rival's chain (three pages)
+    directed_fragment(0, 9, step[0]);
+    directed_fragment(1, 12, step[1]);
+    directed_fragment(2, tested_records, step[2]);
+    directed_fragment(3, 24, step[3]);
+    for (int i = 0; i < 4; i++) begin
+      wait (step[i] != null && step[i].done_seen);
+      @(negedge clk);
+      desc_pick = step[i];
+      wait (step[i] != null && step[i].desc_checked);
+    end
+    if (step[0].words != 16 || step[1].pages != 2 || step[2].pages != 2 || step[3].pages != 3) begin
+      $error("head delay: fragments of %0d words and %0d, %0d and %0d pages", step[0].words,
+             step[1].pages, step[2].pages, step[3].pages);
+      errors++;
+    end
+    if (broken) begin
+      automatic int first = $urandom_range(15);
+      automatic int second = (first + 1 + $urandom_range(14)) % 16;
+      `GLD_LINK_ARRAY[step[2].head][first] = ~`GLD_LINK_ARRAY[step[2].head][first];
+      `GLD_LINK_ARRAY[step[2].head][second] = ~`GLD_LINK_ARRAY[step[2].head][second];
+      step[2].ecc_touched = 1'b1;
+      break_after_head(step[2]);
+      expected_uncorrectable++;
+      expect_fatal(ArrayLink, step[2].head);
+      expected_lost += step[2].pages - 1;
+    end
+
+    reader_ready_percent[reader] = 100;
+    reader_ready_percent[rival] = 0;
+    @(negedge clk);
+    command_pick[rival] = step[0];
+    while ((reader_room[rival] || u_dut.gen_reader[0].u_reader.page_valid
+            || u_dut.gen_reader[1].u_reader.page_valid) && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    @(negedge clk);
+    command_pick[reader] = step[1];
+    while ((step[1].words != 0 || !u_dut.reader_idle_each[reader]) && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+
+    // Both commands leave their schedulers on the negedge after these picks, offset apart
+    links_before = head_link_waits[reader];
+    early_before = head_reads_undecided[reader];
+    @(posedge clk);
+    #1ns;
+    if (offset <= 0) command_pick[reader] = step[2];
+    if (offset < 0) repeat (-offset) @(posedge clk);
+    #1ns;
+    command_pick[rival] = step[3];
+    if (offset > 0) repeat (offset) @(posedge clk);
+    #1ns;
+    if (offset > 0) command_pick[reader] = step[2];
+
+    // Grants of the tested chain's head page
+    while (!(read_cmd_valid[reader] && read_cmd_ready[reader] && command_frag[reader] == step[2])
+           && waited < 600) begin
+      @(posedge clk);
+      waited++;
+    end
+    taken_at = cycle;
+    while (grants.size() < HeadWords && waited < 600) begin
+      @(posedge clk);
+      waited++;
+      if (u_dut.buf_read_grant[reader]) grants.push_back(cycle);
+    end
+    #1ns;
+    if (head_link_waits[reader] != links_before) begin
+      if (grants.size() != HeadWords || grants[HeadWords-1] - grants[0] != HeadWords - 1) begin
+        $error("head delay, reader %0d, offset %0d, broken %0b: head page words read on cycles %p after the command on %0d",
+               reader, offset, broken, grants, taken_at);
+        errors++;
+      end else if (head_reads_undecided[reader] != early_before) begin
+        head_delay_hits[broken]++;
+      end
+    end
+
+    reader_ready_percent[rival] = 100;
+    while ((step[0].words != 0 || step[2].words != 0 || step[3].words != 0) && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (8) @(negedge clk);
+    desc_hold = 1'b0;
+    hold_reads = 1'b0;
+    reader_ready_percent[0] = read_ready_percent;
+    reader_ready_percent[1] = second_ready_percent;
+    if (waited >= 2000 || live_frags[0] != 0 || live_frags[1] != 0 || live_frags[2] != 0
+        || live_frags[3] != 0) begin
+      $error("head delay, reader %0d, offset %0d, broken %0b: fragments not read back", reader,
+             offset, broken);
       errors++;
     end
   endtask
@@ -2633,6 +2952,186 @@ module tb_gld_frag_buffer;
     if (most_waited != Chips - 1) begin
       $error("truncation together: done requests waited %0d cycles at most, expected %0d",
              most_waited, Chips - 1);
+      errors++;
+    end
+  endtask
+
+  // Fragments of given lengths, one at a time on each reader, then in bursts on both. Records of
+  // one hit have 27 bits, so 1, 2, 3, 4, 5, 18, 19 and 22 of them fill 1, 2, 3, 4, 5, 16, 17 and 19
+  // words. A fragment of 1 to 3 words is read with no buffer read at all, and one of 17 or 19 words
+  // has a last page that holds only its partial last word. The reader must read exactly the full
+  // words, pulse read_fetched once for each, free every page, end every chain once, and leave the
+  // lost pages and error counts as the breaks give them. A broken chain has its head page's link
+  // entry flipped, with no full word past the head page, or, for a chain of 33 words, the entry of
+  // its second page. Neither break loses a payload word, so no word is marked corrupt and the
+  // fragment is not counted as corrupted, while the link error and the lost page are counted.
+  localparam int LengthRecords[8] = '{1, 2, 3, 4, 5, 18, 19, 22};
+  localparam int LengthWords[8] = '{1, 2, 3, 4, 5, 16, 17, 19};
+  localparam int SecondBreakRecords = 38;
+  localparam int SecondBreakWords = 33;
+
+  longint reads_seen[Readers];
+  longint fetched_seen[Readers];
+  longint empty_seen[Readers];
+  int length_steps = 0;
+  int length_breaks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int u = 0; u < Readers; u++) begin
+        reads_seen[u] += longint'(u_dut.buf_read_grant[u]);
+        fetched_seen[u] += longint'(u_dut.read_fetched[u]);
+        empty_seen[u] += longint'(reader_empty_free[u]);
+      end
+    end
+  end
+
+  task automatic directed_one_hit(int chip, int records, output Frag f);
+    record_hits[chip] = 1;
+    directed_records[chip] = records;
+    wait (directed_frag[chip] != null);
+    f = directed_frag[chip];
+    directed_frag[chip] = null;
+    record_hits[chip] = 0;
+  endtask
+
+  // Two flips in a link entry, which breaks the chain where the reader decodes it
+  task automatic flip_link_double(Frag f, int page);
+    automatic int first = $urandom_range(15);
+    automatic int second = (first + 1 + $urandom_range(14)) % 16;
+    `GLD_LINK_ARRAY[page][first] = ~`GLD_LINK_ARRAY[page][first];
+    `GLD_LINK_ARRAY[page][second] = ~`GLD_LINK_ARRAY[page][second];
+    f.ecc_touched = 1'b1;
+    expected_uncorrectable++;
+    expect_fatal(ArrayLink, page);
+  endtask
+
+  // break_at: 0 none, 1 the head page's link entry, 2 the second page's
+  task automatic directed_length(int reader, int records, int words, int break_at);
+    automatic int chip = length_steps % Chips;
+    automatic longint reads_before = reads_seen[reader];
+    automatic longint fetched_before = fetched_seen[reader];
+    automatic longint empty_before = empty_seen[reader];
+    automatic longint short_before = short_frees[reader];
+    automatic int waited = 0;
+    automatic int full = words / 4;
+    Frag f;
+    directed_one_hit(chip, records, f);
+    wait (f.done_seen);
+    @(negedge clk);
+    desc_pick = f;
+    wait (f.desc_checked);
+    length_steps++;
+    if (f.words != words) begin
+      $error("lengths: fragment of %0d records has %0d words, expected %0d", records, f.words,
+             words);
+      errors++;
+      return;
+    end
+    if (break_at == 1) begin
+      flip_link_double(f, f.head);
+      break_after_head(f);
+      expected_lost += f.pages - 1;
+    end else if (break_at == 2) begin
+      // The head page's link entry names the second page. The third holds only the partial last
+      // word, so nothing is marked.
+      automatic int second_page = int'(`GLD_LINK_ARRAY[f.head][PageW-1:0]);
+      flip_link_double(f, second_page);
+      f.freed_pages = 2;
+      expected_lost += f.pages - 2;
+    end
+    if (break_at != 0) length_breaks++;
+    @(negedge clk);
+    command_pick[reader] = f;
+    while ((live_frags[chip] != 0 || !u_dut.reader_idle_each[reader]) && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 400) begin
+      $error("lengths: fragment of %0d words on reader %0d not read back", words, reader);
+      errors++;
+    end
+    if (reads_seen[reader] - reads_before != full || fetched_seen[reader] - fetched_before != full)
+    begin
+      $error("lengths: fragment of %0d words, break %0d, on reader %0d: %0d buffer reads and %0d read_fetched pulses, expected %0d",
+             words, break_at, reader, reads_seen[reader] - reads_before,
+             fetched_seen[reader] - fetched_before, full);
+      errors++;
+    end
+    // A fragment of one to three words frees its page as its command is taken, and the fetcher
+    // frees without a read only a longer chain's last page with no full word, which a break leaves
+    // out
+    if (short_frees[reader] - short_before != longint'(words < 4) || empty_seen[reader] - empty_before
+        != longint'(break_at == 0 && words > PageLanes && words % PageLanes < 4)) begin
+      $error("lengths: fragment of %0d words, break %0d, on reader %0d: %0d pages freed at the command and %0d by the fetcher without a read",
+             words, break_at, reader, short_frees[reader] - short_before,
+             empty_seen[reader] - empty_before);
+      errors++;
+    end
+    if (u_dut.u_page_alloc.chains[chip].stored != '0 || u_dut.reader_release_valid != '0) begin
+      $error("lengths: fragment of %0d words on reader %0d: chip %0d keeps %0d chains stored",
+             words, reader, chip, u_dut.u_page_alloc.chains[chip].stored);
+      errors++;
+    end
+  endtask
+
+  task automatic directed_lengths();
+    Frag burst[$];
+    int waited = 0;
+    desc_hold = 1'b1;
+    hold_reads = 1'b1;
+    reader_ready_percent[0] = 100;
+    reader_ready_percent[1] = 100;
+    for (int reader = 0; reader < Readers; reader++) begin
+      foreach (LengthRecords[i]) directed_length(reader, LengthRecords[i], LengthWords[i], 0);
+      directed_length(reader, LengthRecords[6], LengthWords[6], 1);
+      directed_length(reader, LengthRecords[7], LengthWords[7], 1);
+      directed_length(reader, SecondBreakRecords, SecondBreakWords, 2);
+    end
+
+    // Bursts: every length on each chip, stored with the reads held, then read on both readers
+    // with commands back to back
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < $size(LengthRecords); i++) begin
+        automatic Frag f;
+        automatic int chip = (i + round) % Chips;
+        directed_one_hit(chip, LengthRecords[(i + 3 * round) % $size(LengthRecords)], f);
+        burst.push_back(f);
+      end
+    end
+    foreach (burst[i]) begin
+      wait (burst[i].done_seen);
+      @(negedge clk);
+      desc_pick = burst[i];
+      wait (burst[i].desc_checked);
+    end
+    @(negedge clk);
+    while (burst.size() != 0) begin
+      for (int u = 0; u < Readers; u++) begin
+        if (command_pick[u] == null && burst.size() != 0) command_pick[u] = burst.pop_front();
+      end
+      @(negedge clk);
+    end
+    while ((live_frags[0] != 0 || live_frags[1] != 0 || live_frags[2] != 0 || live_frags[3] != 0)
+           && waited < 2000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 2000) begin
+      $error("lengths: burst not read back");
+      errors++;
+    end
+    repeat (8) @(negedge clk);
+    desc_hold = 1'b0;
+    hold_reads = 1'b0;
+    reader_ready_percent[0] = read_ready_percent;
+    reader_ready_percent[1] = second_ready_percent;
+    $display("lengths: %0d fragments one at a time, %0d of them broken, then %0d in bursts; pages freed at the command %0d and %0d, by the fetcher without a read %0d and %0d, chains ending on such a page %0d and %0d",
+             length_steps, length_breaks, 4 * $size(LengthRecords), short_frees[0],
+             short_frees[1], empty_seen[0], empty_seen[1], empty_chain_ends[0],
+             empty_chain_ends[1]);
+    if (empty_chain_ends[0] == 0 || empty_chain_ends[1] == 0) begin
+      $error("lengths: no chain ended on a page freed without a read on each reader");
       errors++;
     end
   endtask
@@ -2846,6 +3345,7 @@ module tb_gld_frag_buffer;
     sync_percent = 0;
     live_limit = 8;
     sync_patience = 80;
+    command_percent = 50;
     exact_prediction = 1'b0;
     hold_reads = 1'b0;
     chip_enabled = '1;
@@ -2962,6 +3462,33 @@ module tb_gld_frag_buffer;
         live_limit = 24;
         max_records = 40;
       end
+      // Head pages read while their decode waits for the link port, then bursts of fragments of
+      // one to nine words on both readers while the writers return spares, so that pages with no
+      // full word and pages read for one word meet in the release FIFOs
+      "reader_asks": begin
+        active_readers = 2;
+        cfg.guarantee_pages = 9'd128;
+        cfg.credit_depth = 16'hFFFF;
+        cfg.credit_rate = 12'hFFF;
+        read_ready_percent = 100;
+        second_ready_percent = 100;
+        command_percent = 100;
+        min_records = 1;
+        max_records = 6;
+        zero_percent = 30;
+        gap_max = 3;
+        live_limit = 24;
+        frags_per_chip = 600;
+      end
+      // Fragments of 1 to 19 words and chains broken before a page with no full word, then traffic
+      "full_words": begin
+        active_readers = 2;
+        cfg.guarantee_pages = 9'd128;
+        cfg.credit_depth = 16'hFFFF;
+        cfg.credit_rate = 12'hFFF;
+        frags_per_chip = 60;
+        live_limit = 16;
+      end
       // Two chains ending on one edge, with pages lost and with none, then traffic on both
       "chain_pair": begin
         active_readers = 2;
@@ -3034,6 +3561,8 @@ module tb_gld_frag_buffer;
     for (int u = 0; u < Readers; u++) begin
       expected_words[u].delete();
       expected_owner[u].delete();
+      awaiting_free[u].delete();
+      chain_releases[u] = 0;
       expected_since[u].delete();
       command_frag[u] = null;
       first_word_from[u] = 0;
@@ -3077,6 +3606,20 @@ module tb_gld_frag_buffer;
   task automatic check_idle(string when);
     repeat (5) @(negedge clk);
     check_ecc(when);
+    for (int u = 0; u < Readers; u++) begin
+      if (awaiting_free[u].size() != 0) begin
+        $error("%s: reader %0d has %0d chains whose end was never freed", when, u,
+               awaiting_free[u].size());
+        errors++;
+      end
+    end
+    for (int c = 0; c < Chips; c++) begin
+      if (u_dut.u_page_alloc.chains[c].stored != '0) begin
+        $error("%s: chip %0d still counts %0d stored chains", when, c,
+               u_dut.u_page_alloc.chains[c].stored);
+        errors++;
+      end
+    end
     if (used_pages != '0 || u_dut.u_page_alloc.free_pages != PageCountW'(Pages)) begin
       $error("%s: %0d pages used and %0d free at idle", when, used_pages,
              u_dut.u_page_alloc.free_pages);
@@ -3358,10 +3901,17 @@ module tb_gld_frag_buffer;
       stop_traffic = 1'b0;
     end
 
+    if (mode == "full_words") begin
+      stop_traffic = 1'b1;
+      repeat (20) @(negedge clk);
+      directed_lengths();
+      stop_traffic = 1'b0;
+    end
+
     if (mode == "chain_pair") begin
       stop_traffic = 1'b1;
       pair_hits = '{0, 0};
-      pair_both = '{0, 0};
+      pair_held = '{0, 0};
       repeat (20) @(negedge clk);
       for (int offset = -3; offset <= 3; offset++) begin
         for (int gap = 8; gap < 40; gap++) begin
@@ -3371,13 +3921,55 @@ module tb_gld_frag_buffer;
       end
       $display("chain pair: last pages on the same or adjacent edges in %0d sweep steps with nothing lost and %0d with pages lost",
                pair_hits[0], pair_hits[1]);
-      $display("chain pair: both last pages in the release path at once in %0d and %0d steps",
-               pair_both[0], pair_both[1]);
-      if (pair_hits[0] == 0 || pair_hits[1] == 0 || pair_both[0] == 0 || pair_both[1] == 0) begin
-        $error("chain pair: the sweep missed both last pages on adjacent edges or at once");
+      $display("chain pair: a last page taken on the edge of a spare return in %0d and %0d steps",
+               pair_held[0], pair_held[1]);
+      if (pair_hits[0] == 0 || pair_hits[1] == 0 || pair_held[0] == 0 || pair_held[1] == 0) begin
+        $error("chain pair: the sweep missed both last pages on adjacent edges or a spare return on the edge of one");
         errors++;
       end
       stop_traffic = 1'b0;
+    end
+
+    if (mode == "reader_asks") begin
+      stop_traffic = 1'b1;
+      repeat (20) @(negedge clk);
+      for (int reader = 0; reader < Readers; reader++) begin
+        for (int offset = -3; offset <= 3; offset++) begin
+          foreach (HeadDelayRecords[i]) begin
+            directed_head_delay(reader, offset, 1'b0, HeadDelayRecords[i]);
+            directed_head_delay(reader, offset, 1'b1, HeadDelayRecords[i]);
+          end
+        end
+      end
+      $display("head delay: %0d steps with a whole head page read before its decode, %0d of them with a broken link",
+               head_delay_hits[0] + head_delay_hits[1], head_delay_hits[1]);
+      for (int u = 0; u < Readers; u++) begin
+        $display("head delay: reader %0d had a word and room without asking in %0d cycles", u,
+                 unasked_cycles[u]);
+      end
+      if (head_delay_hits[0] == 0 || head_delay_hits[1] == 0) begin
+        $error("head delay: no step read a whole head page before its decode, with and without a broken link");
+        errors++;
+      end
+      stop_traffic = 1'b0;
+
+      // A backlog builds while reads are held, then both readers free a page on almost every cycle
+      while (sent_counter[0] < frags_per_chip || sent_counter[1] < frags_per_chip
+             || sent_counter[2] < frags_per_chip || sent_counter[3] < frags_per_chip) begin
+        hold_reads = 1'b1;
+        repeat (300) @(negedge clk);
+        hold_reads = 1'b0;
+        repeat (200) @(negedge clk);
+      end
+      for (int u = 0; u < Readers; u++) begin
+        $display("reader %0d: %0d pages freed without a read, %0d cycles with such a page held at the limit, %0d last words read at the limit, %0d entries in the release FIFO at most",
+                 u, empty_frees[u], empty_waits[u], busy_last_words[u], max_release_count[u]);
+        if (busy_last_words[u] == 0 || empty_waits[u] == 0) begin
+          $error("reader %0d: the bursts never held a page freed without a read or read a last word at the empty-page limit",
+                 u);
+          errors++;
+        end
+      end
     end
 
     // Only the modes that flip bits start the injector, so the others keep their random streams
@@ -3473,10 +4065,34 @@ module tb_gld_frag_buffer;
         errors++;
       end
     end
+
+    // A reader with a word and room asks on every cycle and is granted within four
+    for (int u = 0; u < Readers; u++) begin
+      $display("reader %0d: longest wait for the port with a word and room %0d cycles, %0d such cycles without a request",
+               u, max_want_wait[u], unasked_cycles[u]);
+      $display("reader %0d: %0d cycles with room and no page while the walker was on a chain, %0d cycles with a head page's link read held, %0d head pages finished before their decode",
+               u, walker_behind_cycles[u], head_link_waits[u], head_reads_undecided[u]);
+      if (unasked_cycles[u] != 0) begin
+        $error("reader %0d had a word and room without asking for the port in %0d cycles, first at cycle %0d",
+               u, unasked_cycles[u], first_unasked[u]);
+        errors++;
+      end
+      if (max_want_wait[u] > 3) begin
+        $error("reader %0d had a word and room for %0d cycles without a grant", u,
+               max_want_wait[u]);
+        errors++;
+      end
+    end
     for (int c = 0; c < Chips; c++) begin
-      $display("writer %0d: longest wait for the buffer port %0d cycles", c, max_writer_wait[c]);
+      $display("writer %0d: longest wait for the buffer port %0d cycles, for a spare return %0d cycles",
+               c, max_writer_wait[c], max_return_wait[c]);
       if (max_writer_wait[c] > 7) begin
         $error("writer %0d waited %0d cycles for the buffer port", c, max_writer_wait[c]);
+        errors++;
+      end
+      // The allocator takes every spare return on the cycle it is offered
+      if (max_return_wait[c] != 0) begin
+        $error("writer %0d waited %0d cycles to return a spare", c, max_return_wait[c]);
         errors++;
       end
     end
