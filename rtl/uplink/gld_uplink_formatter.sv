@@ -5,9 +5,9 @@
 // it enters the output register. The corrupt marks of an event's payload words and descriptors
 // are gathered per chip for the first trailer word. While the uplink is disabled, words are
 // made at full rate and dropped, and a packet that was under way when it was disabled is
-// dropped to its end. An event starts only once its payload is far enough ahead that the
-// reader's own buffer slots keep every payload word in time, so no packet has a gap inside.
-// Control state is held in protected registers.
+// dropped to its end. We count the reader's buffer reads against the reads of the events
+// started, and an event starts once the reads made for it reach the need that the scheduler
+// put in its job, so no packet has a gap inside. Control state is held in protected registers.
 module gld_uplink_formatter
   import gld_pkg::*;
   import gld_uplink_pkg::*;
@@ -26,9 +26,7 @@ module gld_uplink_formatter
     input  logic     [UpW-1:0] payload,
     input  logic               payload_corrupt,
     output logic               payload_pop,
-    input  logic     [    3:0] payload_ahead,
-    input  logic               payload_fetched,
-    input  logic               commands_taken,
+    input  logic               read_fetched,
     input  logic               monitor_valid,
     input  monitor_t           monitor,
     output logic               monitor_take,
@@ -51,7 +49,7 @@ module gld_uplink_formatter
   localparam logic [DeficitMonitorW-1:0] MonitorCredit = DeficitMonitorW'(MonitorQuantumWords);
   localparam logic [PacketLengthW-1:0] ReadbackLength = PacketLengthW'(ReadbackPacketWords);
   localparam logic [PacketLengthW-1:0] StatusLength = PacketLengthW'(StatusPacketWords);
-  localparam logic [FragWordsW-1:0] PageWords = FragWordsW'(WordsPerPage * 4);
+  localparam int unsigned ReadCountW = EventReadsW + 1;
 
   typedef enum logic [2:0] {
     StepWord1    = 3'd0,
@@ -243,144 +241,51 @@ module gld_uplink_formatter
     end
   end
 
-  // Payload lead
-  // A chip's payload must not wait for the buffer. The reader gets one buffer word of four lanes
-  // every four cycles, and the last word of a fragment wastes the pad lanes of its slot, while
-  // each fragment header gives one cycle back. Chip c's payload is therefore in time when the
-  // event's first buffer word was read c cycles less the pad lanes before c ahead of word 0.
-  // The reader offers a word three cycles after its read and one lane a cycle, and a word is
-  // queued on the edge after its offer, so we take the read to lie n + 3 cycles back with n
-  // words queued, and age + 4 cycles back when a word of the event has been queued for age
-  // cycles. A reader that got spare slots is
-  // further ahead than that. Its next read comes at most four cycles after its last, so k reads
-  // seen while no packet was under way, the last one since cycles back, are as good as a first
-  // read since + 4(k - 1) cycles back on its own slots. Reads during a packet are not counted.
-  // This holds only while the reader has every page of the event queued, so we use the reads
-  // once the reader has taken all of the event's commands and no fragment needs a second
-  // page, whose link read would leave a gap.
-  logic [NumChips-1:0]      fragment_has_words;
-  logic [NumChips-1:0][1:0] pad_lanes;
-  logic [NumChips-1:0][3:0] pad_before;
-  logic [NumChips-1:0]      chip_in_time;
-  logic                     lead_ready;
-  logic [         1:0]      lead_age;
-  logic [         1:0]      lead_age_next;
-  logic                     lead_seen;
-  logic                     lead_age_mismatch;
-  logic [         4:0]      lead_cycles;
-  logic [         4:0]      lead_estimate;
-  logic [         4:0]      fetch_lead;
-
+  // Reads ahead
+  // The count is the reader's reads less the reads of every event started, the read pulse of
+  // this cycle included for the start. Between packets every read of the started events has
+  // been made, so the count is what the reader has read of the events to come. A start charges
+  // the job's reads on the next edge, which keeps the adder off the start decision.
   typedef struct packed {
-    logic [1:0] reads;
-    logic [1:0] since;
-  } fetch_t;
+    logic                  charge;
+    logic [ReadCountW-1:0] count;
+  } reads_t;
 
-  fetch_t fetch;
-  fetch_t fetch_now;
-  fetch_t fetch_next;
-  logic fetch_seen;
-  logic fetch_usable;
-  logic fetch_mismatch;
-  logic [NumChips-1:0] fragment_one_page;
+  reads_t                  reads;
+  reads_t                  reads_next;
+  logic                    reads_mismatch;
+  logic [ReadCountW-1:0]   read_count;
+  logic                    count_above_need;
+  logic [ReadNeedW:0]      count_low_now;
+  logic                    reads_ready;
 
-  // The words in sight give no estimate before the first of them shows
-  always_comb begin
-    lead_estimate = '0;
-    if (payload_ahead != '0) begin
-      lead_estimate = (5'(payload_ahead) + 5'd3 > 5'(lead_age) + 5'd4) ?
-          5'(payload_ahead) + 5'd3 : 5'(lead_age) + 5'd4;
-    end
-  end
-
-  // Reads seen while no packet is under way, saturating at three
-  assign fetch_seen = payload_fetched && !active;
+  assign read_count = reads.count;
 
   always_comb begin
-    fetch_now = fetch;
-    if (fetch_seen) begin
-      fetch_now.reads = (fetch.reads == '1) ? fetch.reads : fetch.reads + 1'b1;
-      fetch_now.since = 2'd1;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned c = 0; c < NumChips; c++) begin
-      fragment_one_page[c] = (job.fragment[c].words <= PageWords);
-    end
-  end
-
-  assign fetch_usable = commands_taken && (fragment_one_page == '1) && (fetch_now.reads != '0);
-
-  always_comb begin
-    case (fetch_now.reads)
-      2'd0: fetch_lead = '0;
-      2'd1: fetch_lead = 5'(fetch_now.since);
-      2'd2: fetch_lead = 5'(fetch_now.since) + 5'd4;
-      default: fetch_lead = 5'd8;
-    endcase
-  end
-
-  assign lead_cycles = (fetch_usable && fetch_lead > lead_estimate) ? fetch_lead : lead_estimate;
-
-  always_comb begin
-    fetch_next = '0;
-    if (!active && !packet_start) begin
-      fetch_next = fetch_now;
-      if (fetch_now.reads != '0 && fetch_now.since != '1) begin
-        fetch_next.since = fetch_now.since + 1'b1;
-      end
+    reads_next.charge = packet_start && (pick == ClassEvent);
+    reads_next.count = read_count + ReadCountW'(read_fetched);
+    if (reads.charge) begin
+      reads_next.count = reads_next.count - ReadCountW'(job.reads);
     end
   end
 
   gld_tmr_reg #(
-      .T(fetch_t)
-  ) u_tmr_fetch (
+      .T(reads_t)
+  ) u_tmr_reads (
       .clk     (clk),
       .rst_n   (rst_n),
       .load    (1'b1),
-      .next    (fetch_next),
-      .value   (fetch),
-      .mismatch(fetch_mismatch)
+      .next    (reads_next),
+      .value   (reads),
+      .mismatch(reads_mismatch)
   );
 
-  always_comb begin
-    logic [3:0] pad_sum;
-    pad_sum = '0;
-    for (int unsigned c = 0; c < NumChips; c++) begin
-      fragment_has_words[c] = (job.fragment[c].words != '0);
-      pad_lanes[c] = 2'd0 - job.fragment[c].words[1:0];
-      pad_before[c] = pad_sum;
-      pad_sum = pad_sum + 4'(pad_lanes[c]);
-      chip_in_time[c] = !fragment_has_words[c] || (lead_cycles + 5'(c) >= 5'(pad_before[c]));
-    end
-  end
-
-  assign lead_ready = (fragment_has_words == '0)
-      || (((payload_ahead != '0) || fetch_usable) && (chip_in_time == '1));
-
-  // Payload in the queue belongs to the next event once the packet under way has
-  // taken all of its own
-  assign lead_seen = (payload_ahead != '0) &&
-      (!active || packet_class == ClassMonitor || step == StepLength || step == StepCrc);
-
-  always_comb begin
-    lead_age_next = '0;
-    if (lead_seen && !(packet_start && pick == ClassEvent)) begin
-      lead_age_next = (lead_age == '1) ? lead_age : lead_age + 1'b1;
-    end
-  end
-
-  gld_tmr_reg #(
-      .T(logic [1:0])
-  ) u_tmr_lead_age (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .load    (1'b1),
-      .next    (lead_age_next),
-      .value   (lead_age),
-      .mismatch(lead_age_mismatch)
-  );
+  // The need has two bits, so above them the count only has to be non-zero
+  assign count_above_need = (read_count[ReadCountW-2:ReadNeedW] != '0);
+  assign count_low_now = (ReadNeedW + 1)'(read_count[ReadNeedW-1:0])
+      + (ReadNeedW + 1)'(read_fetched);
+  assign reads_ready = (job.need == '0) || (!read_count[ReadCountW-1] &&
+      (count_above_need || count_low_now >= (ReadNeedW + 1)'(job.need)));
 
   // Next word
   always_comb begin
@@ -388,7 +293,7 @@ module gld_uplink_formatter
     produce   = 1'b0;
     word_last = 1'b0;
     if (!active) begin
-      produce = load && pick_valid && (pick == ClassMonitor || lead_ready);
+      produce = load && pick_valid && (pick == ClassMonitor || reads_ready);
       if (pick == ClassEvent) begin
         next_word[PacketTypeLsb+:PacketTypeW] = PacketEvent;
         next_word[0+:PacketLengthW] = job.length;
@@ -704,7 +609,7 @@ module gld_uplink_formatter
   // Upset report
   assign tmr_mismatch = packet_mismatch || length_mismatch || remaining_mismatch ||
       arbiter_mismatch || up_valid_mismatch || up_data_mismatch || tag_mismatch ||
-      corrupt_mismatch || lead_age_mismatch || fetch_mismatch;
+      corrupt_mismatch || reads_mismatch;
 
 `ifndef SYNTHESIS
   // Assertions
@@ -781,6 +686,19 @@ module gld_uplink_formatter
   payload_words_a :
   assert property (@(posedge clk) disable iff (!rst_n)
     active && step == StepPayload |-> remaining != '0);
+
+  // Every read of the started events is made by the end of their packets
+  reads_idle_non_negative_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !active |-> !read_count[ReadCountW-1]);
+
+  reads_charge_in_event_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reads.charge |-> active && packet_class == ClassEvent);
+
+  // No idle cycle inside a packet: the payload is there whenever the output can take a word
+  payload_in_time_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    active && step == StepPayload && load |-> payload_valid);
 `endif
 
 endmodule

@@ -75,6 +75,22 @@ module gld_uplink_sched
   localparam int unsigned DescLatency = 3;
   localparam logic [PacketLengthW-1:0] BaseLength = PacketLengthW'(EventBaseWords);
 
+  // Reads needed before an event starts
+  // Word 0 of an event is made in some cycle t, and chip c's payload word l, counted over the
+  // event's payload, in t + 4 + c + l at the earliest, behind three header words and c + 1
+  // fragment headers. Read i of the event starts at payload word 4i - p, where p counts the pad
+  // lanes of the chips before its own. A read granted in cycle g reaches the formatter in g + 4,
+  // one edge each for the reader's inflight tag, its read flops, its prefetch FIFO and our
+  // payload queue. The port grants a reader by the fourth cycle it asks, which is one read per
+  // four lanes, so with n reads made before t, read n + j is granted by t + 3 + 4j. Every word
+  // is then in time when 4n >= p - c + 3 for each chip c with payload.
+  localparam int unsigned PayloadStart = EventHeaderWords + 1;
+  localparam int unsigned ReadLatency = 4;
+  localparam int unsigned ReadWait = ReadLanes - 1;
+  localparam int unsigned NeedSlack = ReadWait + ReadLatency - PayloadStart;
+  localparam int unsigned PadSumW = $clog2(NumChips * (ReadLanes - 1) + 1);
+  localparam int unsigned SlackW = $clog2(NumChips * (ReadLanes - 1) + NeedSlack + ReadLanes);
+
   // Descriptor port sharing
   logic      [NumUplinks-1:0] desc_want;
   logic      [NumUplinks-1:0] desc_grant;
@@ -407,6 +423,65 @@ module gld_uplink_sched
         .mismatch(length_mismatch)
     );
 
+    // Reads of the event and reads it needs before its start, summed like the length
+    // We take at least one read for an event with payload, so that its first command has gone
+    // to the reader when it starts. Since p is at most three lanes for each chip with payload
+    // before c, the need never passes the event's reads, and it is three at most.
+    typedef struct packed {
+      logic [EventReadsW-1:0] reads;
+      logic [PadSumW-1:0]     pads;
+      logic [ReadNeedW-1:0]   need;
+    } read_plan_t;
+
+    read_plan_t             read_plan;
+    read_plan_t             read_plan_next;
+    read_plan_t             read_plan_answered;
+    read_plan_t             read_plan_total;
+    logic                   read_plan_mismatch;
+    logic                   answer_has_words;
+    logic [ReadLaneW-1:0]   answer_pads;
+    logic [SlackW-1:0]      answer_slack;
+    logic [ReadNeedW-1:0]   answer_need;
+
+    assign answer_has_words = (desc_rsp.words != '0);
+    assign answer_pads = ReadLaneW'(0) - desc_rsp.words[ReadLaneW-1:0];
+    assign answer_slack = SlackW'(read_plan.pads) + SlackW'(NeedSlack) - SlackW'(answer_chip);
+
+    always_comb begin
+      answer_need = ReadNeedW'((answer_slack + SlackW'(ReadLanes - 1)) >> ReadLaneW);
+      if (answer_need == '0) begin
+        answer_need = ReadNeedW'(1);
+      end
+      if (read_plan.need > answer_need) begin
+        answer_need = read_plan.need;
+      end
+    end
+
+    always_comb begin
+      read_plan_answered = read_plan;
+      if (!desc_rsp_corrupt && answer_has_words) begin
+        read_plan_answered.reads = read_plan.reads
+            + EventReadsW'(desc_rsp.words[FragWordsW-1:ReadLaneW])
+            + EventReadsW'(desc_rsp.words[ReadLaneW-1:0] != '0);
+        read_plan_answered.pads = read_plan.pads + PadSumW'(answer_pads);
+        read_plan_answered.need = answer_need;
+      end
+    end
+
+    assign read_plan_total = answer ? read_plan_answered : read_plan;
+    assign read_plan_next = accept ? '0 : read_plan_total;
+
+    gld_tmr_reg #(
+        .T(read_plan_t)
+    ) u_tmr_read_plan (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (1'b1),
+        .next    (read_plan_next),
+        .value   (read_plan),
+        .mismatch(read_plan_mismatch)
+    );
+
     always_comb begin
       for (int unsigned c = 0; c < NumChips; c++) begin
         desc_now[c] = (answer && answer_chip == ChipW'(c)) ? answered_desc : stored[c];
@@ -422,6 +497,8 @@ module gld_uplink_sched
       job_in.bcid = release_here.bcid;
       job_in.epoch = release_here.epoch;
       job_in.length = length_total;
+      job_in.reads = read_plan_total.reads;
+      job_in.need = read_plan_total.need;
       for (int unsigned c = 0; c < NumChips; c++) begin
         job_in.fragment[c].flags.present = done_mask[c];
         job_in.fragment[c].flags.missing = !done_mask[c];
@@ -583,16 +660,6 @@ module gld_uplink_sched
         .tmr_mismatch(corrupt_queue_mismatch)
     );
 
-    // Payload words queued, and every queued command taken by the reader by the end of this
-    // cycle, for the formatter's start of an event. The reader's offer stays out of the count,
-    // because its valid comes late from the reader's prefetch FIFO.
-    logic [3:0] payload_ahead;
-    logic       commands_taken;
-
-    assign payload_ahead = payload_count;
-    assign commands_taken = (command_count == '0)
-        || ((command_count == CommandCountW'(1)) && read_cmd_ready[u]);
-
     // Formatter
     logic event_sent;
     logic event_discarded;
@@ -615,9 +682,7 @@ module gld_uplink_sched
         .payload        (payload),
         .payload_corrupt(payload_corrupt),
         .payload_pop    (payload_pop),
-        .payload_ahead  (payload_ahead),
-        .payload_fetched(read_fetched[u]),
-        .commands_taken (commands_taken),
+        .read_fetched   (read_fetched[u]),
         .monitor_valid  (monitor_valid),
         .monitor        (monitor),
         .monitor_take   (monitor_take[u]),
@@ -709,7 +774,7 @@ module gld_uplink_sched
     end
 
     assign uplink_mismatch[u] = release_copy_mismatch || lookup_mismatch || request_mismatch ||
-        (stored_mismatch != '0) || length_mismatch || job_count_mismatch ||
+        (stored_mismatch != '0) || length_mismatch || read_plan_mismatch || job_count_mismatch ||
         (job_slot_mismatch != '0) || command_queue_mismatch || payload_queue_mismatch ||
         corrupt_queue_mismatch || formatter_mismatch || (epoch_mismatch != '0);
 
@@ -788,6 +853,17 @@ module gld_uplink_sched
     read_cmd_hold_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       read_cmd_waited |-> read_cmd_valid[u] && read_cmd[u] == read_cmd_before);
+
+    // Answers in chip order, which the running pad count relies on
+    answer_in_chip_order_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      answer |-> (answered >> answer_chip) == '0);
+
+    // A job needs reads exactly when it has any, and never more than it has
+    job_need_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      accept |-> (job_in.need == '0) == (job_in.reads == '0) &&
+        EventReadsW'(job_in.need) <= job_in.reads);
 
     job_count_bound_a :
     assert property (@(posedge clk) disable iff (!rst_n) job_count <= JobCountW'(JobDepth));
