@@ -8,7 +8,7 @@
 // release latency, idle cycles under backlog, the monitoring share, the hand-over of the
 // monitoring class and descriptors and words that the buffer marks corrupt. The scenario is
 // picked with +scenario=random|backlog|latency|monitor|reset|dual|dual_reset|dual_backlog|
-// dual_latency|lead|handover|enable.
+// dual_latency|lead|late|handover|enable.
 module tb_gld_uplink_sched;
 
   import gld_pkg::*;
@@ -34,7 +34,7 @@ module tb_gld_uplink_sched;
   int unsigned event_total;
   int unsigned ready_percent            [Uplinks];
   int unsigned stall_per_mille          [Uplinks];
-  int unsigned spare_percent;
+  int unsigned early_percent;
   int unsigned command_ready_percent;
   int unsigned release_gap_max;
   bit          wait_idle;
@@ -48,7 +48,7 @@ module tb_gld_uplink_sched;
   int unsigned max_cycles;
   int unsigned reset_per_10k;
   bit          buffer_single;
-  bit          lead_shapes;
+  int unsigned lead_percent;
   bit          idle_reported;
   int unsigned desc_corrupt_per_mille;
   int unsigned word_corrupt_per_mille;
@@ -460,6 +460,7 @@ module tb_gld_uplink_sched;
   function automatic tb_event make_event();
     tb_event ev;
     int unsigned roll;
+    bit lead_shape;
     ev = new();
     ev.index = events_made;
     ev.entry = next_entry;
@@ -477,6 +478,7 @@ module tb_gld_uplink_sched;
     end
     ev.bcid = random_below(4096);
     ev.done_count = 0;
+    lead_shape = chance_percent(lead_percent);
     for (int chip = 0; chip < NumChips; chip++) begin
       roll = random_below(100);
       ev.state[chip] = (roll < 70) ? ChipDone : (roll < 78) ? ChipSkipped :
@@ -491,7 +493,7 @@ module tb_gld_uplink_sched;
       end
       if (chance_per_mille(huge_per_mille)) ev.words[chip] = (1 << FragWordsW) - 1;
       // Every chip done with three pad lanes in its last buffer word, now and then over pages
-      if (lead_shapes) begin
+      if (lead_shape) begin
         ev.state[chip] = ChipDone;
         ev.words[chip] = 4 * (1 + random_below(chance_percent(10) ? 8 : 4)) - 3;
       end
@@ -777,13 +779,17 @@ module tb_gld_uplink_sched;
       buffer_corrupt[u].delete();
       buffer_ready_cycle[u].delete();
       reader_waiting[u].delete();
-      fetch_lanes[u].delete();
-      fetch_earliest[u].delete();
+      page_valid[u].delete();
+      page_lanes[u].delete();
+      page_chain_head[u].delete();
       stage_words[u].delete();
       stage_corrupt[u].delete();
       fetched_lanes[u].delete();
       fetch_pulse[u] = 0;
-      walker_free[u] = 0;
+      walk_busy[u] = 0;
+      head_open[u] = 0;
+      page_pop_grant[u] = -100;
+      grant_cycle[u] = -1;
       packet_words[u].delete();
       word_held[u] = 0;
       events_sent_count[u] = 0;
@@ -806,71 +812,147 @@ module tb_gld_uplink_sched;
     end
   endtask
 
-  // Reader model, no faster than the buffer's reader and no slower than its port guarantee.
-  // The walker takes one command at a time. A fragment of one page has its page queued as the
-  // command is taken, a longer one its first page two cycles later and each further page three
-  // cycles after that. The fetcher reads one buffer word of up to four lanes of one fragment at
-  // the reader's own slot, one in every four cycles, or at a spare slot by chance. It keeps at
-  // most four words fetched and not yet handed over, and a word's lanes are offered one a cycle
-  // from the third cycle after its read. The read shows on read_fetched in the cycle after it.
+  // Reader model, timed like the buffer's reader, with the port at its slowest
+  // The walker takes a command while it is idle and its page queue of four has room, and a
+  // command of more than one page only once the previous chain's head page has been read. It
+  // queues the head page as it takes the command and each further page three cycles after the
+  // last one, later when the link port is busy or the page queue full. The fetcher asks the
+  // port for the next word of the queued pages while fewer than four of its words wait to be
+  // handed over. The port grants on the fourth cycle of asking, or for a share of the reads on a
+  // random one of those four, and never grants both readers in one cycle. A word's lanes are
+  // offered one a cycle from the third cycle after the grant, and read_fetched shows the grant
+  // in the cycle after it. Cycles here are those in which a signal is high.
+  localparam int unsigned PageQueueDepth = 4;
+  localparam int unsigned FetchDepth = 4;
+
   tb_command   reader_waiting       [Uplinks] [$];
-  int          walker_free          [Uplinks];
-  int unsigned fetch_lanes          [Uplinks] [$];
-  int          fetch_earliest       [Uplinks] [$];
+  int          page_valid           [Uplinks] [$];
+  int unsigned page_lanes           [Uplinks] [$];
+  bit          page_chain_head      [Uplinks] [$];
+  int          page_pop_grant       [Uplinks];
+  bit          walk_busy            [Uplinks];
+  bit          walk_first           [Uplinks];
+  int          walk_decode          [Uplinks];
+  int unsigned walk_lanes_left      [Uplinks];
+  bit          head_open            [Uplinks];
+  int          head_close           [Uplinks];
   int unsigned stage_words          [Uplinks] [$];
   bit          stage_corrupt        [Uplinks] [$];
   int unsigned fetched_lanes        [Uplinks] [$];
   bit          fetch_pulse          [Uplinks];
-  int unsigned slot_phase;
+  int          grant_cycle          [Uplinks];
+  int unsigned late_grants          [Uplinks];
+  int unsigned grants               [Uplinks];
 
-  task automatic reader_step(int u);
-    tb_command command;
-    int take;
+  // Pages in the queue during a cycle. A page leaves on the edge after its last word's grant.
+  function automatic int queued_pages(int u, int at);
     int pages;
-    if (reader_waiting[u].size() == 0 || walker_free[u] > cycle) return;
-    if (buffer_single && (buffer_words[u].size() != 0 || fetch_lanes[u].size() != 0)) return;
-    command = reader_waiting[u].pop_front();
-    take = cycle;
-    pages = (command.words + PageLanes - 1) / PageLanes;
-    // The other reader's link read can put a chain's first read off by a cycle
-    if (pages > 1 && !chance_percent(command_ready_percent)) take++;
-    for (int page = 0; page < pages; page++) begin
-      int earliest;
-      int lanes_left;
-      earliest = (pages == 1) ? take + 1 : take + 3 + 3 * page;
-      lanes_left = int'(command.words) - page * PageLanes;
-      if (lanes_left > PageLanes) lanes_left = PageLanes;
-      while (lanes_left > 0) begin
-        fetch_lanes[u].push_back((lanes_left > 4) ? 4 : lanes_left);
-        fetch_earliest[u].push_back(earliest);
-        lanes_left -= 4;
+    pages = (page_pop_grant[u] == at) ? 1 : 0;
+    foreach (page_valid[u][i]) if (page_valid[u][i] <= at) pages++;
+    return pages;
+  endfunction
+
+  function automatic void queue_page(int u, int at, int unsigned lanes, bit chain_head);
+    page_valid[u].push_back(at);
+    page_lanes[u].push_back(lanes);
+    page_chain_head[u].push_back(chain_head);
+  endfunction
+
+  // A link read waits for the other reader now and then
+  function automatic int link_wait();
+    return chance_percent(command_ready_percent) ? 0 : 1 + random_below(2);
+  endfunction
+
+  // Walker in the cycle before this edge
+  task automatic walker_step(int u);
+    int at;
+    int pages_now;
+    tb_command command;
+    bit chain;
+    int unsigned lanes;
+    at = cycle - 1;
+    pages_now = queued_pages(u, at);
+    if (walk_busy[u]) begin
+      if (at < walk_decode[u]) return;
+      if (walk_first[u]) begin
+        // The head page is queued already, and its link entry only names the next page
+        walk_first[u] = 0;
+        walk_decode[u] = at + 3 + link_wait();
+      end else if (pages_now < PageQueueDepth) begin
+        lanes = (walk_lanes_left[u] > PageLanes) ? PageLanes : walk_lanes_left[u];
+        queue_page(u, at + 1, lanes, 0);
+        walk_lanes_left[u] -= lanes;
+        if (walk_lanes_left[u] == 0) walk_busy[u] = 0;
+        else walk_decode[u] = at + 3 + link_wait();
       end
+      return;
     end
-    walker_free[u] = (pages == 1) ? take + 1 : take + 3 * pages;
+    if (reader_waiting[u].size() == 0 || pages_now >= PageQueueDepth) return;
+    command = reader_waiting[u][0];
+    chain = command.words > PageLanes;
+    if (chain && head_open[u] && head_close[u] > at) return;
+    if (buffer_single && (page_valid[u].size() != 0 || buffer_words[u].size() != 0)) return;
+    void'(reader_waiting[u].pop_front());
+    lanes = chain ? PageLanes : command.words;
+    queue_page(u, at + 1, lanes, chain);
+    if (chain) begin
+      walk_busy[u] = 1;
+      walk_first[u] = 1;
+      walk_decode[u] = at + 3 + link_wait();
+      walk_lanes_left[u] = command.words - PageLanes;
+      head_open[u] = 1;
+      head_close[u] = 1 << 30;
+    end
     foreach (command.data[i]) begin
       stage_words[u].push_back(command.data[i]);
       stage_corrupt[u].push_back(command.corrupt[i]);
     end
   endtask
 
-  // Read of the next cycle
+  // Grant cycle of a read first asked for in this cycle: the last of its four, or at random,
+  // but not the other reader's
+  function automatic int grant_of(int u);
+    int free[$];
+    for (int at = cycle; at < cycle + 4; at++) begin
+      if (at != grant_cycle[1-u]) free.push_back(at);
+    end
+    if (chance_percent(early_percent)) return free[random_below(free.size())];
+    return free[$];
+  endfunction
+
+  // Fetcher in the cycle after this edge
   task automatic reader_fetch(int u);
-    int read_cycle;
-    bit own_slot;
-    read_cycle = cycle + 1;
-    own_slot = ((read_cycle + int'(slot_phase)) % 4) == ((u == 0) ? 0 : 2);
-    if (fetch_lanes[u].size() == 0 || fetch_earliest[u][0] > read_cycle) return;
-    if (fetched_lanes[u].size() >= 4) return;
-    if (!own_slot && !chance_percent(spare_percent)) return;
-    fetched_lanes[u].push_back(fetch_lanes[u][0]);
+    bit asking;
+    int unsigned lanes;
+    asking = page_valid[u].size() != 0 && page_valid[u][0] <= cycle &&
+        fetched_lanes[u].size() < FetchDepth;
+    if (!asking) begin
+      if (grant_cycle[u] >= 0) fail($sformatf("reader model %0d dropped its request", u));
+      return;
+    end
+    if (grant_cycle[u] < 0) begin
+      grant_cycle[u] = grant_of(u);
+      if (grant_cycle[u] == cycle + 3) late_grants[u]++;
+    end
+    if (grant_cycle[u] != cycle) return;
+    grant_cycle[u] = -1;
+    grants[u]++;
+    lanes = (page_lanes[u][0] > LanesPerWord) ? LanesPerWord : page_lanes[u][0];
+    fetched_lanes[u].push_back(lanes);
     fetch_pulse[u] = 1;
-    for (int lane = 0; lane < int'(fetch_lanes[u][0]); lane++) begin
+    for (int lane = 0; lane < int'(lanes); lane++) begin
       buffer_words[u].push_back(stage_words[u].pop_front());
       buffer_corrupt[u].push_back(stage_corrupt[u].pop_front());
-      buffer_ready_cycle[u].push_back(read_cycle + 2);
+      buffer_ready_cycle[u].push_back(cycle + 3);
     end
-    void'(fetch_lanes[u].pop_front());
-    void'(fetch_earliest[u].pop_front());
+    page_lanes[u][0] -= lanes;
+    if (page_lanes[u][0] == 0) begin
+      page_pop_grant[u] = cycle;
+      if (page_chain_head[u][0]) head_close[u] = cycle + 1;
+      void'(page_valid[u].pop_front());
+      void'(page_lanes[u].pop_front());
+      void'(page_chain_head[u].pop_front());
+    end
   endtask
 
   // Uplink control changes, as software writes them
@@ -1062,7 +1144,7 @@ module tb_gld_uplink_sched;
             reader_waiting[u].push_back(command);
           end
         end
-        reader_step(u);
+        walker_step(u);
         read_cmd_ready[u] <= (reader_waiting[u].size() == 0);
 
         // Buffer read data, held until taken
@@ -1445,7 +1527,7 @@ module tb_gld_uplink_sched;
       ready_percent[u] = 100;
       stall_per_mille[u] = 0;
     end
-    spare_percent = 50;
+    early_percent = 50;
     command_ready_percent = 100;
     release_gap_max = 0;
     wait_idle = 0;
@@ -1459,7 +1541,7 @@ module tb_gld_uplink_sched;
     max_cycles = 400000;
     reset_per_10k = 0;
     buffer_single = 0;
-    lead_shapes = 0;
+    lead_percent = 0;
     idle_reported = 0;
     desc_corrupt_per_mille = 0;
     word_corrupt_per_mille = 0;
@@ -1477,7 +1559,7 @@ module tb_gld_uplink_sched;
         word_corrupt_per_mille = 5;
         ready_percent = '{70, 50};
         stall_per_mille[0] = 2;
-        spare_percent = 20;
+        early_percent = 20;
         command_ready_percent = 60;
         release_gap_max = 6;
         readback_per_mille = 1;
@@ -1488,7 +1570,7 @@ module tb_gld_uplink_sched;
       "reset": begin
         ready_percent = '{80, 80};
         stall_per_mille[0] = 1;
-        spare_percent = 30;
+        early_percent = 30;
         command_ready_percent = 70;
         release_gap_max = 4;
         readback_per_mille = 2;
@@ -1510,7 +1592,7 @@ module tb_gld_uplink_sched;
         wait_idle = 1;
         max_words = 8;
         big_words_percent = 0;
-        spare_percent = 0;
+        early_percent = 0;
       end
       "monitor": begin
         event_total = 200;
@@ -1530,7 +1612,7 @@ module tb_gld_uplink_sched;
         word_corrupt_per_mille = 5;
         ready_percent = '{70, 60};
         stall_per_mille = '{2, 2};
-        spare_percent = 20;
+        early_percent = 20;
         command_ready_percent = 60;
         release_gap_max = 6;
         readback_per_mille = 2;
@@ -1544,7 +1626,7 @@ module tb_gld_uplink_sched;
         map_change_per_mille = 20;
         ready_percent = '{80, 70};
         stall_per_mille = '{1, 1};
-        spare_percent = 30;
+        early_percent = 30;
         command_ready_percent = 70;
         release_gap_max = 4;
         readback_per_mille = 2;
@@ -1571,16 +1653,31 @@ module tb_gld_uplink_sched;
         wait_idle = 1;
         max_words = 8;
         big_words_percent = 0;
-        spare_percent = 0;
+        early_percent = 0;
       end
       // Both uplinks backlogged with fragments whose last buffer word holds one lane, and the
       // readers held to their own slots, as with every writer busy
       "lead": begin
         event_total = 600;
         uplink_map = 16'hAAAA;
-        lead_shapes = 1;
-        spare_percent = 0;
+        lead_percent = 100;
+        early_percent = 0;
         max_words = 13;
+      end
+      // Both uplinks, each read granted on the fourth cycle that its reader asks, uplink 0 ready
+      // at random and uplink 1 always, with fragments over pages and fragments whose last
+      // buffer word holds one lane
+      "late": begin
+        event_total = 1000;
+        uplink_map = 16'hAAAA;
+        ready_percent = '{60, 100};
+        stall_per_mille[0] = 1;
+        early_percent = 0;
+        command_ready_percent = 60;
+        lead_percent = 50;
+        big_words_percent = 10;
+        readback_per_mille = 2;
+        period = 300;
       end
       "handover": begin
         event_total = 300;
@@ -1602,7 +1699,7 @@ module tb_gld_uplink_sched;
         word_corrupt_per_mille = 5;
         ready_percent = '{80, 70};
         stall_per_mille = '{1, 1};
-        spare_percent = 30;
+        early_percent = 30;
         command_ready_percent = 70;
         release_gap_max = 8;
         readback_per_mille = 2;
@@ -1616,7 +1713,11 @@ module tb_gld_uplink_sched;
     endcase
     void'($value$plusargs("events=%d", event_total));
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    void'($value$plusargs("spare_percent=%d", spare_percent));
+    void'($value$plusargs("early_percent=%d", early_percent));
+    void'($value$plusargs("big_words_percent=%d", big_words_percent));
+    void'($value$plusargs("command_ready_percent=%d", command_ready_percent));
+    void'($value$plusargs("lead_percent=%d", lead_percent));
+    void'($value$plusargs("release_gap_max=%d", release_gap_max));
     if ($test$plusargs("buffer_single")) buffer_single = 1;
     // A reader that takes one command at a time leaves gaps that no queue here can hide, so
     // then only the requirement's 95% is checked and the idle cycles are reported
@@ -1665,7 +1766,6 @@ module tb_gld_uplink_sched;
     next_l1id = $urandom;
     next_epoch = 1'b0;
     events_made = 0;
-    slot_phase = random_below(4);
     monitor_changed_cycle = -100;
     handover_phase = HandoverIdle;
     for (int u = 0; u < Uplinks; u++) begin
@@ -1745,7 +1845,14 @@ module tb_gld_uplink_sched;
           enable_changes[u]);
     end
     for (int u = 0; u < Uplinks; u++) begin
-      $display("uplink %0d: %0d idle cycles inside packets", u, gap_cycles[u]);
+      $display("uplink %0d: %0d idle cycles inside packets, %0d reads, %0d on the fourth cycle asked",
+               u, gap_cycles[u], grants[u], late_grants[u]);
+      // Without spare slots nearly every read waits its four cycles, less those that meet the
+      // other reader's grant
+      if (early_percent == 0 && 2 * late_grants[u] < grants[u]) begin
+        fail($sformatf("uplink %0d: only %0d of %0d reads granted on the fourth cycle asked", u,
+                       late_grants[u], grants[u]));
+      end
     end
     $display("%0d MONITOR moves, %0d disables of the monitoring uplink", monitor_changes,
              owner_disables);
