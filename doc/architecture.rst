@@ -280,40 +280,41 @@ unprotected, and the formatter gathers them per chip while it sends the event. T
 word takes the gathered bits at 19:16, and the CRC covers them like any other word.
 
 The payload of a packet must never wait for the buffer, so the formatter starts an event only
-when its reader is far enough ahead. The reader is sure of one buffer word of four payload words
-every four cycles, and the last word of a fragment wastes its pad lanes (three for a fragment of
-``4n - 3`` words), while each fragment header gives one cycle back. Chip ``c``'s payload is
-therefore in time when the event's first buffer word was read at least ``p - c`` cycles before
-word 0 leaves, where ``p`` counts the pad lanes of chips 0 to ``c - 1``. This lead is at most
-six cycles, for chips 0 to 2 of ``4n - 3`` words each. The formatter cannot see the read, only
-the words of the event in the payload queue (``payload_ahead``). A word is offered at the
-earliest three cycles after its read and queued on the next edge, one a cycle, so the formatter
-starts when either that count plus three or the cycles since the first of these words was
-queued plus four cover the lead. The reader's offer itself stays out of the count, because its
-valid comes late in the cycle from the reader's prefetch FIFO.
+once its reader has made enough of the event's buffer reads. While the descriptor answers
+arrive, the scheduler sums two numbers into the job as it sums the length: the event's reads,
+one per buffer word of four payload words (``ceil(words / 4)`` for each chip with payload), and
+the reads it needs before word 0. The formatter keeps a count of the reader's reads
+(``read_fetched``, one pulse per buffer word, fill words included) less the reads of every event
+it has started, and starts an event once that count, with the pulse of the same cycle, reaches
+the job's need. An event without payload starts at once. Between packets every read of the
+started events has been made, so the count is what the reader has already read of the events to
+come. It can be more than the next event's own reads.
 
-A reader that gets spare slots is further ahead than these words tell, so the reader also
-shows each buffer word it reads on ``read_fetched`` in the next cycle. Since its next read
-follows its last within four cycles, ``k`` reads with the last one ``a`` cycles back are as
-good as a first read ``a + 4(k - 1)`` cycles back, and the formatter starts when this covers
-the lead. This needs every page of the event in the reader. The formatter therefore counts
-only the reads made while no packet is under way, and uses them only once the reader has taken
-all of the event's commands and no fragment has a second page, whose link read can leave a
-longer gap. Once the packet runs, every read command of the event is queued and the walker
-stays ahead of the fetcher. On its own slots alone the fetcher never runs out of room, since
-each word drains in four cycles. It stops for room only after spare slots or a full payload
-queue have put it further ahead than its own slots would, so the slots it then misses cost no
-word its time.
+The need follows from the timing of both sides. Word 0 leaves in some cycle ``t``, and chip
+``c``'s payload word ``l``, counted over the whole payload of the event, at ``t + 4 + c + l`` at
+the earliest, behind three header words and ``c + 1`` fragment headers. A read granted in cycle
+``g`` reaches the formatter in ``g + 4``, one edge each for the reader's inflight tag, its read
+flops, its prefetch FIFO and the payload queue. The buffer port grants a reader by the fourth
+cycle it asks, and the reader asks whenever it has a word queued and room in its prefetch path.
+With ``n`` reads made before ``t``, read ``n + j`` is therefore granted by ``t + 3 + 4j``. Read
+``i`` starts at payload word ``4i - p``, where ``p`` counts the pad lanes of the chips before its
+own, the lanes wasted in their last buffer words. Every payload word is in time when
+``4n >= p - c + 3`` for each chip with payload. The need is the smallest such ``n``, but at least
+one, so that the event's first command has reached the reader when it starts. It is three at
+most and never more than the event's reads.
 
-For example, an event whose chips 0 to 2 send 5, 1 and 9 words has 3 + 3 + 3 pad lanes before
-chip 3, so with chip 3's payload it needs a lead of 9 - 3 = 6 cycles. The formatter starts it
-with four words of the event in hand, three cycles after its first word was offered, two
-cycles after a second read, or as soon as it sees a third read.
-In a backlog the next event's words come in while the current packet goes out, and the event
-starts on the cycle after the CRC word once they cover its lead. A run of events
-made only of such fragments takes three more reader cycles per event than the uplink takes
-words, so with the readers held to their own slots the uplink then waits before a packet,
-never inside one.
+For example, an event whose chips send 5, 1, 9 and 5 words has 3 pad lanes before chip 1, 6
+before chip 2 and 9 before chip 3. Chip 3 then asks for ``4n >= 9 - 3 + 3``, so the event needs
+three of its eight reads. An event with payload from chip 0 alone needs one. In a backlog the
+reader reads the next event while the current packet goes out, and the next event starts on
+the cycle after the CRC word once its need is met.
+
+On its own slots a reader gets one buffer word every four cycles. An event whose fragments all
+have ``4k - 3`` words takes ``P + 12`` reader cycles for ``P + 9`` uplink words, where ``P`` is
+its payload. A backlog of only such events, with the writers and the other reader using all of
+their own slots, therefore cannot be sent without waits between packets, because the port has
+no capacity to spare and no start rule can make up for that. Any slot left unused by its owner
+lets the reader catch up. Either way the wait falls before a packet and not inside one.
 
 
 Registers, throttle and health
@@ -481,9 +482,8 @@ ports become one per uplink, each with today's handshake:
 Reader ``u`` feeds only scheduler ``u``'s payload and mark queues, and the formatter of uplink
 ``u`` pops them with today's ``payload_valid``, ``payload_pop`` and ``payload_corrupt``. Each
 payload queue keeps its eight words, so a reader with one slot in four still fills it ahead of
-the formatter. The formatter also sees the number of words queued (``payload_ahead``) and
-the reader's reads (``read_fetched``), from which it decides when an event may start (see
-Uplink scheduler and formatter).
+the formatter. The formatter also counts the reader's reads (``read_fetched``), from which it
+decides when an event may start (see Uplink scheduler and formatter).
 
 Readers and writers to the buffer arbiter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
