@@ -254,16 +254,16 @@ module gld_uplink_formatter
   reads_t                  reads;
   reads_t                  reads_next;
   logic                    reads_mismatch;
-  logic [ReadCountW-1:0]   read_count;
+  logic   [ReadCountW-1:0] read_count;
   logic                    count_above_need;
-  logic [ReadNeedW:0]      count_low_now;
+  logic   [   ReadNeedW:0] count_low_now;
   logic                    reads_ready;
 
   assign read_count = reads.count;
 
   always_comb begin
     reads_next.charge = packet_start && (pick == ClassEvent);
-    reads_next.count = read_count + ReadCountW'(read_fetched);
+    reads_next.count  = read_count + ReadCountW'(read_fetched);
     if (reads.charge) begin
       reads_next.count = reads_next.count - ReadCountW'(job.reads);
     end

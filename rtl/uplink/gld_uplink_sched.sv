@@ -86,10 +86,14 @@ module gld_uplink_sched
   // is then in time when 4n >= p - c + 3 for each chip c with payload.
   localparam int unsigned PayloadStart = EventHeaderWords + 1;
   localparam int unsigned ReadLatency = 4;
-  localparam int unsigned ReadWait = ReadLanes - 1;
+  localparam int unsigned ReadWait = 3;
   localparam int unsigned NeedSlack = ReadWait + ReadLatency - PayloadStart;
   localparam int unsigned PadSumW = $clog2(NumChips * (ReadLanes - 1) + 1);
   localparam int unsigned SlackW = $clog2(NumChips * (ReadLanes - 1) + NeedSlack + ReadLanes);
+
+  if (ReadWait + 1 != ReadLanes) begin : g_need_check
+    $fatal(1, "gld_uplink_sched: the need takes one read per four cycles to carry four lanes");
+  end
 
   // Descriptor port sharing
   logic      [NumUplinks-1:0] desc_want;
@@ -433,15 +437,15 @@ module gld_uplink_sched
       logic [ReadNeedW-1:0]   need;
     } read_plan_t;
 
-    read_plan_t             read_plan;
-    read_plan_t             read_plan_next;
-    read_plan_t             read_plan_answered;
-    read_plan_t             read_plan_total;
-    logic                   read_plan_mismatch;
-    logic                   answer_has_words;
-    logic [ReadLaneW-1:0]   answer_pads;
-    logic [SlackW-1:0]      answer_slack;
-    logic [ReadNeedW-1:0]   answer_need;
+    read_plan_t                 read_plan;
+    read_plan_t                 read_plan_next;
+    read_plan_t                 read_plan_answered;
+    read_plan_t                 read_plan_total;
+    logic                       read_plan_mismatch;
+    logic                       answer_has_words;
+    logic       [ReadLaneW-1:0] answer_pads;
+    logic       [   SlackW-1:0] answer_slack;
+    logic       [ReadNeedW-1:0] answer_need;
 
     assign answer_has_words = (desc_rsp.words != '0);
     assign answer_pads = ReadLaneW'(0) - desc_rsp.words[ReadLaneW-1:0];
@@ -469,7 +473,7 @@ module gld_uplink_sched
     end
 
     assign read_plan_total = answer ? read_plan_answered : read_plan;
-    assign read_plan_next = accept ? '0 : read_plan_total;
+    assign read_plan_next  = accept ? '0 : read_plan_total;
 
     gld_tmr_reg #(
         .T(read_plan_t)
