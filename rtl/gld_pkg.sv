@@ -22,6 +22,7 @@ package gld_pkg;
   localparam int unsigned WordsPerPage = 4;
   localparam int unsigned BufAddrW = $clog2(Pages * WordsPerPage);
   localparam int unsigned UpW = 32;
+  localparam int unsigned TailLanes = BufWordW / UpW - 1;
   localparam int unsigned RegionAddrW = 15;
   localparam int unsigned HitMapW = 8;
   localparam int unsigned TotW = 4;
@@ -262,8 +263,13 @@ package gld_pkg;
     logic [ChipW-1:0]  chip;
   } gld_done_t;
 
-  // Fragment descriptor, one per entry and chip
+  // Payload words of a fragment's last buffer word when it is partial
+  typedef logic [TailLanes-1:0][UpW-1:0] gld_tail_t;
+
+  // Fragment descriptor, one per entry and chip. The tail is the top field, because the writers
+  // and the descriptor store keep it in plain flops and the fields below it in protected ones.
   typedef struct packed {
+    gld_tail_t tail;
     logic [PageW-1:0] head_page;
     logic [FragWordsW-1:0] words;
     logic [FragRegionsW-1:0] regions;
