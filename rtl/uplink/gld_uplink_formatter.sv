@@ -3,16 +3,19 @@
 // A deficit round robin in words picks the event or the monitoring class between packets,
 // and the first word of the winner is loaded in the same cycle. The CRC takes each word as
 // it enters the output register. The corrupt marks of an event's payload words and descriptors
-// are gathered per chip for the first trailer word. While the uplink is disabled, words are
-// made at full rate and dropped, and a packet that was under way when it was disabled is
-// dropped to its end. We count the reader's buffer reads against the reads of the events
-// started, and an event starts once the reads made for it reach the need that the scheduler
-// put in its job, so no packet has a gap inside. Control state is held in protected registers.
+// are gathered per chip for the first trailer word. A fragment's full buffer words come from
+// the payload queue and the one to three words of a partial last word from the job's tail.
+// While the uplink is disabled, words are made at full rate and dropped, and a packet that was
+// under way when it was disabled is dropped to its end. We count the reader's buffer reads
+// against the reads of the events started, and an event with reads starts once the first of
+// them has been made, so no packet has a gap inside. Control state is held in protected
+// registers.
 module gld_uplink_formatter
   import gld_pkg::*;
   import gld_uplink_pkg::*;
 #(
     parameter type job_t = gld_uplink_job_t,
+    parameter type tails_t = gld_uplink_tails_t,
     parameter type monitor_t = gld_monitor_packet_t
 ) (
     input  logic               clk,
@@ -21,6 +24,7 @@ module gld_uplink_formatter
     input  logic               monitor_owner,
     input  logic               job_valid,
     input  job_t               job,
+    input  tails_t             job_tail,
     output logic               job_pop,
     input  logic               payload_valid,
     input  logic     [UpW-1:0] payload,
@@ -39,6 +43,10 @@ module gld_uplink_formatter
     output logic               uplink_word,
     output logic               monitor_sent,
 
+    // For the scheduler's checks
+    output logic idle,
+    output logic reads_clear,
+
     // Upset report
     output logic tmr_mismatch
 );
@@ -51,16 +59,34 @@ module gld_uplink_formatter
   localparam logic [PacketLengthW-1:0] StatusLength = PacketLengthW'(StatusPacketWords);
   localparam int unsigned ReadCountW = EventReadsW + 1;
 
-  typedef enum logic [2:0] {
-    StepWord1    = 3'd0,
-    StepWord2    = 3'd1,
-    StepWord3    = 3'd2,
-    StepFragment = 3'd3,
-    StepPayload  = 3'd4,
-    StepLength   = 3'd5,
-    StepCrc      = 3'd6,
-    StepWord4    = 3'd7
+  // Start rule constants, in cycles: word 0 to a fragment's first payload word, a read's grant
+  // to its first lane in the payload queue, and the port's longest wait for an asking reader
+  localparam int unsigned PayloadStart = EventHeaderWords + 1;
+  localparam int unsigned ReadLatency = 4;
+  localparam int unsigned ReadWait = 3;
+
+  if (ReadLatency > PayloadStart + 1 || ReadWait + ReadLatency > PayloadStart + ReadLanes ||
+      ReadWait + 1 > ReadLanes) begin : g_start_check
+    $fatal(1, "gld_uplink_formatter: one read made no longer covers an event's payload");
+  end
+
+  typedef enum logic [3:0] {
+    StepWord1    = 4'd0,
+    StepWord2    = 4'd1,
+    StepWord3    = 4'd2,
+    StepFragment = 4'd3,
+    StepPayload  = 4'd4,
+    StepLength   = 4'd5,
+    StepCrc      = 4'd6,
+    StepWord4    = 4'd7,
+    StepTail     = 4'd8
   } step_e;
+
+  // Words left of the current fragment, full buffer words first
+  typedef struct packed {
+    logic [FragWordsW-1:0] full;
+    logic [ReadLaneW-1:0]  tail;
+  } remaining_t;
 
   typedef enum logic {
     ClassEvent   = 1'b0,
@@ -95,8 +121,9 @@ module gld_uplink_formatter
   class_e                                           packet_class;
   step_e                                            step;
   logic             [           ChipW-1:0]          chip;
-  logic             [      FragWordsW-1:0]          remaining;
-  logic             [      FragWordsW-1:0]          remaining_next;
+  remaining_t                                       remaining;
+  remaining_t                                       remaining_next;
+  logic             [       TailLanes-1:0][UpW-1:0] tail_lanes;
   logic             [   PacketLengthW-1:0]          packet_length;
   logic             [   PacketLengthW-1:0]          packet_length_next;
   gld_packet_type_e                                 monitor_kind;
@@ -242,10 +269,10 @@ module gld_uplink_formatter
   end
 
   // Reads ahead
-  // The count is the reader's reads less the reads of every event started, the read pulse of
-  // this cycle included for the start. Between packets every read of the started events has
-  // been made, so the count is what the reader has read of the events to come. A start charges
-  // the job's reads on the next edge, which keeps the adder off the start decision.
+  // The count is the reader's reads less the reads of every event started. Between packets
+  // every read of the started events has been made, so the count is what the reader has read
+  // of the events to come. A start charges the job's reads on the next edge, which keeps the
+  // adder off the start decision.
   typedef struct packed {
     logic                  charge;
     logic [ReadCountW-1:0] count;
@@ -255,8 +282,6 @@ module gld_uplink_formatter
   reads_t                  reads_next;
   logic                    reads_mismatch;
   logic   [ReadCountW-1:0] read_count;
-  logic                    count_above_need;
-  logic   [   ReadNeedW:0] count_low_now;
   logic                    reads_ready;
 
   assign read_count = reads.count;
@@ -280,12 +305,13 @@ module gld_uplink_formatter
       .mismatch(reads_mismatch)
   );
 
-  // The need has two bits, so above them the count only has to be non-zero
-  assign count_above_need = (read_count[ReadCountW-2:ReadNeedW] != '0);
-  assign count_low_now = (ReadNeedW + 1)'(read_count[ReadNeedW-1:0])
-      + (ReadNeedW + 1)'(read_fetched);
-  assign reads_ready = (job.need == '0) || (!read_count[ReadCountW-1] &&
-      (count_above_need || count_low_now >= (ReadNeedW + 1)'(job.need)));
+  // Start rule
+  // One read of the event made is enough, counting the pulse of this cycle. With word 0 in cycle
+  // t, that read was granted by t - 1 and its lanes are queued by t + 3, ahead of the first
+  // payload word in t + 4. A reader asking from t on is granted by t + 3 and then once in every
+  // four cycles, so read k + 1 of the event is queued by t + 7 + 4k, while its first lane is due
+  // in t + 8 + 4k at the earliest. Fragment headers and tail words only put the due cycles later.
+  assign reads_ready = (job.reads == '0) || (read_count != '0) || read_fetched;
 
   // Next word
   always_comb begin
@@ -323,6 +349,9 @@ module gld_uplink_formatter
         StepPayload: begin
           next_word = payload;
           produce   = load && payload_valid;
+        end
+        StepTail: begin
+          next_word = tail_lanes[0];
         end
         StepLength: begin
           next_word = UpW'(packet_length);
@@ -392,9 +421,12 @@ module gld_uplink_formatter
             packet_next.step = StepLength;
           end
           StepFragment: begin
-            if (fragment.words != '0) begin
+            remaining_next.full = {fragment.words[FragWordsW-1:ReadLaneW], ReadLaneW'(0)};
+            remaining_next.tail = fragment.words[ReadLaneW-1:0];
+            if (fragment.words[FragWordsW-1:ReadLaneW] != '0) begin
               packet_next.step = StepPayload;
-              remaining_next   = fragment.words;
+            end else if (fragment.words != '0) begin
+              packet_next.step = StepTail;
             end else if (last_chip) begin
               packet_next.step = StepLength;
             end else begin
@@ -402,8 +434,21 @@ module gld_uplink_formatter
             end
           end
           StepPayload: begin
-            remaining_next = remaining - 1'b1;
-            if (remaining == FragWordsW'(1'b1)) begin
+            remaining_next.full = remaining.full - 1'b1;
+            if (remaining.full == FragWordsW'(1'b1)) begin
+              if (remaining.tail != '0) begin
+                packet_next.step = StepTail;
+              end else if (last_chip) begin
+                packet_next.step = StepLength;
+              end else begin
+                packet_next.step = StepFragment;
+                packet_next.chip = chip + 1'b1;
+              end
+            end
+          end
+          StepTail: begin
+            remaining_next.tail = remaining.tail - 1'b1;
+            if (remaining.tail == ReadLaneW'(1'b1)) begin
               if (last_chip) begin
                 packet_next.step = StepLength;
               end else begin
@@ -470,7 +515,7 @@ module gld_uplink_formatter
   );
 
   gld_tmr_reg #(
-      .T(logic [FragWordsW-1:0])
+      .T(remaining_t)
   ) u_tmr_word_count (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -479,6 +524,15 @@ module gld_uplink_formatter
       .value   (remaining),
       .mismatch(remaining_mismatch)
   );
+
+  // Tail of the current fragment, a lane a word
+  always_ff @(posedge clk) begin
+    if (produce && active && step == StepFragment) begin
+      tail_lanes <= job_tail[chip];
+    end else if (produce && active && step == StepTail) begin
+      tail_lanes <= tail_lanes >> UpW;
+    end
+  end
 
   // Event deficit
   // We charge the registered packet length to keep the descriptor answered in the start cycle
@@ -606,6 +660,9 @@ module gld_uplink_formatter
   assign event_discarded = discard_made || discard_held;
   assign sent_epoch = discard_made ? job.epoch : out_epoch;
 
+  assign idle = !active;
+  assign reads_clear = (read_count == '0);
+
   // Upset report
   assign tmr_mismatch = packet_mismatch || length_mismatch || remaining_mismatch ||
       arbiter_mismatch || up_valid_mismatch || up_data_mismatch || tag_mismatch ||
@@ -646,15 +703,18 @@ module gld_uplink_formatter
   payload_in_event_a :
   assert property (@(posedge clk) disable iff (!rst_n) payload_pop |-> packet_class == ClassEvent);
 
-  // Payload words per event
+  // Payload words per event, from the queue and from the tails
   logic [PacketLengthW-1:0] payload_words;
+  logic                     tail_word;
+
+  assign tail_word = produce && active && (step == StepTail);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       payload_words <= '0;
     end else if (packet_start) begin
       payload_words <= '0;
-    end else if (payload_pop) begin
+    end else if (payload_pop || tail_word) begin
       payload_words <= payload_words + 1'b1;
     end
   end
@@ -685,7 +745,14 @@ module gld_uplink_formatter
 
   payload_words_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    active && step == StepPayload |-> remaining != '0);
+    active && step == StepPayload |-> remaining.full != '0);
+
+  tail_words_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    active && step == StepTail |-> remaining.tail != '0 && remaining.full == '0);
+
+  tail_in_event_a :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_word |-> packet_class == ClassEvent);
 
   // Every read of the started events is made by the end of their packets
   reads_idle_non_negative_a :

@@ -13,12 +13,10 @@ package gld_uplink_pkg;
   // Event words before payload
   localparam int unsigned EventBaseWords = EventHeaderWords + NumChips + TrailerWords;
 
-  // Buffer reads of an event, one per buffer word of four uplink words
+  // Buffer reads of an event, one per full buffer word of four uplink words
   localparam int unsigned ReadLanes = BufWordW / UpW;
   localparam int unsigned ReadLaneW = $clog2(ReadLanes);
   localparam int unsigned EventReadsW = $clog2(NumChips * ((1 << FragWordsW) / ReadLanes) + 1);
-  // Reads needed before an event starts, at most three (see the scheduler)
-  localparam int unsigned ReadNeedW = 2;
 
   // Round robin quanta in words
   localparam int unsigned QuantumStepWords = 16;
@@ -53,9 +51,11 @@ package gld_uplink_pkg;
     logic epoch;
     logic [PacketLengthW-1:0] length;
     logic [EventReadsW-1:0] reads;
-    logic [ReadNeedW-1:0] need;
     gld_uplink_fragment_t [NumChips-1:0] fragment;
   } gld_uplink_job_t;
+
+  // Payload words of each fragment's partial last word, kept beside the job
+  typedef gld_tail_t [NumChips-1:0] gld_uplink_tails_t;
 
   // Monitoring packet body
   typedef struct packed {

@@ -5,7 +5,8 @@
 // registered copy of the table's offer and answers with a registered ready, and the descriptor
 // port takes its requests from a register, so no path runs through the table or the buffer in
 // the same cycle. A job queue of four events lets the next events' reads go out while the
-// formatter of that uplink sends the current one. The two schedulers share the descriptor port
+// formatter of that uplink sends the current one. The payload words of each fragment's partial
+// last word come with its descriptor and travel with the job. The two schedulers share the descriptor port
 // by round robin, and the monitoring queue offers its packets to the formatter of the uplink
 // that MONITOR names. Control state is held in protected registers.
 module gld_uplink_sched
@@ -74,26 +75,6 @@ module gld_uplink_sched
   // Request register and the store's two stages
   localparam int unsigned DescLatency = 3;
   localparam logic [PacketLengthW-1:0] BaseLength = PacketLengthW'(EventBaseWords);
-
-  // Reads needed before an event starts
-  // Word 0 of an event is made in some cycle t, and chip c's payload word l, counted over the
-  // event's payload, in t + 4 + c + l at the earliest, behind three header words and c + 1
-  // fragment headers. Read i of the event starts at payload word 4i - p, where p counts the pad
-  // lanes of the chips before its own. A read granted in cycle g reaches the formatter in g + 4,
-  // one edge each for the reader's inflight tag, its read flops, its prefetch FIFO and our
-  // payload queue. The port grants a reader by the fourth cycle it asks, which is one read per
-  // four lanes, so with n reads made before t, read n + j is granted by t + 3 + 4j. Every word
-  // is then in time when 4n >= p - c + 3 for each chip c with payload.
-  localparam int unsigned PayloadStart = EventHeaderWords + 1;
-  localparam int unsigned ReadLatency = 4;
-  localparam int unsigned ReadWait = 3;
-  localparam int unsigned NeedSlack = ReadWait + ReadLatency - PayloadStart;
-  localparam int unsigned PadSumW = $clog2(NumChips * (ReadLanes - 1) + 1);
-  localparam int unsigned SlackW = $clog2(NumChips * (ReadLanes - 1) + NeedSlack + ReadLanes);
-
-  if (ReadWait + 1 != ReadLanes) begin : g_need_check
-    $fatal(1, "gld_uplink_sched: the need takes one read per four cycles to carry four lanes");
-  end
 
   // Descriptor port sharing
   logic      [NumUplinks-1:0] desc_want;
@@ -427,64 +408,47 @@ module gld_uplink_sched
         .mismatch(length_mismatch)
     );
 
-    // Reads of the event and reads it needs before its start, summed like the length
-    // We take at least one read for an event with payload, so that its first command has gone
-    // to the reader when it starts. Since p is at most three lanes for each chip with payload
-    // before c, the need never passes the event's reads, and it is three at most.
-    typedef struct packed {
-      logic [EventReadsW-1:0] reads;
-      logic [PadSumW-1:0]     pads;
-      logic [ReadNeedW-1:0]   need;
-    } read_plan_t;
+    // Full buffer words of the event, the reader's reads, summed like the length
+    logic [EventReadsW-1:0] reads_sum;
+    logic [EventReadsW-1:0] reads_sum_next;
+    logic [EventReadsW-1:0] reads_answered;
+    logic [EventReadsW-1:0] reads_total;
+    logic                   reads_mismatch;
 
-    read_plan_t                 read_plan;
-    read_plan_t                 read_plan_next;
-    read_plan_t                 read_plan_answered;
-    read_plan_t                 read_plan_total;
-    logic                       read_plan_mismatch;
-    logic                       answer_has_words;
-    logic       [ReadLaneW-1:0] answer_pads;
-    logic       [   SlackW-1:0] answer_slack;
-    logic       [ReadNeedW-1:0] answer_need;
-
-    assign answer_has_words = (desc_rsp.words != '0);
-    assign answer_pads = ReadLaneW'(0) - desc_rsp.words[ReadLaneW-1:0];
-    assign answer_slack = SlackW'(read_plan.pads) + SlackW'(NeedSlack) - SlackW'(answer_chip);
-
-    always_comb begin
-      answer_need = ReadNeedW'((answer_slack + SlackW'(ReadLanes - 1)) >> ReadLaneW);
-      if (answer_need == '0) begin
-        answer_need = ReadNeedW'(1);
-      end
-      if (read_plan.need > answer_need) begin
-        answer_need = read_plan.need;
-      end
-    end
-
-    always_comb begin
-      read_plan_answered = read_plan;
-      if (!desc_rsp_corrupt && answer_has_words) begin
-        read_plan_answered.reads = read_plan.reads
-            + EventReadsW'(desc_rsp.words[FragWordsW-1:ReadLaneW])
-            + EventReadsW'(desc_rsp.words[ReadLaneW-1:0] != '0);
-        read_plan_answered.pads = read_plan.pads + PadSumW'(answer_pads);
-        read_plan_answered.need = answer_need;
-      end
-    end
-
-    assign read_plan_total = answer ? read_plan_answered : read_plan;
-    assign read_plan_next  = accept ? '0 : read_plan_total;
+    assign reads_answered = desc_rsp_corrupt ? reads_sum :
+        reads_sum + EventReadsW'(desc_rsp.words[FragWordsW-1:ReadLaneW]);
+    assign reads_total = answer ? reads_answered : reads_sum;
+    assign reads_sum_next = accept ? '0 : reads_total;
 
     gld_tmr_reg #(
-        .T(read_plan_t)
-    ) u_tmr_read_plan (
+        .T(logic [EventReadsW-1:0])
+    ) u_tmr_reads_sum (
         .clk     (clk),
         .rst_n   (rst_n),
         .load    (1'b1),
-        .next    (read_plan_next),
-        .value   (read_plan),
-        .mismatch(read_plan_mismatch)
+        .next    (reads_sum_next),
+        .value   (reads_sum),
+        .mismatch(reads_mismatch)
     );
+
+    // Tails of the answered descriptors, payload like the words they stand for
+    gld_uplink_tails_t stored_tail;
+    gld_uplink_tails_t tail_in;
+    gld_tail_t         answered_tail;
+
+    assign answered_tail = desc_rsp_corrupt ? '0 : desc_rsp.tail;
+
+    always_ff @(posedge clk) begin
+      if (answer && !accept) begin
+        stored_tail[answer_chip] <= answered_tail;
+      end
+    end
+
+    always_comb begin
+      for (int unsigned c = 0; c < NumChips; c++) begin
+        tail_in[c] = (answer && answer_chip == ChipW'(c)) ? answered_tail : stored_tail[c];
+      end
+    end
 
     always_comb begin
       for (int unsigned c = 0; c < NumChips; c++) begin
@@ -501,8 +465,7 @@ module gld_uplink_sched
       job_in.bcid = release_here.bcid;
       job_in.epoch = release_here.epoch;
       job_in.length = length_total;
-      job_in.reads = read_plan_total.reads;
-      job_in.need = read_plan_total.need;
+      job_in.reads = reads_total;
       for (int unsigned c = 0; c < NumChips; c++) begin
         job_in.fragment[c].flags.present = done_mask[c];
         job_in.fragment[c].flags.missing = !done_mask[c];
@@ -521,18 +484,19 @@ module gld_uplink_sched
     // Jobs shift towards slot 0 as the head leaves, so the formatter reads one register and no
     // read multiplexer sits in front of the CRC. It sees a job only from there, because a bypass
     // in the accept cycle would chain the descriptor answer, the length sum and the class pick
-    // into the CRC.
-    logic                            job_pop;
-    gld_uplink_job_t [ JobDepth-1:0] job_slot;
-    gld_uplink_job_t [ JobDepth-1:0] job_slot_next;
-    logic            [ JobDepth-1:0] job_slot_load;
-    logic            [ JobDepth-1:0] job_slot_mismatch;
-    logic            [JobCountW-1:0] job_count;
-    logic            [JobCountW-1:0] job_count_next;
-    logic            [JobCountW-1:0] job_landing;
-    logic                            job_count_mismatch;
-    logic                            head_valid;
-    gld_uplink_job_t                 job_head;
+    // into the CRC. The tails move beside the jobs in plain flops.
+    logic                              job_pop;
+    gld_uplink_tails_t [ JobDepth-1:0] tail_slot;
+    gld_uplink_job_t   [ JobDepth-1:0] job_slot;
+    gld_uplink_job_t   [ JobDepth-1:0] job_slot_next;
+    logic              [ JobDepth-1:0] job_slot_load;
+    logic              [ JobDepth-1:0] job_slot_mismatch;
+    logic              [JobCountW-1:0] job_count;
+    logic              [JobCountW-1:0] job_count_next;
+    logic              [JobCountW-1:0] job_landing;
+    logic                              job_count_mismatch;
+    logic                              head_valid;
+    gld_uplink_job_t                   job_head;
 
     assign head_valid = (job_count != '0);
     assign job_head = job_slot[0];
@@ -567,9 +531,21 @@ module gld_uplink_sched
       if (slot + 1 < JobDepth) begin : g_shift
         assign job_slot_next[slot] = lands ? job_in : job_slot[slot+1];
         assign job_slot_load[slot] = lands || (job_pop && (JobCountW'(slot + 1) < job_count));
+
+        always_ff @(posedge clk) begin
+          if (job_slot_load[slot]) begin
+            tail_slot[slot] <= lands ? tail_in : tail_slot[slot+1];
+          end
+        end
       end else begin : g_last
         assign job_slot_next[slot] = job_in;
         assign job_slot_load[slot] = lands;
+
+        always_ff @(posedge clk) begin
+          if (lands) begin
+            tail_slot[slot] <= tail_in;
+          end
+        end
       end
 
       gld_tmr_reg #(
@@ -670,6 +646,8 @@ module gld_uplink_sched
     logic sent_epoch;
     logic uplink_word;
     logic formatter_mismatch;
+    logic formatter_idle;
+    logic formatter_reads_clear;
 
     gld_uplink_formatter #(
         .job_t    (gld_uplink_job_t),
@@ -681,6 +659,7 @@ module gld_uplink_sched
         .monitor_owner  (uplink_ctrl.monitor == UplinkW'(u)),
         .job_valid      (head_valid),
         .job            (job_head),
+        .job_tail       (tail_slot[0]),
         .job_pop        (job_pop),
         .payload_valid  (payload_valid),
         .payload        (payload),
@@ -698,6 +677,8 @@ module gld_uplink_sched
         .sent_epoch     (sent_epoch),
         .uplink_word    (uplink_word),
         .monitor_sent   (monitor_sent[u]),
+        .idle           (formatter_idle),
+        .reads_clear    (formatter_reads_clear),
         .tmr_mismatch   (formatter_mismatch)
     );
 
@@ -778,7 +759,7 @@ module gld_uplink_sched
     end
 
     assign uplink_mismatch[u] = release_copy_mismatch || lookup_mismatch || request_mismatch ||
-        (stored_mismatch != '0) || length_mismatch || read_plan_mismatch || job_count_mismatch ||
+        (stored_mismatch != '0) || length_mismatch || reads_mismatch || job_count_mismatch ||
         (job_slot_mismatch != '0) || command_queue_mismatch || payload_queue_mismatch ||
         corrupt_queue_mismatch || formatter_mismatch || (epoch_mismatch != '0);
 
@@ -858,16 +839,33 @@ module gld_uplink_sched
     assert property (@(posedge clk) disable iff (!rst_n)
       read_cmd_waited |-> read_cmd_valid[u] && read_cmd[u] == read_cmd_before);
 
-    // Answers in chip order, which the running pad count relies on
+    // Answers in chip order
     answer_in_chip_order_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       answer |-> (answered >> answer_chip) == '0);
 
-    // A job needs reads exactly when it has any, and never more than it has
-    job_need_a :
+    // A job's reads are its fragments' full buffer words
+    logic [EventReadsW-1:0] reads_of_fragments;
+
+    always_comb begin
+      reads_of_fragments = '0;
+      for (int unsigned c = 0; c < NumChips; c++) begin
+        reads_of_fragments = reads_of_fragments
+            + EventReadsW'(job_in.fragment[c].words[FragWordsW-1:ReadLaneW]);
+      end
+    end
+
+    job_reads_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-      accept |-> (job_in.need == '0) == (job_in.reads == '0) &&
-        EventReadsW'(job_in.need) <= job_in.reads);
+      accept |-> job_in.reads == reads_of_fragments);
+
+    // The reader reads only for commands of queued jobs and of the event being gathered. With
+    // neither, and the formatter between packets, every read made has been charged to a started
+    // event, so the formatter's count is zero. This stands in for the reader's own idle, which the
+    // scheduler does not see, and holds whatever the reader is doing.
+    reads_counted_when_idle_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      formatter_idle && job_count == '0 && reads_sum == '0 |-> formatter_reads_clear);
 
     job_count_bound_a :
     assert property (@(posedge clk) disable iff (!rst_n) job_count <= JobCountW'(JobDepth));
