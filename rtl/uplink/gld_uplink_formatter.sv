@@ -179,6 +179,7 @@ module gld_uplink_formatter
   logic                           charge_next;
   logic                           charge_event;
   logic                           packet_start;
+  logic                           event_waiting;
 
   assign turn = arbiter.turn;
   assign deficit_event = arbiter.deficit_event;
@@ -199,15 +200,19 @@ module gld_uplink_formatter
 
   // Class pick
   // A monitoring packet fits once its quantum is added, which skips at most one turn. A class
-  // alone on the uplink goes ahead with both deficits at zero.
+  // alone on the uplink goes ahead with both deficits at zero. While the head event is held for
+  // its first read, a monitoring packet goes in its place outside the round, charged to neither
+  // class and leaving the turn as it is. Resetting the deficits there instead would hand the
+  // event class a fresh quantum after every hold and cut the monitoring share below its
+  // sixteenth when holds are frequent.
   always_comb begin
-    pick_valid = job_valid || monitor_offered;
+    pick_valid = event_waiting || monitor_offered;
     pick = ClassEvent;
     turn_next = turn;
     deficit_event_next = deficit_event;
     deficit_monitor_next = deficit_monitor;
     charge_next = 1'b0;
-    if (job_valid && monitor_offered) begin
+    if (event_waiting && monitor_offered) begin
       if (turn == ClassEvent) begin
         if (event_fits) begin
           pick = ClassEvent;
@@ -230,11 +235,13 @@ module gld_uplink_formatter
         deficit_event_next = deficit_event_topped;
         deficit_monitor_next = deficit_monitor_topped - monitor_size;
       end
-    end else if (job_valid) begin
+    end else if (event_waiting) begin
       pick = ClassEvent;
       turn_next = ClassEvent;
       deficit_event_next = '0;
       deficit_monitor_next = '0;
+    end else if (job_valid) begin
+      pick = ClassMonitor;
     end else begin
       pick = ClassMonitor;
       turn_next = ClassMonitor;
@@ -311,7 +318,8 @@ module gld_uplink_formatter
   // payload word in t + 4. A reader asking from t on is granted by t + 3 and then once in every
   // four cycles, so read k + 1 of the event is queued by t + 7 + 4k, while its first lane is due
   // in t + 8 + 4k at the earliest. Fragment headers and tail words only put the due cycles later.
-  assign reads_ready = (job.reads == '0) || (read_count != '0) || read_fetched;
+  assign reads_ready   = (job.reads == '0) || (read_count != '0) || read_fetched;
+  assign event_waiting = job_valid && reads_ready;
 
   // Next word
   always_comb begin
@@ -319,7 +327,7 @@ module gld_uplink_formatter
     produce   = 1'b0;
     word_last = 1'b0;
     if (!active) begin
-      produce = load && pick_valid && (pick == ClassMonitor || reads_ready);
+      produce = load && pick_valid;
       if (pick == ClassEvent) begin
         next_word[PacketTypeLsb+:PacketTypeW] = PacketEvent;
         next_word[0+:PacketLengthW] = job.length;
