@@ -1,14 +1,15 @@
 // Uplink scheduler unit test: table, buffer and serializer models and an own packet builder
 //
 // The testbench plays the event table with a release port per uplink, the buffer (descriptors
-// two cycles after the request on the one shared port, read data as a stream per uplink), the
-// two serializers and the registers' UPLINK_CTRL. It builds every expected packet itself, with
-// the CRC from zlib through DPI, and checks each word on both uplinks, the pulses, epoch_busy,
-// readback drops, status records, discards and resets in mid-traffic, and in some scenarios the
-// release latency, idle cycles under backlog, the monitoring share, the hand-over of the
-// monitoring class and descriptors and words that the buffer marks corrupt. The scenario is
-// picked with +scenario=random|backlog|latency|monitor|reset|dual|dual_reset|dual_backlog|
-// dual_latency|lead|late|handover|enable.
+// two cycles after the request on the one shared port, with the payload words of a partial last
+// word in their tail, and the full buffer words as a stream per uplink), the two serializers and
+// the registers' UPLINK_CTRL. It builds every expected packet itself, with the CRC from zlib
+// through DPI, and checks each word on both uplinks, the pulses, epoch_busy, readback drops,
+// status records, discards and resets in mid-traffic, that no uplink idles inside a packet or
+// between packets while an event or a readback could start, and in some scenarios the release
+// latency, the monitoring share, the hand-over of the monitoring class and descriptors and words
+// that the buffer marks corrupt. The scenario is picked with +scenario=random|backlog|latency|
+// monitor|reset|dual|dual_reset|dual_backlog|dual_latency|lead|late|held|handover|enable.
 module tb_gld_uplink_sched;
 
   import gld_pkg::*;
@@ -49,6 +50,7 @@ module tb_gld_uplink_sched;
   int unsigned reset_per_10k;
   bit          buffer_single;
   int unsigned lead_percent;
+  int unsigned short_percent;
   bit          idle_reported;
   int unsigned desc_corrupt_per_mille;
   int unsigned word_corrupt_per_mille;
@@ -170,16 +172,20 @@ module tb_gld_uplink_sched;
     int unsigned payload[$];
     int unsigned packet[$];
     int unsigned done_count;
+    int unsigned reads;
     int rise_cycle;
+    int accept_cycle;
+    int first_grant;
   endclass
 
-  // A read command the buffer expects, with its words
+  // A read command the buffer expects, with the words of its full buffer words
   class tb_command;
     int unsigned head_page;
     int unsigned words;
     int unsigned chip;
     int unsigned data[$];
     bit corrupt[$];
+    tb_event owner;
   endclass
 
   // A readback kept in its chip's queue
@@ -188,6 +194,7 @@ module tb_gld_uplink_sched;
     int unsigned order;
     int unsigned address;
     int unsigned data;
+    int kept_cycle;
     int start_cycle;
   endclass
 
@@ -231,36 +238,9 @@ module tb_gld_uplink_sched;
     return (ev.state[chip] == ChipDone && !ev.desc_corrupt[chip]) ? ev.words[chip] : 0;
   endfunction
 
-  // Cycles by which an event's first buffer word must be read ahead of word 0 when the reader
-  // has only its own slots: the most, over the chips with payload, of the pad lanes in the last
-  // words of the chips before it less its chip number
-  function automatic int lead_of(tb_event ev);
-    int pads;
-    int lead;
-    pads = 0;
-    lead = -NumChips;
-    for (int chip = 0; chip < NumChips; chip++) begin
-      int unsigned words;
-      words = fragment_words_of(ev, chip);
-      if (words != 0) begin
-        if (pads - chip > lead) lead = pads - chip;
-        pads += (4 - int'(words % 4)) % 4;
-      end
-    end
-    return lead;
-  endfunction
-
-  // Reads that the formatter waits for before word 0 of an event with payload: the lead above
-  // plus three cycles, in reads of four cycles, and at least one
-  function automatic int need_of(tb_event ev);
-    int need;
-    need = (lead_of(ev) + 3 + 3) / 4;
-    return (need < 1) ? 1 : need;
-  endfunction
-
-  function automatic bit has_payload(tb_event ev);
-    for (int chip = 0; chip < NumChips; chip++) if (fragment_words_of(ev, chip) != 0) return 1;
-    return 0;
+  // Lanes of a partial last buffer word, from 0 to 3
+  function automatic int unsigned tail_lanes_of(int unsigned words);
+    return words % LanesPerWord;
   endfunction
 
   function automatic int unsigned crc_of(int unsigned words[$]);
@@ -408,6 +388,10 @@ module tb_gld_uplink_sched;
   int unsigned words_sent_count     [Uplinks];
   int unsigned monitor_received;
   int unsigned monitor_ended;
+  int unsigned tail_fragments       [LanesPerWord];
+  int unsigned tail_only_events;
+  int unsigned wait_cycles          [Uplinks];
+  int unsigned monitor_past_held    [Uplinks];
   int unsigned monitor_pulses;
   int unsigned epoch_open           [2];
   int unsigned stall_left           [Uplinks];
@@ -461,6 +445,7 @@ module tb_gld_uplink_sched;
     tb_event ev;
     int unsigned roll;
     bit lead_shape;
+    bit short_shape;
     ev = new();
     ev.index = events_made;
     ev.entry = next_entry;
@@ -478,7 +463,11 @@ module tb_gld_uplink_sched;
     end
     ev.bcid = random_below(4096);
     ev.done_count = 0;
+    ev.reads = 0;
+    ev.accept_cycle = -1;
+    ev.first_grant = -1;
     lead_shape = chance_percent(lead_percent);
+    short_shape = chance_percent(short_percent);
     for (int chip = 0; chip < NumChips; chip++) begin
       roll = random_below(100);
       ev.state[chip] = (roll < 70) ? ChipDone : (roll < 78) ? ChipSkipped :
@@ -492,7 +481,9 @@ module tb_gld_uplink_sched;
         ev.words[chip] = 1 + random_below(max_words);
       end
       if (chance_per_mille(huge_per_mille)) ev.words[chip] = (1 << FragWordsW) - 1;
-      // Every chip done with three pad lanes in its last buffer word, now and then over pages
+      // Now and then an event with no full buffer word, all of its payload in the tails
+      if (short_shape) ev.words[chip] = random_below(LanesPerWord);
+      // Every chip done with a single tail word, now and then over pages
       if (lead_shape) begin
         ev.state[chip] = ChipDone;
         ev.words[chip] = 4 * (1 + random_below(chance_percent(10) ? 8 : 4)) - 3;
@@ -504,8 +495,31 @@ module tb_gld_uplink_sched;
       ev.words_corrupt[chip] = 1'b0;
       if (ev.state[chip] == ChipDone) begin
         tb_command command;
+        gld_tail_t tail;
+        int unsigned full_words;
         ev.done_count++;
+        full_words = ev.words[chip] - tail_lanes_of(ev.words[chip]);
+        // The reader hands over the full buffer words only, and the descriptor brings the rest
+        command = new();
+        command.head_page = ev.head_page[chip];
+        command.words = ev.words[chip];
+        command.chip = chip;
+        command.owner = ev;
+        tail = '0;
+        for (int i = 0; i < int'(ev.words[chip]); i++) begin
+          int unsigned word;
+          word = $urandom;
+          if (i < int'(full_words)) begin
+            command.data.push_back(word);
+            command.corrupt.push_back(chance_per_mille(word_corrupt_per_mille));
+            ev.words_corrupt[chip] |= command.corrupt[i];
+          end else begin
+            tail[i-int'(full_words)] = word;
+          end
+          ev.payload.push_back(word);
+        end
         descriptor_memory[ev.entry][chip] = '{
+            tail: tail,
             head_page: PageW'(ev.head_page[chip]),
             words: FragWordsW'(ev.words[chip]),
             regions: FragRegionsW'(ev.regions[chip]),
@@ -517,30 +531,25 @@ module tb_gld_uplink_sched;
         desc_corrupt_memory[ev.entry][chip] = ev.desc_corrupt[chip];
         if (ev.desc_corrupt[chip]) begin
           descriptor_memory[ev.entry][chip] = '{
+              tail: {$urandom, $urandom, $urandom},
               head_page: PageW'($urandom),
               words: FragWordsW'($urandom),
               regions: FragRegionsW'($urandom),
               truncated: 1'($urandom),
               crc_error: 1'($urandom)
           };
-        end
-        if (ev.words[chip] != 0 && !ev.desc_corrupt[chip]) begin
-          command = new();
-          command.head_page = ev.head_page[chip];
-          command.words = ev.words[chip];
-          command.chip = chip;
-          for (int i = 0; i < int'(ev.words[chip]); i++) begin
-            command.data.push_back($urandom);
-            command.corrupt.push_back(chance_per_mille(word_corrupt_per_mille));
-            ev.words_corrupt[chip] |= command.corrupt[i];
-            ev.payload.push_back(command.data[i]);
-          end
+          // Its payload words never reach the packet
+          repeat (ev.words[chip]) void'(ev.payload.pop_back());
+          ev.words_corrupt[chip] = 1'b0;
+        end else if (ev.words[chip] != 0) begin
           expected_commands[ev.uplink].push_back(command);
+          ev.reads += full_words / LanesPerWord;
         end
       end else begin
         desc_corrupt_memory[ev.entry][chip] = 1'($urandom);
         // Stale contents that must never be read
         descriptor_memory[ev.entry][chip] = '{
+            tail: {$urandom, $urandom, $urandom},
             head_page: PageW'($urandom),
             words: FragWordsW'($urandom),
             regions: FragRegionsW'($urandom),
@@ -601,6 +610,42 @@ module tb_gld_uplink_sched;
     return up_valid[u] && (up_data[u][31:28] != 4'h1);
   endfunction
 
+  // Cycle from which the formatter can start an event: its job is at the head of the queue and,
+  // with full buffer words, the reader has been granted the first of them
+  function automatic int event_ready_cycle(tb_event ev);
+    int ready;
+    ready = ev.accept_cycle;
+    if (ev.reads != 0) begin
+      if (ev.first_grant < 0) return 1 << 30;
+      if (ev.first_grant + 1 > ready) ready = ev.first_grant + 1;
+    end
+    return ready;
+  endfunction
+
+  function automatic bit event_ready_by(tb_event ev, int at);
+    return event_ready_cycle(ev) <= at;
+  endfunction
+
+  // Enabled, and not draining a packet cut by a disable
+  function automatic bit uplink_settled(int u);
+    return uplink_ctrl.enable[u] && cycle > enable_changed_cycle[u] + 2 && !discard_window[u];
+  endfunction
+
+  // Kept readbacks offered by a cycle, and readback packets under way on the other uplink
+  function automatic int unsigned readbacks_kept_by(int at);
+    int unsigned kept;
+    kept = 0;
+    for (int chip = 0; chip < NumChips; chip++) begin
+      foreach (readback_pending[chip][i]) if (readback_pending[chip][i].kept_cycle <= at) kept++;
+    end
+    return kept;
+  endfunction
+
+  function automatic int unsigned readbacks_on_other(int u);
+    if (packet_words[1-u].size() != 0) return (packet_words[1-u][0] >> 28) == 2;
+    return up_valid[1-u] && up_data[1-u][31:28] == 4'h2;
+  endfunction
+
   // Checks of one received packet
   function automatic void check_packet(int u, int unsigned words[$], int visible_cycle);
     int unsigned kind;
@@ -649,11 +694,11 @@ module tb_gld_uplink_sched;
           // one more where there are reads.
           bound   = (ev.done_count != 0) ? ev.done_count + 5 : 5;
           if (uplink_map != 16'h0000 || balance_uplinks) bound += ev.done_count;
-          // With payload, the first command is taken the cycle after its answer, its page is
-          // queued on the next, and its read granted on the fourth cycle of asking. Each further
-          // read needed comes four cycles later, the last one shows on read_fetched the cycle
-          // after its grant, and word 0 is out on the next edge.
-          if (has_payload(ev)) bound += 7 + 4 * (need_of(ev) - 1);
+          // With a full buffer word, the first command is taken the cycle after its answer, its
+          // page is queued on the next, and its read granted on the fourth cycle of asking. The
+          // read shows on read_fetched the cycle after its grant, and word 0 is out on the next
+          // edge. Tail words wait for no read.
+          if (ev.reads != 0) bound += 7;
           if (latency > bound) begin
             fail($sformatf(
                  "uplink %0d: event %0d with %0d done chips: first word %0d cycles after release_valid, bound %0d",
@@ -669,6 +714,10 @@ module tb_gld_uplink_sched;
             latency_worst[u][ev.done_count] = latency;
           end
         end
+        for (int chip = 0; chip < NumChips; chip++) begin
+          if (fragment_words_of(ev, chip) != 0) tail_fragments[tail_lanes_of(ev.words[chip])]++;
+        end
+        if (ev.reads == 0 && ev.payload.size() != 0) tail_only_events++;
         events_received[u]++;
         epoch_open[ev.epoch]--;
       end
@@ -780,8 +829,9 @@ module tb_gld_uplink_sched;
       buffer_ready_cycle[u].delete();
       reader_waiting[u].delete();
       page_valid[u].delete();
-      page_lanes[u].delete();
+      page_reads[u].delete();
       page_chain_head[u].delete();
+      page_owner[u].delete();
       stage_words[u].delete();
       stage_corrupt[u].delete();
       fetched_lanes[u].delete();
@@ -816,24 +866,28 @@ module tb_gld_uplink_sched;
   // The walker takes a command while it is idle and its page queue of four has room, and a
   // command of more than one page only once the previous chain's head page has been read. It
   // queues the head page as it takes the command and each further page three cycles after the
-  // last one, later when the link port is busy or the page queue full. The fetcher asks the
-  // port for the next word of the queued pages while fewer than four of its words wait to be
-  // handed over. The port grants on the fourth cycle of asking, or for a share of the reads on a
-  // random one of those four, and never grants both readers in one cycle. A word's lanes are
-  // offered one a cycle from the third cycle after the grant, and read_fetched shows the grant
-  // in the cycle after it. Cycles here are those in which a signal is high.
+  // last one, later when the link port is busy or the page queue full. The fetcher reads only
+  // the full buffer words of a page, and frees a page with none in one cycle of its own without
+  // asking the port. It asks the port for the next full word of the queued pages while fewer
+  // than four of its words wait to be handed over, and frees a page only then too. The port
+  // grants on the fourth cycle of asking, or for a share of the reads on a random one of those
+  // four, and never grants both readers in one cycle. A word's lanes are offered one a cycle
+  // from the third cycle after the grant, and read_fetched shows the grant in the cycle after
+  // it. Cycles here are those in which a signal is high.
   localparam int unsigned PageQueueDepth = 4;
   localparam int unsigned FetchDepth = 4;
 
   tb_command   reader_waiting       [Uplinks] [$];
   int          page_valid           [Uplinks] [$];
-  int unsigned page_lanes           [Uplinks] [$];
+  int unsigned page_reads           [Uplinks] [$];
   bit          page_chain_head      [Uplinks] [$];
+  tb_event     page_owner           [Uplinks] [$];
   int          page_pop_grant       [Uplinks];
   bit          walk_busy            [Uplinks];
   bit          walk_first           [Uplinks];
   int          walk_decode          [Uplinks];
   int unsigned walk_lanes_left      [Uplinks];
+  tb_event     walk_owner           [Uplinks];
   bit          head_open            [Uplinks];
   int          head_close           [Uplinks];
   int unsigned stage_words          [Uplinks] [$];
@@ -843,6 +897,7 @@ module tb_gld_uplink_sched;
   int          grant_cycle          [Uplinks];
   int unsigned late_grants          [Uplinks];
   int unsigned grants               [Uplinks];
+  int unsigned pages_without_read   [Uplinks];
 
   // Pages in the queue during a cycle. A page leaves on the edge after its last word's grant.
   function automatic int queued_pages(int u, int at);
@@ -852,10 +907,21 @@ module tb_gld_uplink_sched;
     return pages;
   endfunction
 
-  function automatic void queue_page(int u, int at, int unsigned lanes, bit chain_head);
+  function automatic void queue_page(int u, int at, int unsigned lanes, bit chain_head,
+                                     tb_event owner);
     page_valid[u].push_back(at);
-    page_lanes[u].push_back(lanes);
+    page_reads[u].push_back(lanes / LanesPerWord);
     page_chain_head[u].push_back(chain_head);
+    page_owner[u].push_back(owner);
+  endfunction
+
+  function automatic void pop_page(int u, int at);
+    page_pop_grant[u] = at;
+    if (page_chain_head[u][0]) head_close[u] = at + 1;
+    void'(page_valid[u].pop_front());
+    void'(page_reads[u].pop_front());
+    void'(page_chain_head[u].pop_front());
+    void'(page_owner[u].pop_front());
   endfunction
 
   // A link read waits for the other reader now and then
@@ -880,7 +946,7 @@ module tb_gld_uplink_sched;
         walk_decode[u] = at + 3 + link_wait();
       end else if (pages_now < PageQueueDepth) begin
         lanes = (walk_lanes_left[u] > PageLanes) ? PageLanes : walk_lanes_left[u];
-        queue_page(u, at + 1, lanes, 0);
+        queue_page(u, at + 1, lanes, 0, walk_owner[u]);
         walk_lanes_left[u] -= lanes;
         if (walk_lanes_left[u] == 0) walk_busy[u] = 0;
         else walk_decode[u] = at + 3 + link_wait();
@@ -894,12 +960,13 @@ module tb_gld_uplink_sched;
     if (buffer_single && (page_valid[u].size() != 0 || buffer_words[u].size() != 0)) return;
     void'(reader_waiting[u].pop_front());
     lanes = chain ? PageLanes : command.words;
-    queue_page(u, at + 1, lanes, chain);
+    queue_page(u, at + 1, lanes, chain, command.owner);
     if (chain) begin
       walk_busy[u] = 1;
       walk_first[u] = 1;
       walk_decode[u] = at + 3 + link_wait();
       walk_lanes_left[u] = command.words - PageLanes;
+      walk_owner[u] = command.owner;
       head_open[u] = 1;
       head_close[u] = 1 << 30;
     end
@@ -922,11 +989,15 @@ module tb_gld_uplink_sched;
 
   // Fetcher in the cycle after this edge
   task automatic reader_fetch(int u);
-    bit asking;
-    int unsigned lanes;
-    asking = page_valid[u].size() != 0 && page_valid[u][0] <= cycle &&
+    bit ready;
+    ready = page_valid[u].size() != 0 && page_valid[u][0] <= cycle &&
         fetched_lanes[u].size() < FetchDepth;
-    if (!asking) begin
+    if (ready && grant_cycle[u] < 0 && page_reads[u][0] == 0) begin
+      pop_page(u, cycle);
+      pages_without_read[u]++;
+      return;
+    end
+    if (!ready) begin
       if (grant_cycle[u] >= 0) fail($sformatf("reader model %0d dropped its request", u));
       return;
     end
@@ -937,22 +1008,16 @@ module tb_gld_uplink_sched;
     if (grant_cycle[u] != cycle) return;
     grant_cycle[u] = -1;
     grants[u]++;
-    lanes = (page_lanes[u][0] > LanesPerWord) ? LanesPerWord : page_lanes[u][0];
-    fetched_lanes[u].push_back(lanes);
+    if (page_owner[u][0].first_grant < 0) page_owner[u][0].first_grant = cycle;
+    fetched_lanes[u].push_back(LanesPerWord);
     fetch_pulse[u] = 1;
-    for (int lane = 0; lane < int'(lanes); lane++) begin
+    for (int lane = 0; lane < int'(LanesPerWord); lane++) begin
       buffer_words[u].push_back(stage_words[u].pop_front());
       buffer_corrupt[u].push_back(stage_corrupt[u].pop_front());
       buffer_ready_cycle[u].push_back(cycle + 3);
     end
-    page_lanes[u][0] -= lanes;
-    if (page_lanes[u][0] == 0) begin
-      page_pop_grant[u] = cycle;
-      if (page_chain_head[u][0]) head_close[u] = cycle + 1;
-      void'(page_valid[u].pop_front());
-      void'(page_lanes[u].pop_front());
-      void'(page_chain_head[u].pop_front());
-    end
+    page_reads[u][0]--;
+    if (page_reads[u][0] == 0) pop_page(u, cycle);
   endtask
 
   // Uplink control changes, as software writes them
@@ -1090,6 +1155,8 @@ module tb_gld_uplink_sched;
           if (!descriptors_complete[u]) begin
             fail($sformatf("uplink %0d: release accepted before its descriptors were read", u));
           end
+          // The job reaches the formatter on this edge
+          current[u].accept_cycle = cycle;
           expected_events[u].push_back(current[u]);
           epoch_open[current[u].epoch]++;
           release_valid[u]  <= 1'b0;
@@ -1194,6 +1261,7 @@ module tb_gld_uplink_sched;
             rb.order = readback_sequence[chip]++;
             rb.address = readback[chip].address;
             rb.data = readback[chip].data;
+            rb.kept_cycle = cycle - 1;
             readback_pending[chip].push_back(rb);
           end
         end else if (counts[chip].readback_overflow) begin
@@ -1247,6 +1315,27 @@ module tb_gld_uplink_sched;
             fail($sformatf("uplink %0d: idle cycle after word %0d of a packet of %0d words", u,
                            packet_words[u].size(), packet_length[u]));
           end
+        end
+        // No wait between packets while a packet could start. The formatter decides a start in
+        // the cycle its last word is taken or later, and the word is offered in the next cycle.
+        if (packet_words[u].size() == 0 && !up_valid[u] && uplink_settled(u)) begin
+          if (expected_events[u].size() != 0 && event_ready_by(expected_events[u][0], cycle - 2))
+          begin
+            wait_cycles[u]++;
+            fail($sformatf(
+                 "uplink %0d: idle between packets with event %0d waiting since cycle %0d",
+                 u, expected_events[u][0].l1id, event_ready_cycle(expected_events[u][0])));
+          end
+          if (u == int'(uplink_ctrl.monitor) && cycle > monitor_changed_cycle + 3 &&
+              readbacks_kept_by(cycle - 4) > readbacks_on_other(u)) begin
+            fail($sformatf("uplink %0d: idle between packets with a readback waiting", u));
+          end
+        end
+        // Readbacks that start ahead of an event still held for its first read
+        if (up_valid[u] && !word_held[u] && packet_words[u].size() == 0 &&
+            up_data[u][31:28] != 4'h1 && expected_events[u].size() != 0 &&
+            !event_ready_by(expected_events[u][0], cycle - 2)) begin
+          monitor_past_held[u]++;
         end
         if (uplink_counts[u].uplink_word !== (up_valid[u] && up_ready[u])) begin
           fail($sformatf("uplink %0d: word pulse wrong", u));
@@ -1542,6 +1631,7 @@ module tb_gld_uplink_sched;
     reset_per_10k = 0;
     buffer_single = 0;
     lead_percent = 0;
+    short_percent = 3;
     idle_reported = 0;
     desc_corrupt_per_mille = 0;
     word_corrupt_per_mille = 0;
@@ -1664,6 +1754,22 @@ module tb_gld_uplink_sched;
         early_percent = 0;
         max_words = 13;
       end
+      // One uplink that often runs dry between events, each read granted on the fourth cycle
+      // that the reader asks, and readbacks and status packets that meet events held for their
+      // first read
+      "held": begin
+        event_total = 500;
+        early_percent = 0;
+        command_ready_percent = 60;
+        release_gap_max = 60;
+        readback_per_mille = 4;
+        readback_burst_per_mille = 1;
+        period = 157;
+        lead_percent = 30;
+        short_percent = 10;
+        max_words = 12;
+        big_words_percent = 0;
+      end
       // Both uplinks, each read granted on the fourth cycle that its reader asks, uplink 0 ready
       // at random and uplink 1 always, with fragments over pages and fragments whose last
       // buffer word holds one lane
@@ -1717,6 +1823,7 @@ module tb_gld_uplink_sched;
     void'($value$plusargs("big_words_percent=%d", big_words_percent));
     void'($value$plusargs("command_ready_percent=%d", command_ready_percent));
     void'($value$plusargs("lead_percent=%d", lead_percent));
+    void'($value$plusargs("short_percent=%d", short_percent));
     void'($value$plusargs("release_gap_max=%d", release_gap_max));
     if ($test$plusargs("buffer_single")) buffer_single = 1;
     // A reader that takes one command at a time leaves gaps that no queue here can hide, so
@@ -1856,6 +1963,25 @@ module tb_gld_uplink_sched;
     end
     $display("%0d MONITOR moves, %0d disables of the monitoring uplink", monitor_changes,
              owner_disables);
+    $display("fragments with 0, 1, 2 and 3 tail words: %0d %0d %0d %0d, events with tail words only %0d",
+             tail_fragments[0], tail_fragments[1], tail_fragments[2], tail_fragments[3],
+             tail_only_events);
+    for (int u = 0; u < Uplinks; u++) begin
+      $display("uplink %0d: %0d pages freed without a read, %0d idle cycles with an event waiting, %0d monitoring packets ahead of a held event",
+               u, pages_without_read[u], wait_cycles[u], monitor_past_held[u]);
+    end
+    for (int lanes = 0; lanes < int'(LanesPerWord); lanes++) begin
+      if (lead_percent < 100 && tail_fragments[lanes] == 0) begin
+        fail($sformatf("no fragment with %0d tail words was sent", lanes));
+      end
+    end
+    if (short_percent != 0 && events_received[0] + events_received[1] >= 200 &&
+        tail_only_events == 0) begin
+      fail($sformatf("no event with tail words only was sent"));
+    end
+    if (scenario == "held" && monitor_past_held[0] == 0) begin
+      fail($sformatf("no monitoring packet started while an event was held"));
+    end
     for (int chip = 0; chip < NumChips; chip++) begin
       $display("chip %0d: %0d readbacks offered, %0d sent, %0d dropped", chip, readback_sent[chip],
                readback_received[chip], readback_dropped[chip]);
