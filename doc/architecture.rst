@@ -272,49 +272,80 @@ while packets are waiting. Monitoring packets (chip register readbacks and the p
 record) share the uplink with events through a deficit round robin in words at 15 to 1. Packets
 are not split.
 
+A buffer word holds four payload words, and the reader hands over only a fragment's full buffer
+words, ``floor(words / 4)`` of them. The one to three payload words of a partial last word come
+with the fragment's descriptor, in its ``tail`` field. The scheduler keeps each answered tail in
+plain flops and moves the event's four tails beside its job through the job queue, unprotected
+like the payload queue. In the payload step of chip ``c`` the formatter sends
+``4 * floor(words / 4)`` words from the payload queue and then ``words mod 4`` words from the
+job's tail, which it loads into a small shift register as it sends the fragment header. For
+example, a fragment of 9 words takes 8 words from the payload queue and its last word from the
+tail, and a fragment of 3 words takes all of them from the tail.
+
 The buffer marks a descriptor answer or a read word as corrupt when its decoder found a double
 error. We keep the mark of a descriptor in the job, and the scheduler then uses none of the
-descriptor's fields, issues no read command, and queues an empty fragment. The marks of the read
-words travel to the formatter in a small protected queue beside the payload queue, which stays
-unprotected, and the formatter gathers them per chip while it sends the event. The first trailer
-word takes the gathered bits at 19:16, and the CRC covers them like any other word.
+descriptor's fields, its tail included, issues no read command, and queues an empty fragment.
+The marks of the read words travel to the formatter in a small protected queue beside the
+payload queue, which stays unprotected, and the formatter gathers them per chip while it sends
+the event. The first trailer word takes the gathered bits at 19:16, and the CRC covers them like
+any other word.
 
-The payload of a packet must never wait for the buffer, so the formatter starts an event only
-once its reader has made enough of the event's buffer reads. While the descriptor answers
-arrive, the scheduler sums two numbers into the job as it sums the length: the event's reads,
-one per buffer word of four payload words (``ceil(words / 4)`` for each chip with payload), and
-the reads it needs before word 0. The formatter keeps a count of the reader's reads
-(``read_fetched``, one pulse per buffer word, fill words included) less the reads of every event
-it has started, and starts an event once that count, with the pulse of the same cycle, reaches
-the job's need. An event without payload starts at once. Between packets every read of the
-started events has been made, so the count is what the reader has already read of the events to
-come. It can be more than the next event's own reads.
+The payload of a packet must never wait for the buffer, so an event with full buffer words
+starts only once its reader has read the first of them. While the descriptor answers arrive, the
+scheduler sums the event's reads into the job as it sums the length, ``floor(words / 4)`` for
+each chip. The formatter keeps a count of the reader's reads (``read_fetched``, one pulse per
+buffer word, fill words included) less the reads of every event it has started, and starts an
+event once that count, with the pulse of the same cycle, is at least one. An event without a
+full buffer word starts at once, because its payload is all in the job. Between packets every
+read of the started events has been made, so the count is what the reader has already read of
+the events to come.
 
-The need follows from the timing of both sides. Word 0 leaves in some cycle ``t``, and chip
-``c``'s payload word ``l``, counted over the whole payload of the event, at ``t + 4 + c + l`` at
-the earliest, behind three header words and ``c + 1`` fragment headers. A read granted in cycle
-``g`` reaches the formatter in ``g + 4``, one edge each for the reader's inflight tag, its read
-flops, its prefetch FIFO and the payload queue. The buffer port grants a reader by the fourth
-cycle it asks, and the reader asks whenever it has a word queued and room in its prefetch path.
-With ``n`` reads made before ``t``, read ``n + j`` is therefore granted by ``t + 3 + 4j``. Read
-``i`` starts at payload word ``4i - p``, where ``p`` counts the pad lanes of the chips before its
-own, the lanes wasted in their last buffer words. Every payload word is in time when
-``4n >= p - c + 3`` for each chip with payload. The need is the smallest such ``n``, but at least
-one, so that the event's first command has reached the reader when it starts. It is three at
-most and never more than the event's reads.
+One read is enough because of the timing of both sides:
 
-For example, an event whose chips send 5, 1, 9 and 5 words has 3 pad lanes before chip 1, 6
-before chip 2 and 9 before chip 3. Chip 3 then asks for ``4n >= 9 - 3 + 3``, so the event needs
-three of its eight reads. An event with payload from chip 0 alone needs one. In a backlog the
-reader reads the next event while the current packet goes out, and the next event starts on
-the cycle after the CRC word once its need is met.
+.. list-table::
+   :header-rows: 1
+   :widths: 60 12 28
 
-On its own slots a reader gets one buffer word every four cycles. An event whose fragments all
-have ``4k - 3`` words takes ``P + 12`` reader cycles for ``P + 9`` uplink words, where ``P`` is
-its payload. A backlog of only such events, with the writers and the other reader using all of
-their own slots, therefore cannot be sent without waits between packets, because the port has
-no capacity to spare and no start rule can make up for that. Any slot left unused by its owner
-lets the reader catch up. Either way the wait falls before a packet and not inside one.
+   * - Step
+     - Cycles
+     - Constant
+   * - word 0 to chip 0's first payload word (three header words and a fragment header)
+     - 4
+     - ``PayloadStart``
+   * - read grant to its first lane in the payload queue (inflight tag, read flops, prefetch
+       FIFO, payload queue)
+     - 4
+     - ``ReadLatency``
+   * - longest wait of a reader that asks on every cycle, after which it gets one grant in
+       every four cycles
+     - 3
+     - ``ReadWait``
+
+With word 0 in cycle ``t``, the read shown by the pulse in ``t`` was granted by ``t - 1``, and its
+lanes are queued by ``t + 3``, a cycle before the first payload word can leave. A reader that
+asks on every cycle from ``t`` on is granted by ``t + 3`` and then every four cycles, so the
+event's read ``k + 1`` is queued by ``t + 7 + 4k``. Its first lane leaves in ``t + 8 + 4k`` at the
+earliest, behind four lanes for each earlier read, and fragment headers and tail words only put
+it later. The reader asks whenever it has a page with a full word queued and room in its
+prefetch path. A page with no full word costs its fetcher one cycle without a request, and the
+tail words of that fragment and the next fragment header give the formatter at least two cycles
+for it. The formatter checks the constants when it is built.
+
+On its own slots a reader needs at most ``P`` cycles for an event of ``P`` payload words, which
+its uplink takes ``P + 9`` cycles to send. In a backlog the reader therefore gets ahead, and each
+event starts on the cycle after the previous CRC word. An event is held only when its first
+read is late, for instance when it reaches an idle uplink with its first full word in chip 3.
+
+A held event does not hold the monitoring class back. While the head event is held, a waiting
+monitoring packet starts in its place outside the round, so neither deficit changes and the
+turn stays where it was. We do not treat the held event as a class with nothing waiting,
+because resetting the deficits would give the event class a fresh quantum after each hold and
+could cut the monitoring share below its sixteenth when holds are frequent.
+
+The count is a protected register. An assertion checks that it is zero whenever the formatter
+is between packets, the job queue is empty and no read of the event whose descriptors are being
+read has been counted. The reader's own idle signal does not reach the uplink unit, but these
+conditions leave no read uncharged whatever the reader does.
 
 
 Registers, throttle and health
