@@ -296,48 +296,80 @@ while packets are waiting. Monitoring packets (chip register readbacks and the p
 record) share the uplink with events through a deficit round robin in words at 15 to 1. Packets
 are not split.
 
+A buffer word holds four payload words, and the reader hands over only a fragment's full buffer
+words, ``floor(words / 4)`` of them. The one to three payload words of a partial last word come
+with the fragment's descriptor, in its ``tail`` field. The scheduler keeps each answered tail in
+plain flops and moves the event's four tails beside its job through the job queue, unprotected
+like the payload queue. In the payload step of chip ``c`` the formatter sends
+``4 * floor(words / 4)`` words from the payload queue and then ``words mod 4`` words from the
+job's tail, which it loads into a small shift register as it sends the fragment header. For
+example, a fragment of 9 words takes 8 words from the payload queue and its last word from the
+tail, and a fragment of 3 words takes all of them from the tail.
+
 The buffer marks a descriptor answer or a read word as corrupt when its decoder found a double
 error. We keep the mark of a descriptor in the job, and the scheduler then uses none of the
-descriptor's fields, issues no read command, and queues an empty fragment. The marks of the read
-words travel to the formatter in a small protected queue beside the payload queue, which stays
-unprotected, and the formatter gathers them per chip while it sends the event. The first trailer
-word takes the gathered bits at 19:16, and the CRC covers them like any other word.
+descriptor's fields, its tail included, issues no read command, and queues an empty fragment.
+The marks of the read words travel to the formatter in a small protected queue beside the
+payload queue, which stays unprotected, and the formatter gathers them per chip while it sends
+the event. The first trailer word takes the gathered bits at 19:16, and the CRC covers them like
+any other word.
 
-The payload of a packet must never wait for the buffer, so the formatter starts an event only
-when its reader is far enough ahead. The reader is sure of one buffer word of four payload words
-every four cycles, and the last word of a fragment wastes its pad lanes (three for a fragment of
-``4n - 3`` words), while each fragment header gives one cycle back. Chip ``c``'s payload is
-therefore in time when the event's first buffer word was read at least ``p - c`` cycles before
-word 0 leaves, where ``p`` counts the pad lanes of chips 0 to ``c - 1``. This lead is at most
-six cycles, for chips 0 to 2 of ``4n - 3`` words each. The formatter cannot see the read, only
-the words of the event in the payload queue (``payload_ahead``). A word is offered at the
-earliest three cycles after its read and queued on the next edge, one a cycle, so the formatter
-starts when either that count plus three or the cycles since the first of these words was
-queued plus four cover the lead. The reader's offer itself stays out of the count, because its
-valid comes late in the cycle from the reader's prefetch FIFO.
+The payload of a packet must never wait for the buffer, so an event with full buffer words
+starts only once its reader has read the first of them. While the descriptor answers arrive, the
+scheduler sums the event's reads into the job as it sums the length, ``floor(words / 4)`` for
+each chip. The formatter keeps a count of the reader's reads (``read_fetched``, one pulse per
+buffer word, fill words included) less the reads of every event it has started, and starts an
+event once that count, with the pulse of the same cycle, is at least one. An event without a
+full buffer word starts at once, because its payload is all in the job. Between packets every
+read of the started events has been made, so the count is what the reader has already read of
+the events to come.
 
-A reader that gets spare slots is further ahead than these words tell, so the reader also
-shows each buffer word it reads on ``read_fetched`` in the next cycle. Since its next read
-follows its last within four cycles, ``k`` reads with the last one ``a`` cycles back are as
-good as a first read ``a + 4(k - 1)`` cycles back, and the formatter starts when this covers
-the lead. This needs every page of the event in the reader. The formatter therefore counts
-only the reads made while no packet is under way, and uses them only once the reader has taken
-all of the event's commands and no fragment has a second page, whose link read can leave a
-longer gap. Once the packet runs, every read command of the event is queued and the walker
-stays ahead of the fetcher. On its own slots alone the fetcher never runs out of room, since
-each word drains in four cycles. It stops for room only after spare slots or a full payload
-queue have put it further ahead than its own slots would, so the slots it then misses cost no
-word its time.
+One read is enough because of the timing of both sides:
 
-For example, an event whose chips 0 to 2 send 5, 1 and 9 words has 3 + 3 + 3 pad lanes before
-chip 3, so with chip 3's payload it needs a lead of 9 - 3 = 6 cycles. The formatter starts it
-with four words of the event in hand, three cycles after its first word was offered, two
-cycles after a second read, or as soon as it sees a third read.
-In a backlog the next event's words come in while the current packet goes out, and the event
-starts on the cycle after the CRC word once they cover its lead. A run of events
-made only of such fragments takes three more reader cycles per event than the uplink takes
-words, so with the readers held to their own slots the uplink then waits before a packet,
-never inside one.
+.. list-table::
+   :header-rows: 1
+   :widths: 60 12 28
+
+   * - Step
+     - Cycles
+     - Constant
+   * - word 0 to chip 0's first payload word (three header words and a fragment header)
+     - 4
+     - ``PayloadStart``
+   * - read grant to its first lane in the payload queue (inflight tag, read flops, prefetch
+       FIFO, payload queue)
+     - 4
+     - ``ReadLatency``
+   * - longest wait of a reader that asks on every cycle, after which it gets one grant in
+       every four cycles
+     - 3
+     - ``ReadWait``
+
+With word 0 in cycle ``t``, the read shown by the pulse in ``t`` was granted by ``t - 1``, and its
+lanes are queued by ``t + 3``, a cycle before the first payload word can leave. A reader that
+asks on every cycle from ``t`` on is granted by ``t + 3`` and then every four cycles, so the
+event's read ``k + 1`` is queued by ``t + 7 + 4k``. Its first lane leaves in ``t + 8 + 4k`` at the
+earliest, behind four lanes for each earlier read, and fragment headers and tail words only put
+it later. The reader asks whenever it has a page with a full word queued and room in its
+prefetch path. A page with no full word costs its fetcher one cycle without a request, and the
+tail words of that fragment and the next fragment header give the formatter at least two cycles
+for it. The formatter checks the constants when it is built.
+
+On its own slots a reader needs at most ``P`` cycles for an event of ``P`` payload words, which
+its uplink takes ``P + 9`` cycles to send. In a backlog the reader therefore gets ahead, and each
+event starts on the cycle after the previous CRC word. An event is held only when its first
+read is late, for instance when it reaches an idle uplink with its first full word in chip 3.
+
+A held event does not hold the monitoring class back. While the head event is held, a waiting
+monitoring packet starts in its place outside the round, so neither deficit changes and the
+turn stays where it was. We do not treat the held event as a class with nothing waiting,
+because resetting the deficits would give the event class a fresh quantum after each hold and
+could cut the monitoring share below its sixteenth when holds are frequent.
+
+The count is a protected register. An assertion checks that it is zero whenever the formatter
+is between packets, the job queue is empty and no read of the event whose descriptors are being
+read has been counted. The reader's own idle signal does not reach the uplink unit, but these
+conditions leave no read uncharged whatever the reader does.
 
 
 Registers, throttle and health
@@ -506,9 +538,8 @@ ports become one per uplink, each with today's handshake:
 Reader ``u`` feeds only scheduler ``u``'s payload and mark queues, and the formatter of uplink
 ``u`` pops them with today's ``payload_valid``, ``payload_pop`` and ``payload_corrupt``. Each
 payload queue keeps its eight words, so a reader with one slot in four still fills it ahead of
-the formatter. The formatter also sees the number of words queued (``payload_ahead``) and
-the reader's reads (``read_fetched``), from which it decides when an event may start (see
-Uplink scheduler and formatter).
+the formatter. The formatter also counts the reader's reads (``read_fetched``), from which it
+decides when an event may start (see Uplink scheduler and formatter).
 
 Readers and writers to the buffer arbiter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

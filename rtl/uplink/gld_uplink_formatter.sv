@@ -3,16 +3,19 @@
 // A deficit round robin in words picks the event or the monitoring class between packets,
 // and the first word of the winner is loaded in the same cycle. The CRC takes each word as
 // it enters the output register. The corrupt marks of an event's payload words and descriptors
-// are gathered per chip for the first trailer word. While the uplink is disabled, words are
-// made at full rate and dropped, and a packet that was under way when it was disabled is
-// dropped to its end. An event starts only once its payload is far enough ahead that the
-// reader's own buffer slots keep every payload word in time, so no packet has a gap inside.
-// Control state is held in protected registers.
+// are gathered per chip for the first trailer word. A fragment's full buffer words come from
+// the payload queue and the one to three words of a partial last word from the job's tail.
+// While the uplink is disabled, words are made at full rate and dropped, and a packet that was
+// under way when it was disabled is dropped to its end. We count the reader's buffer reads
+// against the reads of the events started, and an event with reads starts once the first of
+// them has been made, so no packet has a gap inside. Control state is held in protected
+// registers.
 module gld_uplink_formatter
   import gld_pkg::*;
   import gld_uplink_pkg::*;
 #(
     parameter type job_t = gld_uplink_job_t,
+    parameter type tails_t = gld_uplink_tails_t,
     parameter type monitor_t = gld_monitor_packet_t
 ) (
     input  logic               clk,
@@ -21,14 +24,13 @@ module gld_uplink_formatter
     input  logic               monitor_owner,
     input  logic               job_valid,
     input  job_t               job,
+    input  tails_t             job_tail,
     output logic               job_pop,
     input  logic               payload_valid,
     input  logic     [UpW-1:0] payload,
     input  logic               payload_corrupt,
     output logic               payload_pop,
-    input  logic     [    3:0] payload_ahead,
-    input  logic               payload_fetched,
-    input  logic               commands_taken,
+    input  logic               read_fetched,
     input  logic               monitor_valid,
     input  monitor_t           monitor,
     output logic               monitor_take,
@@ -41,6 +43,10 @@ module gld_uplink_formatter
     output logic               uplink_word,
     output logic               monitor_sent,
 
+    // For the scheduler's checks
+    output logic idle,
+    output logic reads_clear,
+
     // Upset report
     output logic tmr_mismatch
 );
@@ -51,18 +57,36 @@ module gld_uplink_formatter
   localparam logic [DeficitMonitorW-1:0] MonitorCredit = DeficitMonitorW'(MonitorQuantumWords);
   localparam logic [PacketLengthW-1:0] ReadbackLength = PacketLengthW'(ReadbackPacketWords);
   localparam logic [PacketLengthW-1:0] StatusLength = PacketLengthW'(StatusPacketWords);
-  localparam logic [FragWordsW-1:0] PageWords = FragWordsW'(WordsPerPage * 4);
+  localparam int unsigned ReadCountW = EventReadsW + 1;
 
-  typedef enum logic [2:0] {
-    StepWord1    = 3'd0,
-    StepWord2    = 3'd1,
-    StepWord3    = 3'd2,
-    StepFragment = 3'd3,
-    StepPayload  = 3'd4,
-    StepLength   = 3'd5,
-    StepCrc      = 3'd6,
-    StepWord4    = 3'd7
+  // Start rule constants, in cycles: word 0 to a fragment's first payload word, a read's grant
+  // to its first lane in the payload queue, and the port's longest wait for an asking reader
+  localparam int unsigned PayloadStart = EventHeaderWords + 1;
+  localparam int unsigned ReadLatency = 4;
+  localparam int unsigned ReadWait = 3;
+
+  if (ReadLatency > PayloadStart + 1 || ReadWait + ReadLatency > PayloadStart + ReadLanes ||
+      ReadWait + 1 > ReadLanes) begin : g_start_check
+    $fatal(1, "gld_uplink_formatter: one read made no longer covers an event's payload");
+  end
+
+  typedef enum logic [3:0] {
+    StepWord1    = 4'd0,
+    StepWord2    = 4'd1,
+    StepWord3    = 4'd2,
+    StepFragment = 4'd3,
+    StepPayload  = 4'd4,
+    StepLength   = 4'd5,
+    StepCrc      = 4'd6,
+    StepWord4    = 4'd7,
+    StepTail     = 4'd8
   } step_e;
+
+  // Words left of the current fragment, full buffer words first
+  typedef struct packed {
+    logic [FragWordsW-1:0] full;
+    logic [ReadLaneW-1:0]  tail;
+  } remaining_t;
 
   typedef enum logic {
     ClassEvent   = 1'b0,
@@ -97,8 +121,9 @@ module gld_uplink_formatter
   class_e                                           packet_class;
   step_e                                            step;
   logic             [           ChipW-1:0]          chip;
-  logic             [      FragWordsW-1:0]          remaining;
-  logic             [      FragWordsW-1:0]          remaining_next;
+  remaining_t                                       remaining;
+  remaining_t                                       remaining_next;
+  logic             [       TailLanes-1:0][UpW-1:0] tail_lanes;
   logic             [   PacketLengthW-1:0]          packet_length;
   logic             [   PacketLengthW-1:0]          packet_length_next;
   gld_packet_type_e                                 monitor_kind;
@@ -154,6 +179,7 @@ module gld_uplink_formatter
   logic                           charge_next;
   logic                           charge_event;
   logic                           packet_start;
+  logic                           event_waiting;
 
   assign turn = arbiter.turn;
   assign deficit_event = arbiter.deficit_event;
@@ -174,15 +200,19 @@ module gld_uplink_formatter
 
   // Class pick
   // A monitoring packet fits once its quantum is added, which skips at most one turn. A class
-  // alone on the uplink goes ahead with both deficits at zero.
+  // alone on the uplink goes ahead with both deficits at zero. While the head event is held for
+  // its first read, a monitoring packet goes in its place outside the round, charged to neither
+  // class and leaving the turn as it is. Resetting the deficits there instead would hand the
+  // event class a fresh quantum after every hold and cut the monitoring share below its
+  // sixteenth when holds are frequent.
   always_comb begin
-    pick_valid = job_valid || monitor_offered;
+    pick_valid = event_waiting || monitor_offered;
     pick = ClassEvent;
     turn_next = turn;
     deficit_event_next = deficit_event;
     deficit_monitor_next = deficit_monitor;
     charge_next = 1'b0;
-    if (job_valid && monitor_offered) begin
+    if (event_waiting && monitor_offered) begin
       if (turn == ClassEvent) begin
         if (event_fits) begin
           pick = ClassEvent;
@@ -205,11 +235,13 @@ module gld_uplink_formatter
         deficit_event_next = deficit_event_topped;
         deficit_monitor_next = deficit_monitor_topped - monitor_size;
       end
-    end else if (job_valid) begin
+    end else if (event_waiting) begin
       pick = ClassEvent;
       turn_next = ClassEvent;
       deficit_event_next = '0;
       deficit_monitor_next = '0;
+    end else if (job_valid) begin
+      pick = ClassMonitor;
     end else begin
       pick = ClassMonitor;
       turn_next = ClassMonitor;
@@ -243,144 +275,51 @@ module gld_uplink_formatter
     end
   end
 
-  // Payload lead
-  // A chip's payload must not wait for the buffer. The reader gets one buffer word of four lanes
-  // every four cycles, and the last word of a fragment wastes the pad lanes of its slot, while
-  // each fragment header gives one cycle back. Chip c's payload is therefore in time when the
-  // event's first buffer word was read c cycles less the pad lanes before c ahead of word 0.
-  // The reader offers a word three cycles after its read and one lane a cycle, and a word is
-  // queued on the edge after its offer, so we take the read to lie n + 3 cycles back with n
-  // words queued, and age + 4 cycles back when a word of the event has been queued for age
-  // cycles. A reader that got spare slots is
-  // further ahead than that. Its next read comes at most four cycles after its last, so k reads
-  // seen while no packet was under way, the last one since cycles back, are as good as a first
-  // read since + 4(k - 1) cycles back on its own slots. Reads during a packet are not counted.
-  // This holds only while the reader has every page of the event queued, so we use the reads
-  // once the reader has taken all of the event's commands and no fragment needs a second
-  // page, whose link read would leave a gap.
-  logic [NumChips-1:0]      fragment_has_words;
-  logic [NumChips-1:0][1:0] pad_lanes;
-  logic [NumChips-1:0][3:0] pad_before;
-  logic [NumChips-1:0]      chip_in_time;
-  logic                     lead_ready;
-  logic [         1:0]      lead_age;
-  logic [         1:0]      lead_age_next;
-  logic                     lead_seen;
-  logic                     lead_age_mismatch;
-  logic [         4:0]      lead_cycles;
-  logic [         4:0]      lead_estimate;
-  logic [         4:0]      fetch_lead;
-
+  // Reads ahead
+  // The count is the reader's reads less the reads of every event started. Between packets
+  // every read of the started events has been made, so the count is what the reader has read
+  // of the events to come. A start charges the job's reads on the next edge, which keeps the
+  // adder off the start decision.
   typedef struct packed {
-    logic [1:0] reads;
-    logic [1:0] since;
-  } fetch_t;
+    logic                  charge;
+    logic [ReadCountW-1:0] count;
+  } reads_t;
 
-  fetch_t fetch;
-  fetch_t fetch_now;
-  fetch_t fetch_next;
-  logic fetch_seen;
-  logic fetch_usable;
-  logic fetch_mismatch;
-  logic [NumChips-1:0] fragment_one_page;
+  reads_t                  reads;
+  reads_t                  reads_next;
+  logic                    reads_mismatch;
+  logic   [ReadCountW-1:0] read_count;
+  logic                    reads_ready;
 
-  // The words in sight give no estimate before the first of them shows
-  always_comb begin
-    lead_estimate = '0;
-    if (payload_ahead != '0) begin
-      lead_estimate = (5'(payload_ahead) + 5'd3 > 5'(lead_age) + 5'd4) ?
-          5'(payload_ahead) + 5'd3 : 5'(lead_age) + 5'd4;
-    end
-  end
-
-  // Reads seen while no packet is under way, saturating at three
-  assign fetch_seen = payload_fetched && !active;
+  assign read_count = reads.count;
 
   always_comb begin
-    fetch_now = fetch;
-    if (fetch_seen) begin
-      fetch_now.reads = (fetch.reads == '1) ? fetch.reads : fetch.reads + 1'b1;
-      fetch_now.since = 2'd1;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned c = 0; c < NumChips; c++) begin
-      fragment_one_page[c] = (job.fragment[c].words <= PageWords);
-    end
-  end
-
-  assign fetch_usable = commands_taken && (fragment_one_page == '1) && (fetch_now.reads != '0);
-
-  always_comb begin
-    case (fetch_now.reads)
-      2'd0: fetch_lead = '0;
-      2'd1: fetch_lead = 5'(fetch_now.since);
-      2'd2: fetch_lead = 5'(fetch_now.since) + 5'd4;
-      default: fetch_lead = 5'd8;
-    endcase
-  end
-
-  assign lead_cycles = (fetch_usable && fetch_lead > lead_estimate) ? fetch_lead : lead_estimate;
-
-  always_comb begin
-    fetch_next = '0;
-    if (!active && !packet_start) begin
-      fetch_next = fetch_now;
-      if (fetch_now.reads != '0 && fetch_now.since != '1) begin
-        fetch_next.since = fetch_now.since + 1'b1;
-      end
+    reads_next.charge = packet_start && (pick == ClassEvent);
+    reads_next.count  = read_count + ReadCountW'(read_fetched);
+    if (reads.charge) begin
+      reads_next.count = reads_next.count - ReadCountW'(job.reads);
     end
   end
 
   gld_tmr_reg #(
-      .T(fetch_t)
-  ) u_tmr_fetch (
+      .T(reads_t)
+  ) u_tmr_reads (
       .clk     (clk),
       .rst_n   (rst_n),
       .load    (1'b1),
-      .next    (fetch_next),
-      .value   (fetch),
-      .mismatch(fetch_mismatch)
+      .next    (reads_next),
+      .value   (reads),
+      .mismatch(reads_mismatch)
   );
 
-  always_comb begin
-    logic [3:0] pad_sum;
-    pad_sum = '0;
-    for (int unsigned c = 0; c < NumChips; c++) begin
-      fragment_has_words[c] = (job.fragment[c].words != '0);
-      pad_lanes[c] = 2'd0 - job.fragment[c].words[1:0];
-      pad_before[c] = pad_sum;
-      pad_sum = pad_sum + 4'(pad_lanes[c]);
-      chip_in_time[c] = !fragment_has_words[c] || (lead_cycles + 5'(c) >= 5'(pad_before[c]));
-    end
-  end
-
-  assign lead_ready = (fragment_has_words == '0)
-      || (((payload_ahead != '0) || fetch_usable) && (chip_in_time == '1));
-
-  // Payload in the queue belongs to the next event once the packet under way has
-  // taken all of its own
-  assign lead_seen = (payload_ahead != '0) &&
-      (!active || packet_class == ClassMonitor || step == StepLength || step == StepCrc);
-
-  always_comb begin
-    lead_age_next = '0;
-    if (lead_seen && !(packet_start && pick == ClassEvent)) begin
-      lead_age_next = (lead_age == '1) ? lead_age : lead_age + 1'b1;
-    end
-  end
-
-  gld_tmr_reg #(
-      .T(logic [1:0])
-  ) u_tmr_lead_age (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .load    (1'b1),
-      .next    (lead_age_next),
-      .value   (lead_age),
-      .mismatch(lead_age_mismatch)
-  );
+  // Start rule
+  // One read of the event made is enough, counting the pulse of this cycle. With word 0 in cycle
+  // t, that read was granted by t - 1 and its lanes are queued by t + 3, ahead of the first
+  // payload word in t + 4. A reader asking from t on is granted by t + 3 and then once in every
+  // four cycles, so read k + 1 of the event is queued by t + 7 + 4k, while its first lane is due
+  // in t + 8 + 4k at the earliest. Fragment headers and tail words only put the due cycles later.
+  assign reads_ready   = (job.reads == '0) || (read_count != '0) || read_fetched;
+  assign event_waiting = job_valid && reads_ready;
 
   // Next word
   always_comb begin
@@ -388,7 +327,7 @@ module gld_uplink_formatter
     produce   = 1'b0;
     word_last = 1'b0;
     if (!active) begin
-      produce = load && pick_valid && (pick == ClassMonitor || lead_ready);
+      produce = load && pick_valid;
       if (pick == ClassEvent) begin
         next_word[PacketTypeLsb+:PacketTypeW] = PacketEvent;
         next_word[0+:PacketLengthW] = job.length;
@@ -418,6 +357,9 @@ module gld_uplink_formatter
         StepPayload: begin
           next_word = payload;
           produce   = load && payload_valid;
+        end
+        StepTail: begin
+          next_word = tail_lanes[0];
         end
         StepLength: begin
           next_word = UpW'(packet_length);
@@ -487,9 +429,12 @@ module gld_uplink_formatter
             packet_next.step = StepLength;
           end
           StepFragment: begin
-            if (fragment.words != '0) begin
+            remaining_next.full = {fragment.words[FragWordsW-1:ReadLaneW], ReadLaneW'(0)};
+            remaining_next.tail = fragment.words[ReadLaneW-1:0];
+            if (fragment.words[FragWordsW-1:ReadLaneW] != '0) begin
               packet_next.step = StepPayload;
-              remaining_next   = fragment.words;
+            end else if (fragment.words != '0) begin
+              packet_next.step = StepTail;
             end else if (last_chip) begin
               packet_next.step = StepLength;
             end else begin
@@ -497,8 +442,21 @@ module gld_uplink_formatter
             end
           end
           StepPayload: begin
-            remaining_next = remaining - 1'b1;
-            if (remaining == FragWordsW'(1'b1)) begin
+            remaining_next.full = remaining.full - 1'b1;
+            if (remaining.full == FragWordsW'(1'b1)) begin
+              if (remaining.tail != '0) begin
+                packet_next.step = StepTail;
+              end else if (last_chip) begin
+                packet_next.step = StepLength;
+              end else begin
+                packet_next.step = StepFragment;
+                packet_next.chip = chip + 1'b1;
+              end
+            end
+          end
+          StepTail: begin
+            remaining_next.tail = remaining.tail - 1'b1;
+            if (remaining.tail == ReadLaneW'(1'b1)) begin
               if (last_chip) begin
                 packet_next.step = StepLength;
               end else begin
@@ -565,7 +523,7 @@ module gld_uplink_formatter
   );
 
   gld_tmr_reg #(
-      .T(logic [FragWordsW-1:0])
+      .T(remaining_t)
   ) u_tmr_word_count (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -574,6 +532,15 @@ module gld_uplink_formatter
       .value   (remaining),
       .mismatch(remaining_mismatch)
   );
+
+  // Tail of the current fragment, a lane a word
+  always_ff @(posedge clk) begin
+    if (produce && active && step == StepFragment) begin
+      tail_lanes <= job_tail[chip];
+    end else if (produce && active && step == StepTail) begin
+      tail_lanes <= tail_lanes >> UpW;
+    end
+  end
 
   // Event deficit
   // We charge the registered packet length to keep the descriptor answered in the start cycle
@@ -701,10 +668,13 @@ module gld_uplink_formatter
   assign event_discarded = discard_made || discard_held;
   assign sent_epoch = discard_made ? job.epoch : out_epoch;
 
+  assign idle = !active;
+  assign reads_clear = (read_count == '0);
+
   // Upset report
   assign tmr_mismatch = packet_mismatch || length_mismatch || remaining_mismatch ||
       arbiter_mismatch || up_valid_mismatch || up_data_mismatch || tag_mismatch ||
-      corrupt_mismatch || lead_age_mismatch || fetch_mismatch;
+      corrupt_mismatch || reads_mismatch;
 
 `ifndef SYNTHESIS
   // Assertions
@@ -741,15 +711,18 @@ module gld_uplink_formatter
   payload_in_event_a :
   assert property (@(posedge clk) disable iff (!rst_n) payload_pop |-> packet_class == ClassEvent);
 
-  // Payload words per event
+  // Payload words per event, from the queue and from the tails
   logic [PacketLengthW-1:0] payload_words;
+  logic                     tail_word;
+
+  assign tail_word = produce && active && (step == StepTail);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       payload_words <= '0;
     end else if (packet_start) begin
       payload_words <= '0;
-    end else if (payload_pop) begin
+    end else if (payload_pop || tail_word) begin
       payload_words <= payload_words + 1'b1;
     end
   end
@@ -780,7 +753,27 @@ module gld_uplink_formatter
 
   payload_words_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-    active && step == StepPayload |-> remaining != '0);
+    active && step == StepPayload |-> remaining.full != '0);
+
+  tail_words_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    active && step == StepTail |-> remaining.tail != '0 && remaining.full == '0);
+
+  tail_in_event_a :
+  assert property (@(posedge clk) disable iff (!rst_n) tail_word |-> packet_class == ClassEvent);
+
+  // Every read of the started events is made by the end of their packets
+  reads_idle_non_negative_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !active |-> !read_count[ReadCountW-1]);
+
+  reads_charge_in_event_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reads.charge |-> active && packet_class == ClassEvent);
+
+  // No idle cycle inside a packet: the payload is there whenever the output can take a word
+  payload_in_time_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    active && step == StepPayload && load |-> payload_valid);
 `endif
 
 endmodule

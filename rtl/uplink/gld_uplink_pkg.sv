@@ -13,6 +13,11 @@ package gld_uplink_pkg;
   // Event words before payload
   localparam int unsigned EventBaseWords = EventHeaderWords + NumChips + TrailerWords;
 
+  // Buffer reads of an event, one per full buffer word of four uplink words
+  localparam int unsigned ReadLanes = BufWordW / UpW;
+  localparam int unsigned ReadLaneW = $clog2(ReadLanes);
+  localparam int unsigned EventReadsW = $clog2(NumChips * ((1 << FragWordsW) / ReadLanes) + 1);
+
   // Round robin quanta in words
   localparam int unsigned QuantumStepWords = 16;
   localparam int unsigned EventQuantumWords = EventQuantum * QuantumStepWords;
@@ -45,8 +50,12 @@ package gld_uplink_pkg;
     logic [BcidW-1:0] bcid;
     logic epoch;
     logic [PacketLengthW-1:0] length;
+    logic [EventReadsW-1:0] reads;
     gld_uplink_fragment_t [NumChips-1:0] fragment;
   } gld_uplink_job_t;
+
+  // Payload words of each fragment's partial last word, kept beside the job
+  typedef gld_tail_t [NumChips-1:0] gld_uplink_tails_t;
 
   // Monitoring packet body
   typedef struct packed {

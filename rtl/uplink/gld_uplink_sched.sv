@@ -5,7 +5,8 @@
 // registered copy of the table's offer and answers with a registered ready, and the descriptor
 // port takes its requests from a register, so no path runs through the table or the buffer in
 // the same cycle. A job queue of four events lets the next events' reads go out while the
-// formatter of that uplink sends the current one. The two schedulers share the descriptor port
+// formatter of that uplink sends the current one. The payload words of each fragment's partial
+// last word come with its descriptor and travel with the job. The two schedulers share the descriptor port
 // by round robin, and the monitoring queue offers its packets to the formatter of the uplink
 // that MONITOR names. Control state is held in protected registers.
 module gld_uplink_sched
@@ -407,6 +408,48 @@ module gld_uplink_sched
         .mismatch(length_mismatch)
     );
 
+    // Full buffer words of the event, the reader's reads, summed like the length
+    logic [EventReadsW-1:0] reads_sum;
+    logic [EventReadsW-1:0] reads_sum_next;
+    logic [EventReadsW-1:0] reads_answered;
+    logic [EventReadsW-1:0] reads_total;
+    logic                   reads_mismatch;
+
+    assign reads_answered = desc_rsp_corrupt ? reads_sum :
+        reads_sum + EventReadsW'(desc_rsp.words[FragWordsW-1:ReadLaneW]);
+    assign reads_total = answer ? reads_answered : reads_sum;
+    assign reads_sum_next = accept ? '0 : reads_total;
+
+    gld_tmr_reg #(
+        .T(logic [EventReadsW-1:0])
+    ) u_tmr_reads_sum (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (1'b1),
+        .next    (reads_sum_next),
+        .value   (reads_sum),
+        .mismatch(reads_mismatch)
+    );
+
+    // Tails of the answered descriptors, payload like the words they stand for
+    gld_uplink_tails_t stored_tail;
+    gld_uplink_tails_t tail_in;
+    gld_tail_t         answered_tail;
+
+    assign answered_tail = desc_rsp_corrupt ? '0 : desc_rsp.tail;
+
+    always_ff @(posedge clk) begin
+      if (answer && !accept) begin
+        stored_tail[answer_chip] <= answered_tail;
+      end
+    end
+
+    always_comb begin
+      for (int unsigned c = 0; c < NumChips; c++) begin
+        tail_in[c] = (answer && answer_chip == ChipW'(c)) ? answered_tail : stored_tail[c];
+      end
+    end
+
     always_comb begin
       for (int unsigned c = 0; c < NumChips; c++) begin
         desc_now[c] = (answer && answer_chip == ChipW'(c)) ? answered_desc : stored[c];
@@ -422,6 +465,7 @@ module gld_uplink_sched
       job_in.bcid = release_here.bcid;
       job_in.epoch = release_here.epoch;
       job_in.length = length_total;
+      job_in.reads = reads_total;
       for (int unsigned c = 0; c < NumChips; c++) begin
         job_in.fragment[c].flags.present = done_mask[c];
         job_in.fragment[c].flags.missing = !done_mask[c];
@@ -440,18 +484,19 @@ module gld_uplink_sched
     // Jobs shift towards slot 0 as the head leaves, so the formatter reads one register and no
     // read multiplexer sits in front of the CRC. It sees a job only from there, because a bypass
     // in the accept cycle would chain the descriptor answer, the length sum and the class pick
-    // into the CRC.
-    logic                            job_pop;
-    gld_uplink_job_t [ JobDepth-1:0] job_slot;
-    gld_uplink_job_t [ JobDepth-1:0] job_slot_next;
-    logic            [ JobDepth-1:0] job_slot_load;
-    logic            [ JobDepth-1:0] job_slot_mismatch;
-    logic            [JobCountW-1:0] job_count;
-    logic            [JobCountW-1:0] job_count_next;
-    logic            [JobCountW-1:0] job_landing;
-    logic                            job_count_mismatch;
-    logic                            head_valid;
-    gld_uplink_job_t                 job_head;
+    // into the CRC. The tails move beside the jobs in plain flops.
+    logic                              job_pop;
+    gld_uplink_tails_t [ JobDepth-1:0] tail_slot;
+    gld_uplink_job_t   [ JobDepth-1:0] job_slot;
+    gld_uplink_job_t   [ JobDepth-1:0] job_slot_next;
+    logic              [ JobDepth-1:0] job_slot_load;
+    logic              [ JobDepth-1:0] job_slot_mismatch;
+    logic              [JobCountW-1:0] job_count;
+    logic              [JobCountW-1:0] job_count_next;
+    logic              [JobCountW-1:0] job_landing;
+    logic                              job_count_mismatch;
+    logic                              head_valid;
+    gld_uplink_job_t                   job_head;
 
     assign head_valid = (job_count != '0);
     assign job_head = job_slot[0];
@@ -486,9 +531,21 @@ module gld_uplink_sched
       if (slot + 1 < JobDepth) begin : g_shift
         assign job_slot_next[slot] = lands ? job_in : job_slot[slot+1];
         assign job_slot_load[slot] = lands || (job_pop && (JobCountW'(slot + 1) < job_count));
+
+        always_ff @(posedge clk) begin
+          if (job_slot_load[slot]) begin
+            tail_slot[slot] <= lands ? tail_in : tail_slot[slot+1];
+          end
+        end
       end else begin : g_last
         assign job_slot_next[slot] = job_in;
         assign job_slot_load[slot] = lands;
+
+        always_ff @(posedge clk) begin
+          if (lands) begin
+            tail_slot[slot] <= tail_in;
+          end
+        end
       end
 
       gld_tmr_reg #(
@@ -583,22 +640,14 @@ module gld_uplink_sched
         .tmr_mismatch(corrupt_queue_mismatch)
     );
 
-    // Payload words queued, and every queued command taken by the reader by the end of this
-    // cycle, for the formatter's start of an event. The reader's offer stays out of the count,
-    // because its valid comes late from the reader's prefetch FIFO.
-    logic [3:0] payload_ahead;
-    logic       commands_taken;
-
-    assign payload_ahead = payload_count;
-    assign commands_taken = (command_count == '0)
-        || ((command_count == CommandCountW'(1)) && read_cmd_ready[u]);
-
     // Formatter
     logic event_sent;
     logic event_discarded;
     logic sent_epoch;
     logic uplink_word;
     logic formatter_mismatch;
+    logic formatter_idle;
+    logic formatter_reads_clear;
 
     gld_uplink_formatter #(
         .job_t    (gld_uplink_job_t),
@@ -610,14 +659,13 @@ module gld_uplink_sched
         .monitor_owner  (uplink_ctrl.monitor == UplinkW'(u)),
         .job_valid      (head_valid),
         .job            (job_head),
+        .job_tail       (tail_slot[0]),
         .job_pop        (job_pop),
         .payload_valid  (payload_valid),
         .payload        (payload),
         .payload_corrupt(payload_corrupt),
         .payload_pop    (payload_pop),
-        .payload_ahead  (payload_ahead),
-        .payload_fetched(read_fetched[u]),
-        .commands_taken (commands_taken),
+        .read_fetched   (read_fetched[u]),
         .monitor_valid  (monitor_valid),
         .monitor        (monitor),
         .monitor_take   (monitor_take[u]),
@@ -629,6 +677,8 @@ module gld_uplink_sched
         .sent_epoch     (sent_epoch),
         .uplink_word    (uplink_word),
         .monitor_sent   (monitor_sent[u]),
+        .idle           (formatter_idle),
+        .reads_clear    (formatter_reads_clear),
         .tmr_mismatch   (formatter_mismatch)
     );
 
@@ -709,7 +759,7 @@ module gld_uplink_sched
     end
 
     assign uplink_mismatch[u] = release_copy_mismatch || lookup_mismatch || request_mismatch ||
-        (stored_mismatch != '0) || length_mismatch || job_count_mismatch ||
+        (stored_mismatch != '0) || length_mismatch || reads_mismatch || job_count_mismatch ||
         (job_slot_mismatch != '0) || command_queue_mismatch || payload_queue_mismatch ||
         corrupt_queue_mismatch || formatter_mismatch || (epoch_mismatch != '0);
 
@@ -788,6 +838,34 @@ module gld_uplink_sched
     read_cmd_hold_a :
     assert property (@(posedge clk) disable iff (!rst_n)
       read_cmd_waited |-> read_cmd_valid[u] && read_cmd[u] == read_cmd_before);
+
+    // Answers in chip order
+    answer_in_chip_order_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      answer |-> (answered >> answer_chip) == '0);
+
+    // A job's reads are its fragments' full buffer words
+    logic [EventReadsW-1:0] reads_of_fragments;
+
+    always_comb begin
+      reads_of_fragments = '0;
+      for (int unsigned c = 0; c < NumChips; c++) begin
+        reads_of_fragments = reads_of_fragments
+            + EventReadsW'(job_in.fragment[c].words[FragWordsW-1:ReadLaneW]);
+      end
+    end
+
+    job_reads_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      accept |-> job_in.reads == reads_of_fragments);
+
+    // The reader reads only for commands of queued jobs and of the event being gathered. With
+    // neither, and the formatter between packets, every read made has been charged to a started
+    // event, so the formatter's count is zero. This stands in for the reader's own idle, which the
+    // scheduler does not see, and holds whatever the reader is doing.
+    reads_counted_when_idle_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      formatter_idle && job_count == '0 && reads_sum == '0 |-> formatter_reads_clear);
 
     job_count_bound_a :
     assert property (@(posedge clk) disable iff (!rst_n) job_count <= JobCountW'(JobDepth));
