@@ -239,15 +239,10 @@ module gld_desc_store
 
   assign decode_counts = response.request_valid && !response.bypass;
 
-  always_comb begin
-    if (response.bypass) begin
-      desc_rsp_next = bypass_desc;
-    end else if (decode_double) begin
-      desc_rsp_next = '0;
-    end else begin
-      desc_rsp_next = decoded_desc;
-    end
-  end
+  // The double-error flag settles last, after the syndrome has been matched against every
+  // column, so the clear of a corrupt descriptor is applied behind the register with the stored
+  // flag. The register itself takes the corrected word or the bypass copy.
+  assign desc_rsp_next = response.bypass ? bypass_desc : decoded_desc;
 
   gld_tmr_reg #(
       .T(logic [DescFieldsW-1:0])
@@ -268,7 +263,7 @@ module gld_desc_store
     end
   end
 
-  assign desc_rsp = desc_t'({desc_rsp_tail, desc_rsp_fields});
+  assign desc_rsp = status.corrupt ? '0 : desc_t'({desc_rsp_tail, desc_rsp_fields});
 
   // Decode outcome, with the response
   assign status_next.corrected = decode_counts && decode_single;
