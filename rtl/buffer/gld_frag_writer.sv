@@ -90,6 +90,7 @@ module gld_frag_writer
   typedef struct packed {
     logic [FragBitsW-1:0] frag_bits;
     logic [FragRegionsW-1:0] frag_regions;
+    logic size_near;
   } length_t;
 
   typedef struct packed {
@@ -182,6 +183,7 @@ module gld_frag_writer
   (* keep *) logic [FragBitsW-SizeLowW-1:0] frag_high_up;
   (* keep *) logic [FragRegionsW-1:0] frag_regions_up;
   logic size_near;
+  logic size_near_after;
   logic [RecordLenW-1:0] size_left;
   logic [RecordLenW-1:0] headroom_units;
   logic [RecordLenW-1:0] room_units;
@@ -192,6 +194,8 @@ module gld_frag_writer
   logic needs_page;
   logic page_ok;
   logic size_ok;
+  (* keep *) logic keep_ready;
+  (* keep *) logic take_ready;
   logic keep_record;
   logic cut_record;
   logic take_page;
@@ -284,7 +288,8 @@ module gld_frag_writer
 
   // Admission in record-length units
   // Below the last 63 bits of the size limit the headroom saturates, and above it only the low
-  // bits differ, which keeps a carry chain out of the decision.
+  // bits differ. Whether the fragment is that near the limit is registered with its length, so
+  // the wide compare runs beside the decision and not ahead of it.
   assign frag_low_after = {1'b0, frag_bits[SizeLowW-1:0]} + (SizeLowW + 1)'(record_len);
   assign frag_high_up = frag_bits[FragBitsW-1:SizeLowW] + 1'b1;
   assign frag_regions_up = frag_regions + 1'b1;
@@ -292,17 +297,23 @@ module gld_frag_writer
     frag_low_after[SizeLowW] ? frag_high_up : frag_bits[FragBitsW-1:SizeLowW],
     frag_low_after[SizeLowW-1:0]
   };
-  assign size_near = (frag_bits >= SizeNear);
+  assign size_near_after = (frag_bits_after >= SizeNear);
   assign size_left = MaxFragBits[RecordLenW-1:0] - frag_bits[RecordLenW-1:0];
   assign headroom_units = size_near ? size_left : '1;
   assign room_units = length_units(CreditW'(page_room));
   assign needs_page = (hit_count > hits_within(room_units));
   assign page_ok = !needs_page || spare_valid;
   assign size_ok = (hit_count <= hits_within(headroom_units)) && (frag_regions != MaxRegions);
-  assign keep_record = (state == WriterOpen) && token_taken && is_record && !frag_cut && !chip_reset
-      && credit_ok && page_ok && size_ok;
+
+  // The credit decision settles last, at the end of the share credit's sums. It therefore enters
+  // the kept record and the page take through one gate each, behind the other conditions, and
+  // the kept nets stop synthesis from moving it back in front of their fan-out.
+  assign keep_ready = (state == WriterOpen) && token_taken && is_record && !frag_cut
+      && !chip_reset && page_ok && size_ok;
+  assign take_ready = keep_ready && needs_page;
+  assign keep_record = keep_ready && credit_ok;
+  assign take_page = take_ready && credit_ok;
   assign cut_record = token_taken && is_record && !keep_record;
-  assign take_page = keep_record && needs_page;
 
   assign word_offset = frag_bits[WordBitW-1:0];
   assign word_fill = {1'b0, word_offset} + (WordBitW + 1)'(record_len);
@@ -363,6 +374,7 @@ module gld_frag_writer
     if (keep_record) begin
       length_next.frag_bits = frag_bits_after;
       length_next.frag_regions = frag_regions_up;
+      length_next.size_near = size_near_after;
     end
     if (cut_record && (state == WriterOpen)) begin
       fsm_next.frag_cut = 1'b1;
@@ -397,6 +409,7 @@ module gld_frag_writer
       fsm_next.truncate_armed = 1'b0;
       length_next.frag_bits = '0;
       length_next.frag_regions = '0;
+      length_next.size_near = 1'b0;
       fsm_next.frag_cut = 1'b0;
       queued_next.header_pending = 1'b0;
     end else if (done_accept) begin
@@ -470,6 +483,7 @@ module gld_frag_writer
   assign final_link_due = fsm.final_link_due;
   assign frag_bits = length.frag_bits;
   assign frag_regions = length.frag_regions;
+  assign size_near = length.size_near;
   assign header_pending = queued.header_pending;
   assign pending_entry = queued.pending_entry;
 
@@ -606,6 +620,10 @@ module gld_frag_writer
   assert property (@(posedge clk) disable iff (!rst_n)
       (frag_bits <= MaxFragBits) && (32'(headroom_units) == ((32'(MaxFragBits - frag_bits) > 63) ?
       63 : 32'(MaxFragBits - frag_bits))) && (frag_bits_after == frag_bits + FragBitsW'(record_len)));
+
+  // Registered nearness to the size limit
+  size_near_a :
+  assert property (@(posedge clk) disable iff (!rst_n) size_near == (frag_bits >= SizeNear));
 
   // Records cut during chip reset
   reset_record_cut_a :
