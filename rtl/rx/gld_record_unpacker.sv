@@ -76,6 +76,7 @@ module gld_record_unpacker
   typedef struct packed {
     logic crc_error;
     logic region_received;
+    logic truncated_counted;
     logic [TrailerCountW-1:0] regions_truncated;
     logic [TrailerCountW-1:0] regions_dropped;
     logic fragment_truncated;
@@ -130,6 +131,7 @@ module gld_record_unpacker
   token_t token_next;
   // verilator lint_on UNUSEDSIGNAL
   logic crc_error_next;
+  logic truncated_counted_next;
   logic [TrailerCountW-1:0] regions_truncated_next;
   logic [TrailerCountW-1:0] regions_dropped_next;
   logic fragment_truncated_next;
@@ -200,6 +202,7 @@ module gld_record_unpacker
     token_next = '0;
     cmd_ready = 1'b0;
     crc_error_next = 1'b0;
+    truncated_counted_next = 1'b0;
     regions_truncated_next = '0;
     regions_dropped_next = '0;
     fragment_truncated_next = 1'b0;
@@ -277,7 +280,11 @@ module gld_record_unpacker
             if (!cmd.tag_match) begin
               fragment_lost_next   = 1'b1;
               regions_dropped_next = trailer_count;
-            end else if (trailer_count > lost_received) begin
+            end else begin
+              // The difference is cleared at the output unless the trailer counted more
+              // regions than were received, so the compare sets one flag and does not select
+              // the 16 bits behind the subtraction.
+              truncated_counted_next = (trailer_count > lost_received);
               regions_truncated_next = trailer_count - lost_received;
             end
           end
@@ -360,6 +367,7 @@ module gld_record_unpacker
     increments_next = '0;
     increments_next.crc_error = crc_error_next;
     increments_next.region_received = emit;
+    increments_next.truncated_counted = truncated_counted_next;
     increments_next.regions_truncated = regions_truncated_next;
     increments_next.regions_dropped = regions_dropped_next;
     increments_next.fragment_truncated = fragment_truncated_next;
@@ -379,7 +387,7 @@ module gld_record_unpacker
 
   assign crc_error = increments.crc_error;
   assign region_received = increments.region_received;
-  assign regions_truncated = increments.regions_truncated;
+  assign regions_truncated = increments.truncated_counted ? increments.regions_truncated : '0;
   assign regions_dropped = increments.regions_dropped;
   assign fragment_truncated = increments.fragment_truncated;
   assign fragment_lost = increments.fragment_lost;
