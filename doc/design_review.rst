@@ -393,3 +393,124 @@ each release pointer held. These cases changed the design.
        uplinks.
      - ``gld_top_up2_monitor_move`` (a change of ``MONITOR`` inside a readback packet with
        ``up_ready[0]`` low, every readback arriving once and whole), ``gld_uplink_handover``
+
+Event start and the partial last word
+-------------------------------------
+
+The rule that starts an event only once its reader is far enough ahead was worked through twice
+from the requirements, the specification and the architecture, first as an exact count of the
+reader's reads over the old reader and then with the partial last word of each fragment carried
+in its descriptor. These cases were found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - Map ``0xAAAA``, both uplinks drain a backlog of events whose four fragments have one
+       payload word each, while the four chips send long fragments at 79% of link rate or more.
+       Each fragment costs its reader a whole buffer access for one payload word, so the readers
+       need 0.615 accesses a cycle and the writers 0.463, against one. The uplinks wait about two
+       cycles before each packet and are busy 87% of the time.
+     - high
+     - The writer puts the one to three payload words of a partial last word into the
+       descriptor, and the reader reads only full buffer words. A reader on its own slots then
+       needs at most ``n`` cycles for ``n`` payload words.
+     - ``gld_top_up2_port_saturated`` (no wait and 100% busy in both phases; 87% to 95% and up
+       to 37 waits before the change)
+   * - S2
+     - A start rule that waits for up to three reads on the reader's own slots holds an event
+       3 to 4 cycles longer than the port forces, and an event on an idle uplink starts 36 to
+       37 cycles after its last trailer.
+     - medium
+     - With full words only, one read of the event made is enough, and an event with no full
+       word starts at once. The reads are counted exactly from ``read_fetched``.
+     - latency check of every top-level test, ``gld_top_packet_no_idle``,
+       ``gld_top_up2_answer_bursts``, ``gld_top_up2_backlog_bursts``,
+       ``gld_uplink_late_grant``, ``gld_uplink_late_spare``
+   * - S3
+     - An upset in a job's read count or in the formatter's count of reads leaves the count
+       off for good, and the uplink never starts another event.
+     - high
+     - The read count sits in the protected job slots, the count of reads is protected, and an
+       assertion checks it is zero whenever the formatter and the job queue are idle.
+     - ``gld_top_upset_up2_sweep`` (flips every protected register), ``reads_counted_when_idle_a``
+   * - S4
+     - With the readers' releases ahead of the writers' spare returns, a return can wait longer
+       than the three cycles in which a grant must count a freed page, so a chip at the pool
+       threshold is refused and its record cut.
+     - medium
+     - Every spare return is taken and uncharged on the cycle it is offered, and its page waits
+       in a slot of its chip, counted free, until the free-page FIFO can take it.
+     - ``gld_frag_buffer_chain_pair``, ``gld_frag_buffer_reader_asks``, ``page_alloc_8``
+   * - S5
+     - "Waiting" from the moment an event is complete cannot be met: a descriptor answer comes
+       three cycles after its request and a payload word four cycles after its read.
+     - none in the design
+     - The specification counts an event as waiting from the edge by which the latency bounds
+       would have its first word on an idle uplink.
+     - wait check of every top-level test
+   * - S6
+     - A 17-word fragment's last page holds only the partial word. Freed without a read, it can
+       reach the allocator ahead of the page before it, and the stranding check then moves that
+       page's charge to lost in a run with no upset.
+     - medium
+     - A page with no full word left is freed by the fetcher in chain order, behind the page
+       before it.
+     - ``gld_frag_buffer_full_words`` (each chain's pages freed in order, its end last)
+   * - S7
+     - Chips 0 and 1 send one word, chip 2 four and chip 3 is silent. If the fetcher spends a
+       cycle on each short fragment and the other scheduler holds the descriptor port, word 0
+       comes 19 cycles after the deadline, against 16.
+     - medium
+     - The walker frees the page of a fragment of one to three words as it takes the command,
+       so such fragments cost the fetcher nothing.
+     - ``gld_top_silent_chip``, ``gld_top_up2_silent_chip``, ``gld_frag_buffer_full_words``
+   * - S8
+     - A backlog of events with four empty fragments: each scheduler takes about 13 cycles per
+       event with the descriptor port shared, against 9 words sent, so the uplink is busy about
+       70% of the time.
+     - low
+     - None. The specification's pointer bound allows it and such events carry no payload; it
+       is listed under known issues.
+     - not tested
+   * - S9
+     - A monitoring packet that starts while an event is held delays that event by up to seven
+       cycles past its bound.
+     - none in the design
+     - The latency bounds hold for an idle uplink, which the specification now defines as one
+       with no packet going out in between. A held event lets a waiting monitoring packet go
+       ahead outside the round robin, with no change of either deficit.
+     - ``gld_uplink_held``
+   * - S10
+     - The example for "waiting" claimed packet after packet with no gap also for packets shorter
+       than the pointer bound allows.
+     - none in the design
+     - The example now names packets of at least ``n + 17`` words.
+     - specification text
+   * - S11
+     - An ``ECC_INJECT`` flip that lands on a partial last word is never read, so software's
+       check of the error path can pass silently, and never fires when every fragment is short.
+     - low
+     - None yet. The specification says so, and it is listed under known issues.
+     - ``gld_top_ecc_inject`` (flips on partial words applied and never seen)
+   * - S12
+     - The descriptor's codeword now also covers three payload words, so a double error there
+       empties the whole fragment and is fatal, where the same error in a buffer word would cost
+       only the trailer bit.
+     - low
+     - None. One codeword keeps the descriptor's error handling unchanged; a separate code for
+       the payload words would need its own corrupt path to the trailer.
+     - ``gld_top_ecc_double_descriptor``, ``gld_top_ecc_random``
+   * - S13
+     - A page freed "once its last word has been read" and the corrupted-fragment rule for a
+       broken chain no longer fit pages that are never read.
+     - none in the design
+     - The specification now frees such a page when the reader passes it, and a break with
+       only the partial word behind it loses no payload and leaves the trailer bit clear.
+     - ``gld_frag_buffer_full_words``, ``gld_top_ecc_double_link``
