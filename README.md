@@ -48,8 +48,10 @@ waiting for it.
   `UPLINK_CTRL.ENABLE` turns an uplink off at once, and its events are then drained and counted
   in `EVENTS_DISCARDED`. `UPLINK_CTRL.MONITOR` moves the monitoring class between the uplinks
   without splitting or repeating a packet. The buffer SRAM port gives each reader one access in
-  every four cycles and each writer one in every eight. An event starts only once its reader is
-  far enough ahead that its packet has no idle cycle inside it.
+  every four cycles and each writer one in every eight. The payload words of a fragment's
+  partial last buffer word travel in its descriptor, so a reader reads only full buffer words
+  and keeps its uplink busy on its own slots under any traffic, and an event starts once its
+  reader has read the first of them. No packet has an idle cycle inside it.
 - APB4 registers with shadowed configuration applied per event, and per-chip and global
   counters. The C register header is `sw/gld_regs.h`.
 - Upset protection: the event table, every state machine, the pointers, counts and credits,
@@ -102,6 +104,23 @@ trailer to its first uplink word and two from the deadline to a silent chip's cl
 specification's 32 and 16, and a forced quarantine reaches a bound writer one cycle later. The
 event table and the register file are split into modules of their own with no change of
 behaviour, and every RTL file is in Verible's format, which `make lint` checks.
+
+Each fragment's partial last buffer word then moved into its descriptor. Before, each reader
+read every buffer word, so a fragment of `4n - 3` payload words cost a whole port access for one
+payload word. A backlog of such fragments drained while the chips sent long fragments needed more
+port accesses than there are, so the uplinks waited between packets, and the formatter started
+events on an estimate of its reader's lead that a wait of the reader at the page-release port
+could break, which put idle cycles inside packets. Now the writer also puts the one to three
+payload words of a partial last word into the descriptor, under its SECDED codeword, which grew
+to (141,132) in five macros. The reader reads only full buffer words, frees a page with no full
+word without reading it, and asks for the port whenever it has a word and room. The formatter
+takes the partial words from the job and starts an event once its reader has made one read of
+it, counted exactly from `read_fetched`. Software sees two changes: a flip in the buffer copy of
+a partial last word, an `ECC_INJECT` flip included, is never read, and a double error in a
+descriptor also costs the partial word's payload words (the fragment goes out empty, as before).
+`gld_top_up2_port_saturated`, `gld_top_up2_random_late_answers`, `gld_top_up2_answer_bursts`
+and `gld_top_up2_backlog_bursts` fail on the design before the change and pass now, and every
+top-level test checks both the idle cycles inside packets and the wait between packets.
 
 The error correction as it first landed carried a fault in the lost-page rebuild. A writer
 could be granted its spare page on the cycle that asked for the rebuild, so the drain ran with a
