@@ -468,15 +468,21 @@ count nothing.
 
 A fragment's partial last buffer word, the one that holds its last 1 to 3 payload words, is never
 read, because those words travel in the descriptor. A flip there must count nothing, set no
-trailer bit and change no uplink word. The random tests still flip such words, and
-``ecc_inject`` and ``ecc_partial_words`` put flips there on purpose. Whether a flipped word was a
-full or a partial word is known only once its event is out, so at the end of each test the model
-looks up the word as it was stored among the buffer words of the fragments that went out. A flip
-found in a partial word fails the test if the word was read, and its count is left out of the
-expected ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE``. Such a word stays unread until its page is
-written again, which is no error, while a flip in a full word that is written again before its
-read still fails the tests that do not allow it. Tests that need a number of flips read expect
-only those in full words.
+trailer bit and change no uplink word. Such words stay unread on free pages, so nearly every
+unread buffer word is a partial one, and a flip of a random unread word is almost never read.
+The random tests and ``ecc_double_buffer`` therefore pick a word that is surely full: an unread
+word whose next word in the same page was written after it. A fragment owns its pages and
+stores its words in order from the start of its first page, so such a word is not the
+fragment's last. The last word of a page is never picked this way. The model must then find
+each such word among the full words, or the test fails. In the random tests, 10% of the buffer
+flips still take any unread word, and ``ecc_inject`` and ``ecc_partial_words`` put flips in
+partial words on purpose. Whether a flipped word was a full or a partial word is known only
+once its event is out, so at the end of each test the model looks up the word as it was stored
+among the buffer words of the fragments that went out. A flip found in a partial word fails the
+test if the word was read, and its count is left out of the expected ``ECC_CORRECTED`` and
+``ECC_UNCORRECTABLE``. Such a word stays unread until its page is written again, which is no
+error, while a flip in a full word that is written again before its read still fails the tests
+that do not allow it. Tests that need a number of flips read expect only those in full words.
 
 A double error is handed to the model when its read is seen:
 
@@ -543,7 +549,8 @@ The tests that reach the macros by name build from ``dv/tb/gld_tb_ecc.f``, which
        fragment's second page holds only its partial word
      - partial words never read, E6
    * - ``ecc_double_buffer``
-     - 400 triggers, 12 buffer words with two flips, eight within a codeword and four across
+     - 400 triggers, 12 full buffer words with two flips, eight within a codeword and four
+       across. All 12 must be read and the eight double errors counted
      - trailer bit, E4, E6
    * - ``ecc_double_link``
      - five chains of four pages per case with the uplink held, a double flip in a link entry

@@ -35,6 +35,8 @@ module gld_sram_model #(
   bit watched [WORDS];
   bit log_writes;
   int last_read;
+  longint unsigned writes;
+  longint unsigned write_number [WORDS];
   int watched_reads[$];
   int watched_writes[$];
   int write_log[$];
@@ -47,6 +49,12 @@ module gld_sram_model #(
 
   function automatic bit is_unread(logic [AddressWidth-1:0] address);
     return unread[address];
+  endfunction
+
+  // Whether the latest write of `later` came on a later edge than the latest
+  // write of `earlier`
+  function automatic bit written_after(logic [AddressWidth-1:0] later, logic [AddressWidth-1:0] earlier);
+    return write_number[later] > write_number[earlier];
   endfunction
 
   function automatic int unread_count();
@@ -171,6 +179,8 @@ module gld_sram_model #(
           if (watched[address]) watched_writes.push_back(int'(address));
           if (log_writes) write_log.push_back(int'(address));
           if (log_writes) write_mask_log.push_back(bit_mask);
+          writes <= writes + 1;
+          write_number[address] <= writes + 1;
           written[address] <= 1'b1;
           watched[address] <= 1'b0;
           unread[address] <= !port_read[port];

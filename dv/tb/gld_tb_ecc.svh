@@ -45,7 +45,7 @@ endfunction
 // a position is the column of the macro word (the 256x16 slice of a
 // descriptor starts at 128). A test that knows its fragment sizes sets
 // partial on a flip of a fragment's partial last word, which must never be
-// read.
+// read. Full marks a buffer word picked as a full word of its fragment.
 typedef struct {
   int          target;
   int          address;
@@ -54,6 +54,7 @@ typedef struct {
   longint      cycle;
   int unsigned stored[4];
   bit          partial;
+  bit          full;
 } ecc_flip_t;
 
 ecc_flip_t ecc_pending[$];
@@ -165,10 +166,30 @@ function automatic int ecc_pick_link();
   return candidates[$urandom_range(candidates.size() - 1)];
 endfunction
 
-// A random unread word of the target that holds no flip yet, or -1
-function automatic int ecc_pick(int target);
+// A random unread buffer word that holds no flip yet and is surely a full
+// word of its fragment, or -1. A fragment owns its pages and stores its
+// words in order from the start of its first page, so a word whose next
+// word in the page was written after it is not the fragment's last. Partial
+// last words are never read and pile up unread on free pages, so a plain
+// pick of an unread word nearly always lands on one. The last word of a
+// page is never picked, because its successor is on a page we cannot name.
+function automatic int ecc_pick_full_buffer();
+  int candidates[$];
+  for (int address = 0; address < EccWords[EccBuffer]; address++) begin
+    if (address % WordsPerPage == WordsPerPage - 1) continue;
+    if (!`GLD_ECC_DATA0.is_unread(11'(address)) || ecc_is_pending(EccBuffer, address)) continue;
+    if (`GLD_ECC_DATA0.written_after(11'(address + 1), 11'(address))) candidates.push_back(address);
+  end
+  if (candidates.size() == 0) return -1;
+  return candidates[$urandom_range(candidates.size() - 1)];
+endfunction
+
+// A random unread word of the target that holds no flip yet, or -1. A
+// buffer word is a full word unless any_word is set.
+function automatic int ecc_pick(int target, bit any_word = 0);
   int address;
   if (target == EccLink) return ecc_pick_link();
+  if (target == EccBuffer && !any_word) return ecc_pick_full_buffer();
   for (int attempt = 0; attempt < 8; attempt++) begin
     case (target)
       EccBuffer: address = `GLD_ECC_DATA0.pick_unread();
@@ -240,10 +261,14 @@ function automatic void ecc_positions(inout ecc_flip_t f, input int k, input int
 endfunction
 
 // One flip of `count` bits in codeword 0 (or a random codeword of a buffer
-// word), or with `across` one bit in each codeword of a buffer word
-function automatic bit ecc_flip_random(int target, int count, bit across, int address = -1);
+// word), or with `across` one bit in each codeword of a buffer word. With
+// no address, a buffer word is a full word unless any_word is set.
+function automatic bit ecc_flip_random(int target, int count, bit across, int address = -1, bit any_word = 0);
   ecc_flip_t f;
-  if (address < 0) address = ecc_pick(target);
+  if (address < 0) begin
+    address = ecc_pick(target, any_word);
+    f.full = target == EccBuffer && !any_word;
+  end
   if (address < 0) return 0;
   f.target = target;
   f.address = address;
@@ -315,6 +340,9 @@ function automatic void ecc_settle_buffer(inout longint corrected, inout longint
     if (f.partial && place != 2)
       tb_error($sformatf("buffer word %0d was flipped as a partial last word on edge %0d, but the model finds it %s",
                          f.address, f.cycle, place == 1 ? "a full word" : "in no event"));
+    if (f.full && place == 2)
+      tb_error($sformatf("buffer word %0d was flipped on edge %0d as a full word, its next word written after it, but the model finds it the partial last word of a fragment of L1 ID 0x%08h",
+                         f.address, f.cycle, id));
     if (place == 2) begin
       ecc_partial_flips++;
       ecc_partial_doubles += doubles > 0;
@@ -500,8 +528,15 @@ endfunction
 
 // Random flips about every `every` cycles over the targets in `targets`
 // (a bit mask), single bits only, `across_percent` of the buffer flips with
-// one bit in each codeword
+// one bit in each codeword. Most buffer flips take a full word, and
+// ecc_any_word_percent of them any unread word, which is then nearly always
+// a partial last word that must count nothing.
 bit ecc_random_on;
+int ecc_any_word_percent = 10;
+
+function automatic bit ecc_any_word();
+  return $urandom_range(99) < ecc_any_word_percent;
+endfunction
 
 task automatic ecc_random_loop(int every, int targets, int across_percent);
   forever begin
@@ -513,7 +548,8 @@ task automatic ecc_random_loop(int every, int targets, int across_percent);
     for (int attempt = 0; attempt < 8; attempt++) begin
       target = $urandom_range(EccTargets - 1);
       if (!targets[target]) continue;
-      if (ecc_flip_random(target, 1, target == EccBuffer && $urandom_range(99) < across_percent)) break;
+      if (ecc_flip_random(target, 1, target == EccBuffer && $urandom_range(99) < across_percent, -1, ecc_any_word()))
+        break;
     end
   end
 endtask
@@ -928,12 +964,11 @@ task automatic test_ecc_double_buffer();
   end
   ecc_traffic();
   ecc_end();
-  // A flip that fell in a partial last word is never read
-  if (ecc_doubles_read[EccBuffer] != 8 - ecc_partial_doubles)
-    tb_error($sformatf("%0d of %0d double errors in full words were read", ecc_doubles_read[EccBuffer],
-                       8 - ecc_partial_doubles));
-  if (ecc_flips_read[EccBuffer] != 12 - ecc_partial_flips)
-    tb_error($sformatf("%0d of %0d flipped full words were read", ecc_flips_read[EccBuffer], 12 - ecc_partial_flips));
+  // Every flip took a full word, so each must be read
+  if (ecc_doubles_read[EccBuffer] != 8)
+    tb_error($sformatf("%0d of 8 double errors in full words were read", ecc_doubles_read[EccBuffer]));
+  if (ecc_flips_read[EccBuffer] != 12)
+    tb_error($sformatf("%0d of 12 flipped full words were read", ecc_flips_read[EccBuffer]));
 endtask
 
 // Double flips in link entries. The uplink is held while five chains of
@@ -1311,7 +1346,7 @@ task automatic ecc_mixed_loop(int every, int double_percent, int across_percent,
                               bit link = 0, bit fifo = 0);
   forever begin
     int target, count;
-    bit across;
+    bit across, any_word;
     repeat (uniform(every / 2, every + every / 2)) @(posedge clk);
     if (!ecc_random_on) continue;
     ecc_wait_flip_point();
@@ -1322,6 +1357,7 @@ task automatic ecc_mixed_loop(int every, int double_percent, int across_percent,
     if ((link || fifo) && $urandom_range(2) == 0) target = link && (!fifo || $urandom_range(1)) ? EccLink : EccFifo;
     count = $urandom_range(99) < double_percent ? 2 : 1;
     across = target == EccBuffer && count == 1 && $urandom_range(99) < across_percent;
+    any_word = target == EccBuffer && ecc_any_word();
     // An entry that a reader decodes is unread only from the write that
     // chains its page until the walk reaches it, so we wait up to one flip
     // period for such an entry
@@ -1329,10 +1365,16 @@ task automatic ecc_mixed_loop(int every, int double_percent, int across_percent,
       for (int waited = 0; waited < every && ecc_pick_link() < 0; waited++) ecc_wait_flip_point();
       if (!ecc_random_on || !ports_working()) continue;
     end
+    // A full buffer word waits unread only while its event queues, so we
+    // also wait up to one flip period for one
+    if (target == EccBuffer && !any_word) begin
+      for (int waited = 0; waited < every && ecc_pick_full_buffer() < 0; waited++) ecc_wait_flip_point();
+      if (!ecc_random_on || !ports_working()) continue;
+    end
     // A random FIFO entry is seldom read before it is written again, so
     // take the one the allocator reads next
     if (target == EccFifo && ecc_fifo_ahead() >= 0) void'(ecc_flip_random(target, count, 0, ecc_fifo_ahead()));
-    else if (target != EccFifo) void'(ecc_flip_random(target, count, across));
+    else if (target != EccFifo) void'(ecc_flip_random(target, count, across, -1, any_word));
   end
 endtask
 
