@@ -553,10 +553,13 @@ The tests that reach the macros by name build from ``dv/tb/gld_tb_ecc.f``, which
        across. All 12 must be read and the eight double errors counted
      - trailer bit, E4, E6
    * - ``ecc_double_link``
-     - five chains of four pages per case with the uplink held, a double flip in a link entry
-       that the walk will act on, then the uplink trickling until ``ECC_UNCORRECTABLE`` counts
-       it. ``PAGES_LOST`` must show the pages after it then, with the uplink held, and again
-       once the event is out, while a later chain holds pages
+     - five chains of four pages per case (49 payload words, so the fourth page holds only the
+       partial last word) with the uplink held, a double flip in a link entry that the walk
+       will act on, then the uplink trickling until ``ECC_UNCORRECTABLE`` counts it. Case ``k``
+       takes page ``k mod 3`` of a chain where that entry is still unread. ``PAGES_LOST`` must
+       show the pages after it then, with the uplink held, and again once the event is out,
+       while a later chain holds pages. The event's trailer bit must be set for a break behind
+       page 0 or 1 and clear for a break behind page 2, which leaves only the partial last word
      - zero words, lost pages, E4
    * - ``ecc_double_fifo``
      - six double flips in the FIFO slot that the allocator takes next, in traffic

@@ -972,21 +972,27 @@ task automatic test_ecc_double_buffer();
 endtask
 
 // Double flips in link entries. The uplink is held while five chains of
-// four pages wait in the buffer (49 words each). The reader walks ahead of
-// the held uplink, so the flip takes an entry of the first four chains that
-// is still unread and not a chain's last, whose entry is never decoded.
-// PAGES_LOST is read while a later chain still holds pages, before the
-// rebuild: the pages after the flipped one are lost.
+// four pages wait in the buffer (49 words each, so the fourth page holds
+// only the partial last word). The reader walks ahead of the held uplink,
+// so the flip takes an entry of the first four chains that is still unread
+// and not a chain's last, whose entry is never decoded. Case k prefers page
+// k mod 3 of its chain. A break behind page 2 leaves only the partial last
+// word, which comes from the descriptor, so that event loses no payload and
+// its trailer bit stays clear, while a break behind page 0 or 1 zeroes full
+// words and sets it. PAGES_LOST is read while a later chain still holds
+// pages, before the rebuild: the pages after the flipped one are lost.
 task automatic test_ecc_double_link();
   int unsigned lost, uncorrectable;
   bring_up();
   ecc_overwrite_allowed = 1;
   set_quota(48);
   for (int k = 0; k < 4; k++) begin
-    int logged[$], candidates[$];
+    int logged[$], candidates[$], preferred[$];
     int chip = k % NumChips;
     int sent = 0, index = -1;
     longint corrupted = board.corrupted_trailers;
+    longint first_event = board.events_seen;
+    longint broken_event;
     serializer.hold = 1;
     only_chip(chip, 40, 4);
     `GLD_ECC_LINK.set_write_log(1);
@@ -1001,8 +1007,11 @@ task automatic test_ecc_double_link();
       if (i < 16 && i % 4 != 3 && ecc_unread(EccLink, logged[i])) candidates.push_back(i);
     end
     $display("ecc_double_link: case %0d, unread entries that a walk decodes at log places %p", k, candidates);
-    if (candidates.size() > 0) index = candidates[$urandom_range(candidates.size() - 1)];
+    foreach (candidates[i]) if (candidates[i] % 4 == k % 3) preferred.push_back(candidates[i]);
+    if (preferred.size() > 0) index = preferred[$urandom_range(preferred.size() - 1)];
+    else if (candidates.size() > 0) index = candidates[$urandom_range(candidates.size() - 1)];
     candidates.delete();
+    broken_event = first_event + index / 4;
     if (index < 0) begin
       tb_error($sformatf("case %0d: every link entry of the first four chains was read with the uplink held", k));
     end else begin
@@ -1023,8 +1032,8 @@ task automatic test_ecc_double_link();
         serializer.mode = ReadyAlways;
         wait_cycles(20);
         reg_read(RegPagesLost, lost);
-        $display("ecc_double_link: case %0d chip %0d, page %0d of its chain, PAGES_LOST %0d once counted, %s", k, chip,
-                 index % 4, lost, board.corrupted_trailers == corrupted ? "its event not yet out" : "its event out");
+        $display("ecc_double_link: case %0d chip %0d, page %0d of chain %0d, PAGES_LOST %0d once counted, %s", k, chip,
+                 index % 4, index / 4, lost, board.events_seen > broken_event ? "its event out" : "its event not yet out");
         if (ecc_doubles_read[EccLink] != k + 1) tb_error($sformatf("case %0d: the flipped link entry was not read", k));
         else if (uncorrectable != k + 1) tb_error($sformatf("case %0d: the double error was never counted", k));
         else if (lost != 3 - index % 4)
@@ -1032,16 +1041,20 @@ task automatic test_ecc_double_link();
                              k, lost, index % 4, 3 - index % 4));
       end
       // Once the event with the broken chain has gone out
-      while (board.corrupted_trailers == corrupted && sent < 4) begin
+      while (board.events_seen <= broken_event && sent < 5) begin
         ecc_send_events(1);
         sent++;
       end
       wait_cycles(50);
       reg_read(RegPagesLost, lost);
-      $display("ecc_double_link: case %0d, PAGES_LOST %0d once its event has gone out", k, lost);
+      $display("ecc_double_link: case %0d, PAGES_LOST %0d once its event has gone out, %0d corrupted trailers", k, lost,
+               board.corrupted_trailers - corrupted);
       if (lost != 3 - index % 4)
         tb_error($sformatf("case %0d: PAGES_LOST %0d once the broken chain's event was out, expected %0d", k, lost,
                            3 - index % 4));
+      if (board.corrupted_trailers - corrupted != (index % 4 < 2))
+        tb_error($sformatf("case %0d: %0d trailers with a corrupted bit once the chain broken behind page %0d of 4 was out, expected %0d",
+                           k, board.corrupted_trailers - corrupted, index % 4, index % 4 < 2));
     end
     serializer.hold = 0;
     drain();
