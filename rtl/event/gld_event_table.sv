@@ -138,7 +138,15 @@ module gld_event_table
   entry_fields_t fields_next;
 
   // Trigger history
+  localparam int unsigned LowW = L1IdW / 2;
+  localparam int unsigned HighW = L1IdW - LowW;
+
   logic [L1IdW-1:0] newest_trigger_q;
+  logic newest_carry_q;
+  logic newest_carry_next;
+  logic [LowW-1:0] after_newest_low;
+  logic [HighW-1:0] after_newest_high;
+  logic [L1IdW-1:0] after_newest;
   logic gap_pending_q;
   logic gap_pending_next;
   logic [L1IdW-1:0] head_l1id_q;
@@ -177,6 +185,7 @@ module gld_event_table
   logic [NumEntries-1:0] entry_state_mismatch;
   logic [NumEntries-1:0] entry_fields_mismatch;
   logic newest_trigger_mismatch;
+  logic newest_carry_mismatch;
   logic gap_pending_mismatch;
   logic head_l1id_mismatch;
   logic epoch_mismatch;
@@ -423,6 +432,29 @@ module gld_event_table
       .mismatch(newest_trigger_mismatch)
   );
 
+  // L1 ID after the newest trigger
+  // We store the carry out of the low half beside the trigger, so the increment runs as two
+  // half-width chains side by side. As one 32-bit chain into the head it missed the clock in
+  // synthesis of the full chip. The carry is formed anew on every edge, so it cannot drift
+  // from the trigger it belongs to.
+  assign newest_carry_next = trigger_valid ? &trigger.l1id[LowW-1:0] : &newest_trigger_q[LowW-1:0];
+
+  gld_tmr_reg #(
+      .T          (logic),
+      .RESET_VALUE(1'b1)
+  ) u_tmr_newest_carry (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (newest_carry_next),
+      .value   (newest_carry_q),
+      .mismatch(newest_carry_mismatch)
+  );
+
+  assign after_newest_low = newest_trigger_q[LowW-1:0] + 1'b1;
+  assign after_newest_high = newest_trigger_q[L1IdW-1:LowW] + HighW'(newest_carry_q);
+  assign after_newest = {after_newest_high, after_newest_low};
+
   // A trigger rejected since the last allocation leaves a gap in front of the next entry
   assign gap_pending_next = trigger_rejected || (gap_pending_q && !allocate);
 
@@ -452,10 +484,10 @@ module gld_event_table
   always_comb begin
     head_l1id_next = head_l1id_q;
     if (empty && !allocate) begin
-      head_l1id_next = newest_trigger_q + 1'b1;
+      head_l1id_next = after_newest;
     end else if (empty || (free && (count_q == CountW'(1'b1)))) begin
       // The new entry is the only open one
-      head_l1id_next = allocate ? trigger.l1id : newest_trigger_q + 1'b1;
+      head_l1id_next = allocate ? trigger.l1id : after_newest;
     end else if (free) begin
       head_l1id_next = step_l1id;
     end
@@ -557,6 +589,7 @@ module gld_event_table
     entry_state_mismatch,
     entry_fields_mismatch,
     newest_trigger_mismatch,
+    newest_carry_mismatch,
     gap_pending_mismatch,
     head_l1id_mismatch,
     epoch_mismatch,
@@ -575,6 +608,10 @@ module gld_event_table
 
   epoch_step_a :
   assert property (@(posedge clk) disable iff (!rst_n) epoch_d == (epoch_q ^ commit_take));
+
+  newest_carry_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      newest_carry_q == &newest_trigger_q[LowW-1:0]);
 
   // Commits are refused upstream while one is pending
   commit_single_a :
