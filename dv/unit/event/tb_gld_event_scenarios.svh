@@ -1009,18 +1009,31 @@ endtask
 
 // A header for a rejected trigger with no entry allocated is older than the head, which is the
 // L1 ID after the newest accept, rejected or not
-task automatic scenario_rejected_head();
+task automatic check_rejected_head(logic [L1IdW-1:0] first);
+  logic [L1IdW-1:0] rejected;
+  rejected = first + Entries;
   cfg_epoch[0].timeout = 16'd200;
-  fill_and_reject(32'd0);
+  fill_and_reject(first);
   drain();
   expect_true(open_entries == 7'd0, "table not empty after every entry timed out");
-  for (int c = 0; c < NumChips; c++) send(c, 8'd64, bcid_of(32'd64), 0, BindLate);
+  for (int c = 0; c < NumChips; c++) begin
+    send(c, rejected[TagW-1:0], bcid_of(rejected), 0, BindLate);
+  end
   drain();
   for (int c = 0; c < NumChips; c++) begin
     expect_true((result_count(c, BindLate) == 1) && (result_count(c, BindRejected) == 0),
                 $sformatf("chip %0d late %0d unmatched %0d, expected 1 and 0", c,
                           result_count(c, BindLate), result_count(c, BindRejected)));
   end
+endtask
+
+task automatic scenario_rejected_head();
+  check_rejected_head(32'd0);
+endtask
+
+// Rejected L1 ID 0000FFFF, so the head moves to 00010000 with a carry into the upper half
+task automatic scenario_rejected_head_carry();
+  check_rejected_head(32'h0000_FFFF - Entries);
 endtask
 
 // A desync with the BCID of the accept after a rejected one is no missed accept. The slot after
@@ -1088,6 +1101,7 @@ task automatic run_scenario(string name);
     "drain": scenario_drain();
     "deadline_uplinks": scenario_deadline_uplinks();
     "rejected_head": scenario_rejected_head();
+    "rejected_head_carry": scenario_rejected_head_carry();
     "rejected_slip": scenario_rejected_slip();
     default: $fatal(1, "unknown test %s", name);
   endcase
