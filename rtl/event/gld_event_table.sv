@@ -609,9 +609,9 @@ module gld_event_table
   epoch_step_a :
   assert property (@(posedge clk) disable iff (!rst_n) epoch_d == (epoch_q ^ commit_take));
 
-  newest_carry_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      newest_carry_q == &newest_trigger_q[LowW-1:0]);
+  // The split increment against a plain one
+  after_newest_a :
+  assert property (@(posedge clk) disable iff (!rst_n) after_newest == newest_trigger_q + 1'b1);
 
   // Commits are refused upstream while one is pending
   commit_single_a :
