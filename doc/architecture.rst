@@ -225,8 +225,9 @@ previous chain's head page has left with its chain end, so one protected registe
 decision. An injected flip from ``ECC_INJECT`` is XORed into the check bits of the next word
 that the arbiter writes.
 
-The link table (16,11), the returned-page FIFO (14,9) and the descriptors (43,36) keep their
-check bits in the spare columns of their macros and are decoded in the cycle after the read,
+The link table (16,11), the returned-page FIFO (14,9) and the descriptors (141,132, with the
+payload words of a fragment's partial last word) keep their check bits in the spare columns of
+their macros and are decoded in the cycle after the read,
 where these small codes fit behind the two-port macros' clock-to-output. The descriptor word
 also holds a flag in three copies that says whether the slot holds a chain. A descriptor with a
 double error no longer gives its page count, but the flag still tells whether the chip's count

@@ -443,13 +443,15 @@ All knowledge of the storage layout sits in one table at the top of ``dv/tb/gld_
      - the 512x16 FIFO macro
      - columns 13:0
    * - descriptor (entry, chip)
-     - the 256x32 and 256x16 pair, address ``4 x entry + chip``
-     - columns 42:0 of the 48 (the 256x32 macro holds 31:0)
+     - four 256x32 slices and one 256x16 slice, address ``4 x entry + chip``
+     - columns 140:0 of the 144 (slice ``k`` of the four holds ``32k + 31:32k``)
 
 The specification does not give the columns, so the table was read off the design's behavior.
 ``gld_top_ecc_random`` checks at its start that every buffer word is written together with its
-half row of check bits. The rest was found once with single and paired flips: each of
-descriptor columns 0 to 42 counts one correction and columns 43 to 47 none, and a data bit of
+half row of check bits. The rest was found once with single and paired flips, when the descriptor was 48 columns: each
+of descriptor columns 0 to 42 counted one correction and columns 43 to 47 none. The 144-column
+descriptor was not measured that way again, and the tests flip its columns 0 to 140 as the
+codeword. A data bit of
 codeword 0 flipped with check column ``c`` is a double error for ``c`` from 0 to 7 and two
 corrections for ``c`` from 8 to 15.
 
@@ -593,9 +595,9 @@ The tests that reach the macros by name build from ``dv/tb/gld_tb_ecc.f``, which
      - double error in a cut fragment
 
 The SECDED codec has a unit test of its own, ``gld_secded_unit``, with the encoder and decoder
-back to back at each width in use (64, 36, 11 and 9 data bits). For each word it checks the
+back to back at each width in use (64, 132, 11 and 9 data bits). For each word it checks the
 word with no flip, every single flip in the codeword and either every pair of flips or 64
-random pairs. The 64-bit and 36-bit widths flip every pair on their first 8 and 16 words, and
+random pairs. The 64-bit and 132-bit widths flip every pair on their first 8 and 4 words, and
 the 11-bit and 9-bit widths on every word, where the 9-bit width takes all 512 values. A single
 flip must return the original data with only ``single_error`` set, and a pair must set only
 ``double_error``. The expected result comes from the flips the test made, never from the

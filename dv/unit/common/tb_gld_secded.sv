@@ -43,13 +43,13 @@ module tb_gld_secded;
       .errors(lane_errors[0])
   );
 
-  // Descriptors
+  // Descriptors with the partial last word
   tb_gld_secded_lane #(
-      .DataW      (36),
-      .Words      (300),
-      .PairWords  (16),
+      .DataW      (132),
+      .Words      (150),
+      .PairWords  (4),
       .RandomPairs(64)
-  ) u_lane_36 (
+  ) u_lane_132 (
       .clk   (clk),
       .done  (lane_done[1]),
       .errors(lane_errors[1])
@@ -113,8 +113,8 @@ module tb_gld_secded_lane #(
     ExpectDouble
   } expect_e;
 
-  if (DataW > 64) begin : gen_width_check
-    $fatal(1, "tb_gld_secded_lane: random words are 64 bits wide at most");
+  if (DataW > 160) begin : gen_width_check
+    $fatal(1, "tb_gld_secded_lane: random words are 160 bits wide at most");
   end
 
   word_t data = '0;
@@ -164,7 +164,7 @@ module tb_gld_secded_lane #(
   );
 
   function automatic word_t random_word();
-    return word_t'({$urandom, $urandom});
+    return word_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
   endfunction
 
   function automatic word_t word_value(int unsigned index);
