@@ -189,24 +189,22 @@ The verification and implementation documents give the details and say what was 
 
 ## Known issues
 
-- The trailer-to-first-word bound of 32 cycles is not guaranteed. An event starts only once its
-  reader is far enough ahead, by up to six cycles when chips 0 to 2 send fragments of
-  `4n - 3` words, so that no packet has an idle cycle inside it. With the reader on its own
-  slots such an event can start 31 to 34 cycles after its last trailer. Seed 3 of
-  `gld_top_packet_no_idle` gives 33 and is listed in `dv/known_failures.txt`, and
-  `gld_top_ecc_release_race` and `gld_top_same_cycle_trailers` reach 32 (`make test` on
-  `2cc3f29`). Two attempts shortened the path: the reader queues a chain's head page as it takes
-  the command, and the formatter counts the reader's reads. A read straight from the command
-  would save a cycle but missed the clock by 2.99 ns in synthesis.
-- With a backlog of events made only of `4n - 3`-word fragments and the readers held to their
-  own slots, a reader needs three cycles more per event than its uplink sends, so the uplink
-  waits between packets (never inside one), which the specification's Sharing an uplink
-  forbids while packets are waiting.
-- Full-size synthesis misses the clock with ideal clocks by 0.53 ns on `522c116`, in the
-  formatter of uplink 1 from its packet state through the start decision into its CRC state.
-  It meets by the layout estimate (+0.64 ns), the uplink scheduler meets both figures alone and
-  its layout meets the slow corner by 4.81 ns. Two misses before it were fixed in the RTL
-  (implementation document, section Synthesis).
+- A backlog of events whose four fragments are all empty leaves the uplink busy about 70% of the
+  time, by the design review's count (section Event start and the partial last word): each
+  scheduler reads an event's four descriptors over the shared descriptor port in about 13 cycles
+  and the packet has 9 words. The specification's pointer bound allows that wait, and such
+  events carry no payload, but no test measures it.
+- An `ECC_INJECT` flip that lands on a fragment's partial last word is never read, so it is
+  never counted (specification, Error injection). Software that checks the error path with
+  short fragments only sees no count.
+- A double error in a descriptor also costs the payload words of the fragment's partial last
+  word, which the descriptor now carries: the fragment goes out empty with its trailer bit set,
+  where the same error in a buffer word would cost only the trailer bit.
+- A chain's last page that holds only a partial word is freed without a read, in chain order,
+  and waits for room in its reader's release FIFO. While the other reader frees a page on every
+  cycle, the reads behind that page wait too. No test saw a payload word late
+  (`payload_in_time_a` in every test), and the wait ends once the other reader's prefetch path
+  is full, but no bound is proved.
 - The reference model leaves open whether an unbound header counts as late, duplicate,
   unmatched, desync or quarantined, so the head of the table and the missed-accept rule are
   checked by directed tests only (`gld_top_late_after_reject`, `gld_top_desync_after_reject`
