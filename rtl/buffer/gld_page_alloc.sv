@@ -141,6 +141,9 @@ module gld_page_alloc
   // Returned-page FIFO
   queue_t queue;
   queue_t queue_next;
+  (* keep *) logic [PageIndexW-1:0] read_pointer_up;
+  (* keep *) logic [CountW-1:0] queue_count_up;
+  (* keep *) logic [CountW-1:0] queue_count_down;
   logic ram_write;
   logic [PageIndexW-1:0] ram_write_page;
   logic ram_read;
@@ -177,9 +180,11 @@ module gld_page_alloc
   spare_slot_t [NumChips-1:0] spare_slot;
   spare_slot_t [NumChips-1:0] spare_slot_next;
   logic [NumChips-1:0] spare_slot_mismatch;
+  logic [NumChips-1:0] slot_held;
   logic [NumChips-1:0] slot_offer;
   logic [NumChips-1:0] grant_request;
   logic own_spare;
+  logic certain_pop;
   logic [NumChips-1:0] slot_request;
   logic [NumChips-1:0] slot_write;
   logic [ChipW-1:0] slot_index;
@@ -264,7 +269,8 @@ module gld_page_alloc
       || (slot_count != '0);
 
   for (genvar chip = 0; chip < NumChips; chip++) begin : gen_offer
-    assign slot_offer[chip] = spare_slot[chip].valid || offer_valid;
+    assign slot_held[chip]  = spare_slot[chip].valid;
+    assign slot_offer[chip] = slot_held[chip] || offer_valid;
   end
 
   assign grant_request = page_request & grant_eligible & slot_offer & {NumChips{!loss.hold}};
@@ -352,8 +358,14 @@ module gld_page_alloc
   // FIFO into the lost count, which it then clears.
   assign drain_pop = loss.draining && prefetch_valid;
   assign prefetch_pop = (grant_any && !own_spare && !fresh_left) || drain_pop;
+
+  // The read ahead counts on a grant's pop only when no requesting chip has a spare in its slot.
+  // Which chip wins comes too late for the returned-page pointers, and a grant of a slot's own
+  // page pops nothing, so while such a chip asks the read waits for room without the pop.
+  assign certain_pop = (grant_any && !fresh_left && ((grant_request & slot_held) == '0))
+      || drain_pop;
   assign ram_read = (queue.count != '0) && !loss.draining
-      && ((32'(prefetch_count) + 32'(queue.fetch_inflight) - 32'(prefetch_pop)) < PrefetchDepth);
+      && ((32'(prefetch_count) + 32'(queue.fetch_inflight) - 32'(certain_pop)) < PrefetchDepth);
 
   gld_secded_enc #(
       .DataW(PageIndexW)
@@ -450,15 +462,27 @@ module gld_page_alloc
   );
 
   // Returned-page pointers and count
+  // The read and the write come late in the cycle, so the moved values are kept nets and the two
+  // only select among them.
+  assign read_pointer_up  = queue.read_pointer + 1'b1;
+  assign queue_count_up   = queue.count + 1'b1;
+  assign queue_count_down = queue.count - 1'b1;
+
   always_comb begin
     queue_next = queue;
     if (ram_write) begin
       queue_next.write_pointer = queue.write_pointer + 1'b1;
     end
     if (ram_read) begin
-      queue_next.read_pointer = queue.read_pointer + 1'b1;
+      queue_next.read_pointer = read_pointer_up;
     end
-    queue_next.count = queue.count + CountW'(ram_write) - CountW'(ram_read);
+    case ({
+      ram_write, ram_read
+    })
+      2'b10:   queue_next.count = queue_count_up;
+      2'b01:   queue_next.count = queue_count_down;
+      default: queue_next.count = queue.count;
+    endcase
     queue_next.fetch_inflight = ram_read;
     if (rebuild) begin
       queue_next = '0;
@@ -808,6 +832,10 @@ module gld_page_alloc
 
   prefetch_push_a :
   assert property (@(posedge clk) disable iff (!rst_n) queue.fetch_inflight |-> prefetch_in_ready);
+
+  // The read ahead never counts on a pop that does not happen
+  certain_pop_a :
+  assert property (@(posedge clk) disable iff (!rst_n) certain_pop |-> prefetch_pop);
 
   release_needs_used_a :
   assert property (@(posedge clk) disable iff (!rst_n)
