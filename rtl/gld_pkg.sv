@@ -292,11 +292,30 @@ package gld_pkg;
     logic [ChipW-1:0]  chip;
   } gld_desc_req_t;
 
+  // The head page's shape comes with the command, worked out where the descriptor is answered,
+  // so the reader's walker takes a command with no arithmetic behind the scheduler's queue.
   typedef struct packed {
     logic [PageW-1:0] head_page;
     logic [FragWordsW-1:0] words;
     logic [ChipW-1:0] chip;
+    logic single_page;
+    logic no_full_word;
+    logic [$clog2(WordsPerPage)-1:0] head_last_word;
   } gld_read_cmd_t;
+
+  function automatic gld_read_cmd_t read_command(
+      logic [PageW-1:0] head_page, logic [FragWordsW-1:0] words, logic [ChipW-1:0] chip);
+    localparam int unsigned Lanes = BufWordW / UpW;
+    localparam int unsigned WordIndexBits = $clog2(WordsPerPage);
+    gld_read_cmd_t command;
+    command.head_page = head_page;
+    command.words = words;
+    command.chip = chip;
+    command.single_page = (words <= FragWordsW'(WordsPerPage * Lanes));
+    command.no_full_word = (words < FragWordsW'(Lanes));
+    command.head_last_word = WordIndexBits'((words >> $clog2(Lanes)) - 1'b1);
+    return command;
+  endfunction
 
   // Uplink control, registers to the uplink unit, acting at once
   typedef struct packed {

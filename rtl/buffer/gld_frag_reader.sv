@@ -132,7 +132,7 @@ module gld_frag_reader
   logic walk_step;
   logic walk_push;
   logic walk_last_page;
-  logic [FragWordsW-1:0] entry_lanes;
+  logic walk_page_empty;
   gld_read_page_t walk_entry;
   logic page_push;
   logic page_in_ready;
@@ -267,8 +267,8 @@ module gld_frag_reader
   // the next cycle. Every page of a longer chain is queued, also a last one with no full word,
   // because its release must follow the pages before it, but a fill page with no full word is
   // left out.
-  assign command_single = (command.words <= FragWordsW'(PageLanes));
-  assign command_short = (command.words < FragWordsW'(LanesPerWord));
+  assign command_single = command.single_page;
+  assign command_short = command.no_full_word;
   assign command_push = (walk.state == WalkIdle) && command_valid
       && (command_short ? short_in_ready : page_in_ready) && (command_single || !head.open);
   assign link_read_request = (walk.state == WalkRead) && !walk.broken;
@@ -301,7 +301,8 @@ module gld_frag_reader
   assign link_broken = link_checked && link_double;
   // The pages behind a broken link are given up as the walk stops, one chain at a time. The
   // head page is queued already, so its decode waits for no room in the page queue.
-  assign walk_push = !walk.first && !(walk.broken && walk_entry.empty);
+  assign walk_page_empty = walk_last_page && (walk.lanes_left < FragWordsW'(LanesPerWord));
+  assign walk_push = !walk.first && !(walk.broken && walk_page_empty);
   assign walk_step = (walk.state == WalkDecode) && (!walk_push || page_in_ready)
       && (!link_broken || abandon_ready);
   assign page_push = (command_push && !command_short) || (walk_step && walk_push);
@@ -309,25 +310,20 @@ module gld_frag_reader
   assign abandon_owner = walk.owner;
   assign abandon_pages = PageCountW'((walk.lanes_left - 1'b1) >> PageShift);
 
-  // Lanes of the page to queue, a whole page unless it is the fragment's last
+  // Page to queue, a whole page unless it is the fragment's last. A command's head page comes
+  // with its shape worked out, which keeps arithmetic off the path from the scheduler's queue.
   always_comb begin
     if (walk.state == WalkIdle) begin
-      entry_lanes = command_single ? command.words : FragWordsW'(PageLanes);
-    end else begin
-      entry_lanes = walk_last_page ? walk.lanes_left : FragWordsW'(PageLanes);
-    end
-  end
-
-  always_comb begin
-    walk_entry.last_word = WordIndexW'((entry_lanes >> LaneW) - 1'b1);
-    walk_entry.empty = (entry_lanes < FragWordsW'(LanesPerWord));
-    if (walk.state == WalkIdle) begin
+      walk_entry.last_word = command_single ? command.head_last_word : '1;
+      walk_entry.empty = command_short;
       walk_entry.page = command.head_page;
       walk_entry.owner = command.chip;
       walk_entry.fill = 1'b0;
       walk_entry.fragment_start = 1'b1;
       walk_entry.chain_end = command_single;
     end else begin
+      walk_entry.last_word = walk_last_page ? WordIndexW'((walk.lanes_left >> LaneW) - 1'b1) : '1;
+      walk_entry.empty = walk_page_empty;
       walk_entry.page = walk.page;
       walk_entry.owner = walk.owner;
       walk_entry.fill = walk.broken;
@@ -688,6 +684,12 @@ module gld_frag_reader
       || out_lane_mismatch;
 
 `ifndef SYNTHESIS
+  // The head page's shape agrees with the command's length
+  command_shape_a :
+  assert property (@(posedge clk) disable iff (!rst_n) read_cmd_valid |-> read_cmd == read_command(
+      read_cmd.head_page, read_cmd.words, read_cmd.chip
+  ));
+
   // Prefetch room bound
   prefetch_bound_a :
   assert property (@(posedge clk) disable iff (!rst_n)

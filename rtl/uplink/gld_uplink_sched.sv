@@ -569,10 +569,7 @@ module gld_uplink_sched
     assign command_push = answer && (answered_desc.words != '0);
 
     always_comb begin
-      command_in = '0;
-      command_in.head_page = desc_rsp.head_page;
-      command_in.words = desc_rsp.words;
-      command_in.chip = answer_chip;
+      command_in = read_command(desc_rsp.head_page, desc_rsp.words, answer_chip);
     end
 
     gld_fifo #(

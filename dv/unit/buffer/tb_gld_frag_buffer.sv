@@ -994,11 +994,7 @@ module tb_gld_frag_buffer;
             reading.push_back(f);
             command_frag[u] = f;
             read_cmd_valid[u] <= 1'b1;
-            read_cmd[u] <= '{
-                head_page: PageW'(f.head),
-                words: FragWordsW'(f.words),
-                chip: ChipW'(f.chip)
-            };
+            read_cmd[u] <= read_command(PageW'(f.head), FragWordsW'(f.words), ChipW'(f.chip));
           end
         end
       end
