@@ -31,10 +31,11 @@ export ADDITIONAL_FAST_LIBS = $(foreach m,$(UNIT_MACROS),$(SRAM_VIEWS)/lib/$(m)_
 export ADDITIONAL_TYP_LIBS = $(foreach m,$(UNIT_MACROS),$(SRAM_VIEWS)/lib/$(m)_typ_1p20V_25C.lib)
 export ADDITIONAL_GDS = $(foreach m,$(UNIT_MACROS),$(SRAM_VIEWS)/gds/$(m).gds)
 export PDN_TCL = $(LAYOUT_HOME)/pdn_macros.tcl
-# Two 2048x64 macros of 784 x 627 um and five smaller ones. With the second
-# reader the cells took 105% of the rows that 2000 x 1700 um left them.
-export DIE_AREA = 0 0 2200 1800
-export CORE_AREA = 30 30 2170 1770
+# Two 2048x64 macros of 784 x 627 um and eight smaller ones. With the second
+# reader the cells took 105% of the rows that 2000 x 1700 um left them, and with
+# the descriptor's five macros 86% of those of 2140 x 1740 um.
+export DIE_AREA = 0 0 2460 2160
+export CORE_AREA = 30 30 2430 2130
 export MACRO_PLACE_HALO = 20 20
 export PLACE_DENSITY = 0.55
 else

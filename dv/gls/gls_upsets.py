@@ -332,11 +332,11 @@ def main():
                         help="regular expression of the two data macros of the fragment buffer")
     parser.add_argument("--check-macro", default=r"u_frag_buffer\.u_check\.",
                         help="regular expression of the check-bit macro of the fragment buffer")
-    # gld_read_tag_t is {valid, last_lane[1:0], owner[1:0], fill, fragment_start}
+    # gld_read_tag_t is {valid, owner[1:0], fill, fragment_start}
     parser.add_argument("--reader-tag", default="u_frag_buffer.gen_reader[{reader}].u_reader.u_tmr_inflight",
                         help="protected register of each reader's in-flight word, {reader} for its number")
     parser.add_argument("--readers", type=int, default=2)
-    parser.add_argument("--tag-valid-bit", type=int, default=6)
+    parser.add_argument("--tag-valid-bit", type=int, default=4)
     parser.add_argument("--tag-fill-bit", type=int, default=1)
     parser.add_argument("--clock-pin", default="CLK")
     parser.add_argument("--data-pin", default="D")
