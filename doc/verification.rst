@@ -1159,12 +1159,12 @@ their register assignment, with the same fault as before.
 ``MUTANT_JOBS=3 make mutants-ci`` on commit ``d0f440d`` reports 29 rows killed, three proved
 equivalent and two waived, with no row left that is neither killed nor accepted. The run took
 329 s of wall clock, of which the proofs took 124 s, while other jobs were loading the machine.
-The lines in the table are those of that run. The split of the event table into modules
-(microarchitecture document, section Event table and matcher) later moved M008, M033, M061 and
-M064, and the tables here give their new files and lines. In ``bash .ci/run`` on commit ``e3b5ed8``,
-after the fragment writer's redesign took out the line of M034, the step reported 28 rows
-killed, three proved equivalent and two waived in 249 s, and the rows follow their lines as
-they stand there.
+In ``bash .ci/run`` on commit ``e3b5ed8``, after the fragment writer's redesign took out the
+line of M034, the step reported 28 rows killed, three proved equivalent and two waived in 249 s.
+Later work has moved many lines since, and the notes in ``dv/mutants/mutants.tsv`` say which
+rows were re-pointed and why. The tables in this section give every row's file and line as they
+stood in the last full run, on commit ``8934551`` (see the draw over the partial last word
+below).
 
 .. list-table::
    :header-rows: 1
@@ -1179,14 +1179,14 @@ they stand there.
      - Result
    * - M006
      - buffer
-     - buffer/gld_frag_writer.sv:323
+     - buffer/gld_record_packer.sv:97
      - ``rank = rank + 1;``
      - ``rank = rank - 1;``
      - gld_frag_buffer_exact
      - killed
    * - M007
      - event
-     - event/gld_chip_health.sv:242
+     - event/gld_chip_health.sv:251
      - ``if (force_quarantine[c]) begin``
      - ``if (force_quarantine[c + 1]) begin``
      - gld_event_random
@@ -1200,91 +1200,91 @@ they stand there.
      - killed
    * - M009
      - regs
-     - regs/gld_regs.sv:372
+     - regs/gld_regs_cam_staging.sv:75
      - ``cam_view = staging.writes[slot].entry;``
      - ``cam_view = staging.writes[slot + 1].entry;``
      - gld_regs_unit
      - killed
    * - M012
      - buffer
-     - buffer/gld_frag_writer.sv:496
+     - buffer/gld_frag_writer.sv:396
      - ``fsm_next.flush_due = 1'b0;``
      - ``fsm_next.flush_due = 1'b1;``
      - gld_frag_buffer_deadline_flush
      - killed
    * - M014
      - event
-     - event/gld_chip_health.sv:210
+     - event/gld_chip_health.sv:219
      - ``history_next.valid = {history_q.valid[History-2:0], 1'b1};``
      - ``history_next.valid = {history_q.valid[History-2:0], 1'b0};``
      - gld_event_health
      - killed
    * - M015
      - regs
-     - regs/gld_regs.sv:253
+     - regs/gld_regs.sv:138
      - ``strobe_mask[byte_index*8+:8] = {8{pstrb[byte_index]}};``
      - ``strobe_mask[byte_index*8+:8] = {8{pstrb[byte_index + 1]}};``
      - gld_regs_unit
      - killed
    * - M016
      - event
-     - event/gld_event_matcher.sv:274
+     - event/gld_event_matcher.sv:338
      - ``assign next_allocated = allocate && (tail_entry == next_entry);``
      - ``assign next_allocated = allocate && (tail_entry != next_entry);``
      - gld_event_classify
      - killed
    * - M017
      - buffer
-     - buffer/gld_frag_buffer.sv:143
+     - buffer/gld_frag_buffer.sv:216
      - ``.buf_write_ready   (buf_write_ready[chip]),``
      - ``.buf_write_ready   (buf_write_ready[chip + 1]),``
      - gld_frag_buffer_exact
      - killed
    * - M019
      - buffer
-     - buffer/gld_frag_buffer.sv:123
+     - buffer/gld_frag_buffer.sv:197
      - ``.token_valid       (token_valid[chip]),``
      - ``.token_valid       (token_valid[chip + 1]),``
      - gld_frag_buffer_exact
      - killed
    * - M022
      - buffer
-     - buffer/gld_frag_buffer.sv:122
+     - buffer/gld_frag_buffer.sv:196
      - ``.chip_reset        (chip_reset[chip]),``
      - ``.chip_reset        (chip_reset[chip + 1]),``
      - gld_frag_buffer_reset
      - killed
    * - M023
      - common
-     - mem/gld_ram_2p.sv:113
+     - mem/gld_ram_2p.sv:131
      - ``.A_BIST_EN  (1'b0),``
      - ``.A_BIST_EN  (1'b1),``
      - gld_frag_buffer_exact
      - killed
    * - M024
      - buffer
-     - buffer/gld_frag_buffer.sv:127
+     - buffer/gld_frag_buffer.sv:201
      - ``.writer_entry      (writer_entry[chip]),``
      - ``.writer_entry      (writer_entry[chip + 1]),``
      - gld_frag_buffer_pressure
      - killed
    * - M025
      - buffer
-     - buffer/gld_buf_arbiter.sv:43
+     - buffer/gld_buf_arbiter.sv:102
      - ``assign urgent_any = (urgent_request != '0);``
      - ``assign urgent_any = (urgent_request == '0);``
      - gld_frag_buffer_pressure
      - killed
    * - M026
      - buffer
-     - buffer/gld_frag_reader.sv:185
-     - ``assign fetch_last_word = (fetch_word == page_head.last_lane[PageLaneW-1:LaneW]);``
-     - ``assign fetch_last_word = (fetch_word != page_head.last_lane[PageLaneW-1:LaneW]);``
+     - buffer/gld_frag_reader.sv:430
+     - ``assign fetch_last_word = (fetch_word == page_head.last_word);``
+     - ``assign fetch_last_word = (fetch_word != page_head.last_word);``
      - gld_frag_buffer_exact
      - killed
    * - M027
      - common
-     - mem/gld_ram_2p.sv:114
+     - mem/gld_ram_2p.sv:132
      - ``.A_BIST_MEN (1'b0),``
      - ``.A_BIST_MEN (1'b1),``
      - gld_frag_buffer_exact
@@ -1298,14 +1298,14 @@ they stand there.
      - killed
    * - M029
      - buffer
-     - buffer/gld_frag_buffer.sv:124
+     - buffer/gld_frag_buffer.sv:198
      - ``.token_ready       (token_ready[chip]),``
      - ``.token_ready       (token_ready[chip + 1]),``
      - gld_frag_buffer_exact
      - killed
    * - M031
      - event
-     - event/gld_chip_health.sv:389
+     - event/gld_chip_health.sv:414
      - ``chip_excluded[c] = (health_q[c] == HealthQuarantined) ||``
      - ``chip_excluded[c + 1] = (health_q[c] == HealthQuarantined) ||``
      - gld_event_health
@@ -1330,17 +1330,17 @@ they stand there.
      - ``low = {1'b0, value[CostW-1:0]} - {1'b0, cost};``
      - ``low = {1'b1, value[CostW-1:0]} - {1'b0, cost};``
      - gld_frag_buffer_credit
-     - killed
+     - left the table
    * - M035
      - uplink
-     - uplink/gld_uplink_formatter.sv:347
+     - uplink/gld_uplink_formatter.sv:475
      - ``packet_next.active = 1'b0;``
      - ``packet_next.active = 1'b1;``
      - gld_uplink_random
      - proved equivalent
    * - M036
      - regs
-     - regs/gld_regs.sv:914
+     - regs/gld_regs.sv:416
      - ``tmr_mismatch <= 1'b0;``
      - ``tmr_mismatch <= 1'b1;``
      - gld_regs_unit
@@ -1354,35 +1354,35 @@ they stand there.
      - killed
    * - M038
      - buffer
-     - buffer/gld_frag_reader.sv:228
-     - ``pending_release_next.valid = 1'b1;``
-     - ``pending_release_next.valid = 1'b0;``
+     - buffer/gld_frag_reader.sv:532
+     - ``assign fetch_release = page_pop && !page_head.fill;``
+     - ``assign fetch_release = 1'b0;``
      - gld_frag_buffer_exact
      - killed
    * - M039
      - event
-     - event/gld_chip_health.sv:143
+     - event/gld_chip_health.sv:150
      - ``for (int unsigned c = 0; c < NumChips; c++) begin``
      - ``for (int unsigned c = 0; c <= NumChips; c++) begin``
      - gld_event_health
      - proved equivalent
    * - M040
      - regs
-     - gld_trigger_throttle.sv:37
+     - gld_trigger_throttle.sv:40
      - ``busy_next = 1'b0;``
      - ``busy_next = 1'b1;``
      - gld_trigger_throttle_unit
      - killed
    * - M041
      - event
-     - event/gld_chip_health.sv:321
+     - event/gld_chip_health.sv:334
      - ``.load    (1'b1),``
      - ``.load    (1'b0),``
      - gld_event_merge
      - killed
    * - M042
      - regs
-     - gld_trigger_throttle.sv:43
+     - gld_trigger_throttle.sv:46
      - ``.RESET_VALUE(1'b1)``
      - ``.RESET_VALUE(1'b0)``
      - gld_trigger_throttle_unit
@@ -1396,21 +1396,21 @@ they stand there.
      - proved equivalent
    * - M044
      - uplink
-     - uplink/gld_uplink_sched.sv:256
+     - uplink/gld_uplink_sched.sv:405
      - ``.load    (1'b1),``
      - ``.load    (1'b0),``
      - gld_uplink_random
      - killed
    * - M045
      - uplink
-     - uplink/gld_monitor_queue.sv:64
+     - uplink/gld_monitor_queue.sv:68
      - ``.tmr_mismatch(queue_mismatch[chip])``
      - ``.tmr_mismatch(queue_mismatch[chip + 1])``
      - gld_top_upset_directed
      - killed
    * - M046
      - event
-     - event/gld_chip_health.sv:163
+     - event/gld_chip_health.sv:170
      - ``.load    (1'b1),``
      - ``.load    (1'b0),``
      - gld_event_health
@@ -1472,30 +1472,30 @@ M048 is killed by a directed test written for it.
      - Result
    * - M047
      - regs
-     - regs/gld_regs_counters.sv:136
+     - regs/gld_regs_counters.sv:168
      - ``counter < AllGlobal``
      - ``counter <= AllGlobal``
      - gld_regs_unit
      - proved equivalent
    * - M048
      - buffer
-     - buffer/gld_page_alloc.sv:487
+     - buffer/gld_page_alloc.sv:585
      - ``charged_fall[chip] = held_down[chip];``
      - ``charged_fall[chip + 1] = held_down[chip];``
      - gld_frag_buffer_ecc_strand_race
      - killed
    * - M049
      - buffer
-     - buffer/gld_page_alloc.sv:630
+     - buffer/gld_page_alloc.sv:737
      - ``chip < NumChips``
      - ``chip <= NumChips``
      - gld_frag_buffer_ecc
      - killed
    * - M050
      - buffer
-     - buffer/gld_page_alloc.sv:613
-     - ``&& !(release_valid && ...)``
-     - ``&& (release_valid && ...)``
+     - buffer/gld_page_alloc.sv:721
+     - ``&& !release_valid``
+     - ``&& release_valid``
      - gld_frag_buffer_ecc
      - killed
    * - M051
@@ -1507,21 +1507,21 @@ M048 is killed by a directed test written for it.
      - proved equivalent
    * - M052
      - regs
-     - regs/gld_regs.sv:312
+     - regs/gld_regs_control.sv:45
      - ``ctrl_word[CtrlReclaim] = reclaim;``
      - ``ctrl_word[CtrlReclaim + 1] = reclaim;``
      - gld_regs_unit
      - killed
    * - M053
      - buffer
-     - buffer/gld_page_alloc.sv:433
+     - buffer/gld_page_alloc.sv:525
      - ``+ CountW'(queue.fetch_inflight)``
      - ``- CountW'(queue.fetch_inflight)``
      - gld_frag_buffer_exact
      - killed
    * - M054
      - buffer
-     - buffer/gld_desc_store.sv:264
+     - buffer/gld_desc_store.sv:286
      - ``desc_rsp_valid && status.corrected``
      - ``desc_rsp_valid || status.corrected``
      - gld_frag_buffer_ecc
@@ -1535,7 +1535,7 @@ M048 is killed by a directed test written for it.
      - killed
    * - M056
      - buffer
-     - buffer/gld_frag_buffer.sv:206
+     - buffer/gld_frag_buffer.sv:241
      - ``assign chain_stored[chip] = ...``
      - ``assign chain_stored[chip + 1] = ...``
      - gld_frag_buffer_ecc
@@ -1549,7 +1549,7 @@ M048 is killed by a directed test written for it.
      - proved equivalent
    * - M058
      - buffer
-     - buffer/gld_page_alloc.sv:668
+     - buffer/gld_page_alloc.sv:805
      - ``PoolTotalW'(loss.lost) > pool_size``
      - ``PoolTotalW'(loss.lost) >= pool_size``
      - gld_frag_buffer_ecc_pool0
@@ -1593,14 +1593,14 @@ M063 survived and is proved equivalent (see Equivalent mutants below).
      - Result
    * - M059
      - uplink
-     - uplink/gld_uplink_sched.sv:561
+     - uplink/gld_uplink_sched.sv:684
      - ``uplink_counts[u].event_sent = event_sent;``
      - ``uplink_counts[u + 1].event_sent = event_sent;``
      - gld_uplink_dual
      - killed
    * - M060
      - uplink
-     - uplink/gld_uplink_sched.sv:576
+     - uplink/gld_uplink_sched.sv:699
      - ``events_counted <= '0;``
      - ``events_counted <= events_counted;``
      - gld_uplink_monitor
@@ -1614,7 +1614,7 @@ M063 survived and is proved equivalent (see Equivalent mutants below).
      - killed
    * - M062
      - uplink
-     - uplink/gld_uplink_sched.sv:563
+     - uplink/gld_uplink_sched.sv:686
      - ``uplink_counts[u].uplink_word = uplink_word;``
      - ``uplink_counts[u + 1].uplink_word = uplink_word;``
      - gld_uplink_dual
@@ -1635,42 +1635,42 @@ M063 survived and is proved equivalent (see Equivalent mutants below).
      - killed
    * - M065
      - buffer
-     - buffer/gld_buf_arbiter.sv:146
+     - buffer/gld_buf_arbiter.sv:149
      - ``assign ram_enable = reader_wins || writer_wins;``
      - ``assign ram_enable = reader_wins && writer_wins;``
      - gld_frag_buffer_dual
      - killed
    * - M066
      - regs
-     - regs/gld_regs.sv:295
+     - regs/gld_regs.sv:132
      - ``|| is_uplink_ctrl;``
      - ``&& is_uplink_ctrl;``
      - gld_regs_uplink
      - killed
    * - M067
      - uplink
-     - uplink/gld_uplink_formatter.sv:119
+     - uplink/gld_uplink_formatter.sv:150
      - ``assign drop_word = !enable || (active && dropping);``
      - ``assign drop_word = enable || (active && dropping);``
      - gld_uplink_enable
      - killed
    * - M068
      - buffer
-     - buffer/gld_frag_buffer.sv:406
+     - buffer/gld_frag_buffer.sv:431
      - ``uplink < NumUplinks``
      - ``uplink <= NumUplinks``
      - gld_frag_buffer_dual
      - killed
    * - M069
      - buffer
-     - buffer/gld_frag_buffer.sv:421
+     - buffer/gld_frag_buffer.sv:447
      - ``.link_read_grant   (link_read_grant[uplink]),``
      - ``.link_read_grant   (link_read_grant[uplink + 1]),``
      - gld_frag_buffer_dual
      - killed
    * - M070
      - uplink
-     - uplink/gld_uplink_sched.sv:199
+     - uplink/gld_uplink_sched.sv:266
      - ``command_claim < (CommandCountW + 1)'(CommandDepth)``
      - ``command_claim < (CommandCountW - 1)'(CommandDepth)``
      - gld_uplink_random
@@ -1722,6 +1722,136 @@ stood between 34 and 47 when the run ended. The three proofs were then repeated 
 M051, M057, M063) and two waived. The CI run of ``8255e68`` on eight cores passed as a whole,
 ``make mutants-ci`` with it, so the step has passed on the full table in one run. That run's log
 is not kept, so its count per row is not given here.
+
+M071 to M080 were drawn over the lines added by the partial last word in the descriptor, the
+reader of full words, the exact start count, the release FIFOs and the timing fixes that came
+with them (``dv/mutants/draw.sh 10 c6518ce``), five from control logic and five from the
+datapath. The draw was committed in ``bedf953`` and its catching tests in ``3bfdffe``, before any
+of the rows was run. Each row was then run alone with ``dv/mutants/run.sh``, three rows at a
+time. Eight were killed by their first test. The other two survived. M079 is killed by another
+existing test, and M074 is proved equivalent.
+
+* M079 lets a reader pop its release FIFO whenever it offers a release, whether the release is
+  taken or not. ``gld_frag_buffer_exact`` missed it, because with one reader the release
+  arbiter always grants that reader and the allocator takes a release on every cycle, so nothing
+  changes. With both readers (``gld_frag_buffer_dual``) the reader that loses the round robin
+  drops its release. The reader's assertion that an offered release holds, and the testbench's
+  check of the pages each chain frees, then fail on all three seeds.
+* M074 moves the stranded chip's two-page fall value to the next chip, in the same charge update
+  as M048. That value is taken only on an edge with a release and a spare return of the chip and
+  no grant, and a strand waits for an empty release path, so on a strand edge the chip's own
+  entry is never read. The next pass of the loop writes the next chip's entry again, and the
+  pass of the last chip writes past the end. The simulator keeps the old value in the entry that
+  the mutant leaves unwritten, but the SystemVerilog reader of eqy turns that path into a
+  combinational loop, which eqy refuses. The proof therefore cuts ``charged_fall_two`` in the
+  gate, so that it takes a free value on every cycle, and a pass then holds for whatever value
+  the loop keeps. ``held_down_two`` is left out of the name match as well, because the gate no
+  longer reads its entry of the last chip and synthesis removes that driver. The proof runs on
+  the whole allocator at 512 pages with the formal model of the RAM macro. eqy takes the RAM
+  array out of the partition, so that both sides read the same data from it, and proves the
+  array's inputs equal in partitions of their own. Run alone, the proof passes at depth 1 in
+  about 145 s. To see that it can fail, we ran the killed row M048, which leaves the one-page
+  fall value unwritten in the same way, through the same script with a proof line of its own
+  that cuts ``charged_fall`` instead. Its induction step failed on the next charge of chip 3,
+  and the script reported it unproven.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 6 22 24 24 14 10
+
+   * - ID
+     - Unit
+     - Line
+     - Old text
+     - New text
+     - Catching test
+     - Result
+   * - M071
+     - uplink
+     - uplink/gld_uplink_formatter.sv:447
+     - ``if (remaining.tail != '0) begin``
+     - ``if (remaining.tail == '0) begin``
+     - gld_uplink_random
+     - killed
+   * - M072
+     - uplink
+     - uplink/gld_uplink_formatter.sv:445
+     - ``remaining_next.full = remaining.full - 1'b1;``
+     - ``remaining_next.full = remaining.full + 1'b1;``
+     - gld_uplink_random
+     - killed
+   * - M073
+     - buffer
+     - buffer/gld_page_alloc.sv:347
+     - ``chip < NumChips``
+     - ``chip <= NumChips``
+     - gld_frag_buffer_exact
+     - killed
+   * - M074
+     - buffer
+     - buffer/gld_page_alloc.sv:586
+     - ``charged_fall_two[chip] = held_down_two[chip];``
+     - ``charged_fall_two[chip + 1] = held_down_two[chip];``
+     - gld_frag_buffer_ecc_strand_race
+     - proved equivalent
+   * - M075
+     - uplink
+     - uplink/gld_uplink_formatter.sv:215
+     - ``if (event_waiting && monitor_offered) begin``
+     - ``if (event_waiting || monitor_offered) begin``
+     - gld_uplink_monitor
+     - killed
+   * - M076
+     - buffer
+     - buffer/gld_frag_writer.sv:315
+     - ``assign take_page = take_ready && credit_ok;``
+     - ``assign take_page = take_ready || credit_ok;``
+     - gld_frag_buffer_exact
+     - killed
+   * - M077
+     - buffer
+     - buffer/gld_frag_reader.sv:679
+     - ``&& !read_tag.valid && ...``
+     - ``&& read_tag.valid && ...``
+     - gld_frag_buffer_ecc_directed
+     - killed
+   * - M078
+     - uplink
+     - uplink/gld_uplink_formatter.sv:672
+     - ``assign reads_clear = (read_count == '0);``
+     - ``assign reads_clear = (read_count != '0);``
+     - gld_uplink_random
+     - killed
+   * - M079
+     - buffer
+     - buffer/gld_frag_reader.sv:569
+     - ``assign release_take = release_valid && release_ready;``
+     - ``assign release_take = release_valid || release_ready;``
+     - gld_frag_buffer_dual
+     - killed
+   * - M080
+     - buffer
+     - buffer/gld_frag_reader.sv:273
+     - ``... && (command_single || !head.open);``
+     - ``... && (command_single || head.open);``
+     - gld_frag_buffer_exact
+     - killed
+
+M078 is caught by an assertion in the scheduler alone, and M077 and M080 by the cycle watchdog
+alone. The other six killed rows fail both assertions in the RTL and the testbench checks, and
+runs of M071, M072, M076 and M079 also end on the watchdog. M073 reads past the end of the slot
+array, where the four-state simulator gives X, so the count of the spares in slots and with it
+the free page count become unknown. With M077 the reader no longer reports idle when it is
+empty, so the rebuild that the test asks for at idle never starts. With M080 a command for a
+chain of more than one page is taken only while a head page is open, and only such a command
+opens one, so the first long chain waits for ever and no fragment is read.
+
+``MUTANT_JOBS=3 make mutants-ci`` on commit ``8934551`` ran all 67 rows and passed. It reports
+57 rows killed, eight proved equivalent (M035, M039, M043, M047, M051, M057, M063, M074) and two
+waived (M027, M033), with no row left that is neither killed nor accepted. Every row stood at
+its line, and every older row was killed or proved as before. The run took 241 s of wall clock,
+of which the proofs took 198 s beside the mutant runs, on a machine with a load average of
+about 1.4 when it started.
 
 These rows have left the table because their lines are gone:
 
@@ -1796,6 +1926,14 @@ the tree in which the row starts the loop at the first uplink instead, which ove
 steps of the two ECC counters. That copy is a deliberate test bug, and eqy reported it not
 equivalent.
 
+A mutant that leaves a variable unwritten on some path through an ``always_comb`` block keeps
+the old value in the simulator, but the SystemVerilog reader of eqy makes a combinational loop
+of it, and eqy stops on the loop. The ``cut`` column of ``dv/mutants/equivalent.txt`` names
+such nets of the compared module. ``prove.sh`` cuts each of them in the gate only, so that the
+net takes a free value on every cycle. A pass then holds for any value the loop could keep,
+which is a stronger claim than the one we need. M074 is the only row proved this way (see the
+draw over the partial last word under Mutation results).
+
 .. list-table::
    :header-rows: 1
 
@@ -1824,6 +1962,12 @@ equivalent.
      - The extra loop pass writes the steps of the two ``EVENTS_DISCARDED`` counters, which the
        discard loop writes again later in the same block.
      - unbounded, k-induction depth 2
+   * - M074
+     - gld_page_alloc
+     - The stranded chip's two-page fall value, which the mutant leaves unwritten, is taken only
+       with a release, and a strand waits for an empty release path. The gate's
+       ``charged_fall_two`` is cut, and ``held_down_two`` is left out of the name match.
+     - unbounded, k-induction depth 1
 
 Waivers
 ~~~~~~~
