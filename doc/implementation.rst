@@ -1628,6 +1628,62 @@ known on all 1,418 edges after reset. The test's events now leave three edges la
 before on each uplink (uplink 0 from edge 108, 516 and 710, uplink 1 from 311, 537 and 912),
 and every upset timed into an uplink's window still falls inside it.
 
+Partial last word in the descriptor
+-----------------------------------
+
+Each fragment's partial last buffer word now travels in its descriptor, the reader reads only
+full buffer words, and the formatter starts an event once its reader has made one read of it.
+Four full-size synthesis runs led to the RTL below, and each moved its worst ideal-clock path
+to a part that the change had not touched. The descriptor store's response first waited for the
+(141,132) decoder's double-error flag (-0.22 ns); it now stores the corrected word and clears it
+with the registered corrupt mark. The table's head after a rejected trigger built the L1 ID after
+the newest trigger as one 32-bit increment (-0.01 ns to -0.39 ns between runs); it now adds two
+16-bit halves with the carry from a protected register. The page allocator's read-ahead counted
+on a grant's pop behind the writers' spare-page requests (-1.44 ns); it now counts on it only
+when no requesting chip holds a returned spare in its slot. Last, the walker took the head page's
+shape from the command's length with an adder behind the scheduler's command queue, and a page's
+emptiness reached the abandon request through the walker's entry multiplexer, a path that never
+carries a value (-1.21 ns). The scheduler now works out the shape when it answers the
+descriptor, and the walker's push reads its own registers only.
+
+``make synth`` ran on ``e4b552a``, ``make pnr`` of the fragment buffer on ``ba90852`` and of the
+uplink scheduler on ``e4b552a``, whose RTL is that of the buffer's layout, and of the event core
+and the fragment parser on ``bd811de``, whose RTL of those units is unchanged since. ``make
+equiv-part PART=gld_top_glue`` ran on ``566d7aa``. Each layout ran with three or four cores
+beside other runs.
+
+==========================================  ================  =======
+Figure (``make synth``, full size, slow)    ``e4b552a``       Target
+==========================================  ================  =======
+Cells                                       797,762
+Registers (flip-flops)                      81,620
+Protected bits, each in three copies        18,309            all
+Worst setup slack, layout estimate          +0.61 ns          >= 0
+Worst setup slack, ideal clocks             +0.25 ns          >= 0
+Total negative slack, ideal clocks          0                 0
+==========================================  ================  =======
+
+The worst ideal-clock path runs from writer 0's state into the check macro's half select
+(+0.25 ns), and the next into the allocator's fresh-page count (+0.45 ns). The earlier runs
+show that small changes elsewhere move these figures by up to a nanosecond, so the margin is
+thin.
+
+=====================  ==========  ==========  ==========  ==========  ==============  =========
+``make pnr``           Setup slow  Hold slow   Setup fast  Hold fast   Closest copies  Equivalent
+=====================  ==========  ==========  ==========  ==========  ==============  =========
+``gld_frag_buffer``    +2.777 ns   +0.149 ns   +7.123 ns   +0.073 ns   9.22 um         exit 0
+``gld_uplink_sched``   +4.843 ns   +0.283 ns   +6.576 ns   +0.191 ns   9.80 um         exit 0
+``gld_event_core``     +2.460 ns   +0.350 ns   +5.779 ns   +0.209 ns   7.56 um         exit 0
+``gld_frag_parser``    +6.387 ns   +0.287 ns   +8.518 ns   +0.185 ns   8.09 um         exit 0
+=====================  ==========  ==========  ==========  ==========  ==============  =========
+
+The fragment buffer holds ten macros now (the descriptors take four 256x32 and one 256x16) and
+is laid out on a die of 2,460 x 2,160 um. Its fast-corner hold of +0.073 ns is into the data pins
+of its SRAM macros, below the 0.2 ns that the hold repair aims at but not negative. Every layout
+routed every net with no router DRC violation, and no copy of a protected bit lies outside its
+band or abuts another copy of the same bit. The top level with the units as boxes was proved
+equivalent (exit 0).
+
 Not run
 -------
 
