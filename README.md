@@ -166,7 +166,7 @@ commands are in `tools/README.rst`.
 |---|---|---|---|
 | Tests | all pass | 338 of 339 runs of 154 tests passed in `make test` in the CI run of `2cc3f29` (eight jobs, 681 s). The one known failure is seed 3 of `gld_top_packet_no_idle`, which misses the latency bound by one cycle (known issues) | `make test` |
 | Trailer to first uplink word, uplink idle | at most 32 cycles | 24 to 32 cycles over all tests except seed 3 of `gld_top_packet_no_idle`, which gives 33 (`make test` on `2cc3f29`); 25 in both 100,000-trigger runs before the payload lead (`make targets` on `8255e68`) | `make test`, `make targets` |
-| Uplink payload with backlog | at least 95% of cycles | 100%, and 100% on each uplink with both backlogged (`gld_top_up2_stall_reject`), on `2cc3f29` | `make test`, `make targets` |
+| Uplink payload with backlog | at least 95% of cycles | 100% in every test that measures it, on each uplink with both backlogged (`gld_top_up2_stall_reject`), and with both readers draining backlogs of `4k - 3`-word fragments while the four chips send long fragments at full link rate (`gld_top_up2_port_saturated`, 87% to 95% before the partial last word moved into the descriptor), in `make test` on `bd811de` | `make test`, `make targets` |
 | Silent chip, close after the deadline | at most 16 cycles | 8 and 9 cycles, and 9 cycles on each uplink (`gld_top_up2_silent_chip`), on `2cc3f29` | `make test`, `make targets` |
 | Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | silent chip 25 cycles over 184 events; skipping chip 48 and 50 cycles over 258 and 257; with two uplinks 9 and 11 cycles on uplink 0 (191 events) and 7 and 19 on uplink 1 (190), with events right behind the silent one on its own uplink and on the other (`make test` on `2cc3f29`). A larger silent event grows it past the bound (known issues) | `make test` |
 | Regions lost by good chips with one chip babbling | none | none over 100,000 triggers with one uplink, and none over 100,000 with two at the even map and twice the reset credit rate, 50,000 events on each uplink (`make targets` on `8255e68`, every target of that step met); none over 2,000 and 23,000 in `make test` on `2cc3f29` | `make targets`, `make test` |
@@ -177,12 +177,12 @@ commands are in `tools/README.rst`.
 | RTL line and branch coverage | at least 90% | 99.7% of lines (2,402 of 2,410), 98.7% of branch arms (608 of 616), 50 of 50 required cover points, in the CI run of `2cc3f29` (142 runs, 1,016 s beside the tests) | `make coverage` |
 | Mutants | every one killed, at most two waived | 57 rows with the 12 of the second uplink's draw (M059 to M070): 48 killed, 7 proved equivalent, 2 waived, in `make mutants-ci` on a clean clone of `2cc3f29` (164 s with eight jobs, the proofs 119 s beside the mutant runs), run apart from that commit's CI run, whose own mutant step stopped when the disk filled | `make mutants-ci` |
 | Proofs | all pass | 29 of 29 in the CI run of `2cc3f29` (511 s with two jobs beside the tests), with the event table's two release pointers, the SECDED codec at all four widths, the page allocator with lost pages and the rebuild, the buffer port arbiter (one grant a cycle, each reader granted within 4 cycles and each writer within 8, unused slots to other requesters), the truncation bound of each writer (24 cycles alone, 27 with the other writers' done requests first) with the writers' token skid buffers, and the skid buffer as a two-entry FIFO, with covers that reach each bound | `make formal` |
-| Setup slack, full-size synthesis at the slow corner | not negative | +0.64 ns (layout estimate) and -0.53 ns (ideal clocks, total negative slack -10.3 ns) on `522c116` (RTL of `2cc3f29`), a miss (known issues); +1.58 ns and +0.26 ns on `73a5869` before the payload lead | `make synth` |
-| Copies of every protected bit in the netlist | three | three for all 17,939 bits (53,817 flops) on `522c116` | `make synth` |
-| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative setup or hold slack, the outputs held to the receiver's 0.5 ns of hold | met on all seven units with the output hold constrained: the link front end, the fragment parser, the hit filter and the registers on `4c2566b`, the event core on `fb3786f`, the uplink scheduler and the fragment buffer on `522c116`, each with the RTL of `2cc3f29`. Worst fast-corner hold +0.141 ns (fragment buffer, into its SRAM data pins), worst at an output +0.177 ns (hit filter) | `make pnr` |
+| Setup slack, full-size synthesis at the slow corner | not negative | +0.61 ns (layout estimate) and +0.25 ns (ideal clocks, no negative endpoint) on `e4b552a` | `make synth` |
+| Copies of every protected bit in the netlist | three | three for all 18,309 bits (54,927 flops) on `e4b552a` | `make synth` |
+| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative setup or hold slack, the outputs held to the receiver's 0.5 ns of hold | met on all seven units with the output hold constrained: the link front end, the hit filter and the registers on `4c2566b` (their RTL unchanged since), the fragment parser and the event core on `bd811de`, the uplink scheduler on `e4b552a` and the fragment buffer, with its ten macros, on `ba90852` (RTL of `e4b552a`). Worst fast-corner hold +0.073 ns (fragment buffer, into its SRAM data pins), worst at an output +0.177 ns (hit filter) | `make pnr` |
 | Smallest distance between two copies of one bit | reported | 7.56 um (two rows), no copies abutting | `make pnr` |
-| Equivalence of synthesized and routed netlists | proved | every routed unit proved in its `make pnr`; the uplink scheduler, the fragment buffer and the top level with the units as boxes by `make equiv-part` on `522c116`, the event core on `fb3786f`, the other parts by `make equiv` on `73a5869`, unchanged since; the flat netlist not proved (known issues) | `make equiv`, `make pnr` |
-| Gate-level test with upsets and SRAM errors | passes | passed on the netlist of `522c116` with `gld_top_gls_two_uplinks`: three events on each uplink, 17 of 17 copy upsets repaired, five SRAM errors each read by the reader planned for it (two by reader 0, three by reader 1), control outputs of both uplinks known on all 1,418 edges after reset; each uplink sends on the edges that the Makefile's upset list names (known issues) | `make gls` |
+| Equivalence of synthesized and routed netlists | proved | every routed unit proved in its `make pnr`; the top level with the units as boxes by `make equiv-part` on `566d7aa`; the other parts by `make equiv` on `73a5869`, unchanged since; the flat netlist not proved (known issues) | `make equiv`, `make pnr` |
+| Gate-level test with upsets and SRAM errors | passes | passed on the netlist of `e4b552a` with `gld_top_gls_two_uplinks`: three events on each uplink, 17 of 17 copy upsets repaired, five SRAM errors in full buffer words each read by the reader planned for it (two by reader 0, three by reader 1), control outputs of both uplinks known on all 1,418 edges after reset; each uplink sends on the edges that the Makefile's upset list names (known issues) | `make gls` |
 | Protocol models | no invariant violated | five runs of the two models with two uplinks, each to the end of its state space with no error: `make model JOBS=6` passed on `d04a502` in 1,009 s (protocol model document). With one verifier thread on a loaded machine every run reached its wall-clock limit | `make model` |
 
 The verification and implementation documents give the details and say what was not run.
@@ -274,9 +274,12 @@ The verification and implementation documents give the details and say what was 
   the target checks which reader reads each SRAM error but not that each upset lands while its
   uplink or reader is in use. From `144a798` until `c1e35b9` the gate-level build failed,
   because the testbench read a name inside the top level that the netlist lacks.
-- Fast-corner hold of the routed fragment buffer is +0.141 ns (`522c116`), into the data pins of
+- Fast-corner hold of the routed fragment buffer is +0.073 ns (`ba90852`), into the data pins of
   its SRAM macros, below the 0.2 ns that the hold repair aims at but not negative, and five other
-  units also end between +0.177 ns and +0.199 ns.
+  units also end between +0.177 ns and +0.209 ns.
+- Full-size synthesis meets the clock with ideal clocks by only 0.25 ns (`e4b552a`), and small
+  changes elsewhere in the design moved its worst path by up to a nanosecond between runs
+  (implementation document, section Partial last word in the descriptor).
 - The top level has not been laid out as a whole. Each unit is laid out alone from one
   configuration and one constraint file, and the paths between units are covered only by the
   port budgets of that file, each taken at the unit's own clock pin, so clock skew between
@@ -284,7 +287,8 @@ The verification and implementation documents give the details and say what was 
 - The fragment buffer synthesized alone grew from 45,222 to about 75,600 cells with the writer
   split and the error correction, for 7,898 flops against 7,212, while the full-size netlist
   grew by only about 18,000 cells. With the second reader it has about 84,600 cells and 9,086
-  flops. Where the unit's synthesis spends them was not examined.
+  flops, and with the partial last word in the descriptor 104,622 cells and 11,302 registers
+  (`make pnr` on `ba90852`). Where the unit's synthesis spends them was not examined.
 - Two chains ending on adjacent edges with pages lost are tested in the buffer unit
   (`gld_frag_buffer_chain_pair`), not at the top level.
 - A header that a chip sent before it saw a resync request but that arrives after it can set a
