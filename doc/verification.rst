@@ -112,6 +112,24 @@ held to two cores was not made, for lack of time. From the processor seconds abo
 take about three hours, past both its target and the two hours that CI may take. The runs
 reported on ``813cd0c`` took about a third of these times, which we have not explained.
 
+On a clean clone of ``057a583``, whose RTL and tests are those of the partial last word in the
+descriptor, with an empty ``HOME`` and alone on the eight cores of an idle machine (load average
+0.02 at the start), ``bash .ci/run`` took 28 min 12 s. It failed in one place: under Verilator the
+gate-level test's check that its SRAM errors lie in full buffer words does not hold, because that
+list is timed to the simulator's random stream, and ``5ffcb53`` leaves the test out of coverage.
+
+============================  ===========  ==========================================
+Step (``bash .ci/run``)       Wall clock   Result
+============================  ===========  ==========================================
+``make test`` (eight jobs)    943 s        372 of 372 runs passed
+``make lint``                 55 s         passed, beside the tests
+``make elab``                 2 s          passed, beside the tests
+``make coverage``             1,360 s      153 of 154 runs, lines 99.6%, branch arms
+                                           98.8%, 50 of 50 cover points, beside the tests
+``make formal`` (two jobs)    1,190 s      31 of 31, beside the tests and coverage
+``make mutants-ci``           332 s        57 killed, 8 proved equivalent, 2 waived
+============================  ===========  ==========================================
+
 The whole list passed on ``69e9334`` in ``make test JOBS=6`` under ``taskset -c 2-7``, whose
 mask was widened to all eight cores after 14 minutes when the two-core run above was stopped:
 323 of 323 runs in 1,612 s of wall clock and 8,402 processor seconds, beside two test jobs of

@@ -164,19 +164,19 @@ commands are in `tools/README.rst`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Tests | all pass | 338 of 339 runs of 154 tests passed in `make test` in the CI run of `2cc3f29` (eight jobs, 681 s). The one known failure is seed 3 of `gld_top_packet_no_idle`, which misses the latency bound by one cycle (known issues) | `make test` |
-| Trailer to first uplink word, uplink idle | at most 32 cycles | 24 to 32 cycles over all tests except seed 3 of `gld_top_packet_no_idle`, which gives 33 (`make test` on `2cc3f29`); 25 in both 100,000-trigger runs before the payload lead (`make targets` on `8255e68`) | `make test`, `make targets` |
-| Uplink payload with backlog | at least 95% of cycles | 100% in every test that measures it, on each uplink with both backlogged (`gld_top_up2_stall_reject`), and with both readers draining backlogs of `4k - 3`-word fragments while the four chips send long fragments at full link rate (`gld_top_up2_port_saturated`, 87% to 95% before the partial last word moved into the descriptor), in `make test` on `bd811de` | `make test`, `make targets` |
-| Silent chip, close after the deadline | at most 16 cycles | 8 and 9 cycles, and 9 cycles on each uplink (`gld_top_up2_silent_chip`), on `2cc3f29` | `make test`, `make targets` |
-| Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | silent chip 25 cycles over 184 events; skipping chip 48 and 50 cycles over 258 and 257; with two uplinks 9 and 11 cycles on uplink 0 (191 events) and 7 and 19 on uplink 1 (190), with events right behind the silent one on its own uplink and on the other (`make test` on `2cc3f29`). A larger silent event grows it past the bound (known issues) | `make test` |
-| Regions lost by good chips with one chip babbling | none | none over 100,000 triggers with one uplink, and none over 100,000 with two at the even map and twice the reset credit rate, 50,000 events on each uplink (`make targets` on `8255e68`, every target of that step met); none over 2,000 and 23,000 in `make test` on `2cc3f29` | `make targets`, `make test` |
+| Tests | all pass | 372 of 372 runs of 165 tests passed in `make test` in the CI run of `057a583` (eight jobs, 943 s), with no known failure. Every top-level test checks that no packet has an idle cycle inside it and that no uplink waits between packets once the next event is due by the latency bounds (specification, Sharing an uplink) | `make test` |
+| Trailer to first uplink word, uplink idle | at most 32 cycles | 24 to 31 cycles over all tests (`make test` in the CI run of `057a583`); 25 in both 100,000-trigger runs before the payload lead (`make targets` on `8255e68`) | `make test`, `make targets` |
+| Uplink payload with backlog | at least 95% of cycles | 100% in every test that measures it, on each uplink with both backlogged (`gld_top_up2_stall_reject`), and with both readers draining backlogs of `4k - 3`-word fragments while the four chips send long fragments at full link rate (`gld_top_up2_port_saturated`, 87% to 95% before the partial last word moved into the descriptor), in `make test` in the CI run of `057a583` | `make test`, `make targets` |
+| Silent chip, close after the deadline | at most 16 cycles | 8 and 9 cycles, and 8 on uplink 0 and 9 on uplink 1 (`gld_top_up2_silent_chip`), in the CI run of `057a583` | `make test`, `make targets` |
+| Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | silent chip 25 cycles over 184 events; skipping chip 47 and 50 cycles over 258 and 257; with two uplinks 9 and 11 cycles on uplink 0 (191 events) and 7 and 19 on uplink 1 (190), with events right behind the silent one on its own uplink and on the other (`make test` in the CI run of `057a583`). A larger silent event grows it past the bound (known issues) | `make test` |
+| Regions lost by good chips with one chip babbling | none | none over 100,000 triggers with one uplink, and none over 100,000 with two at the even map and twice the reset credit rate, 50,000 events on each uplink (`make targets` on `8255e68`, every target of that step met); none over 2,000 and 23,000 in `make test` in the CI run of `057a583` | `make targets`, `make test` |
 | Single-copy upsets | no effect at any port, each counted in `TMR_CORRECTIONS` | every event word equal to the reference model and every count exact in all upset runs, every protected register flipped in traffic by `gld_top_upset_sweep`, and every target of the second uplink's state flipped while uplink 1 sends by `gld_top_upset_up2_sweep` | `make test` |
 | Single SRAM errors | corrected, no effect at any port but `ECC_CORRECTED` | every event word equal to the reference model and `ECC_CORRECTED` exact over flips in every array, also on the second reader's path (`gld_top_ecc_random`, `gld_top_ecc_up2_random`, `gld_frag_buffer_ecc`) | `make test` |
 | Double SRAM errors | order, framing and page ownership kept | each outcome of the specification's table checked word for word, fatal errors that meet on one edge reported in the specification's order (`gld_frag_buffer_ecc_same_edge`), `PAGES_LOST` read in traffic in every top-level ECC test, free and lost pages summing to 512, every page free again after a rebuild | `make test` |
 | ECC counters and status from random SRAM contents, no injection | all zero | all zero (`gld_top_ecc_random_start`) | `make test` |
-| RTL line and branch coverage | at least 90% | 99.7% of lines (2,402 of 2,410), 98.7% of branch arms (608 of 616), 50 of 50 required cover points, in the CI run of `2cc3f29` (142 runs, 1,016 s beside the tests) | `make coverage` |
-| Mutants | every one killed, at most two waived | 57 rows with the 12 of the second uplink's draw (M059 to M070): 48 killed, 7 proved equivalent, 2 waived, in `make mutants-ci` on a clean clone of `2cc3f29` (164 s with eight jobs, the proofs 119 s beside the mutant runs), run apart from that commit's CI run, whose own mutant step stopped when the disk filled | `make mutants-ci` |
-| Proofs | all pass | 29 of 29 in the CI run of `2cc3f29` (511 s with two jobs beside the tests), with the event table's two release pointers, the SECDED codec at all four widths, the page allocator with lost pages and the rebuild, the buffer port arbiter (one grant a cycle, each reader granted within 4 cycles and each writer within 8, unused slots to other requesters), the truncation bound of each writer (24 cycles alone, 27 with the other writers' done requests first) with the writers' token skid buffers, and the skid buffer as a two-entry FIFO, with covers that reach each bound | `make formal` |
+| RTL line and branch coverage | at least 90% | 99.6% of lines (2,455 of 2,464), 98.8% of branch arms (636 of 644), 50 of 50 required cover points, in the CI run of `057a583` (154 runs, 1,360 s beside the tests). One run failed there: the gate-level test's own check that its SRAM errors lie in full buffer words, which holds only for the simulator's random stream, so coverage leaves that test out since `5ffcb53` | `make coverage` |
+| Mutants | every one killed, at most two waived | 67 rows with the 10 drawn over the partial last word and the start count (M071 to M080): 57 killed, 8 proved equivalent, 2 waived, in the CI run of `057a583` (332 s with eight jobs, the proofs beside the mutant runs) | `make mutants-ci` |
+| Proofs | all pass | 31 of 31 in the CI run of `057a583` (1,190 s with two jobs beside the tests and coverage), with the readers' release FIFOs (never more than one entry above the limit for pages freed without a read, so a read always finds room), with the event table's two release pointers, the SECDED codec at all four widths (the descriptor's at 132 bits), the page allocator with lost pages and the rebuild, the buffer port arbiter (one grant a cycle, each reader granted within 4 cycles and each writer within 8, unused slots to other requesters), the truncation bound of each writer (24 cycles alone, 27 with the other writers' done requests first) with the writers' token skid buffers, and the skid buffer as a two-entry FIFO, with covers that reach each bound | `make formal` |
 | Setup slack, full-size synthesis at the slow corner | not negative | +0.61 ns (layout estimate) and +0.25 ns (ideal clocks, no negative endpoint) on `e4b552a` | `make synth` |
 | Copies of every protected bit in the netlist | three | three for all 18,309 bits (54,927 flops) on `e4b552a` | `make synth` |
 | Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative setup or hold slack, the outputs held to the receiver's 0.5 ns of hold | met on all seven units with the output hold constrained: the link front end, the hit filter and the registers on `4c2566b` (their RTL unchanged since), the fragment parser and the event core on `bd811de`, the uplink scheduler on `e4b552a` and the fragment buffer, with its ten macros, on `ba90852` (RTL of `e4b552a`). Worst fast-corner hold +0.073 ns (fragment buffer, into its SRAM data pins), worst at an output +0.177 ns (hit filter) | `make pnr` |
@@ -217,16 +217,12 @@ The verification and implementation documents give the details and say what was 
   with these as boxes), and fails unless every part is proved. The event core's check used
   about 1,577 s of its 1,800 s budget with one thread, so on a busier machine it can end
   undecided, as it did once on `f4f7279`.
-- CI's times are not measured on the present design. On a clean clone of `2cc3f29` with an empty `HOME`, started on an idle
-  machine with eight cores, `bash .ci/run` ran `make test` in 681 s, `make coverage` in 1,016 s
-  and `make formal` in 511 s beside it, and lint and the elaboration checks passed. Sign-off runs
-  went on beside it, and its mutant step then stopped when the disk filled, so the run has no
-  total. `make mutants-ci` passed on its own in 164 s. From these steps we estimate an
-  undisturbed run at about 20 minutes on eight cores. Coverage builds no longer group
-  the generated files, so the rule that compiles files over 8 MB at `-O0` now reaches the
-  largest one, and the top-level coverage build took 660 processor seconds against 1,994 on a
-  loaded machine. Held to two cores the run was not measured, and from the processor seconds of
-  the last whole run it would pass the 100 minutes of the target.
+- On a clean clone of `057a583` with an empty `HOME`, alone on the eight cores of an idle
+  machine, `bash .ci/run` took 28 min 12 s: `make test` 943 s, `make coverage` 1,360 s beside it,
+  `make formal` 1,190 s beside both and `make mutants-ci` 332 s after coverage. It failed, because
+  one coverage run failed the gate-level test's placement check under Verilator, which `5ffcb53`
+  answers by leaving that test out of coverage. The whole run of `5ffcb53` held to two cores is
+  reported in the verification document (section CI).
 - The equivalence proofs of `make mutants-ci` run beside its mutant runs with a 900 s limit
   each. With three jobs on a loaded machine three of them passed that limit on `68471d9` and
   passed alone afterwards, so under load the step can fail without a fault. It passed in the CI
