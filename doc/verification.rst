@@ -1064,9 +1064,6 @@ Buffer port arbiter, Truncation bound and Deliberate test bugs).
 Known issues
 ------------
 
-* ``gld_top_packet_no_idle`` seed 3 starts one event 33 cycles after its last trailer, one
-  cycle past the specification's bound, and the test is listed in the known failures (document
-  Failing top-level cases). No packet of any test has an idle edge inside it.
 * The model leaves open which of late, duplicate, unmatched, desync and quarantined counts each
   unbound header, and it predicts a missed-accept quarantine only where a test names it. The
   head of the table and the missed-accept rule are therefore checked by the directed tests
