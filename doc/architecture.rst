@@ -202,7 +202,10 @@ page in its page queue, and the fetcher frees it in one cycle when it comes up, 
 which ends the chain, follows every other page of the chain. For example, a fragment of 17
 words is read as the four buffer words of its head page, and its second page is freed after the
 head page without a read. ``read_fetched`` pulses once for each buffer word issued, read or fill,
-and every word goes to the scheduler as four payload words.
+and every word goes to the scheduler as four payload words. The scheduler works out the head
+page's shape (one page or more, no full word, the last word to read) as it answers the
+descriptor and sends it with the command, so the walker takes a command straight from the
+scheduler's queue with no arithmetic on that path.
 
 Error correction in the buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
