@@ -221,8 +221,11 @@ The verification and implementation documents give the details and say what was 
   machine, `bash .ci/run` took 28 min 12 s: `make test` 943 s, `make coverage` 1,360 s beside it,
   `make formal` 1,190 s beside both and `make mutants-ci` 332 s after coverage. It failed, because
   one coverage run failed the gate-level test's placement check under Verilator, which `5ffcb53`
-  answers by leaving that test out of coverage. The whole run of `5ffcb53` held to two cores is
-  reported in the verification document (section CI).
+  answers by leaving that test out of coverage. Held to two cores (`taskset -c 0,1`) on a clean
+  clone of `5ffcb53`, alone on the machine, the run had finished 87 of the 372 test runs after
+  31 minutes, with coverage and the proofs sharing the same two cores, and was stopped there. At
+  that pace it would take well over two hours, so the two-core target of 100 minutes is missed
+  and a two-core machine could not land the work in CI's two hours.
 - The equivalence proofs of `make mutants-ci` run beside its mutant runs with a 900 s limit
   each. With three jobs on a loaded machine three of them passed that limit on `68471d9` and
   passed alone afterwards, so under load the step can fail without a fault. It passed in the CI
