@@ -165,11 +165,11 @@ commands are in `tools/README.rst`.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Tests | all pass | 372 of 372 runs of 165 tests passed in `make test` in the CI run of `057a583` (eight jobs, 943 s), with no known failure. Every top-level test checks that no packet has an idle cycle inside it and that no uplink waits between packets once the next event is due by the latency bounds (specification, Sharing an uplink) | `make test` |
-| Trailer to first uplink word, uplink idle | at most 32 cycles | 24 to 31 cycles over all tests (`make test` in the CI run of `057a583`); 25 in both 100,000-trigger runs before the payload lead (`make targets` on `8255e68`) | `make test`, `make targets` |
+| Trailer to first uplink word, uplink idle | at most 32 cycles | 24 to 31 cycles over all tests (`make test` in the CI run of `057a583`); 28 in both 100,000-trigger runs, with no wait between packets (`make targets` on `057a583`) | `make test`, `make targets` |
 | Uplink payload with backlog | at least 95% of cycles | 100% in every test that measures it, on each uplink with both backlogged (`gld_top_up2_stall_reject`), and with both readers draining backlogs of `4k - 3`-word fragments while the four chips send long fragments at full link rate (`gld_top_up2_port_saturated`, 87% to 95% before the partial last word moved into the descriptor), in `make test` in the CI run of `057a583` | `make test`, `make targets` |
 | Silent chip, close after the deadline | at most 16 cycles | 8 and 9 cycles, and 8 on uplink 0 and 9 on uplink 1 (`gld_top_up2_silent_chip`), in the CI run of `057a583` | `make test`, `make targets` |
 | Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | silent chip 25 cycles over 184 events; skipping chip 47 and 50 cycles over 258 and 257; with two uplinks 9 and 11 cycles on uplink 0 (191 events) and 7 and 19 on uplink 1 (190), with events right behind the silent one on its own uplink and on the other (`make test` in the CI run of `057a583`). A larger silent event grows it past the bound (known issues) | `make test` |
-| Regions lost by good chips with one chip babbling | none | none over 100,000 triggers with one uplink, and none over 100,000 with two at the even map and twice the reset credit rate, 50,000 events on each uplink (`make targets` on `8255e68`, every target of that step met); none over 2,000 and 23,000 in `make test` in the CI run of `057a583` | `make targets`, `make test` |
+| Regions lost by good chips with one chip babbling | none | none over 100,000 triggers with one uplink, and none over 100,000 with two at the even map and twice the reset credit rate, 50,000 events on each uplink (`make targets` on `057a583`, every target of that step met, 24 min on eight cores); none over 2,000 and 23,000 in `make test` in the CI run of `057a583` | `make targets`, `make test` |
 | Single-copy upsets | no effect at any port, each counted in `TMR_CORRECTIONS` | every event word equal to the reference model and every count exact in all upset runs, every protected register flipped in traffic by `gld_top_upset_sweep`, and every target of the second uplink's state flipped while uplink 1 sends by `gld_top_upset_up2_sweep` | `make test` |
 | Single SRAM errors | corrected, no effect at any port but `ECC_CORRECTED` | every event word equal to the reference model and `ECC_CORRECTED` exact over flips in every array, also on the second reader's path (`gld_top_ecc_random`, `gld_top_ecc_up2_random`, `gld_frag_buffer_ecc`) | `make test` |
 | Double SRAM errors | order, framing and page ownership kept | each outcome of the specification's table checked word for word, fatal errors that meet on one edge reported in the specification's order (`gld_frag_buffer_ecc_same_edge`), `PAGES_LOST` read in traffic in every top-level ECC test, free and lost pages summing to 512, every page free again after a rebuild | `make test` |
@@ -312,5 +312,6 @@ The verification and implementation documents give the details and say what was 
 - The simulator restarted three runs on its own during the CI measurements, after an internal
   fault it reported, and each then passed. A wall-clock limit of one hour a run now stops a
   hung run, beside each test's cycle watchdog.
-- The long runs of `make targets` finished 391 s and 593 s inside their two-hour wall-clock
-  limit at about a third of a core each on a loaded machine, so a busier machine can stop them.
+- The long runs of `make targets` took about 1,370 s each alone on an idle machine
+  (`057a583`), but 391 s and 593 s inside their two-hour wall-clock limit at about a third of a
+  core each on a loaded one, so a busier machine can stop them.
