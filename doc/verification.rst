@@ -159,6 +159,11 @@ two-uplink measuring tests (``gld_top_up2_latency``, ``gld_top_up2_silent_chip``
 ``gld_top_up2_stall_reject`` and ``gld_top_up2_babble_short``). The run below predates that, so
 its figures of each uplink come from ``make test``.
 
+``make targets JOBS=8`` on ``057a583``, whose RTL is that of the partial last word in the
+descriptor, passed alone on an idle machine in 24 min: all 17 runs of the target tests, and both
+100,000-trigger runs (1,367 s and 1,370 s) with no region of a good chip lost, every event's
+first word at most 28 cycles after its last trailer and no wait between packets.
+
 We ran ``make targets JOBS=2`` on ``8255e68`` under ``taskset -c 2-7``, beside ``make model``
 with one verifier thread and other work. The load average rose from 7 to 35 in the first
 minutes and stayed between 20 and 58 after that. The ten measuring runs passed in 435 s of

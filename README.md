@@ -229,7 +229,7 @@ The verification and implementation documents give the details and say what was 
 - The equivalence proofs of `make mutants-ci` run beside its mutant runs with a 900 s limit
   each. With three jobs on a loaded machine three of them passed that limit on `68471d9` and
   passed alone afterwards, so under load the step can fail without a fault. It passed in the CI
-  run of `8255e68`.
+  runs of `8255e68` and `057a583`.
 - Events larger than one event time break the latency-growth bound behind a silent chip. The
   growth is the wait for the silent event's own packet, which the design releases on the next
   header as specified. A probe outside the test list with 32 regions from each answering chip
