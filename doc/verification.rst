@@ -117,6 +117,10 @@ descriptor, with an empty ``HOME`` and alone on the eight cores of an idle machi
 0.02 at the start), ``bash .ci/run`` took 28 min 12 s. It failed in one place: under Verilator the
 gate-level test's check that its SRAM errors lie in full buffer words does not hold, because that
 list is timed to the simulator's random stream, and ``5ffcb53`` leaves the test out of coverage.
+On a clean clone of ``1423083``, with the same RTL and tests, the run then passed in 24 min 3 s
+(``make test`` 832 s, coverage 1,223 s with 153 of 153 runs, the proofs 1,031 s, the mutants
+220 s). Nothing else ran, but it started 13 s after a ``make targets`` run had ended, so its load
+average at the start was still above 1.
 
 ============================  ===========  ==========================================
 Step (``bash .ci/run``)       Wall clock   Result

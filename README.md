@@ -221,7 +221,11 @@ The verification and implementation documents give the details and say what was 
   machine, `bash .ci/run` took 28 min 12 s: `make test` 943 s, `make coverage` 1,360 s beside it,
   `make formal` 1,190 s beside both and `make mutants-ci` 332 s after coverage. It failed, because
   one coverage run failed the gate-level test's placement check under Verilator, which `5ffcb53`
-  answers by leaving that test out of coverage. Held to two cores (`taskset -c 0,1`) on a clean
+  answers by leaving that test out of coverage. On a clean clone of `1423083` (the same RTL and
+  tests) `bash .ci/run` then passed in 24 min 3 s on eight cores with nothing else running, though
+  it started 13 s after `make targets` ended, so the load average was still above 1: `make test`
+  372 of 372 in 832 s, coverage 153 of 153 runs with the figures above in 1,223 s, the proofs
+  31 of 31 in 1,031 s and the mutants as above in 220 s. Held to two cores (`taskset -c 0,1`) on a clean
   clone of `5ffcb53`, alone on the machine, the run had finished 87 of the 372 test runs after
   31 minutes, with coverage and the proofs sharing the same two cores, and was stopped there. At
   that pace it would take well over two hours, so the two-core target of 100 minutes is missed
