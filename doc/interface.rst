@@ -614,7 +614,9 @@ Latencies at the ports
 The rules above are applied inside the block. At the ports they mean the following, where
 ``h`` is the edge of the link word that carries the last bit of a header block, ``a`` the
 edge of the event's L1 accept and ``D = a + TIMEOUT`` its deadline. An uplink word appears on
-the first edge on which ``up_valid`` is high with it.
+the first edge on which ``up_valid`` is high with it. An uplink is idle for an event when no
+packet goes out on it from the edge of the event's last trailer, or from ``D`` for an event that
+leaves at its deadline, until the event's first word.
 
 * A header reaches the table between 4 and 16 cycles after ``h``. If ``h + 16 < D`` and the
   chip is waiting, it is bound. If ``h + 4 >= D`` it is late. In between, either outcome is
@@ -775,7 +777,8 @@ after its last trailer, or 16 after its deadline for a silent chip) and its poin
 starts on the edge after that packet's last word is taken, unless it completed too late to be
 set up by then, in which case it starts by those bounds. For example, with a backlog on an
 uplink and every chip's trailers arriving well ahead, each packet's word 0 follows the previous
-packet's CRC word on the next edge.
+packet's CRC word on the next edge where the previous packet has at least ``n + 17`` words. A
+shorter packet can be followed by idle edges up to the pointer bound.
 
 Enabling and disabling an uplink
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
