@@ -1143,14 +1143,17 @@ Error injection
 ~~~~~~~~~~~~~~~
 
 ``ECC_INJECT`` lets software check the error path in the chip. A write with ``ARMED`` set arms a
-one-shot flip of check bits in the next buffer word stored. ``CODEWORD`` picks the codeword (0
+one-shot flip of check bits in the next full buffer word stored. ``CODEWORD`` picks the codeword (0
 even data bits, 1 odd data bits), ``CHECK_BIT`` the check bit (0 to 7), and ``DOUBLE`` a second
 flip of check bit ``CHECK_BIT + 1`` modulo 8 of the same codeword. The flip is applied to the
-first buffer word that a writer stores on or after the edge after the write, and ``ARMED``
-clears when it is applied. The word itself is unchanged, and only its stored check bits differ.
-When that word is read, a single flip is corrected and counted in ``ECC_CORRECTED``, and a double
-flip is a double error in a buffer word. A partial last word of a fragment is never read (see
-Decodes that count), so a flip applied to one is never seen.
+first full buffer word that a writer stores on or after the edge after the write, and ``ARMED``
+clears when it is applied. A fragment's partial last word is never read (see Decodes that
+count), so it takes no flip and the request stays armed past it. The word itself is unchanged,
+and only its stored check bits differ. When that word is read, a single flip is corrected and
+counted in ``ECC_CORRECTED``, and a double flip is a double error in a buffer word. Every full
+buffer word of a fragment that is sent or discarded on an uplink is read, unless a double error
+in the fragment's descriptor or in a link entry before it ends the reads (see Normal operation),
+so a flip whose ``ARMED`` has cleared is counted once its event has left the uplink.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
