@@ -18,6 +18,7 @@ module buf_arbiter_top
   logic ram_write;
   logic [BufAddrW-1:0] ram_address;
   logic [BufWordW-1:0] ram_write_data;
+  logic ram_write_full;
   logic started = 1'b0;
 
   always @(posedge clk) started <= 1'b1;
@@ -37,6 +38,7 @@ module buf_arbiter_top
       .ram_write     (ram_write),
       .ram_address   (ram_address),
       .ram_write_data(ram_write_data),
+      .ram_write_full(ram_write_full),
       .tmr_mismatch  ()
   );
 
@@ -53,7 +55,8 @@ module buf_arbiter_top
       .ram_enable    (ram_enable),
       .ram_write     (ram_write),
       .ram_address   (ram_address),
-      .ram_write_data(ram_write_data)
+      .ram_write_data(ram_write_data),
+      .ram_write_full(ram_write_full)
   );
 
 endmodule

@@ -145,6 +145,7 @@ module buf_arbiter_truncate_top
       .ram_write     (),
       .ram_address   (),
       .ram_write_data(),
+      .ram_write_full(),
       .tmr_mismatch  ()
   );
 

@@ -12,5 +12,6 @@ bind gld_buf_arbiter gld_buf_arbiter_props u_buf_arbiter_props (
     .ram_enable    (ram_enable),
     .ram_write     (ram_write),
     .ram_address   (ram_address),
-    .ram_write_data(ram_write_data)
+    .ram_write_data(ram_write_data),
+    .ram_write_full(ram_write_full)
 );

@@ -15,7 +15,8 @@ module gld_buf_arbiter_props
     input logic                                          ram_enable,
     input logic                                          ram_write,
     input logic           [  BufAddrW-1:0]               ram_address,
-    input logic           [  BufWordW-1:0]               ram_write_data
+    input logic           [  BufWordW-1:0]               ram_write_data,
+    input logic                                          ram_write_full
 );
 
   // Longest run of cycles in which a requester asks and is not granted
@@ -113,7 +114,8 @@ module gld_buf_arbiter_props
       || ((writer_grant & urgent_request) != '0);
   assign port_follows = (ram_enable == any_grant) && (ram_write == (writer_grant != '0))
       && ((writer_grant == '0) || ((ram_address == writer_write[granted_chip].address)
-          && (ram_write_data == writer_write[granted_chip].data)))
+          && (ram_write_data == writer_write[granted_chip].data)
+          && (ram_write_full == writer_write[granted_chip].full)))
       && ((reader_grant == '0) || (ram_address == reader_address[granted_reader]));
 
   always_comb begin

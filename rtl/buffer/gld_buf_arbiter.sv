@@ -28,6 +28,7 @@ module gld_buf_arbiter
     output logic                ram_write,
     output logic [BufAddrW-1:0] ram_address,
     output logic [BufWordW-1:0] ram_write_data,
+    output logic                ram_write_full,
 
     // Upset report
     output logic tmr_mismatch
@@ -151,6 +152,7 @@ module gld_buf_arbiter
   assign ram_address = reader_wins ? reader_address[reader_index]
       : writer_write[writer_index].address;
   assign ram_write_data = writer_write[writer_index].data;
+  assign ram_write_full = writer_write[writer_index].full;
 
   assign tmr_mismatch = slot_mismatch || writer_arb_mismatch;
 

@@ -61,8 +61,10 @@ package gld_buf_pkg;
   localparam int unsigned LinkDataW = $bits(gld_link_entry_t);
   localparam int unsigned LinkCheckW = secded_check_w(LinkDataW);
 
+  // Buffer word write. A fragment's partial last word is never read, so it goes without full.
   typedef struct packed {
     logic [BufAddrW-1:0] address;
+    logic                full;
     logic [BufWordW-1:0] data;
   } gld_buf_write_t;
 

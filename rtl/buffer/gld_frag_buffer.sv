@@ -6,7 +6,8 @@
 // allocator's release and abandon ports by round robin. The page allocator enforces the per-chip
 // quota when it grants a writer its spare page. Every SRAM word is stored with SECDED check bits,
 // and the buffer words' check bits sit in a macro of their own that is accessed with the data
-// macros. Control state is held in protected registers.
+// macros. An injected flip goes into the check bits of the next full buffer word stored, since
+// only full words are ever read. Control state is held in protected registers.
 module gld_frag_buffer
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -106,6 +107,7 @@ module gld_frag_buffer
   logic ram_write;
   logic [BufAddrW-1:0] ram_address;
   logic [BufWordW-1:0] ram_write_data;
+  logic ram_write_full;
   logic [BufWordW-1:0] ram_read_data;
   logic [1:0][HalfWordW-1:0] write_half;
   logic [1:0][HalfCheckW-1:0] write_check;
@@ -348,6 +350,7 @@ module gld_frag_buffer
       .ram_write     (ram_write),
       .ram_address   (ram_address),
       .ram_write_data(ram_write_data),
+      .ram_write_full(ram_write_full),
       .tmr_mismatch  (arbiter_mismatch)
   );
 
@@ -380,17 +383,20 @@ module gld_frag_buffer
     );
   end
 
-  // Injected flips go into the first word written while armed
+  // Injected flips go into the first full word written while armed
   //
   // The take is reported from a register, and ARMED clears in the register file on the edge
   // after the report. We treat the request as spent while the report is up, unless ECC_INJECT
-  // was written on the edge of the take, because that write holds a new request.
+  // was written on the edge of the take, because that write holds a new request. A partial last
+  // word is stored with its true check bits and leaves the request armed. The full flag comes
+  // from the write queue through the port mux, so it gates the flip beside the encoders and not
+  // behind them.
   logic inject_armed;
   logic inject_take;
   logic inject_taken_mismatch;
 
   assign inject_armed = ecc_inject.armed && !(ecc_inject_taken && !ecc_inject_written);
-  assign inject_take  = inject_armed && ram_enable && ram_write;
+  assign inject_take  = inject_armed && ram_enable && ram_write && ram_write_full;
 
   gld_tmr_reg #(
       .T(logic)
@@ -405,7 +411,7 @@ module gld_frag_buffer
 
   always_comb begin
     inject_flip = '0;
-    if (inject_armed) begin
+    if (inject_armed && ram_write_full) begin
       inject_flip[{ecc_inject.codeword, ecc_inject.check_bit}] = 1'b1;
       if (ecc_inject.double_flip) begin
         inject_flip[{ecc_inject.codeword, ecc_inject.check_bit+3'd1}] = 1'b1;
@@ -637,6 +643,17 @@ module gld_frag_buffer
         gen_reader[uplink].u_reader.release_held && !reader_release_valid[uplink]
         |-> u_page_alloc.chains[gen_reader[uplink].u_reader.release_out.page.owner].stored != '0);
   end
+
+  // A flip is stored exactly when the request is taken, and a partial word keeps its true check
+  // bits and the request
+  inject_flip_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ram_enable && ram_write && (ram_write_check != write_check)) == inject_take);
+
+  inject_partial_word_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_enable && ram_write && !ram_write_full |-> (ram_write_check == write_check)
+      && !inject_take);
 
   done_follows_request_a :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> $past(

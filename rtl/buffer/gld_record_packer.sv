@@ -3,9 +3,9 @@
 // We re-encode a kept region as a record (address, hit map and the ToT nibbles of its hits only)
 // and shift it into a 128-bit assembly word one cycle later, at the bit offset the writer gives.
 // A word that fills, or a flush at the end of a fragment, goes into a two-word write queue
-// towards the buffer SRAM, and a flushed word of one to three lanes is also kept for the
-// fragment's descriptor. The write is urgent while the queue is full or the fragment is
-// closing.
+// towards the buffer SRAM. A flushed word of one to three lanes is also kept for the fragment's
+// descriptor and is never read, so its write is not marked full. The write is urgent while the
+// queue is full or the fragment is closing.
 module gld_record_packer
   import gld_pkg::*;
   import gld_buf_pkg::*;
@@ -47,7 +47,7 @@ module gld_record_packer
   localparam int unsigned TotsW = HitMapW * TotW;
   localparam int unsigned ShiftW = BufWordW + RecordMaxW;
 
-  // Protected group
+  // Protected groups
   typedef struct packed {
     logic pack_valid;
     logic pack_flush;
@@ -55,6 +55,11 @@ module gld_record_packer
     logic pack_word_done;
     logic [BufAddrW-1:0] pack_address;
   } pack_t;
+
+  typedef struct packed {
+    logic [BufAddrW-1:0] address;
+    logic full;
+  } write_tag_t;
 
   // Record encode
   logic [TotsW-1:0] packed_tots;
@@ -70,12 +75,14 @@ module gld_record_packer
   logic [BufAddrW-1:0] pack_address;
   logic [BufWordW-1:0] assembly;
   logic [ShiftW-1:0] shifted;
+  logic flush_partial;
   logic pack_push;
   gld_buf_write_t pack_write;
 
   // Write queue
   logic queue_in_ready;
-  logic [BufAddrW-1:0] write_address;
+  write_tag_t pack_tag;
+  write_tag_t write_tag;
   logic [BufWordW-1:0] write_data;
   logic data_in_ready;
   logic data_out_valid;
@@ -137,8 +144,10 @@ module gld_record_packer
   end
 
   assign shifted = ShiftW'(pack_record) << pack_offset;
+  assign flush_partial = (pack_offset <= WordBitW'(TailLanes * UpW));
   assign pack_push = pack_valid && (pack_flush || pack_word_done);
   assign pack_write.address = pack_address;
+  assign pack_write.full = !(pack_flush && flush_partial);
   assign pack_write.data = pack_flush ? assembly : (assembly | shifted[BufWordW-1:0]);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -163,17 +172,19 @@ module gld_record_packer
     end else if (fragment_start) begin
       tail <= '0;
     end else if (pack_valid && pack_flush) begin
-      tail <= (pack_offset <= WordBitW'(TailLanes * UpW)) ? gld_tail_t'(assembly[TailLanes*UpW-1:0]) : '0;
+      tail <= flush_partial ? gld_tail_t'(assembly[TailLanes*UpW-1:0]) : '0;
     end
   end
 
   // Write queue
-  // Addresses and data go in two queues that push and pop together, so that only the addresses
-  // take the protected slots and the 128-bit data stays plain.
+  // Addresses and full flags go in one queue and data in another. The two push and pop together,
+  // so that only the addresses and flags take the protected slots and the 128-bit data stays
+  // plain.
   assign queue_room = (32'(queue_count) + 32'(pack_push)) < QueueDepth;
+  assign pack_tag   = '{address: pack_write.address, full: pack_write.full};
 
   gld_fifo #(
-      .T           (logic [BufAddrW-1:0]),
+      .T           (write_tag_t),
       .DEPTH       (QueueDepth),
       .PROTECT_DATA(1'b1)
   ) u_write_queue (
@@ -181,10 +192,10 @@ module gld_record_packer
       .rst_n       (rst_n),
       .in_valid    (pack_push),
       .in_ready    (queue_in_ready),
-      .in_data     (pack_write.address),
+      .in_data     (pack_tag),
       .out_valid   (buf_write_valid),
       .out_ready   (buf_write_ready),
-      .out_data    (write_address),
+      .out_data    (write_tag),
       .count       (queue_count),
       .tmr_mismatch(write_queue_mismatch)
   );
@@ -205,7 +216,7 @@ module gld_record_packer
       .tmr_mismatch(write_data_mismatch)
   );
 
-  assign buf_write = '{address: write_address, data: write_data};
+  assign buf_write = '{address: write_tag.address, full: write_tag.full, data: write_data};
   assign buf_write_urgent = (32'(queue_count) == QueueDepth) || fragment_closing;
 
   assign tmr_mismatch = pack_mismatch || write_queue_mismatch || write_data_mismatch;
