@@ -3,6 +3,7 @@ module tb_gld_frag_buffer;
 
   import gld_pkg::*;
   import gld_buf_pkg::HalfWordW;
+  import gld_buf_pkg::HalfCheckW;
   import gld_buf_pkg::WordCheckW;
 
   localparam int unsigned Chips = NumChips;
@@ -1882,6 +1883,156 @@ module tb_gld_frag_buffer;
              check_bit, double_flip ? "double" : "single", f.total_words);
   endtask
 
+  // Takes of the inject port, and the check bits the encoders give a buffer word
+  longint inject_takes = 0;
+  logic [HalfCheckW-1:0] check_column[HalfWordW];
+
+  initial begin
+    for (int i = 0; i < HalfWordW; i++) begin
+      check_column[i] = HalfCheckW'(gld_secded_pkg::secded_column(HalfCheckW, i));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && ecc_inject_taken) inject_takes++;
+  end
+
+  function automatic logic [WordCheckW-1:0] encoded_check(logic [BufWordW-1:0] data);
+    logic [1:0][HalfCheckW-1:0] check = '0;
+    for (int half = 0; half < 2; half++) begin
+      for (int i = 0; i < HalfWordW; i++) begin
+        if (data[2*i+half]) check[half] ^= check_column[i];
+      end
+    end
+    return check;
+  endfunction
+
+  function automatic logic [WordCheckW-1:0] stored_check(int address);
+    return WordCheckW'(`GLD_CHECK_ARRAY[address/2] >> ((address % 2) * WordCheckW));
+  endfunction
+
+  function automatic logic [BufWordW-1:0] stored_data(int address);
+    return {`GLD_DATA_SLICE(1)[address], `GLD_DATA_SLICE(0)[address]};
+  endfunction
+
+  // Stored check bits of the buffer words of a fragment of one page against the encoders', with
+  // the flip expected in one word and none in the others
+  function automatic void check_stored_flips(Frag f, int flipped_word,
+                                             logic [WordCheckW-1:0] flip, string when);
+    for (int word = 0; word < ceil_div(f.total_words, Lanes); word++) begin
+      automatic int address = f.head * WordsPerPage + word;
+      automatic logic [WordCheckW-1:0] expected = encoded_check(stored_data(address));
+      if (word == flipped_word) expected ^= flip;
+      if (stored_check(address) !== expected) begin
+        $error("%s: fragment of %0d words, word %0d stored with check bits %h, expected %h", when,
+               f.total_words, word, stored_check(address), expected);
+        errors++;
+      end
+    end
+  endfunction
+
+  // Waits for a fragment's descriptor, then for its chip to have nothing left to read
+  task automatic wait_read_back(Frag f, int chip);
+    int quiet = 0;
+    while (!f.desc_checked || live_frags[chip] != 0 || quiet < 8) begin
+      @(negedge clk);
+      quiet = token_pending[chip] ? 0 : quiet + 1;
+    end
+  endtask
+
+  // Inject port flip against fragments whose last word is partial. The flip is armed with the
+  // chips quiet, then a fragment of one to three words stores only its partial last word, which is
+  // never read. The request must pass that word by with its true check bits and stay armed, and
+  // the next fragment must take it in its first full word (word 0 of its head page), which a read
+  // then decodes. With last_word set the flip is armed after the first full word of a fragment of
+  // eight words instead, and goes into its last word, a flush that reaches its fourth lane.
+  task automatic directed_inject_partial(int chip, int short_records, int long_records,
+                                         bit last_word, bit codeword, bit double_flip,
+                                         logic [2:0] check_bit);
+    Frag short_frag;
+    Frag long_frag;
+    int flipped_word;
+    int waited = 0;
+    longint takes_before = inject_takes;
+    longint corrected_before = seen_corrected;
+    longint uncorrectable_before = seen_uncorrectable;
+    longint corrupted_before = seen_corrupted[chip];
+    logic [WordCheckW-1:0] flip = '0;
+    flip[{codeword, check_bit}] = 1'b1;
+    if (double_flip) flip[{codeword, check_bit + 3'd1}] = 1'b1;
+
+    @(negedge clk);
+    ecc_inject = '{armed: !last_word, codeword: codeword, double_flip: double_flip,
+                   check_bit: check_bit};
+    if (!last_word) begin
+      directed_one_hit(chip, short_records, short_frag);
+      wait_read_back(short_frag, chip);
+      if (short_frag.total_words < 1 || short_frag.total_words > 3) begin
+        $error("partial inject: short fragment of %0d records has %0d words", short_records,
+               short_frag.total_words);
+        errors++;
+      end
+      check_stored_flips(short_frag, -1, flip, "partial inject, short fragment");
+      if (inject_takes != takes_before || seen_corrected != corrected_before
+          || seen_uncorrectable != uncorrectable_before) begin
+        $error("partial inject: fragment of %0d words took the flip (%0d takes, %0d corrected, %0d uncorrectable)",
+               short_frag.total_words, inject_takes - takes_before,
+               seen_corrected - corrected_before, seen_uncorrectable - uncorrectable_before);
+        errors++;
+      end
+      directed_one_hit(chip, long_records, long_frag);
+    end else begin
+      // The request is written after the fragment's first write, and before its second
+      directed_one_hit(chip, long_records, long_frag);
+      @(posedge clk iff u_dut.buf_write_valid[chip] && u_dut.buf_write_ready[chip]);
+      @(negedge clk);
+      ecc_inject.armed = 1'b1;
+    end
+
+    // The flip's outcome, owed by the word it goes into
+    flipped_word = last_word ? 1 : 0;
+    long_frag.ecc_touched = 1'b1;
+    if (double_flip) begin
+      for (int lane = 4 * flipped_word; lane < 4 * flipped_word + 4; lane++) begin
+        long_frag.corrupt_lane[lane] = 1'b1;
+      end
+      expected_uncorrectable++;
+      expected_corrupted[chip]++;
+    end else begin
+      expected_corrected++;
+    end
+    while (inject_takes == takes_before && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    @(negedge clk);
+    ecc_inject.armed = 1'b0;
+    wait_read_back(long_frag, chip);
+    check_stored_flips(long_frag, flipped_word, flip, "partial inject, long fragment");
+    if (inject_takes != takes_before + 1) begin
+      $error("partial inject: %0d takes by the fragment of %0d words, expected one",
+             inject_takes - takes_before, long_frag.total_words);
+      errors++;
+    end
+    if (seen_corrected - corrected_before != longint'(!double_flip)
+        || seen_uncorrectable - uncorrectable_before != longint'(double_flip)
+        || seen_corrupted[chip] - corrupted_before != longint'(double_flip)) begin
+      $error("partial inject: %0d corrected, %0d uncorrectable and %0d corrupted fragments after the %s flip, expected it once",
+             seen_corrected - corrected_before, seen_uncorrectable - uncorrectable_before,
+             seen_corrupted[chip] - corrupted_before, double_flip ? "double" : "single");
+      errors++;
+    end
+    if (last_word) begin
+      $display("partial inject codeword %0d bit %0d %s: armed after the first full word, taken by word %0d of a fragment of %0d words",
+               codeword, check_bit, double_flip ? "double" : "single", flipped_word,
+               long_frag.total_words);
+    end else begin
+      $display("partial inject codeword %0d bit %0d %s: passed a fragment of %0d words, taken by word %0d of a fragment of %0d words",
+               codeword, check_bit, double_flip ? "double" : "single", short_frag.total_words,
+               flipped_word, long_frag.total_words);
+    end
+  endtask
+
   // A rebuild asked for at idle with nothing lost
   task automatic directed_reclaim();
     longint rebuilds_before = seen_rebuilds;
@@ -3504,6 +3655,14 @@ module tb_gld_frag_buffer;
         frags_per_chip = 100;
         live_limit = 16;
       end
+      // Inject port flips that pass partial last words by, then traffic
+      "ecc_inject_partial": begin
+        cfg.guarantee_pages = 9'd128;
+        cfg.credit_depth = 16'hFFFF;
+        cfg.credit_rate = 12'hFFF;
+        frags_per_chip = 60;
+        live_limit = 16;
+      end
       // Stranded charges against spare returns, then traffic
       "ecc_strand_race": begin
         frags_per_chip = 40;
@@ -3820,6 +3979,25 @@ module tb_gld_frag_buffer;
       directed_inject(1'b1, 1'b1, 3'd7);
       repeat (20) @(negedge clk);
       directed_reclaim();
+      stop_traffic = 1'b0;
+    end
+
+    // Short fragments of 1, 2 and 3 words, each followed by one of 11 words, whose first word
+    // fills, or of 4 words, whose only word is a flush that reaches its fourth lane, with single
+    // and double flips in both codewords. Then fragments of 8 words that take the flip in their
+    // last word.
+    if (mode == "ecc_inject_partial") begin
+      stop_traffic = 1'b1;
+      repeat (20) @(negedge clk);
+      for (int records = 1; records <= 3; records++) begin
+        for (int k = 0; k < 4; k++) begin
+          directed_inject_partial((records + k) % Chips, records, (k == 1 || k == 2) ? 4 : 13,
+                                  1'b0, k[0], k[1], 3'($urandom_range(7)));
+        end
+      end
+      for (int k = 0; k < 2; k++) begin
+        directed_inject_partial(k, 0, 9, 1'b1, k[0], k[0], 3'($urandom_range(7)));
+      end
       stop_traffic = 1'b0;
     end
 
