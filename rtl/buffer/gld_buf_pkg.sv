@@ -61,7 +61,7 @@ package gld_buf_pkg;
   localparam int unsigned LinkDataW = $bits(gld_link_entry_t);
   localparam int unsigned LinkCheckW = secded_check_w(LinkDataW);
 
-  // Buffer word write. A fragment's partial last word is never read, so it goes without full.
+  // Buffer word write, with full clear for a fragment's partial last word, which is never read
   typedef struct packed {
     logic [BufAddrW-1:0] address;
     logic                full;
