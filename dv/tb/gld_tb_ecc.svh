@@ -798,15 +798,42 @@ endtask
 localparam int InjectPartialRegions[4] = '{1, 1, 2, 2};
 localparam int InjectPartialHits[4] = '{1, 4, 4, 1};
 
+// Follows the check-bit flip that ECC_INJECT value `inject` asks for in
+// buffer word `address` as a flip of no data bit
+function automatic void inject_follow(int address, int unsigned inject);
+  ecc_flip_t f;
+  int codeword = inject[8];
+  f.target = EccBuffer;
+  f.address = address;
+  f.count = '{0, 0};
+  f.count[codeword] = inject[9] ? 2 : 1;
+  f.position[codeword][0] = BufferDataBits + inject[2:0];
+  f.position[codeword][1] = BufferDataBits + ((inject[2:0] + 1) % 8);
+  f.cycle = cycle;
+  buffer_lanes(buffer_peek(address), f.stored);
+  `GLD_ECC_DATA0.watch(11'(address));
+  ecc_pending.push_back(f);
+endfunction
+
+// Until event `id` has left uplink 0, and 30 cycles more
+task automatic inject_event_out(int unsigned id, string where, int limit = 5000);
+  longint start = cycle;
+  while (!board.event_done_cycle.exists(id) && cycle - start < limit) @(posedge clk);
+  if (!board.event_done_cycle.exists(id))
+    tb_error($sformatf("%s: event 0x%08h not out within %0d cycles", where, id, limit));
+  wait_cycles(30);
+endtask
+
 // ECC_INJECT in each mode, on a fragment of one chip with the others empty.
 // Cases 0 to 3 and 8 to 11 take the first of two full buffer words. Cases 4
-// to 7 take a fragment of one to three payload words, whose one buffer word
-// is a partial last word: the flip is applied but never read. Cases 8 to 11
-// flip the named check bits back in the stored word as soon as it is
-// written, which leaves a clean word only where the block flipped exactly
-// those bits.
+// to 7 first send a fragment of one to three payload words, whose one buffer
+// word is a partial last word and takes no flip, so the request is still
+// armed once that event is out. The flip then lands on the first of two full
+// words of the next fragment. Cases 8 to 11 flip the named check bits back
+// in the stored word as soon as it is written, which leaves a clean word
+// only where the block flipped exactly those bits.
 task automatic test_ecc_inject();
-  int injected = 0, partial_words = 0;
+  int injected = 0;
   bring_up();
   trig.mean_gap = 400.0;
   foreach (chips[c]) chips[c].latency_min = 20;
@@ -814,13 +841,14 @@ task automatic test_ecc_inject();
   for (int mode = 0; mode < 12; mode++) begin
     int chip = mode % NumChips;
     int unsigned inject = (1 << 16) | ((mode >> 1) & 1) << 9 | (mode & 1) << 8 | $urandom_range(7);
+    int unsigned id;
     int address;
     int codeword = inject[8];
     bit is_double = inject[9];
     bit undo = mode >= 8;
     bit partial = mode >= 4 && mode < 8;
+    string name = $sformatf("case %0d", mode);
     logic [15:0] check_mask = '0;
-    ecc_flip_t f;
     if (partial) only_chip(chip, InjectPartialRegions[mode-4], InjectPartialHits[mode-4]);
     else only_chip(chip, 6, 4);
     wait_cycles(200);
@@ -828,6 +856,22 @@ task automatic test_ecc_inject();
     reg_write(RegEccInject, inject);
     expect_register(RegEccInject, 32'hFFFF_FFFF, inject, "ECC_INJECT before a word is stored");
     if (`GLD_ECC_DATA0.write_log.size() != 0) tb_error("a buffer word was stored before the injection test's trigger");
+
+    // Partial last word
+    if (partial) begin
+      id = trig.next_id;
+      run_triggers(1);
+      inject_event_out(id, name);
+      if (`GLD_ECC_DATA0.write_log.size() != 1)
+        tb_error($sformatf("%s: %0d buffer words stored for a fragment of fewer than four payload words", name,
+                           `GLD_ECC_DATA0.write_log.size()));
+      expect_register(RegEccInject, 32'hFFFF_FFFF, inject, {name, ": ECC_INJECT after a partial last word"});
+      only_chip(chip, 6, 4);
+      `GLD_ECC_DATA0.set_write_log(1);
+    end
+
+    // First full word
+    id = trig.next_id;
     run_triggers(1);
     while (`GLD_ECC_DATA0.write_log.size() == 0) @(posedge clk);
     ecc_wait_flip_point();
@@ -838,25 +882,17 @@ task automatic test_ecc_inject();
     if (undo) begin
       `GLD_ECC_CHECK.flip(10'(address >> 1), address[0] ? {check_mask, 16'h0} : {16'h0, check_mask});
     end else begin
-      // The flip is in the check bits only: follow the word as a flip of no data bit
-      f.target = EccBuffer;
-      f.address = address;
-      f.count = '{0, 0};
-      f.count[codeword] = is_double ? 2 : 1;
-      f.position[codeword][0] = BufferDataBits + inject[2:0];
-      f.position[codeword][1] = BufferDataBits + ((inject[2:0] + 1) % 8);
-      f.cycle = cycle;
-      f.partial = partial;
-      buffer_lanes(buffer_peek(address), f.stored);
-      `GLD_ECC_DATA0.watch(11'(address));
-      ecc_pending.push_back(f);
-      if (partial) partial_words++;
-      else injected++;
+      inject_follow(address, inject);
+      injected++;
     end
-    expect_register(RegEccInject, 32'hFFFF_FFFF, inject & ~(1 << 16), "ECC_INJECT after the flip");
+    expect_register(RegEccInject, 32'hFFFF_FFFF, inject & ~(1 << 16), {name, ": ECC_INJECT after the flip"});
     gm_ecc_self_cleared(0, 1);
     $display("ecc_inject: 0x%08h applied to buffer word %0d of chip %0d%s", inject, address, chip,
-             undo ? ", flipped back" : partial ? ", a partial last word" : "");
+             undo ? ", flipped back" : partial ? ", after a partial last word" : "");
+    inject_event_out(id, name);
+    expect_register(RegEccCorrected, 32'hFFFF_FFFF, 32'(ecc_corrected_base), {name, ": ECC_CORRECTED once out"});
+    expect_register(RegEccUncorrectable, 32'hFFFF_FFFF, 32'(ecc_uncorrectable_base),
+                    {name, ": ECC_UNCORRECTABLE once out"});
     ecc_wait_reading(600);
   end
   // A write with ARMED clear cancels the request
@@ -868,9 +904,104 @@ task automatic test_ecc_inject();
   ecc_end();
   if (ecc_flips_read[EccBuffer] != injected)
     tb_error($sformatf("%0d of %0d injected full words were read", ecc_flips_read[EccBuffer], injected));
-  if (ecc_partial_flips != partial_words)
-    tb_error($sformatf("%0d flipped words lay in partial last words, %0d were injected there", ecc_partial_flips,
-                       partial_words));
+  if (ecc_partial_flips != 0)
+    tb_error($sformatf("%0d injected flips lay in partial last words", ecc_partial_flips));
+endtask
+
+// Short fragments of the partial-word injection test: chip, records and
+// hits per record (1, 2, 3 and 2 payload words), and the ECC_INJECT value.
+// The last is a double flip of check bits 7 and 0 of codeword 0.
+localparam int ShortCases = 4;
+localparam int ShortChip[ShortCases] = '{3, 1, 2, 0};
+localparam int ShortRegions[ShortCases] = '{1, 1, 2, 2};
+localparam int ShortHits[ShortCases] = '{1, 4, 4, 1};
+localparam int unsigned ShortInject[ShortCases] = '{32'h0001_0107, 32'h0001_0001, 32'h0001_0105, 32'h0001_0207};
+// 12 records of two hits fill 12 payload words, three full buffer words
+localparam int LongRegions = 12;
+localparam int LongHits = 2;
+
+task automatic inject_expect(string where, int unsigned id, int unsigned inject, longint corrected,
+                             longint uncorrectable, int chip, int corrupted, bit [3:0] trailer_bits);
+  expect_register(RegEccInject, 32'hFFFF_FFFF, inject, {where, ": ECC_INJECT"});
+  expect_register(RegEccCorrected, 32'hFFFF_FFFF, 32'(corrected), {where, ": ECC_CORRECTED"});
+  expect_register(RegEccUncorrectable, 32'hFFFF_FFFF, 32'(uncorrectable), {where, ": ECC_UNCORRECTABLE"});
+  expect_counter_value(chip, CntFragmentsCorrupted, corrupted, {where, ": FRAGMENTS_CORRUPTED"});
+  if (!board.event_corrupted.exists(id))
+    tb_error($sformatf("%s: no trailer of event 0x%08h was seen", where, id));
+  else if (board.event_corrupted[id] != trailer_bits)
+    tb_error($sformatf("%s: event 0x%08h trailer bits 19:16 are %b, expected %b", where, id,
+                       board.event_corrupted[id], trailer_bits));
+endtask
+
+// ECC_INJECT armed with the chips quiet, then a fragment whose one buffer
+// word is a partial last word, then one of 12 payload words. The request
+// stays armed past the short fragment, which counts nothing, and the flip
+// lands on the first word of the long one and counts once its event is out.
+task automatic test_ecc_inject_partial();
+  longint corrected = 0, uncorrectable = 0;
+  int corrupted[NumChips] = '{default: 0};
+  bring_up();
+  reg_write(RegHealth, 32'h000F_0001);
+  commit();
+  for (int k = 0; k < ShortCases; k++) begin
+    int chip = ShortChip[k];
+    int unsigned inject = ShortInject[k];
+    bit is_double = inject[9];
+    int unsigned id;
+    int address;
+    longint start;
+    string name = $sformatf("case %0d, chip %0d, 0x%08h", k, chip, inject);
+
+    // Armed with the chips quiet
+    only_chip(chip, ShortRegions[k], ShortHits[k]);
+    while (!chips_idle()) wait_cycles(10);
+    wait_cycles(50);
+    `GLD_ECC_DATA0.set_write_log(1);
+    reg_write(RegEccInject, inject);
+    id = trig.next_id;
+    trig.directed.push_back(cycle + 12);
+
+    // Short fragment
+    inject_event_out(id, name);
+    if (`GLD_ECC_DATA0.write_log.size() != 1)
+      tb_error($sformatf("%s: %0d buffer words stored for %0d records of %0d hits", name,
+                         `GLD_ECC_DATA0.write_log.size(), ShortRegions[k], ShortHits[k]));
+    inject_expect({name, ", after the short fragment"}, id, inject, corrected, uncorrectable, chip, corrupted[chip],
+                  4'b0000);
+
+    // Long fragment
+    only_chip(chip, LongRegions, LongHits);
+    `GLD_ECC_DATA0.set_write_log(1);
+    id = trig.next_id;
+    trig.directed.push_back(cycle + 12);
+    start = cycle;
+    while (`GLD_ECC_DATA0.write_log.size() == 0 && cycle - start < 2000) @(posedge clk);
+    ecc_wait_flip_point();
+    if (`GLD_ECC_DATA0.write_log.size() == 0) begin
+      tb_error($sformatf("%s: no buffer word stored for the long fragment", name));
+      continue;
+    end
+    address = `GLD_ECC_DATA0.write_log[0];
+    inject_follow(address, inject);
+    inject_event_out(id, name);
+    if (`GLD_ECC_DATA0.write_log.size() != 3)
+      tb_error($sformatf("%s: %0d buffer words stored for 12 payload words", name, `GLD_ECC_DATA0.write_log.size()));
+    `GLD_ECC_DATA0.set_write_log(0);
+    corrected += !is_double;
+    uncorrectable += is_double;
+    corrupted[chip] += is_double;
+    gm_ecc_self_cleared(0, 1);
+    inject_expect({name, ", after the long fragment"}, id, inject & ~(1 << 16), corrected, uncorrectable, chip,
+                  corrupted[chip], is_double ? 4'(1 << chip) : 4'b0000);
+    $display("ecc_inject_partial: %s, buffer word %0d of the long fragment followed", name, address);
+  end
+  ecc_end();
+  if (ecc_flips_read[EccBuffer] != ShortCases)
+    tb_error($sformatf("%0d of %0d followed words were read", ecc_flips_read[EccBuffer], ShortCases));
+  if (ecc_doubles_read[EccBuffer] != 1)
+    tb_error($sformatf("%0d of 1 double flips were read", ecc_doubles_read[EccBuffer]));
+  if (ecc_partial_flips != 0)
+    tb_error($sformatf("%0d followed words lay in partial last words", ecc_partial_flips));
 endtask
 
 // Fragments of the partial word test, records and hits per record: 1, 2,

@@ -1082,6 +1082,8 @@ package gld_tb_pkg;
     // Words taken per packet type, and the fields of every event and status packet
     longint type_words[16];
     int unsigned event_word2[int unsigned];
+    // Corrupted-fragment bits of each event's first trailer word, bit c for chip c
+    bit [3:0] event_corrupted[int unsigned];
     longint status_first_cycle[$];
     // Every packet in order: type, length and the edge of its last word
     int     log_type[$];
@@ -1139,6 +1141,7 @@ package gld_tb_pkg;
       event_done_cycle[words[1]] = cycle;
       event_all_present[words[1]] = words[2][12] && words[2][17] && words[2][22] && words[2][27];
       event_word2[words[1]] = words[2];
+      event_corrupted[words[1]] = words[length-2][19:16];
       for (int c = 0; c < NumChips; c++) cover_flags.push_back({c[1:0], words[2][12+5*c+:5]});
       if (expected_length == 0) begin
         tb_error($sformatf("cycle %0d: event 0x%08h not predicted", cycle, words[1]));

@@ -2427,6 +2427,7 @@ task automatic run_test(string name);
     "ecc_random": test_ecc_random();
     "ecc_up2_random": test_ecc_up2_random();
     "ecc_inject": test_ecc_inject();
+    "ecc_inject_partial": test_ecc_inject_partial();
     "ecc_partial_words": test_ecc_partial_words();
     "ecc_double_buffer": test_ecc_double_buffer();
     "ecc_double_link": test_ecc_double_link();
