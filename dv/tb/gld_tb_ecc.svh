@@ -909,13 +909,18 @@ task automatic test_ecc_inject();
 endtask
 
 // Short fragments of the partial-word injection test: chip, records and
-// hits per record (1, 2, 3 and 2 payload words), and the ECC_INJECT value.
-// The last is a double flip of check bits 7 and 0 of codeword 0.
-localparam int ShortCases = 4;
-localparam int ShortChip[ShortCases] = '{3, 1, 2, 0};
-localparam int ShortRegions[ShortCases] = '{1, 1, 2, 2};
-localparam int ShortHits[ShortCases] = '{1, 4, 4, 1};
-localparam int unsigned ShortInject[ShortCases] = '{32'h0001_0107, 32'h0001_0001, 32'h0001_0105, 32'h0001_0207};
+// hits per record (1, 2, 3, 2 and 3 payload words), and the ECC_INJECT
+// value. Case 3 is a double flip of check bits 7 and 0 of codeword 0. In
+// case 4 the testbench flips the named check bits back in the long
+// fragment's first word as soon as it is stored, so its event is clean and
+// counts nothing only where the block flipped exactly that word.
+localparam int ShortCases = 5;
+localparam int ShortChip[ShortCases] = '{3, 1, 2, 0, 1};
+localparam int ShortRegions[ShortCases] = '{1, 1, 2, 2, 2};
+localparam int ShortHits[ShortCases] = '{1, 4, 4, 1, 4};
+localparam int unsigned ShortInject[ShortCases] = '{32'h0001_0107, 32'h0001_0001, 32'h0001_0105, 32'h0001_0207,
+                                                   32'h0001_0306};
+localparam bit ShortUndo[ShortCases] = '{0, 0, 0, 0, 1};
 // 12 records of two hits fill 12 payload words, three full buffer words
 localparam int LongRegions = 12;
 localparam int LongHits = 2;
@@ -940,6 +945,7 @@ endtask
 task automatic test_ecc_inject_partial();
   longint corrected = 0, uncorrectable = 0;
   int corrupted[NumChips] = '{default: 0};
+  int followed = 0, doubles = 0;
   bring_up();
   reg_write(RegHealth, 32'h000F_0001);
   commit();
@@ -947,9 +953,11 @@ task automatic test_ecc_inject_partial();
     int chip = ShortChip[k];
     int unsigned inject = ShortInject[k];
     bit is_double = inject[9];
+    bit undo = ShortUndo[k];
     int unsigned id;
     int address;
     longint start;
+    logic [15:0] check_mask = '0;
     string name = $sformatf("case %0d, chip %0d, 0x%08h", k, chip, inject);
 
     // Armed with the chips quiet
@@ -982,24 +990,33 @@ task automatic test_ecc_inject_partial();
       continue;
     end
     address = `GLD_ECC_DATA0.write_log[0];
-    inject_follow(address, inject);
+    check_mask[8*inject[8]+inject[2:0]] = 1'b1;
+    if (is_double) check_mask[8*inject[8]+(inject[2:0]+1)%8] = 1'b1;
+    if (undo) begin
+      `GLD_ECC_CHECK.flip(10'(address >> 1), address[0] ? {check_mask, 16'h0} : {16'h0, check_mask});
+    end else begin
+      inject_follow(address, inject);
+      followed++;
+      doubles += is_double;
+    end
     inject_event_out(id, name);
     if (`GLD_ECC_DATA0.write_log.size() != 3)
       tb_error($sformatf("%s: %0d buffer words stored for 12 payload words", name, `GLD_ECC_DATA0.write_log.size()));
     `GLD_ECC_DATA0.set_write_log(0);
-    corrected += !is_double;
-    uncorrectable += is_double;
-    corrupted[chip] += is_double;
+    corrected += !undo && !is_double;
+    uncorrectable += !undo && is_double;
+    corrupted[chip] += !undo && is_double;
     gm_ecc_self_cleared(0, 1);
     inject_expect({name, ", after the long fragment"}, id, inject & ~(1 << 16), corrected, uncorrectable, chip,
-                  corrupted[chip], is_double ? 4'(1 << chip) : 4'b0000);
-    $display("ecc_inject_partial: %s, buffer word %0d of the long fragment followed", name, address);
+                  corrupted[chip], !undo && is_double ? 4'(1 << chip) : 4'b0000);
+    $display("ecc_inject_partial: %s, buffer word %0d of the long fragment %s", name, address,
+             undo ? "flipped back" : "followed");
   end
   ecc_end();
-  if (ecc_flips_read[EccBuffer] != ShortCases)
-    tb_error($sformatf("%0d of %0d followed words were read", ecc_flips_read[EccBuffer], ShortCases));
-  if (ecc_doubles_read[EccBuffer] != 1)
-    tb_error($sformatf("%0d of 1 double flips were read", ecc_doubles_read[EccBuffer]));
+  if (ecc_flips_read[EccBuffer] != followed)
+    tb_error($sformatf("%0d of %0d followed words were read", ecc_flips_read[EccBuffer], followed));
+  if (ecc_doubles_read[EccBuffer] != doubles)
+    tb_error($sformatf("%0d of %0d double flips were read", ecc_doubles_read[EccBuffer], doubles));
   if (ecc_partial_flips != 0)
     tb_error($sformatf("%0d followed words lay in partial last words", ecc_partial_flips));
 endtask
