@@ -225,8 +225,10 @@ command when its slot comes at once. The fetcher does not wait for the head page
 head page finished before it goes into the release FIFO marked, and is offered to the allocator
 once the decode has set its chain end. The walker takes a chain's command only after the
 previous chain's head page has left with its chain end, so one protected register holds the
-decision. An injected flip from ``ECC_INJECT`` is XORed into the check bits of the next word
-that the arbiter writes.
+decision. An injected flip from ``ECC_INJECT`` is XORed into the check bits of the next full
+word that the arbiter writes. Each write carries a full flag beside its address in the writer's
+protected write queue, and a partial last word, which is never read, goes without it and leaves
+the request armed.
 
 The link table (16,11), the returned-page FIFO (14,9) and the descriptors (141,132, with the
 payload words of a fragment's partial last word) keep their check bits in the spare columns of

@@ -494,11 +494,18 @@ in its descriptor. These cases were found.
      - The example now names packets of at least ``n + 17`` words.
      - specification text
    * - S11
-     - An ``ECC_INJECT`` flip that lands on a partial last word is never read, so software's
-       check of the error path can pass silently, and never fires when every fragment is short.
-     - low
-     - None yet. The specification says so, and it is listed under known issues.
-     - ``gld_top_ecc_inject`` (flips on partial words applied and never seen)
+     - An ``ECC_INJECT`` flip applied to a fragment's partial last word is never read, so
+       ``ARMED`` clears and nothing is counted. Software's check of the error path then passes
+       silently, and where every fragment has one to three payload words it never counts.
+     - medium
+     - Each buffer write carries a full flag beside its address in the writer's protected write
+       queue, set for a word that filled and for a flush that reached its fourth lane (the rule
+       that leaves the descriptor's partial words at zero). The buffer takes the request and
+       flips check bits only on a full write, so a partial word keeps its true check bits and
+       the request stays armed until a full word is stored.
+     - ``gld_top_ecc_inject_partial``, ``gld_top_ecc_inject``, ``gld_top_ecc_inject_sweep``,
+       ``gld_frag_buffer_ecc_inject_partial``, assertions ``inject_flip_taken_a`` and
+       ``inject_partial_word_a``
    * - S12
      - The descriptor's codeword now also covers three payload words, so a double error there
        empties the whole fragment and is fatal, where the same error in a buffer word would cost

@@ -1524,8 +1524,8 @@ Two more crossings are registered since, and neither changes what the APB port s
   ``ECC_INJECT`` shows ``ARMED`` clear. A protected register in the registers marks the cycle
   after a write of ``ECC_INJECT`` and goes to the buffer as ``ecc_inject_written``. In that
   cycle the report belongs to the old request, so the registers ignore it and the buffer keeps
-  the new one armed. The flip still goes into the first word stored on or after the edge after
-  the write, and a write on the edge of a take still wins.
+  the new one armed. The flip goes into the first full buffer word stored on or after the edge
+  after the write, and a write on the edge of a take still wins.
 
 The unit testbenches of the registers, the hit filter and the buffer model the registered CAM
 read and take. The registers' testbench also reads ``ECC_INJECT`` in the cycle after a take.

@@ -1075,7 +1075,9 @@ and their decodes are ignored. This gives three rules:
 * Only the full buffer words of a fragment are decoded. A partial last word is never read,
   because its payload words come from the descriptor (see Buffer port), so an upset in its
   buffer copy is never seen. Each full buffer word of a fragment is read once, so each upset is
-  counted once.
+  counted once. The full words that are not read are those of a fragment whose descriptor had a
+  double error, and those on the pages after a link entry with a double error (see Normal
+  operation).
 
 A run with no upset therefore leaves ``ECC_CORRECTED``, ``ECC_UNCORRECTABLE``,
 ``FRAGMENTS_CORRUPTED``, ``PAGES_LOST``, ``STATUS.ECC_FATAL`` and
@@ -1143,17 +1145,20 @@ Error injection
 ~~~~~~~~~~~~~~~
 
 ``ECC_INJECT`` lets software check the error path in the chip. A write with ``ARMED`` set arms a
-one-shot flip of check bits in the next full buffer word stored. ``CODEWORD`` picks the codeword (0
-even data bits, 1 odd data bits), ``CHECK_BIT`` the check bit (0 to 7), and ``DOUBLE`` a second
-flip of check bit ``CHECK_BIT + 1`` modulo 8 of the same codeword. The flip is applied to the
-first full buffer word that a writer stores on or after the edge after the write, and ``ARMED``
-clears when it is applied. A fragment's partial last word is never read (see Decodes that
-count), so it takes no flip and the request stays armed past it. The word itself is unchanged,
-and only its stored check bits differ. When that word is read, a single flip is corrected and
-counted in ``ECC_CORRECTED``, and a double flip is a double error in a buffer word. Every full
-buffer word of a fragment that is sent or discarded on an uplink is read, unless a double error
-in the fragment's descriptor or in a link entry before it ends the reads (see Normal operation),
-so a flip whose ``ARMED`` has cleared is counted once its event has left the uplink.
+one-shot flip of check bits in a buffer word. ``CODEWORD`` picks the codeword (0 even data bits,
+1 odd data bits), ``CHECK_BIT`` the check bit (0 to 7), and ``DOUBLE`` a second flip of check bit
+``CHECK_BIT + 1`` modulo 8 of the same codeword. The flip is applied to the first full buffer
+word that a writer stores on or after the edge after the write, and ``ARMED`` clears when it is
+applied. A fragment's partial last word is never read (see Decodes that count), so it takes no
+flip and the request stays armed past it. For example, a request armed while the chips are quiet
+is still armed after an event whose only payload is a fragment of three payload words, and a
+following fragment of 12 payload words takes the flip in its first buffer word. A fragment of
+exactly four payload words takes it in its only buffer word, which is full. The word itself is
+unchanged, and only its stored check bits differ. When that word is read, a single flip is
+corrected and counted in ``ECC_CORRECTED``, and a double flip is a double error in a buffer word.
+A flip whose ``ARMED`` has cleared has therefore been counted by the time its event has been sent
+or discarded, unless a double error ended the reads of its fragment first (see Decodes that
+count).
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

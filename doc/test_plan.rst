@@ -477,8 +477,8 @@ word whose next word in the same page was written after it. A fragment owns its 
 stores its words in order from the start of its first page, so such a word is not the
 fragment's last. The last word of a page is never picked this way. The model must then find
 each such word among the full words, or the test fails. In the random tests, 10% of the buffer
-flips still take any unread word, and ``ecc_inject`` and ``ecc_partial_words`` put flips in
-partial words on purpose. Whether a flipped word was a full or a partial word is known only
+flips still take any unread word, and ``ecc_partial_words`` puts flips in partial words on
+purpose. Whether a flipped word was a full or a partial word is known only
 once its event is out, so at the end of each test the model looks up the word as it was stored
 among the buffer words of the fragments that went out. A flip found in a partial word fails the
 test if the word was read, and its count is left out of the expected ``ECC_CORRECTED`` and
@@ -538,12 +538,23 @@ The tests that reach the macros by name build from ``dv/tb/gld_tb_ecc.f``, which
    * - ``ecc_inject``
      - ``ECC_INJECT`` in each of single and double on codeword 0 and 1, three times each with
        random check bits, on a fragment of one chip with the others empty, then a cancel. The
-       register must read back armed until a word is stored and with ``ARMED`` clear after. The
-       first round takes a full word and counts. The second takes fragments of 1 to 3 payload
-       words, whose one buffer word is a partial last word, and must count nothing. In the
-       third round the testbench flips the named check bits back as soon as the word is
-       stored, and the word must then read clean
+       register must read back armed until a full word is stored and with ``ARMED`` clear
+       after. The first round takes a full word and counts. In the second, a fragment of 1 to 3
+       payload words, whose one buffer word is a partial last word, must leave the request
+       armed and count nothing, and the flip then goes into the first full word of the next
+       fragment and counts. In the third round the testbench flips the named check bits back as
+       soon as the word is stored, and the word must then read clean
      - the injection path, E6, partial words
+   * - ``ecc_inject_partial``
+     - five cases from reset with the chips quiet. ``ECC_INJECT`` is armed, then an accept is
+       answered by one chip with 1, 2 or 3 payload words and by the others with empty fragments,
+       then one with 12 payload words. After the short event ``ECC_INJECT`` must still read
+       armed with nothing counted. After the long one ``ARMED`` must read clear and the flip be
+       counted once, in ``ECC_CORRECTED`` for a single flip, and for the double flip of one case
+       in ``ECC_UNCORRECTABLE``, the chip's trailer bit and its ``FRAGMENTS_CORRUPTED``. In the
+       last case the testbench flips the named bits back in the long fragment's first word,
+       which must then count nothing
+     - partial words passed by
    * - ``ecc_partial_words``
      - two rounds of eight fragments of 1, 2, 3, 5, 7, 11, 14 and 18 payload words held behind
        a 16-page event, with single, double and split flips in each partial last word and a

@@ -227,7 +227,7 @@
 #define GLD_UPLINK_CTRL_ENABLE_UPLINK_MASK(uplink) (0x100u << (uint32_t)(uplink))
 #define GLD_UPLINK_CTRL_RESET         0x00000300u
 
-/* ECC_INJECT: ARMED clears when the flip is applied to the next buffer word stored */
+/* ECC_INJECT: ARMED clears when the flip is applied to the next full buffer word stored */
 #define GLD_ECC_INJECT_CHECK_BIT_SHIFT 0u
 #define GLD_ECC_INJECT_CHECK_BIT_MASK  0x00000007u
 #define GLD_ECC_INJECT_CODEWORD_SHIFT  8u

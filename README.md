@@ -116,8 +116,10 @@ to (141,132) in five macros. The reader reads only full buffer words, frees a pa
 word without reading it, and asks for the port whenever it has a word and room. The formatter
 takes the partial words from the job and starts an event once its reader has made one read of
 it, counted exactly from `read_fetched`. Software sees two changes: a flip in the buffer copy of
-a partial last word, an `ECC_INJECT` flip included, is never read, and a double error in a
-descriptor also costs the partial word's payload words (the fragment goes out empty, as before).
+a partial last word is never read, and a double error in a descriptor also costs the partial
+word's payload words (the fragment goes out empty, as before). An `ECC_INJECT` request therefore
+passes over partial last words and goes into the next full buffer word, so that every flip whose
+`ARMED` has cleared is read.
 `gld_top_up2_port_saturated`, `gld_top_up2_random_late_answers`, `gld_top_up2_answer_bursts`
 and `gld_top_up2_backlog_bursts` fail on the design before the change and pass now, and every
 top-level test checks both the idle cycles inside packets and the wait between packets.
@@ -194,9 +196,6 @@ The verification and implementation documents give the details and say what was 
   scheduler reads an event's four descriptors over the shared descriptor port in about 13 cycles
   and the packet has 9 words. The specification's pointer bound allows that wait, and such
   events carry no payload, but no test measures it.
-- An `ECC_INJECT` flip that lands on a fragment's partial last word is never read, so it is
-  never counted (specification, Error injection). Software that checks the error path with
-  short fragments only sees no count.
 - A double error in a descriptor also costs the payload words of the fragment's partial last
   word, which the descriptor now carries: the fragment goes out empty with its trailer bit set,
   where the same error in a buffer word would cost only the trailer bit.
