@@ -1684,6 +1684,54 @@ routed every net with no router DRC violation, and no copy of a protected bit li
 band or abuts another copy of the same bit. The top level with the units as boxes was proved
 equivalent (exit 0).
 
+Full buffer words for ECC_INJECT
+--------------------------------
+
+A flip from ``ECC_INJECT`` went into the first word written while armed, which could be a
+fragment's partial last word, and such a word is never read. Each write now carries a full flag
+beside its address in the record packer's protected write queue, set for a word that filled and
+for a flush that reached its fourth lane, and the arbiter hands it on with the writer's address.
+The buffer takes the request and flips check bits only on a full write. The flag adds 8 protected
+bits (two queue slots in each of four writers).
+
+``make synth`` and ``make pnr PNR_UNITS=gld_frag_buffer`` ran on ``5668001``, with four threads
+beside other runs. ``92ec3ac`` changes only a comment, and its full-size and unit netlists are the
+same as those of ``5668001``. ``make gls``, ``make equiv-part PART=gld_frag_buffer`` and ``make
+equiv-part PART=gld_top_glue`` passed on both.
+
+==========================================  ================  ================  =======
+Figure (``make synth``, full size, slow)    ``e4b552a``       ``5668001``       Target
+==========================================  ================  ================  =======
+Cells                                       797,762           805,311
+Registers (flip-flops)                      81,620            81,644
+Protected bits, each in three copies        18,309            18,317            all
+Worst setup slack, layout estimate          +0.61 ns          +0.74 ns          >= 0
+Worst setup slack, ideal clocks             +0.25 ns          -0.27 ns          >= 0
+Total negative slack, ideal clocks          0                 -1.91 ns          0
+==========================================  ================  ================  =======
+
+The ideal-clock miss is not on the changed logic. The worst path starts at the returned-page
+FIFO's macro output, which arrives at 6.44 ns, and runs through its decode and eight more gates
+into bit 2 of the error report's uncorrectable count (-0.27 ns, bit 1 at -0.23 ns). The next runs
+from the allocator's prefetch control into its fresh-page count (-0.13 ns). On ``e4b552a`` the
+same report path had +0.65 ns, where synthesis kept the FIFO's flag as a late select between two
+sums. Two attempts in the synthesis-only branch of the constraints did not mend it. A 0.3 ns setup
+margin on the whole clock gave -2.15 ns at 12.5 ns, with the worst path moved to a record
+unpacker, and a 0.5 ns margin on the report and fresh-count registers alone gave -0.47 ns, with
+the fresh-page count built as a ripple incrementer. Both were taken back.
+
+=====================  ==========  ==========  ==========  ==========  ==============  =========
+``make pnr``           Setup slow  Hold slow   Setup fast  Hold fast   Closest copies  Equivalent
+=====================  ==========  ==========  ==========  ==========  ==============  =========
+``gld_frag_buffer``    +2.716 ns   +0.190 ns   +7.067 ns   +0.103 ns   9.22 um         exit 0
+=====================  ==========  ==========  ==========  ==========  ==============  =========
+
+The buffer routed all 112,780 nets with no router DRC violation, its worst output hold at the
+fast corner is +0.462 ns, and its unit synthesis gives 104,959 cells and 11,326 registers. The
+fast-corner hold of +0.103 ns runs from writer 1's data register into a data macro's input. The
+gate-level test passed with 17 of 17 copy upsets repaired and five SRAM errors in full words,
+each read by its planned reader.
+
 Not run
 -------
 

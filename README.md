@@ -179,12 +179,12 @@ commands are in `tools/README.rst`.
 | RTL line and branch coverage | at least 90% | 99.6% of lines (2,455 of 2,464), 98.8% of branch arms (636 of 644), 50 of 50 required cover points, in the CI run of `057a583` (154 runs, 1,360 s beside the tests). One run failed there: the gate-level test's own check that its SRAM errors lie in full buffer words, which holds only for the simulator's random stream, so coverage leaves that test out since `5ffcb53` | `make coverage` |
 | Mutants | every one killed, at most two waived | 67 rows with the 10 drawn over the partial last word and the start count (M071 to M080): 57 killed, 8 proved equivalent, 2 waived, in the CI run of `057a583` (332 s with eight jobs, the proofs beside the mutant runs) | `make mutants-ci` |
 | Proofs | all pass | 31 of 31 in the CI run of `057a583` (1,190 s with two jobs beside the tests and coverage), with the readers' release FIFOs (never more than one entry above the limit for pages freed without a read, so a read always finds room), with the event table's two release pointers, the SECDED codec at all four widths (the descriptor's at 132 bits), the page allocator with lost pages and the rebuild, the buffer port arbiter (one grant a cycle, each reader granted within 4 cycles and each writer within 8, unused slots to other requesters), the truncation bound of each writer (24 cycles alone, 27 with the other writers' done requests first) with the writers' token skid buffers, and the skid buffer as a two-entry FIFO, with covers that reach each bound | `make formal` |
-| Setup slack, full-size synthesis at the slow corner | not negative | +0.61 ns (layout estimate) and +0.25 ns (ideal clocks, no negative endpoint) on `e4b552a` | `make synth` |
-| Copies of every protected bit in the netlist | three | three for all 18,309 bits (54,927 flops) on `e4b552a` | `make synth` |
-| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative setup or hold slack, the outputs held to the receiver's 0.5 ns of hold | met on all seven units with the output hold constrained: the link front end, the hit filter and the registers on `4c2566b` (their RTL unchanged since), the fragment parser and the event core on `bd811de`, the uplink scheduler on `e4b552a` and the fragment buffer, with its ten macros, on `ba90852` (RTL of `e4b552a`). Worst fast-corner hold +0.073 ns (fragment buffer, into its SRAM data pins), worst at an output +0.177 ns (hit filter) | `make pnr` |
+| Setup slack, full-size synthesis at the slow corner | not negative | +0.74 ns with the layout estimate, met; -0.27 ns with ideal clocks, missed (9 negative endpoints, total -1.91 ns), on `5668001` after two attempts (known issues) | `make synth` |
+| Copies of every protected bit in the netlist | three | three for all 18,317 bits (54,951 flops) on `5668001` | `make synth` |
+| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative setup or hold slack, the outputs held to the receiver's 0.5 ns of hold | met on all seven units with the output hold constrained: the link front end, the hit filter and the registers on `4c2566b` (their RTL unchanged since), the fragment parser and the event core on `bd811de`, the uplink scheduler on `e4b552a` and the fragment buffer, with its ten macros, on `5668001` (its RTL unchanged since). Worst fast-corner hold +0.103 ns (fragment buffer, into an SRAM data pin), worst at an output +0.177 ns (hit filter) | `make pnr` |
 | Smallest distance between two copies of one bit | reported | 7.56 um (two rows), no copies abutting | `make pnr` |
-| Equivalence of synthesized and routed netlists | proved | every routed unit proved in its `make pnr`; the top level with the units as boxes by `make equiv-part` on `566d7aa`; the other parts by `make equiv` on `73a5869`, unchanged since; the flat netlist not proved (known issues) | `make equiv`, `make pnr` |
-| Gate-level test with upsets and SRAM errors | passes | passed on the netlist of `e4b552a` with `gld_top_gls_two_uplinks`: three events on each uplink, 17 of 17 copy upsets repaired, five SRAM errors in full buffer words each read by the reader planned for it (two by reader 0, three by reader 1), control outputs of both uplinks known on all 1,418 edges after reset; each uplink sends on the edges that the Makefile's upset list names (known issues) | `make gls` |
+| Equivalence of synthesized and routed netlists | proved | every routed unit proved in its `make pnr`; the fragment buffer and the top level with the units as boxes by `make equiv-part` on `92ec3ac`; the other parts by `make equiv` on `73a5869`, unchanged since; the flat netlist not proved (known issues) | `make equiv`, `make pnr` |
+| Gate-level test with upsets and SRAM errors | passes | passed on the netlist of `5668001` (and again on `92ec3ac`, whose netlist is the same) with `gld_top_gls_two_uplinks`: three events on each uplink, 17 of 17 copy upsets repaired, five SRAM errors in full buffer words each read by the reader planned for it (two by reader 0, three by reader 1), control outputs of both uplinks known on all 1,418 edges after reset; each uplink sends on the edges that the Makefile's upset list names (known issues) | `make gls` |
 | Protocol models | no invariant violated | five runs of the two models with two uplinks, each to the end of its state space with no error: `make model JOBS=6` passed on `d04a502` in 1,009 s (protocol model document). With one verifier thread on a loaded machine every run reached its wall-clock limit | `make model` |
 
 The verification and implementation documents give the details and say what was not run.
@@ -276,12 +276,18 @@ The verification and implementation documents give the details and say what was 
   the target checks which reader reads each SRAM error but not that each upset lands while its
   uplink or reader is in use. From `144a798` until `c1e35b9` the gate-level build failed,
   because the testbench read a name inside the top level that the netlist lacks.
-- Fast-corner hold of the routed fragment buffer is +0.073 ns (`ba90852`), into the data pins of
-  its SRAM macros, below the 0.2 ns that the hold repair aims at but not negative, and five other
-  units also end between +0.177 ns and +0.209 ns.
-- Full-size synthesis meets the clock with ideal clocks by only 0.25 ns (`e4b552a`), and small
-  changes elsewhere in the design moved its worst path by up to a nanosecond between runs
-  (implementation document, section Partial last word in the descriptor).
+- Fast-corner hold of the routed fragment buffer is +0.103 ns (`5668001`), from a writer's data
+  register into an SRAM data pin, below the 0.2 ns that the hold repair aims at but not negative,
+  and five other units also end between +0.177 ns and +0.209 ns.
+- Full-size synthesis misses the clock with ideal clocks by 0.27 ns on `5668001` (`make synth`;
+  the layout estimate meets it with +0.74 ns). The worst paths run from the returned-page FIFO's
+  macro through its decode into the buffer's error report (-0.27 ns) and into the allocator's
+  fresh-page count (-0.13 ns), logic that the change at `5668001` did not touch: the commit
+  before it gives +0.25 ns, and small changes elsewhere have moved these paths by up to a
+  nanosecond before. Two attempts in the synthesis-only constraints, a 0.3 ns margin on the
+  clock and a 0.5 ns margin on those endpoints alone, gave -2.15 ns and -0.47 ns, so the plain
+  run's -0.27 ns is the best figure (implementation document, section Full buffer words for
+  ECC_INJECT). The fragment buffer's own layout meets both corners.
 - The top level has not been laid out as a whole. Each unit is laid out alone from one
   configuration and one constraint file, and the paths between units are covered only by the
   port budgets of that file, each taken at the unit's own clock pin, so clock skew between
@@ -289,8 +295,8 @@ The verification and implementation documents give the details and say what was 
 - The fragment buffer synthesized alone grew from 45,222 to about 75,600 cells with the writer
   split and the error correction, for 7,898 flops against 7,212, while the full-size netlist
   grew by only about 18,000 cells. With the second reader it has about 84,600 cells and 9,086
-  flops, and with the partial last word in the descriptor 104,622 cells and 11,302 registers
-  (`make pnr` on `ba90852`). Where the unit's synthesis spends them was not examined.
+  flops, and with the partial last word in the descriptor 104,959 cells and 11,326 registers
+  (`make pnr` on `5668001`). Where the unit's synthesis spends them was not examined.
 - Two chains ending on adjacent edges with pages lost are tested in the buffer unit
   (`gld_frag_buffer_chain_pair`), not at the top level.
 - A header that a chip sent before it saw a resync request but that arrives after it can set a
