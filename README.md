@@ -196,6 +196,12 @@ The verification and implementation documents give the details and say what was 
   scheduler reads an event's four descriptors over the shared descriptor port in about 13 cycles
   and the packet has 9 words. The specification's pointer bound allows that wait, and such
   events carry no payload, but no test measures it.
+- Where every fragment has one to three payload words, an `ECC_INJECT` request stays armed
+  until a longer fragment is stored (specification, Error injection), so software that arms a
+  flip sees no count until then.
+- The upset sweeps flip one random bit of each protected register, so the full flag in the
+  writers' write-queue slots is flipped in only about one slot in twelve, and no test is sure to
+  flip it.
 - A double error in a descriptor also costs the payload words of the fragment's partial last
   word, which the descriptor now carries: the fragment goes out empty with its trailer bit set,
   where the same error in a buffer word would cost only the trailer bit.
