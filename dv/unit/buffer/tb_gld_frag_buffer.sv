@@ -96,6 +96,11 @@ module tb_gld_frag_buffer;
     int zero_from = NoZeroFill;
     logic [UpW-1:0] lane_xor[int];
     bit corrupt_lane[int];
+    // Buffer words stored, and those of them that took an inject request or passed one by
+    int stored_words;
+    int inject_taken_word[$];
+    int inject_passed_word[$];
+    bit inject_corrupted;
   endclass
 
   // Clock, reset, watchdog
@@ -381,6 +386,26 @@ module tb_gld_frag_buffer;
   int injections[10];
   logic [PageCountW-1:0] last_lost = '0;
   logic last_draining = 1'b0;
+
+  // Random inject requests through the register model, and what their takes left in the buffer
+  bit inject_random = 1'b0;
+  int inject_every = 40;
+  int inject_double_percent = 25;
+  int inject_cancel_percent = 10;
+  int inject_aim_percent = 20;
+  longint request_id = 0;
+  longint request_writes = 0;
+  longint request_cancels = 0;
+  longint armed_cancels = 0;
+  longint writes_on_take_edge = 0;
+  longint writes_after_take_edge = 0;
+  longint random_takes[2] = '{0, 0};
+  longint takes_read = 0;
+  longint flush_takes = 0;
+  longint partial_passes = 0;
+  longint take_cycle[int];
+  bit passed_words[int];
+  bit request_taken[longint];
 
   // Per-chip driver state
   bit taken[Chips];
@@ -821,6 +846,7 @@ module tb_gld_frag_buffer;
       errors++;
     end
     check_tail(f, desc);
+    if (inject_random) check_inject_words(f);
     expect_truncated = (f.kept < f.accepted) || (f.close_kind != CloseTrailer)
         || f.trailer_truncated;
     if (desc.truncated != expect_truncated) begin
@@ -2032,6 +2058,230 @@ module tb_gld_frag_buffer;
                flipped_word, long_frag.total_words);
     end
   endtask
+
+  // Random inject requests
+  //
+  // The model below drives ECC_INJECT as the register file does. A write replaces the request and
+  // raises ecc_inject_written for the cycle after it. A take report with no write on its edge
+  // clears ARMED, and the request counts as spent while that report is up, so a write on the edge
+  // of a take arms a new flip with the written fields. The register is driven on the falling edge
+  // after the rising edge it models, as the other drivers are.
+  //
+  // Each buffer write is checked once the take report of its edge is in. Its index in the
+  // fragment, counted per writer, tells at the descriptor whether the word was full.
+  function automatic logic [WordCheckW-1:0] inject_mask(gld_ecc_inject_t request);
+    logic [WordCheckW-1:0] mask = '0;
+    mask[{request.codeword, request.check_bit}] = 1'b1;
+    if (request.double_flip) mask[{request.codeword, request.check_bit+3'd1}] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic void inject_write_outcome(Frag f, int word, int address, bit armed,
+                                               gld_ecc_inject_t request, longint id, bit took);
+    logic [WordCheckW-1:0] flip;
+    flip = stored_check(address) ^ encoded_check(stored_data(address));
+    if (!took) begin
+      if (flip != '0) begin
+        $error("inject: cycle %0d: frag %0d word %0d stored at %0d with check bits %h off the encoders' and no take",
+               cycle, f.id, word, address, flip);
+        errors++;
+      end
+      if (armed) begin
+        f.inject_passed_word.push_back(word);
+        passed_words[address] = 1'b1;
+      end
+      return;
+    end
+
+    if (!armed) begin
+      $error("inject: cycle %0d: frag %0d word %0d took a flip with no request armed", cycle,
+             f.id, word);
+      errors++;
+    end
+    if (request_taken.exists(id)) begin
+      $error("inject: cycle %0d: request %0d taken a second time, by frag %0d word %0d", cycle,
+             id, f.id, word);
+      errors++;
+    end
+    request_taken[id] = 1'b1;
+    if (flip != inject_mask(request)) begin
+      $error("inject: cycle %0d: frag %0d word %0d stored with check bits %h off the encoders', request %0d asks for %h",
+             cycle, f.id, word, flip, id, inject_mask(request));
+      errors++;
+    end
+
+    // The outcome the specification gives when the word is read
+    take_cycle[address] = cycle;
+    f.inject_taken_word.push_back(word);
+    f.ecc_touched = 1'b1;
+    if (request.double_flip) begin
+      for (int lane = 4 * word; lane < 4 * word + 4; lane++) f.corrupt_lane[lane] = 1'b1;
+      if (!f.inject_corrupted) expected_corrupted[f.chip]++;
+      f.inject_corrupted = 1'b1;
+      expected_uncorrectable++;
+      random_takes[1]++;
+    end else begin
+      expected_corrected++;
+      random_takes[0]++;
+    end
+  endfunction
+
+  // Takes and passes of a fragment's buffer words against its length. A partial last word, of one
+  // to three lanes, is never read, so it must pass an armed request by, and every full word stored
+  // while armed must take it.
+  function automatic void check_inject_words(Frag f);
+    int full_words = f.total_words / Lanes;
+    bit flushed = (kept_bits(f, f.kept) % BufWordW) != 0 && (f.total_words % Lanes) == 0;
+    if (f.stored_words != ceil_div(f.total_words, Lanes)) begin
+      $error("inject: frag %0d chip %0d: %0d buffer words stored for %0d payload words", f.id,
+             f.chip, f.stored_words, f.total_words);
+      errors++;
+    end
+    foreach (f.inject_taken_word[i]) begin
+      if (f.inject_taken_word[i] >= full_words) begin
+        $error("inject: frag %0d chip %0d: flip taken by word %0d, a partial last word of %0d lanes",
+               f.id, f.chip, f.inject_taken_word[i], f.total_words % Lanes);
+        errors++;
+      end else if (flushed && f.inject_taken_word[i] == full_words - 1) begin
+        flush_takes++;
+      end
+    end
+    foreach (f.inject_passed_word[i]) begin
+      if (f.inject_passed_word[i] < full_words) begin
+        $error("inject: frag %0d chip %0d: full word %0d of %0d stored while armed without a take",
+               f.id, f.chip, f.inject_passed_word[i], f.stored_words);
+        errors++;
+      end else begin
+        partial_passes++;
+      end
+    end
+  endfunction
+
+  task automatic inject_register();
+    int gap;
+    bit write_due;
+    gld_ecc_inject_t next_request;
+    bit taken_before;
+    bit written_before;
+    bit armed;
+    gld_ecc_inject_t request;
+    longint id;
+    int address;
+    int word;
+    Frag f;
+    gap = $urandom_range(1, 2 * inject_every - 1);
+    write_due = 1'b0;
+    next_request = '0;
+    forever begin
+      // Request and buffer access on the rising edge
+      @(posedge clk);
+      taken_before = ecc_inject_taken;
+      written_before = ecc_inject_written;
+      armed = ecc_inject.armed && !(taken_before && !written_before);
+      request = ecc_inject;
+      id = request_id;
+      address = int'(u_dut.ram_address);
+      f = null;
+      word = -1;
+      if (u_dut.ram_enable && !u_dut.ram_write) begin
+        if (passed_words.exists(address)) begin
+          $error("inject: cycle %0d: word %0d, stored while armed without a take, is read", cycle,
+                 address);
+          errors++;
+        end
+        if (take_cycle.exists(address)) begin
+          takes_read++;
+          take_cycle.delete(address);
+        end
+      end
+      for (int c = 0; c < Chips; c++) begin
+        if (u_dut.buf_write_valid[c] && u_dut.buf_write_ready[c]) begin
+          for (int i = 0; i < wait_done[c].size(); i++) begin
+            if (wait_done[c][i].entry == int'(writer_entry[c])) f = wait_done[c][i];
+          end
+          if (f == null) begin
+            $error("inject: cycle %0d: writer %0d stores word %0d with no fragment open", cycle, c,
+                   address);
+            errors++;
+          end else begin
+            word = f.stored_words;
+            f.stored_words++;
+          end
+        end
+      end
+      if (u_dut.ram_enable && u_dut.ram_write) begin
+        if (take_cycle.exists(address)) begin
+          $error("inject: cycle %0d: word %0d, which took a flip on cycle %0d, written again before a read",
+                 cycle, address, take_cycle[address]);
+          errors++;
+          take_cycle.delete(address);
+        end
+        passed_words.delete(address);
+      end
+
+      // Take report of that write, then the register on the same edge
+      @(negedge clk);
+      if (f != null) begin
+        inject_write_outcome(f, word, address, armed, request, id, ecc_inject_taken);
+      end else if (ecc_inject_taken) begin
+        $error("inject: cycle %0d: take reported with no buffer write", cycle);
+        errors++;
+      end
+      if (write_due) begin
+        if (ecc_inject_taken) writes_on_take_edge++;
+        if (taken_before && !written_before) writes_after_take_edge++;
+        if (armed && !ecc_inject_taken && !next_request.armed) armed_cancels++;
+        ecc_inject = next_request;
+        ecc_inject_written = 1'b1;
+        request_id++;
+      end else begin
+        if (taken_before && !written_before) ecc_inject.armed = 1'b0;
+        ecc_inject_written = 1'b0;
+      end
+
+      // The write on the next edge, at random or aimed at a take's edge or the edge after it
+      #1ns;
+      write_due = 1'b0;
+      if (!stop_traffic) begin
+        gap--;
+        if (u_dut.inject_take || (ecc_inject_taken && !ecc_inject_written)) begin
+          write_due = ($urandom_range(99) < inject_aim_percent);
+        end
+        if (gap <= 0) write_due = 1'b1;
+        if (write_due) begin
+          gap = $urandom_range(1, 2 * inject_every - 1);
+          next_request.armed = ($urandom_range(99) >= inject_cancel_percent);
+          next_request.codeword = 1'($urandom_range(1));
+          next_request.check_bit = 3'($urandom_range(7));
+          next_request.double_flip = ($urandom_range(99) < inject_double_percent);
+          request_writes++;
+          if (!next_request.armed) request_cancels++;
+        end
+      end
+    end
+  endtask
+
+  function automatic void check_inject_end();
+    $display("inject: %0d requests written, %0d of them cancels (%0d of an armed request), %0d on a take's edge, %0d on the edge after",
+             request_writes, request_cancels, armed_cancels, writes_on_take_edge,
+             writes_after_take_edge);
+    $display("inject: %0d single and %0d double takes, %0d read, %0d on a flush that reached its fourth lane, %0d partial last words passed by",
+             random_takes[0], random_takes[1], takes_read, flush_takes, partial_passes);
+    if (take_cycle.num() != 0) begin
+      foreach (take_cycle[address]) begin
+        $display("inject: word %0d took a flip on cycle %0d and was never read", address,
+                 take_cycle[address]);
+      end
+      $error("inject: %0d takes never read", take_cycle.num());
+      errors++;
+    end
+    if (random_takes[0] == 0 || random_takes[1] == 0 || armed_cancels == 0
+        || writes_on_take_edge == 0 || writes_after_take_edge == 0 || flush_takes == 0
+        || partial_passes == 0) begin
+      $error("inject: the run missed a case that it must cover");
+      errors++;
+    end
+  endfunction
 
   // A rebuild asked for at idle with nothing lost
   task automatic directed_reclaim();
@@ -3663,6 +3913,16 @@ module tb_gld_frag_buffer;
         frags_per_chip = 60;
         live_limit = 16;
       end
+      // Random traffic and random inject requests, some written on the edge of a take or the
+      // edge after it
+      "ecc_inject_random": begin
+        truncate_percent = 15;
+        read_ready_percent = 50;
+        sync_percent = 10;
+        live_limit = 16;
+        max_records = 40;
+        inject_random = 1'b1;
+      end
       // Stranded charges against spare returns, then traffic
       "ecc_strand_race": begin
         frags_per_chip = 40;
@@ -3921,6 +4181,7 @@ module tb_gld_frag_buffer;
     void'($value$plusargs("trace_from=%d", trace_from));
     void'($value$plusargs("trace_to=%d", trace_to));
     apply_mode();
+    void'($value$plusargs("inject_every=%d", inject_every));
     void'($value$plusargs("read_ready_percent=%d", read_ready_percent));
     void'($value$plusargs("second_ready_percent=%d", second_ready_percent));
     reader_ready_percent[0] = read_ready_percent;
@@ -4152,6 +4413,11 @@ module tb_gld_frag_buffer;
         injector();
       join_none
     end
+    if (inject_random) begin
+      fork
+        inject_register();
+      join_none
+    end
 
     // Traffic until every chip has sent its fragments
     wait (sent_counter[0] >= (chip_enabled[0] ? frags_per_chip : 0)
@@ -4172,6 +4438,7 @@ module tb_gld_frag_buffer;
     end
     drain();
     check_idle("end of traffic");
+    if (inject_random) check_inject_end();
 
     $display("mode %s: %0d fragments, %0d words checked, %0d cut, %0d empty", mode, frags_done,
              words_checked, cut_frags, zero_word_frags);
