@@ -504,7 +504,8 @@ in its descriptor. These cases were found.
        flips check bits only on a full write, so a partial word keeps its true check bits and
        the request stays armed until a full word is stored.
      - ``gld_top_ecc_inject_partial``, ``gld_top_ecc_inject``, ``gld_top_ecc_inject_sweep``,
-       ``gld_frag_buffer_ecc_inject_partial``, assertions ``inject_flip_taken_a`` and
+       ``gld_frag_buffer_ecc_inject_partial``, ``gld_frag_buffer_ecc_inject_random`` (requests
+       written on a take's edge and the edge after), assertions ``inject_flip_taken_a`` and
        ``inject_partial_word_a``
    * - S12
      - The descriptor's codeword now also covers three payload words, so a double error there
