@@ -2429,6 +2429,7 @@ task automatic run_test(string name);
     "ecc_inject": test_ecc_inject();
     "ecc_partial_words": test_ecc_partial_words();
     "ecc_double_buffer": test_ecc_double_buffer();
+    "ecc_inject_sweep": test_ecc_inject_sweep();
     "ecc_double_link": test_ecc_double_link();
     "ecc_double_fifo": test_ecc_double_fifo();
     "ecc_double_descriptor": test_ecc_double_descriptor();

@@ -869,6 +869,7 @@ module tb;
   `include "gld_tb_port_limit.svh"
 `ifdef GLD_TB_ECC
   `include "gld_tb_ecc.svh"
+  `include "gld_tb_ecc_inject.svh"
 `endif
 
   initial begin
