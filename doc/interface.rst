@@ -1148,8 +1148,8 @@ Error injection
 one-shot flip of check bits in a buffer word. ``CODEWORD`` picks the codeword (0 even data bits,
 1 odd data bits), ``CHECK_BIT`` the check bit (0 to 7), and ``DOUBLE`` a second flip of check bit
 ``CHECK_BIT + 1`` modulo 8 of the same codeword. The flip is applied to the first full buffer
-word that a writer stores on or after the edge after the write, and ``ARMED`` clears when it is
-applied. A fragment's partial last word is never read (see Decodes that count), so it takes no
+word that a writer stores in the buffer SRAM on or after the edge after the write, and ``ARMED``
+clears when it is applied. A fragment's partial last word is never read (see Decodes that count), so it takes no
 flip and the request stays armed past it. For example, a request armed while the chips are quiet
 is still armed after an event whose only payload is a fragment of three payload words, and a
 following fragment of 12 payload words takes the flip in its first buffer word. A fragment of

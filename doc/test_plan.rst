@@ -555,6 +555,17 @@ The tests that reach the macros by name build from ``dv/tb/gld_tb_ecc.f``, which
        last case the testbench flips the named bits back in the long fragment's first word,
        which must then count nothing
      - partial words passed by
+   * - ``ecc_inject_sweep``
+     - traffic on both uplinks, half the run at ``UPLINK_MAP`` ``0xAAAA`` and half at the reset
+       map, with fragments of 1 to 13 payload words and random back-pressure. 24 arms, every
+       sixth a double flip, are written at offsets of -8 to +27 edges from a fragment's header,
+       each once the previous one reads clear, and two more with only partial last words
+       following. The first full word stored on or after the edge after each write must hold
+       exactly the requested flip and no other word may differ from the code. ``ARMED`` must not
+       read clear while only partial words were stored since the write, and at the end
+       ``ECC_CORRECTED`` and ``ECC_UNCORRECTABLE`` must equal the single and double arms that
+       cleared, with the trailer bits and ``FRAGMENTS_CORRUPTED`` of the double flips
+     - partial words passed by in traffic
    * - ``ecc_partial_words``
      - two rounds of eight fragments of 1, 2, 3, 5, 7, 11, 14 and 18 payload words held behind
        a 16-page event, with single, double and split flips in each partial last word and a
