@@ -166,7 +166,7 @@ commands are in `tools/README.rst`.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Tests | all pass | 372 of 372 runs of 165 tests passed in `make test` in the CI run of `057a583` (eight jobs, 943 s), with no known failure. Every top-level test checks that no packet has an idle cycle inside it and that no uplink waits between packets once the next event is due by the latency bounds (specification, Sharing an uplink) | `make test` |
+| Tests | all pass | 383 of 383 runs of 169 tests passed in `make test` in the CI run of `1cd9499` (eight jobs, 682 s), with no known failure. Every top-level test checks that no packet has an idle cycle inside it and that no uplink waits between packets once the next event is due by the latency bounds (specification, Sharing an uplink) | `make test` |
 | Trailer to first uplink word, uplink idle | at most 32 cycles | 24 to 31 cycles over all tests (`make test` in the CI run of `057a583`); 28 in both 100,000-trigger runs, with no wait between packets (`make targets` on `057a583`) | `make test`, `make targets` |
 | Uplink payload with backlog | at least 95% of cycles | 100% in every test that measures it, on each uplink with both backlogged (`gld_top_up2_stall_reject`), and with both readers draining backlogs of `4k - 3`-word fragments while the four chips send long fragments at full link rate (`gld_top_up2_port_saturated`, 87% to 95% before the partial last word moved into the descriptor), in `make test` in the CI run of `057a583` | `make test`, `make targets` |
 | Silent chip, close after the deadline | at most 16 cycles | 8 and 9 cycles, and 8 on uplink 0 and 9 on uplink 1 (`gld_top_up2_silent_chip`), in the CI run of `057a583` | `make test`, `make targets` |
@@ -176,9 +176,9 @@ commands are in `tools/README.rst`.
 | Single SRAM errors | corrected, no effect at any port but `ECC_CORRECTED` | every event word equal to the reference model and `ECC_CORRECTED` exact over flips in every array, also on the second reader's path (`gld_top_ecc_random`, `gld_top_ecc_up2_random`, `gld_frag_buffer_ecc`) | `make test` |
 | Double SRAM errors | order, framing and page ownership kept | each outcome of the specification's table checked word for word, fatal errors that meet on one edge reported in the specification's order (`gld_frag_buffer_ecc_same_edge`), `PAGES_LOST` read in traffic in every top-level ECC test, free and lost pages summing to 512, every page free again after a rebuild | `make test` |
 | ECC counters and status from random SRAM contents, no injection | all zero | all zero (`gld_top_ecc_random_start`) | `make test` |
-| RTL line and branch coverage | at least 90% | 99.6% of lines (2,455 of 2,464), 98.8% of branch arms (636 of 644), 50 of 50 required cover points, in the CI run of `057a583` (154 runs, 1,360 s beside the tests). One run failed there: the gate-level test's own check that its SRAM errors lie in full buffer words, which holds only for the simulator's random stream, so coverage leaves that test out since `5ffcb53` | `make coverage` |
-| Mutants | every one killed, at most two waived | 67 rows with the 10 drawn over the partial last word and the start count (M071 to M080): 57 killed, 8 proved equivalent, 2 waived, in the CI run of `057a583` (332 s with eight jobs, the proofs beside the mutant runs) | `make mutants-ci` |
-| Proofs | all pass | 31 of 31 in the CI run of `057a583` (1,190 s with two jobs beside the tests and coverage), with the readers' release FIFOs (never more than one entry above the limit for pages freed without a read, so a read always finds room), with the event table's two release pointers, the SECDED codec at all four widths (the descriptor's at 132 bits), the page allocator with lost pages and the rebuild, the buffer port arbiter (one grant a cycle, each reader granted within 4 cycles and each writer within 8, unused slots to other requesters), the truncation bound of each writer (24 cycles alone, 27 with the other writers' done requests first) with the writers' token skid buffers, and the skid buffer as a two-entry FIFO, with covers that reach each bound | `make formal` |
+| RTL line and branch coverage | at least 90% | 99.6% of lines (2,455 of 2,464), 98.8% of branch arms (636 of 644), 50 of 50 required cover points, in the CI run of `1cd9499` (157 runs, 1,001 s beside the tests). The gate-level test is left out of coverage, because its own check that its SRAM errors lie in full buffer words holds only for the simulator's random stream | `make coverage` |
+| Mutants | every one killed, at most two waived | 72 rows with the 5 drawn over the full-word flag of `ECC_INJECT` (M081 to M085): 62 killed, 8 proved equivalent, 2 waived, in the CI run of `1cd9499` (229 s with eight jobs, the proofs beside the mutant runs) | `make mutants-ci` |
+| Proofs | all pass | 31 of 31 in the CI run of `1cd9499` (842 s with two jobs beside the tests and coverage), with the readers' release FIFOs (never more than one entry above the limit for pages freed without a read, so a read always finds room), with the event table's two release pointers, the SECDED codec at all four widths (the descriptor's at 132 bits), the page allocator with lost pages and the rebuild, the buffer port arbiter (one grant a cycle, each reader granted within 4 cycles and each writer within 8, unused slots to other requesters), the truncation bound of each writer (24 cycles alone, 27 with the other writers' done requests first) with the writers' token skid buffers, and the skid buffer as a two-entry FIFO, with covers that reach each bound | `make formal` |
 | Setup slack, full-size synthesis at the slow corner | not negative | +0.74 ns with the layout estimate, met; -0.27 ns with ideal clocks, missed (9 negative endpoints, total -1.91 ns), on `5668001` after two attempts (known issues) | `make synth` |
 | Copies of every protected bit in the netlist | three | three for all 18,317 bits (54,951 flops) on `5668001` | `make synth` |
 | Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative setup or hold slack, the outputs held to the receiver's 0.5 ns of hold | met on all seven units with the output hold constrained: the link front end, the hit filter and the registers on `4c2566b` (their RTL unchanged since), the fragment parser and the event core on `bd811de`, the uplink scheduler on `e4b552a` and the fragment buffer, with its ten macros, on `5668001` (its RTL unchanged since). Worst fast-corner hold +0.103 ns (fragment buffer, into an SRAM data pin), worst at an output +0.177 ns (hit filter) | `make pnr` |
@@ -222,19 +222,15 @@ The verification and implementation documents give the details and say what was 
   with these as boxes), and fails unless every part is proved. The event core's check used
   about 1,577 s of its 1,800 s budget with one thread, so on a busier machine it can end
   undecided, as it did once on `f4f7279`.
-- On a clean clone of `057a583` with an empty `HOME`, alone on the eight cores of an idle
-  machine, `bash .ci/run` took 28 min 12 s: `make test` 943 s, `make coverage` 1,360 s beside it,
-  `make formal` 1,190 s beside both and `make mutants-ci` 332 s after coverage. It failed, because
-  one coverage run failed the gate-level test's placement check under Verilator, which `5ffcb53`
-  answers by leaving that test out of coverage. On a clean clone of `1423083` (the same RTL and
-  tests) `bash .ci/run` then passed in 24 min 3 s on eight cores with nothing else running, though
-  it started 13 s after `make targets` ended, so the load average was still above 1: `make test`
-  372 of 372 in 832 s, coverage 153 of 153 runs with the figures above in 1,223 s, the proofs
-  31 of 31 in 1,031 s and the mutants as above in 220 s. Held to two cores (`taskset -c 0,1`) on a clean
-  clone of `5ffcb53`, alone on the machine, the run had finished 87 of the 372 test runs after
-  31 minutes, with coverage and the proofs sharing the same two cores, and was stopped there. At
-  that pace it would take well over two hours, so the two-core target of 100 minutes is missed
-  and a two-core machine could not land the work in CI's two hours.
+- CI time on two cores is missed. On a clean clone of `1cd9499` with an empty `HOME`, alone on
+  the eight cores of an idle machine (load average 0.01 at its start), `bash .ci/run` passed in
+  20 min 30 s: `make test` 383 of 383 in 682 s, `make coverage` 157 runs in 1,001 s beside it,
+  `make formal` 31 of 31 in 842 s beside both and `make mutants-ci` in 229 s after coverage. Held
+  to two cores (`taskset -c 0,1`) on a clean clone of `5ffcb53`, alone on the machine, the run had
+  finished 87 of the 372 test runs after 31 minutes, with coverage and the proofs sharing the
+  same two cores, and was stopped there. At that pace it would take well over two hours, so the
+  two-core target of 100 minutes is missed and a two-core machine could not land the work in
+  CI's two hours.
 - The equivalence proofs of `make mutants-ci` run beside its mutant runs with a 900 s limit
   each. With three jobs on a loaded machine three of them passed that limit on `68471d9` and
   passed alone afterwards, so under load the step can fail without a fault. It passed in the CI
