@@ -1144,17 +1144,17 @@ clock and 401 s of processor time, with two synthesis threads beside other heavy
 fails again on the ideal-clock figure, by -0.30 ns. Every protected bit has its three copies,
 and synthesis removed none. The 42 negative endpoints fall into three groups.
 
-=================================================  ==========================================  ========  ======
-Endpoint (ideal clocks, ``8255e68``)               Start                                       Slack     Levels
-=================================================  ==========================================  ========  ======
-Chip 0's hot-pixel CAM entries                     writer 0's fragment entry                   -0.30 ns  42
-(``g_chip[0].u_filter.u_cam.entries``),            (``gen_writer[0].u_writer.u_tmr_frag_entry``)
+===============================================  =============================================  ========  ======
+Endpoint (ideal clocks, ``8255e68``)             Start                                          Slack     Levels
+===============================================  =============================================  ========  ======
+Chip 0's hot-pixel CAM entries                   writer 0's fragment entry                      -0.30 ns  42
+(``g_chip[0].u_filter.u_cam.entries``),          (``gen_writer[0].u_writer.u_tmr_frag_entry``)
 35 endpoints
-Lost-page count (``u_page_alloc.u_tmr_loss``),     the allocator's abandon register            -0.14 ns
-6 endpoints                                        (``u_page_alloc.u_tmr_abandon``)
-Check-bit macro's half select                      writer 2's state (``u_tmr_state``)          -0.06 ns
+Lost-page count (``u_page_alloc.u_tmr_loss``),   the allocator's abandon register               -0.14 ns
+6 endpoints                                      (``u_page_alloc.u_tmr_abandon``)
+Check-bit macro's half select                    writer 2's state (``u_tmr_state``)             -0.06 ns
 (``u_check.gen_2048x16.read_half``), 1 endpoint
-=================================================  ==========================================  ========  ======
+===============================================  =============================================  ========  ======
 
 The report gives the cells of the 20 worst paths only, all of them into the CAM, so the levels
 of the other two groups are not known. The worst path leaves the fragment buffer and ends in

@@ -619,6 +619,36 @@ one edge on which the reader's mark and a corrupt descriptor of chip 3, 2 and 1 
 rose by two. On a copy of the buffer that ORs the two sources into one count, a deliberate test
 bug, it failed all three seeds with a rise of one on that edge.
 
+The ``ECC_INJECT`` tests below ran in ``make test`` in the CI run of ``1cd9499``, each test on
+the seeds of the test list. On ``15c2888``, whose buffer put a flip into the first word written
+while armed, partial last words included, each top-level test and each unit mode failed on every
+seed: ``gld_top_ecc_inject_partial`` with ``ECC_INJECT`` at ``0x00000107`` after the short
+fragment and ``ECC_CORRECTED`` 0 after the long one, ``gld_top_ecc_inject_sweep`` with 9, 17 and 10
+arms cleared and never counted, and the unit modes with flips taken by partial last words.
+
+.. list-table:: ``ECC_INJECT`` tests in the CI run of ``1cd9499``
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test and seeds
+     - Result
+   * - ``gld_top_ecc_inject_partial``, 1 and 2
+     - five cases, each request still armed after its short fragment with nothing counted and
+       taken by the first word of the 12-word fragment: ``ECC_CORRECTED`` 3, ``ECC_UNCORRECTABLE``
+       1, and the flipped-back word clean. 7 s each
+   * - ``gld_top_ecc_inject_sweep``, 1, 2 and 4
+     - seed 1: 26 arms, 21 single and 4 double cleared and counted, one cancelled, 13 passed over
+       partial last words before their flip, 24 at their planned offset from the header. 15 s to
+       17 s each
+   * - ``gld_top_ecc_inject``, 1 and 2
+     - 8 flips read (4 single, 4 double), 4 of them after a partial last word, 4 flipped back
+       and clean. 17 s and 18 s
+   * - ``gld_frag_buffer_ecc_inject_partial``, 1 to 3
+     - short fragments passed by, flushes that reach the fourth lane taking the flip. 3 s each
+   * - ``gld_frag_buffer_ecc_inject_random``, 1 to 3
+     - seed 1: 1,415 requests, 196 written on a take's edge and 137 on the edge after, 784 single
+       and 247 double takes, all read, 50 on flushes that reach the fourth lane. 7 s to 10 s
+
 PAGES_LOST in traffic
 ~~~~~~~~~~~~~~~~~~~~~
 
