@@ -167,11 +167,11 @@ commands are in `tools/README.rst`.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Tests | all pass | 383 of 383 runs of 169 tests passed in `make test` in the CI run of `1cd9499` (eight jobs, 682 s), with no known failure. Every top-level test checks that no packet has an idle cycle inside it and that no uplink waits between packets once the next event is due by the latency bounds (specification, Sharing an uplink) | `make test` |
-| Trailer to first uplink word, uplink idle | at most 32 cycles | 24 to 31 cycles over all tests (`make test` in the CI run of `057a583`); 28 in both 100,000-trigger runs, with no wait between packets (`make targets` on `057a583`) | `make test`, `make targets` |
+| Trailer to first uplink word, uplink idle | at most 32 cycles | 24 to 31 cycles over all tests (`make test` in the CI run of `057a583`); 28 in both 100,000-trigger runs, with no wait between packets (`make targets` on `44e300f`) | `make test`, `make targets` |
 | Uplink payload with backlog | at least 95% of cycles | 100% in every test that measures it, on each uplink with both backlogged (`gld_top_up2_stall_reject`), and with both readers draining backlogs of `4k - 3`-word fragments while the four chips send long fragments at full link rate (`gld_top_up2_port_saturated`, 87% to 95% before the partial last word moved into the descriptor), in `make test` in the CI run of `057a583` | `make test`, `make targets` |
 | Silent chip, close after the deadline | at most 16 cycles | 8 and 9 cycles, and 8 on uplink 0 and 9 on uplink 1 (`gld_top_up2_silent_chip`), in the CI run of `057a583` | `make test`, `make targets` |
 | Latency growth of other events, silent or skipping chip | at most one event time (80 cycles) | silent chip 25 cycles over 184 events; skipping chip 47 and 50 cycles over 258 and 257; with two uplinks 9 and 11 cycles on uplink 0 (191 events) and 7 and 19 on uplink 1 (190), with events right behind the silent one on its own uplink and on the other (`make test` in the CI run of `057a583`). A larger silent event grows it past the bound (known issues) | `make test` |
-| Regions lost by good chips with one chip babbling | none | none over 100,000 triggers with one uplink, and none over 100,000 with two at the even map and twice the reset credit rate, 50,000 events on each uplink (`make targets` on `057a583`, every target of that step met, 24 min on eight cores); none over 2,000 and 23,000 in `make test` in the CI run of `057a583` | `make targets`, `make test` |
+| Regions lost by good chips with one chip babbling | none | none over 100,000 triggers with one uplink, and none over 100,000 with two at the even map and twice the reset credit rate, 50,000 events on each uplink (`make targets` on `44e300f`, every target of that step met, 21 min on eight cores); none over 2,000 and 23,000 in `make test` in the CI run of `057a583` | `make targets`, `make test` |
 | Single-copy upsets | no effect at any port, each counted in `TMR_CORRECTIONS` | every event word equal to the reference model and every count exact in all upset runs, every protected register flipped in traffic by `gld_top_upset_sweep`, and every target of the second uplink's state flipped while uplink 1 sends by `gld_top_upset_up2_sweep` | `make test` |
 | Single SRAM errors | corrected, no effect at any port but `ECC_CORRECTED` | every event word equal to the reference model and `ECC_CORRECTED` exact over flips in every array, also on the second reader's path (`gld_top_ecc_random`, `gld_top_ecc_up2_random`, `gld_frag_buffer_ecc`) | `make test` |
 | Double SRAM errors | order, framing and page ownership kept | each outcome of the specification's table checked word for word, fatal errors that meet on one edge reported in the specification's order (`gld_frag_buffer_ecc_same_edge`), `PAGES_LOST` read in traffic in every top-level ECC test, free and lost pages summing to 512, every page free again after a rebuild | `make test` |
