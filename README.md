@@ -118,8 +118,9 @@ takes the partial words from the job and starts an event once its reader has mad
 it, counted exactly from `read_fetched`. Software sees two changes: a flip in the buffer copy of
 a partial last word is never read, and a double error in a descriptor also costs the partial
 word's payload words (the fragment goes out empty, as before). An `ECC_INJECT` request therefore
-passes over partial last words and goes into the next full buffer word, so that every flip whose
-`ARMED` has cleared is read.
+passes over partial last words and goes into the next full buffer word, so that a flip whose
+`ARMED` has cleared is read and counted once its event has been sent or discarded, unless a
+double error ended the reads of its fragment first (specification, Error injection).
 `gld_top_up2_port_saturated`, `gld_top_up2_random_late_answers`, `gld_top_up2_answer_bursts`
 and `gld_top_up2_backlog_bursts` fail on the design before the change and pass now, and every
 top-level test checks both the idle cycles inside packets and the wait between packets.
