@@ -101,6 +101,12 @@ entry a cycle, but a swept entry past its deadline could be marked skipped or qu
 before the sweep reached it, and its timeout would be lost. Sixty-four equality compares of 17
 bits cost less than the bookkeeping that would avoid that.
 
+A new entry's deadline (the time of its accept plus the timeout of its epoch, less one) is
+formed in the cycle of the accept, but it is written into the entry only on the following edge,
+from a protected store register. In the cycle between, the entry's compare and the bind lookup
+read the store instead of the entry. The epoch choice and the deadline adder then end at the
+store, and not at the inputs of all 64 entries.
+
 ``gld_event_table`` holds the entry registers, the time counter with the deadline compares, the
 epoch and the trigger history, and places three modules of its own for the rest. Each carries
 the assertions on its own logic. The upset tests and the gate-level upset list reach the

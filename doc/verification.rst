@@ -1378,7 +1378,7 @@ below).
      - killed
    * - M033
      - event
-     - event/gld_event_merge.sv:223
+     - event/gld_event_merge.sv:226
      - ``for (int unsigned c = 0; c < NumChips; c++) begin``
      - ``for (int unsigned c = 0; c <= NumChips; c++) begin``
      - gld_event_random

@@ -22,5 +22,7 @@ bind gld_event_table gld_event_table_props #(
     .new_timeout     (new_timeout),
     .now_q           (now_q),
     .deadline_q      (deadline_q),
+    .store_at        (store_at),
+    .store_deadline  (store_q.deadline),
     .expired_q       (expired_q)
 );

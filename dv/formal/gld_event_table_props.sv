@@ -28,6 +28,8 @@ module gld_event_table_props
     input logic            [  TimeoutW-1:0]               new_timeout,
     input logic            [     TimeW-1:0]               now_q,
     input logic            [NumEntries-1:0][   TimeW-1:0] deadline_q,
+    input logic            [NumEntries-1:0]               store_at,
+    input logic            [     TimeW-1:0]               store_deadline,
     input logic            [NumEntries-1:0]               expired_q
 );
 
@@ -260,6 +262,15 @@ module gld_event_table_props
     end
   end
 
+  // An entry allocated on the last edge has its deadline in the table's store
+  logic [NumEntries-1:0][TimeW-1:0] deadline_seen;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      deadline_seen[e] = store_at[e] ? store_deadline : deadline_q[e];
+    end
+  end
+
   // The deadline rule in a form that holds from one cycle to the next. An open entry short of
   // its deadline has a timeout of at least two and stands exactly its remaining time before
   // the compare, and an expired open entry has no waiting chip.
@@ -270,7 +281,7 @@ module gld_event_table_props
       if (open_q[e] && !expired_q[e]) begin
         if ((limit_q[e] < TimeoutW'(MinLiveTimeout)) ||
             (age_q[e] > TimeW'(limit_q[e]) - TimeW'(MinLiveTimeout)) ||
-            (deadline_q[e] - now_q != TimeW'(limit_q[e]) - TimeW'(MinLiveTimeout) - age_q[e]))
+            (deadline_seen[e] - now_q != TimeW'(limit_q[e]) - TimeW'(MinLiveTimeout) - age_q[e]))
         begin
           deadline_tracked = 1'b0;
         end

@@ -25,6 +25,8 @@ module gld_event_merge
     input  logic            [NumEntries-1:0]               released_q,
     input  gld_chip_state_e [NumEntries-1:0][NumChips-1:0] state_q,
     input  logic            [NumEntries-1:0][   TimeW-1:0] deadline_q,
+    input  logic            [NumEntries-1:0]               store_at,
+    input  logic            [     TimeW-1:0]               store_deadline,
     input  logic            [NumEntries-1:0]               epoch_bit_q,
     input  logic            [NumEntries-1:0]               expired_now,
     output gld_chip_state_e [NumEntries-1:0][NumChips-1:0] state_d,
@@ -92,6 +94,7 @@ module gld_event_merge
   logic look_skip;
   logic look_bound;
   logic look_done;
+  logic [TimeW-1:0] look_deadline;
   logic look_deadline_next;
   logic [NumEntries-1:0] lookup_mask;
   logic [NumEntries-1:0] skip_mask_stay;
@@ -270,6 +273,9 @@ module gld_event_merge
       look_done
   );
 
+  // An entry allocated on the last edge has its deadline in the store
+  assign look_deadline = store_at[lookup_entry] ? store_deadline : deadline_q[lookup_entry];
+
   always_comb begin
     if (look_allocated) begin
       // A new deadline equals the next time only for a timeout of two. Comparing the timeout
@@ -277,8 +283,7 @@ module gld_event_merge
       look_deadline_next = (new_timeout == NextEdgeTimeout);
       look_expired_next  = born_expired || look_deadline_next;
     end else begin
-      look_deadline_next = open_q[lookup_entry] && !look_closing &&
-          (deadline_q[lookup_entry] == now_q + 1'b1);
+      look_deadline_next = open_q[lookup_entry] && !look_closing && (look_deadline == now_q + 1'b1);
       look_expired_next = expired_now[lookup_entry] || look_deadline_next;
     end
   end

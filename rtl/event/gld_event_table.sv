@@ -92,14 +92,19 @@ module gld_event_table
     gld_chip_state_e [NumChips-1:0] state;
   } entry_state_t;
 
-  // Entry fields, written at allocation. The gap bit goes on top because with the deadline
-  // moved up one bit, synthesis of the unit built a deadline adder that missed the clock.
+  // Entry fields, written at allocation
   typedef struct packed {
     logic gap;
     logic [L1IdW-1:0] l1id;
     logic [BcidW-1:0] bcid;
-    logic [TimeW-1:0] deadline;
   } entry_fields_t;
+
+  // Deadline of the entry allocated on the last edge, on its way into that entry
+  typedef struct packed {
+    logic valid;
+    logic [IndexW-1:0] entry;
+    logic [TimeW-1:0] deadline;
+  } deadline_store_t;
 
   // Time
   logic [TimeW-1:0] now_q;
@@ -171,6 +176,10 @@ module gld_event_table
   logic [NumChips-1:0] truncate_next;
 
   // Deadline
+  deadline_store_t store_next;
+  deadline_store_t store_q;
+  logic [NumEntries-1:0] store_at;
+  logic store_hit;
   logic [NumEntries-1:0] deadline_hit;
   logic [NumEntries-1:0] expired_now;
 
@@ -184,6 +193,8 @@ module gld_event_table
   logic ring_mismatch;
   logic [NumEntries-1:0] entry_state_mismatch;
   logic [NumEntries-1:0] entry_fields_mismatch;
+  logic [NumEntries-1:0] entry_deadline_mismatch;
+  logic store_mismatch;
   logic newest_trigger_mismatch;
   logic newest_carry_mismatch;
   logic gap_pending_mismatch;
@@ -243,11 +254,33 @@ module gld_event_table
   // Uplink of a new entry, by its epoch's map
   assign new_uplink = uplink_of(cfg_epoch[new_epoch].uplink_map, trigger.l1id[UplinkMapIndexW-1:0]);
 
+  // Deadline store
+  // A new entry's deadline goes into the entry on the edge after its allocation, from this
+  // register. The epoch select and the adder in front of it then end at one register instead of
+  // the inputs of every entry. In the cycle between, the entry's compare reads the register.
+  assign store_next.valid = allocate;
+  assign store_next.entry = tail_q;
+  assign store_next.deadline = new_deadline;
+
+  gld_tmr_reg #(
+      .T(deadline_store_t)
+  ) u_tmr_deadline_store (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .load    (1'b1),
+      .next    (store_next),
+      .value   (store_q),
+      .mismatch(store_mismatch)
+  );
+
+  assign store_hit = (store_q.deadline == now_q);
+
   // Deadline compare in every entry
   always_comb begin
     for (int unsigned e = 0; e < NumEntries; e++) begin
-      deadline_hit[e] = open_q[e] && (deadline_q[e] == now_q);
-      expired_now[e]  = expired_q[e] || deadline_hit[e];
+      store_at[e] = store_q.valid && (store_q.entry == IndexW'(e));
+      deadline_hit[e] = open_q[e] && (store_at[e] ? store_hit : (deadline_q[e] == now_q));
+      expired_now[e] = expired_q[e] || deadline_hit[e];
     end
   end
 
@@ -264,6 +297,8 @@ module gld_event_table
       .released_q    (released_q),
       .state_q       (state_q),
       .deadline_q    (deadline_q),
+      .store_at      (store_at),
+      .store_deadline(store_q.deadline),
       .epoch_bit_q   (epoch_bit_q),
       .expired_now   (expired_now),
       .state_d       (state_d),
@@ -368,8 +403,7 @@ module gld_event_table
 
   assign fields_next.l1id = trigger.l1id;
   assign fields_next.bcid = trigger.bcid;
-  assign fields_next.deadline = new_deadline;
-  assign fields_next.gap = gap_pending_q;
+  assign fields_next.gap  = gap_pending_q;
 
   // Entry registers
   for (genvar e = 0; e < NumEntries; e++) begin : gen_entry
@@ -415,8 +449,18 @@ module gld_event_table
 
     assign l1id_q[e] = fields_value.l1id;
     assign bcid_q[e] = fields_value.bcid;
-    assign deadline_q[e] = fields_value.deadline;
-    assign gap_q[e] = fields_value.gap;
+    assign gap_q[e]  = fields_value.gap;
+
+    gld_tmr_reg #(
+        .T(logic [TimeW-1:0])
+    ) u_tmr_entry_deadline (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .load    (store_at[e]),
+        .next    (store_q.deadline),
+        .value   (deadline_q[e]),
+        .mismatch(entry_deadline_mismatch[e])
+    );
   end
 
   // Trigger history
@@ -588,6 +632,8 @@ module gld_event_table
     ring_mismatch,
     entry_state_mismatch,
     entry_fields_mismatch,
+    entry_deadline_mismatch,
+    store_mismatch,
     newest_trigger_mismatch,
     newest_carry_mismatch,
     gap_pending_mismatch,
@@ -612,6 +658,54 @@ module gld_event_table
   // The split increment against a plain one
   after_newest_a :
   assert property (@(posedge clk) disable iff (!rst_n) after_newest == newest_trigger_q + 1'b1);
+
+  // Deadline of every entry as its compare sees it, the store standing in for a new entry
+  logic [NumEntries-1:0][TimeW-1:0] deadline_seen;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      deadline_seen[e] = store_at[e] ? store_q.deadline : deadline_q[e];
+    end
+  end
+
+  for (genvar e = 0; e < NumEntries; e++) begin : g_deadline_check
+    deadline_seen_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        deadline_hit[e] == (open_q[e] && (deadline_seen[e] == now_q)));
+  end
+
+  // The store names the entry allocated on the last edge, which is open and cannot be taken
+  // again before the store lands
+  store_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_q.valid |-> open_q[store_q.entry] && (tail_q == store_q.entry + 1'b1));
+
+  // Allocation and store one cycle back
+  logic check_allocate_q;
+  logic [TimeW-1:0] check_deadline_q;
+  deadline_store_t check_store_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_allocate_q <= 1'b0;
+      check_deadline_q <= '0;
+      check_store_q <= '0;
+    end else begin
+      check_allocate_q <= allocate;
+      check_deadline_q <= new_deadline;
+      check_store_q <= store_q;
+    end
+  end
+
+  // The store takes the deadline of each allocation and puts it in its entry an edge later
+  store_written_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (store_q.valid == check_allocate_q)
+      && (!store_q.valid || (store_q.deadline == check_deadline_q)));
+
+  store_landed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_store_q.valid |-> deadline_q[check_store_q.entry] == check_store_q.deadline);
 
   // Commits are refused upstream while one is pending
   commit_single_a :
