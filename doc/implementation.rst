@@ -1732,6 +1732,87 @@ fast-corner hold of +0.103 ns runs from writer 1's data register into a data mac
 gate-level test passed with 17 of 17 copy upsets repaired and five SRAM errors in full words,
 each read by its planned reader.
 
+Deadline store in the event table
+---------------------------------
+
+With the fragment buffer's paths set aside, the thinnest paths of the full-size synthesis ran
+from the table's epoch register into the deadline bits of the entry fields. A new entry's
+deadline (the time counter plus its epoch's timeout, less one) was formed in the cycle of the
+accept and written into the entry on the same edge. The path ran from the epoch register
+through the choice of the new entry's epoch and of its timeout, through the 17-bit adder, and
+then fanned out to the three copies of all 64 entries, about 40 levels in all. Synthesis of
+``bfe19e9`` with the arguments of ``make synth`` put 169 such endpoints between +0.07 ns and
++0.17 ns, bits 15 and 16 of the fields, and the earlier runs moved such margins by up to a
+nanosecond.
+
+The table now writes the new deadline into a protected store register (a valid bit, the
+entry and the 17-bit deadline, 24 bits) instead of into the entry. On the next edge the store
+loads the entry's deadline, which has become a protected register of its own beside the other
+fields. In the cycle between, the entry's compare uses one compare of the store against the
+time counter, and the merge's bind lookup reads the store's deadline when it looks at that
+entry. The deadline that every compare sees is therefore the same on every cycle as before, and
+nothing changes at the ports. The epoch choice and the adder now end at the store's three flops.
+The fanout to the entries starts at a register.
+
+By our reading of the matcher, it cannot look up an entry in the cycle after its allocation,
+because its tag extension needs the accept one cycle before its compare, so the lookup's read of
+the store is not reached from the top level. We kept it so that the table stays correct for any
+lookup on its own ports.
+
+============================================  ==================  ==================
+Event-core endpoints (ideal clocks, full      ``bfe19e9``         ``14d247b``
+size, slow corner)
+============================================  ==================  ==================
+Worst                                         +0.07 ns, entry     +1.22 ns, deadline
+                                              fields from the     store from the
+                                              epoch register      epoch register
+Matcher's first stage, from a parser's bind   +0.87 ns            +1.52 ns
+queue
+Health's tag offset                           +1.43 ns            +1.67 ns
+Entry fields and entry deadlines              +0.07 ns            above +5.1 ns
+============================================  ==================  ==================
+
+These come from the synthesis script with the arguments of ``make synth`` and one more report of
+the 3,000 worst endpoints into the event core. Its other reports equal those of ``make synth``
+on the same commit. ``make synth`` on ``14d247b`` still fails on the fragment buffer, by
+-0.94 ns on the buffer's error report, and no event-core endpoint is among its 200 worst, which
+reach +1.30 ns. It gives 818,963 cells, 81,716 registers, +1.07 ns by the layout estimate and
+18,341 protected bits, each with its three copies. The unit synthesis of the event core gives
+207,102 cells against 194,015 before and +0.75 ns with ideal clocks (the matcher's first stage
+from the ``bind_req_valid`` port, which has the 2.5 ns budget). The store is +2.16 ns there. Of the
+additional cells, the 72 flops of the store and the per-entry select are a small part.
+Synthesis also gave the copies of more entry fields and deadlines gates of their own
+(744 bits against 434).
+
+We also tried to add both epochs' timeouts and pick the sum after the adders. Synthesis shared
+the two adders and put the epoch choice back in front of one. In a synthesis of the table
+alone the path from ``commit_request`` ran through the choice into the adder, so we took that
+back. It was never committed.
+
+The store adds the assertions ``store_entry_a``, ``store_written_a``, ``store_landed_a`` and
+``deadline_seen_a`` to the table. The deadline proofs of the formal set now check the deadline
+as the compare sees it, with the store standing in for the new entry. ``event_deadline``,
+``event_deadline_entries4``, ``event_order``, ``event_order_entries4`` and
+``event_wrap_entries4`` pass. Leaving out the compare's read of the store fails
+``event_deadline_entries4`` at step 4. We also ran a bounded check, not kept in the
+repository, that places the table of ``bfe19e9`` and the new one on the same free inputs with
+four entries and timeouts below 6. All their outputs were equal through step 8 from reset, and
+the check was stopped during step 9. Leaving out the lookup's read of the store made them
+differ at step 3. The same fault passed the six event unit tests that we ran on it
+(``gld_event_deadline``, ``gld_event_random``, ``gld_event_merge``, ``gld_event_truncate`` and
+the two ``_sva`` runs), as expected from the matcher's timing above.
+
+=====================  ==========  ==========  ==========  ==========  ==============  =========
+``make pnr``           Setup slow  Hold slow   Setup fast  Hold fast   Closest copies  Equivalent
+=====================  ==========  ==========  ==========  ==========  ==============  =========
+``gld_event_core``     +2.503 ns   +0.330 ns   +6.069 ns   +0.202 ns   7.56 um         exit 0
+=====================  ==========  ==========  ==========  ==========  ==============  =========
+
+The layout ran on ``14d247b`` with three cores and routed all 213,498 signal nets with no router
+DRC violation. No copy of a protected bit lies outside its band or abuts another copy of the same bit.
+``make equiv-part PART=gld_event_core`` proved the unit on ``14d247b`` (exit 0) in 367 s with
+three threads.
+
 Not run
 -------
 
