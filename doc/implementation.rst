@@ -1746,9 +1746,9 @@ then fanned out to the three copies of all 64 entries, about 40 levels in all. S
 nanosecond.
 
 The table now writes the new deadline into a protected store register (a valid bit, the
-entry and the 17-bit deadline, 24 bits) instead of into the entry. On the next edge the store
-loads the entry's deadline, which has become a protected register of its own beside the other
-fields. In the cycle between, the entry's compare uses one compare of the store against the
+entry and the 17-bit deadline, 24 bits) instead of into the entry. On the next edge the entry's
+deadline loads from the store. The deadline is now a protected register of its own beside the
+other fields. In the cycle between, the entry's compare uses one compare of the store against the
 time counter, and the merge's bind lookup reads the store's deadline when it looks at that
 entry. The deadline that every compare sees is therefore the same on every cycle as before, and
 nothing changes at the ports. The epoch choice and the adder now end at the store's three flops.
@@ -1759,30 +1759,29 @@ because its tag extension needs the accept one cycle before its compare, so the 
 the store is not reached from the top level. We kept it so that the table stays correct for any
 lookup on its own ports.
 
-============================================  ==================  ==================
-Event-core endpoints (ideal clocks, full      ``bfe19e9``         ``14d247b``
-size, slow corner)
-============================================  ==================  ==================
-Worst                                         +0.07 ns, entry     +1.22 ns, deadline
-                                              fields from the     store from the
-                                              epoch register      epoch register
-Matcher's first stage, from a parser's bind   +0.87 ns            +1.52 ns
-queue
-Health's tag offset                           +1.43 ns            +1.67 ns
-Entry fields and entry deadlines              +0.07 ns            above +5.1 ns
-============================================  ==================  ==================
+==================================  ==================  ==================
+Event-core endpoint (ideal clocks)  ``bfe19e9``         ``14d247b``
+==================================  ==================  ==================
+Worst                               +0.07 ns, entry     +1.22 ns, deadline
+                                    fields from the     store from the
+                                    epoch register      epoch register
+Matcher's first stage               +0.87 ns            +1.52 ns
+Health's tag offset                 +1.43 ns            +1.67 ns
+Entry fields and entry deadlines    +0.07 ns            above +5.1 ns
+==================================  ==================  ==================
 
-These come from the synthesis script with the arguments of ``make synth`` and one more report of
-the 3,000 worst endpoints into the event core. Its other reports equal those of ``make synth``
-on the same commit. ``make synth`` on ``14d247b`` still fails on the fragment buffer, by
--0.94 ns on the buffer's error report, and no event-core endpoint is among its 200 worst, which
-reach +1.30 ns. It gives 818,963 cells, 81,716 registers, +1.07 ns by the layout estimate and
-18,341 protected bits, each with its three copies. The unit synthesis of the event core gives
+These figures are of the full-size design at the slow corner. They come from the synthesis script
+with the arguments of ``make synth`` and one more report of the 3,000 worst endpoints into the
+event core. The run's other reports equal those of ``make synth`` on the same commit.
+``make synth`` on ``14d247b`` still fails on the fragment buffer, by -0.94 ns from writer 1's
+state into the allocator's fresh-page count, and no event-core endpoint is among its 200 worst,
+which reach +1.30 ns. It gives 818,963 cells, 81,716 registers, +1.07 ns by the layout estimate
+and 18,341 protected bits, each with its three copies. The unit synthesis of the event core gives
 207,102 cells against 194,015 before and +0.75 ns with ideal clocks (the matcher's first stage
-from the ``bind_req_valid`` port, which has the 2.5 ns budget). The store is +2.16 ns there. Of the
-additional cells, the 72 flops of the store and the per-entry select are a small part.
-Synthesis also gave the copies of more entry fields and deadlines gates of their own
-(744 bits against 434).
+from the ``bind_req_valid`` port, which has the 2.5 ns budget). The store is +2.16 ns there. Of
+the additional cells, the 72 flops of the store and the per-entry select are a small part.
+Synthesis also gave the copies of more entry fields and deadlines gates of their own (744 bits
+against 434).
 
 We also tried to add both epochs' timeouts and pick the sum after the adders. Synthesis shared
 the two adders and put the epoch choice back in front of one. In a synthesis of the table
@@ -1809,7 +1808,8 @@ the two ``_sva`` runs), as expected from the matcher's timing above.
 =====================  ==========  ==========  ==========  ==========  ==============  =========
 
 The layout ran on ``14d247b`` with three cores and routed all 213,498 signal nets with no router
-DRC violation. No copy of a protected bit lies outside its band or abuts another copy of the same bit.
+DRC violation. No copy of a protected bit lies outside its band or abuts another copy of the
+same bit.
 ``make equiv-part PART=gld_event_core`` proved the unit on ``14d247b`` (exit 0) in 367 s with
 three threads.
 
