@@ -1811,7 +1811,7 @@ The layout ran on ``14d247b`` with three cores and routed all 213,498 signal net
 DRC violation. No copy of a protected bit lies outside its band or abuts another copy of the
 same bit.
 ``make equiv-part PART=gld_event_core`` proved the unit on ``14d247b`` (exit 0) in 367 s with
-three threads.
+three threads. ``make test`` passed 383 of 383 runs on the same RTL (three jobs).
 
 Not run
 -------
@@ -1840,3 +1840,5 @@ Not run
   because their RTL did not change. Their last layouts are those of ``9ad6fb2``.
 * The readers' SRAM windows in the gate-level test after the boundary registers. The uplink
   windows were printed again, the readers' were not.
+* With the deadline store, the proofs of ``make formal`` other than the five of the event
+  table, ``make mutants-ci``, ``make coverage``, ``make gls`` and ``make targets``.
