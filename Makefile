@@ -36,9 +36,10 @@ SYNTH_NETLIST = $(BUILD)/syn/$(TOP)/$(TOP).v
 CELL_MODELS = $(SG13G2)/sg13g2_stdcell/verilog/sg13g2_udp.v \
   $(SG13G2)/sg13g2_stdcell/verilog/sg13g2_stdcell.v
 
-# Layout runs unit by unit, the fragment buffer with its seven SRAM macros
+# Layout runs unit by unit, every unit of the top level, the fragment buffer with its ten SRAM
+# macros. The top level itself holds only wiring and its units.
 PNR_UNITS := gld_link_frontend gld_frag_parser gld_hit_filter gld_event_core gld_uplink_sched \
-  gld_regs gld_frag_buffer
+  gld_regs gld_frag_buffer gld_trigger_throttle gld_glue
 PNR_CONFIG := syn/config.mk
 
 # Gate-level test of the synthesized top level: the testbench's own list
@@ -65,7 +66,7 @@ GLS_UPSET_ANCHOR := tb.vif.l1a_valid
 GLS_UPSET_NET := delayed_D
 GLS_UPSETS := \
   'g_chip\[0\]\.u_parser\.u_cmd_fifo\.u_tmr_control\.copies@5' \
-  'u_reset_sync\.second_stage@15' \
+  'u_glue\.u_reset_sync\.second_stage@15' \
   'u_event_core\.u_table\.u_ring\.u_tmr_tail\.copies@25' \
   'u_frag_buffer\.gen_writer\[1\]\.u_writer\.u_packer\.u_write_queue\.u_tmr_control\.copies@80' \
   'u_frag_buffer\.gen_reader\[0\]\.u_reader\.u_prefetch\.u_tmr_control\.copies@106' \
@@ -202,16 +203,15 @@ synth: check-tools check-filelists | $(BUILD)
 $(SYNTH_NETLIST): | $(BUILD)
 	$(SYNTH_CMD) $(BUILD)/syn/$(TOP) $(TOP) $(RTL_FILES) $(SDC) $(SYNTH_ARGS) || [ $$? -eq 1 ]
 
-# Equivalence of the full-size design part by part. Each unit and the trigger
-# throttle is synthesized alone as for layout and proved against its RTL, the
-# hit filter once for each chip number. The top level is synthesized with
-# these as boxes, so its part holds the wiring, the reset synchronizer and the
-# trigger register. The units take their reset at a port, where the checker
+# Equivalence of the full-size design part by part. Each unit is synthesized
+# alone as for layout and proved against its RTL, the hit filter once for each
+# chip number. The top level is synthesized with the units as boxes, so its
+# part holds the wiring and the few gates that merge flags. The units take their reset at a port, where the checker
 # accepts copy flops that hold the complement of a reset value of 1. Behind
 # the voted reset of the top level it finds no partner for them, so the flat
 # netlist cannot be proved (implementation document, section Equivalence).
 EQUIV_UNITS := gld_link_frontend gld_frag_parser gld_hit_filter gld_event_core gld_uplink_sched \
-  gld_regs gld_frag_buffer gld_trigger_throttle
+  gld_regs gld_frag_buffer gld_trigger_throttle gld_glue
 EQUIV_PARTS := $(filter-out gld_hit_filter,$(EQUIV_UNITS)) \
   $(foreach c,0 1 2 3,gld_hit_filter_chip$(c)) gld_top_glue
 $(foreach c,0 1 2 3,$(eval EQUIV_TOP_gld_hit_filter_chip$(c) := gld_hit_filter))

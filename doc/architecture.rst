@@ -25,7 +25,8 @@ is arbitrated with a bound that does not depend on what another chip sends.
 
 The whole block runs on ``clk`` at 80 MHz with one asynchronous active-low reset, released
 through ``gld_reset_sync``. The top level, ``gld_top``, holds the units below and nothing but
-their wiring and the trigger input register.
+their wiring and a few gates that merge flags. Its own registers, the reset synchronizer and the
+trigger input register, sit in ``gld_glue``, so that every register is in a unit that is laid out.
 
 
 Receive path

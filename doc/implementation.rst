@@ -124,8 +124,8 @@ is listed in the README's known issues.
 Layout
 ------
 
-The top level is far above 40,000 cells and holds seven macros. ``make pnr`` therefore lays it
-out unit by unit. Each unit is synthesized alone with the same script, libraries and
+The top level is far above 40,000 cells and holds ten macros. ``make pnr`` therefore lays it
+out unit by unit, every unit of the top level in one call. Each unit is synthesized alone with the same script, libraries and
 constraints, and then runs through the stock OpenROAD-flow-scripts flow for ``ihp-sg13g2`` from
 ``syn/config.mk``. The routed design is then timed at both corners from its extracted
 parasitics by ``syn/signoff.tcl``, and the routed netlist is proved equal to the unit's RTL.
@@ -141,15 +141,19 @@ Unit                       Contents
 ``gld_regs``               registers, counters, CAM staging, in ``gld_regs_config``,
                            ``gld_regs_cam_staging``, ``gld_regs_control``,
                            ``gld_regs_status`` and ``gld_regs_counters``
-``gld_frag_buffer``        four writers, page allocator, reader, descriptors and all seven
-                           SRAM macros
+``gld_frag_buffer``        four writers, page allocator, two readers, descriptors and all
+                           ten SRAM macros
+``gld_trigger_throttle``   busy marks
+``gld_glue``               reset synchronizer and trigger input register of the top level
 =========================  ==============================================================
 
-The per-chip units are laid out once, because the top level holds four identical copies.
-``gld_trigger_throttle`` (48 lines) and the wiring of ``gld_top`` are not laid out alone. The
-paths between units are covered only by the port budgets of section Constraints, not by a
-layout of the whole. Each budget is taken at the unit's own ``clk`` port, so the skew of the
-top level's clock tree between two units is not covered either.
+The per-chip units are laid out once with their default ``Chip``, because the top level holds
+four copies that differ only in that constant, and each value is proved by ``make equiv``.
+``gld_top`` itself holds only wiring and the gates that merge the units' upset flags and the
+bit-error flags of each chip, which are in no layout and are proved by the top-level part of
+``make equiv``. The paths between units are covered only by the port budgets of section
+Constraints, not by a layout of the whole. Each budget is taken at the unit's own ``clk`` port,
+so the skew of the top level's clock tree between two units is not covered either.
 
 ``syn/config.mk`` sets ``CORNERS = slow fast`` and a hold margin of 0.2 ns. Units without
 macros get 45% core utilization. The fragment buffer gets a 2200 x 1800 um die (2000 x 1700 um

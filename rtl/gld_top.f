@@ -18,5 +18,7 @@ rtl/gld_pkg.sv
 -f rtl/regs/regs.f
 // Trigger throttle
 rtl/gld_trigger_throttle.sv
+// Reset synchronizer and trigger input register
+rtl/gld_glue.sv
 // Top level
 rtl/gld_top.sv

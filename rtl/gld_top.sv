@@ -138,43 +138,21 @@ module gld_top
   logic uplink_mismatch;
   logic throttle_mismatch;
   logic regs_mismatch;
-  logic reset_sync_mismatch;
-  logic trigger_mismatch;
-  logic top_mismatch;
+  logic glue_mismatch;
   logic tmr_mismatch_units;
 
-  gld_reset_sync u_reset_sync (
-      .clk         (clk),
-      .rst_n_in    (rst_n),
-      .rst_n_out   (core_rst_n),
-      .tmr_mismatch(reset_sync_mismatch)
+  // Reset synchronizer and trigger input register
+  gld_glue u_glue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .l1a_valid    (l1a_valid),
+      .l1a_id       (l1a_id),
+      .l1a_bcid     (l1a_bcid),
+      .core_rst_n   (core_rst_n),
+      .trigger_valid(trigger_valid),
+      .trigger      (trigger),
+      .tmr_mismatch (glue_mismatch)
   );
-
-  // Trigger input, ignored in reset by the reset of this register
-  typedef struct packed {
-    logic         valid;
-    gld_trigger_t trigger;
-  } trigger_input_t;
-
-  trigger_input_t trigger_input;
-  trigger_input_t trigger_input_next;
-
-  assign trigger_input_next.valid   = l1a_valid;
-  assign trigger_input_next.trigger = '{l1id: l1a_id, bcid: l1a_bcid};
-
-  gld_tmr_reg #(
-      .T(trigger_input_t)
-  ) u_tmr_trigger (
-      .clk     (clk),
-      .rst_n   (core_rst_n),
-      .load    (1'b1),
-      .next    (trigger_input_next),
-      .value   (trigger_input),
-      .mismatch(trigger_mismatch)
-  );
-
-  assign trigger_valid = trigger_input.valid;
-  assign trigger = trigger_input.trigger;
 
   // Per-chip receive paths
   for (genvar chip = 0; chip < NumChips; chip++) begin : g_chip
@@ -386,18 +364,9 @@ module gld_top
     global_counts.monitor_packet = monitor_packet;
   end
 
-  // Upset report of the top's own registers and the reset synchronizer
-  always_ff @(posedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      top_mismatch <= 1'b0;
-    end else begin
-      top_mismatch <= trigger_mismatch || reset_sync_mismatch;
-    end
-  end
-
   assign tmr_mismatch_units = (frontend_mismatch != '0) || (parser_mismatch != '0)
       || (filter_mismatch != '0) || event_core_mismatch || frag_buffer_mismatch
-      || uplink_mismatch || throttle_mismatch || regs_mismatch || top_mismatch;
+      || uplink_mismatch || throttle_mismatch || regs_mismatch || glue_mismatch;
 
   // Registers and counters
   gld_regs #(

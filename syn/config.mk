@@ -42,6 +42,8 @@ else
 # The parser is mostly copy flops, and at 45% their band rows are too full for
 # detailed placement
 CORE_UTILIZATION_gld_frag_parser := 35
+# The top level's reset synchronizer and trigger register are copy flops and little else
+CORE_UTILIZATION_gld_glue := 20
 export CORE_UTILIZATION = $(or $(CORE_UTILIZATION_$(LAYOUT_UNIT)),45)
 export PLACE_DENSITY = 0.60
 endif

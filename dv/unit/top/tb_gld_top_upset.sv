@@ -112,9 +112,9 @@ module tb_gld_top_upset;
       '{"uplink 1", "u_dut.u_uplink_sched.g_uplink[1].u_payload_queue.u_tmr_control", 0, 0},
       '{"trigger throttle", "u_dut.u_throttle.u_tmr_busy", 0, 0},
       '{"registers", "u_dut.u_regs.u_control.u_tmr_ctrl", 0, 0},
-      '{"trigger input", "u_dut.u_tmr_trigger", 0, 0},
-      '{"reset chain second stage", "u_dut.u_reset_sync", 1, 0},
-      '{"reset chain first stage", "u_dut.u_reset_sync", 0, 1}
+      '{"trigger input", "u_dut.u_glue.u_tmr_trigger", 0, 0},
+      '{"reset chain second stage", "u_dut.u_glue.u_reset_sync", 1, 0},
+      '{"reset chain first stage", "u_dut.u_glue.u_reset_sync", 0, 1}
   };
 
   task automatic fail(input string what);
