@@ -1238,7 +1238,7 @@ below).
      - Result
    * - M006
      - buffer
-     - buffer/gld_record_packer.sv:97
+     - buffer/gld_record_packer.sv:104
      - ``rank = rank + 1;``
      - ``rank = rank - 1;``
      - gld_frag_buffer_exact
@@ -1294,21 +1294,21 @@ below).
      - killed
    * - M017
      - buffer
-     - buffer/gld_frag_buffer.sv:216
+     - buffer/gld_frag_buffer.sv:220
      - ``.buf_write_ready   (buf_write_ready[chip]),``
      - ``.buf_write_ready   (buf_write_ready[chip + 1]),``
      - gld_frag_buffer_exact
      - killed
    * - M019
      - buffer
-     - buffer/gld_frag_buffer.sv:197
+     - buffer/gld_frag_buffer.sv:201
      - ``.token_valid       (token_valid[chip]),``
      - ``.token_valid       (token_valid[chip + 1]),``
      - gld_frag_buffer_exact
      - killed
    * - M022
      - buffer
-     - buffer/gld_frag_buffer.sv:196
+     - buffer/gld_frag_buffer.sv:200
      - ``.chip_reset        (chip_reset[chip]),``
      - ``.chip_reset        (chip_reset[chip + 1]),``
      - gld_frag_buffer_reset
@@ -1322,21 +1322,21 @@ below).
      - killed
    * - M024
      - buffer
-     - buffer/gld_frag_buffer.sv:201
+     - buffer/gld_frag_buffer.sv:205
      - ``.writer_entry      (writer_entry[chip]),``
      - ``.writer_entry      (writer_entry[chip + 1]),``
      - gld_frag_buffer_pressure
      - killed
    * - M025
      - buffer
-     - buffer/gld_buf_arbiter.sv:102
+     - buffer/gld_buf_arbiter.sv:103
      - ``assign urgent_any = (urgent_request != '0);``
      - ``assign urgent_any = (urgent_request == '0);``
      - gld_frag_buffer_pressure
      - killed
    * - M026
      - buffer
-     - buffer/gld_frag_reader.sv:430
+     - buffer/gld_frag_reader.sv:434
      - ``assign fetch_last_word = (fetch_word == page_head.last_word);``
      - ``assign fetch_last_word = (fetch_word != page_head.last_word);``
      - gld_frag_buffer_exact
@@ -1357,7 +1357,7 @@ below).
      - killed
    * - M029
      - buffer
-     - buffer/gld_frag_buffer.sv:198
+     - buffer/gld_frag_buffer.sv:202
      - ``.token_ready       (token_ready[chip]),``
      - ``.token_ready       (token_ready[chip + 1]),``
      - gld_frag_buffer_exact
@@ -1413,7 +1413,7 @@ below).
      - killed
    * - M038
      - buffer
-     - buffer/gld_frag_reader.sv:532
+     - buffer/gld_frag_reader.sv:536
      - ``assign fetch_release = page_pop && !page_head.fill;``
      - ``assign fetch_release = 1'b0;``
      - gld_frag_buffer_exact
@@ -1538,21 +1538,21 @@ M048 is killed by a directed test written for it.
      - proved equivalent
    * - M048
      - buffer
-     - buffer/gld_page_alloc.sv:585
+     - buffer/gld_page_alloc.sv:589
      - ``charged_fall[chip] = held_down[chip];``
      - ``charged_fall[chip + 1] = held_down[chip];``
      - gld_frag_buffer_ecc_strand_race
      - killed
    * - M049
      - buffer
-     - buffer/gld_page_alloc.sv:737
+     - buffer/gld_page_alloc.sv:743
      - ``chip < NumChips``
      - ``chip <= NumChips``
      - gld_frag_buffer_ecc
      - killed
    * - M050
      - buffer
-     - buffer/gld_page_alloc.sv:721
+     - buffer/gld_page_alloc.sv:727
      - ``&& !release_valid``
      - ``&& release_valid``
      - gld_frag_buffer_ecc
@@ -1573,7 +1573,7 @@ M048 is killed by a directed test written for it.
      - killed
    * - M053
      - buffer
-     - buffer/gld_page_alloc.sv:525
+     - buffer/gld_page_alloc.sv:529
      - ``+ CountW'(queue.fetch_inflight)``
      - ``- CountW'(queue.fetch_inflight)``
      - gld_frag_buffer_exact
@@ -1594,7 +1594,7 @@ M048 is killed by a directed test written for it.
      - killed
    * - M056
      - buffer
-     - buffer/gld_frag_buffer.sv:241
+     - buffer/gld_frag_buffer.sv:245
      - ``assign chain_stored[chip] = ...``
      - ``assign chain_stored[chip + 1] = ...``
      - gld_frag_buffer_ecc
@@ -1608,7 +1608,7 @@ M048 is killed by a directed test written for it.
      - proved equivalent
    * - M058
      - buffer
-     - buffer/gld_page_alloc.sv:805
+     - buffer/gld_page_alloc.sv:811
      - ``PoolTotalW'(loss.lost) > pool_size``
      - ``PoolTotalW'(loss.lost) >= pool_size``
      - gld_frag_buffer_ecc_pool0
@@ -1694,7 +1694,7 @@ M063 survived and is proved equivalent (see Equivalent mutants below).
      - killed
    * - M065
      - buffer
-     - buffer/gld_buf_arbiter.sv:149
+     - buffer/gld_buf_arbiter.sv:150
      - ``assign ram_enable = reader_wins || writer_wins;``
      - ``assign ram_enable = reader_wins && writer_wins;``
      - gld_frag_buffer_dual
@@ -1715,14 +1715,14 @@ M063 survived and is proved equivalent (see Equivalent mutants below).
      - killed
    * - M068
      - buffer
-     - buffer/gld_frag_buffer.sv:431
+     - buffer/gld_frag_buffer.sv:439
      - ``uplink < NumUplinks``
      - ``uplink <= NumUplinks``
      - gld_frag_buffer_dual
      - killed
    * - M069
      - buffer
-     - buffer/gld_frag_buffer.sv:447
+     - buffer/gld_frag_buffer.sv:455
      - ``.link_read_grant   (link_read_grant[uplink]),``
      - ``.link_read_grant   (link_read_grant[uplink + 1]),``
      - gld_frag_buffer_dual
@@ -1841,14 +1841,14 @@ existing test, and M074 is proved equivalent.
      - killed
    * - M073
      - buffer
-     - buffer/gld_page_alloc.sv:347
+     - buffer/gld_page_alloc.sv:348
      - ``chip < NumChips``
      - ``chip <= NumChips``
      - gld_frag_buffer_exact
      - killed
    * - M074
      - buffer
-     - buffer/gld_page_alloc.sv:586
+     - buffer/gld_page_alloc.sv:590
      - ``charged_fall_two[chip] = held_down_two[chip];``
      - ``charged_fall_two[chip + 1] = held_down_two[chip];``
      - gld_frag_buffer_ecc_strand_race
@@ -1869,7 +1869,7 @@ existing test, and M074 is proved equivalent.
      - killed
    * - M077
      - buffer
-     - buffer/gld_frag_reader.sv:679
+     - buffer/gld_frag_reader.sv:683
      - ``&& !read_tag.valid && ...``
      - ``&& read_tag.valid && ...``
      - gld_frag_buffer_ecc_directed
@@ -1883,14 +1883,14 @@ existing test, and M074 is proved equivalent.
      - killed
    * - M079
      - buffer
-     - buffer/gld_frag_reader.sv:569
+     - buffer/gld_frag_reader.sv:573
      - ``assign release_take = release_valid && release_ready;``
      - ``assign release_take = release_valid || release_ready;``
      - gld_frag_buffer_dual
      - killed
    * - M080
      - buffer
-     - buffer/gld_frag_reader.sv:273
+     - buffer/gld_frag_reader.sv:274
      - ``... && (command_single || !head.open);``
      - ``... && (command_single || head.open);``
      - gld_frag_buffer_exact

@@ -165,8 +165,10 @@ module gld_frag_buffer
   logic rebuild;
   logic guarantee_at_risk;
   gld_ecc_report_t report_next;
-  logic [2:0] corrected_early;
-  logic [2:0] uncorrectable_early;
+  (* keep *) logic [2:0] corrected_early;
+  (* keep *) logic [2:0] corrected_early_up;
+  (* keep *) logic [2:0] uncorrectable_early;
+  (* keep *) logic [2:0] uncorrectable_early_up;
   logic report_mismatch;
 
   // Counter increments
@@ -547,11 +549,14 @@ module gld_frag_buffer
     uncorrectable_early = 3'(word_uncorrectable[0]) + 3'(word_uncorrectable[1])
         + 3'(link_uncorrectable[0]) + 3'(link_uncorrectable[1]) + 3'(desc_rsp_corrupt);
 
+    corrected_early_up = corrected_early + 3'd1;
+    uncorrectable_early_up = uncorrectable_early + 3'd1;
+
     // The FIFO's decode comes straight from its macro late in the cycle, so it only picks
-    // between two sums formed ahead of it
-    report_next.corrected = free_corrected ? corrected_early + 3'd1 : corrected_early;
-    report_next.uncorrectable = free_uncorrectable ? uncorrectable_early + 3'd1
-        : uncorrectable_early;
+    // between two sums formed ahead of it. The sums are kept nets, because synthesis otherwise
+    // folds the late flags back into the adders.
+    report_next.corrected = free_corrected ? corrected_early_up : corrected_early;
+    report_next.uncorrectable = free_uncorrectable ? uncorrectable_early_up : uncorrectable_early;
     report_next.fatal = desc_rsp_corrupt || (link_uncorrectable != '0) || free_uncorrectable;
     if (desc_rsp_corrupt) begin
       report_next.fatal_array   = 2'd0;

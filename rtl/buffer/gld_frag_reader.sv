@@ -131,7 +131,8 @@ module gld_frag_reader
   logic command_push;
   logic walk_step;
   logic walk_push;
-  logic walk_last_page;
+  (* keep *) logic walk_last_page;
+  (* keep *) logic [PageCountW-1:0] pages_behind;
   logic walk_page_empty;
   gld_read_page_t walk_entry;
   logic page_push;
@@ -308,7 +309,10 @@ module gld_frag_reader
   assign page_push = (command_push && !command_short) || (walk_step && walk_push);
   assign abandon_valid = (walk.state == WalkDecode) && (!walk_push || page_in_ready) && link_broken;
   assign abandon_owner = walk.owner;
-  assign abandon_pages = PageCountW'((walk.lanes_left - 1'b1) >> PageShift);
+  // Both are kept nets, so their carry chains run from the walk register and not behind the
+  // abandon port's round robin
+  assign pages_behind = PageCountW'((walk.lanes_left - 1'b1) >> PageShift);
+  assign abandon_pages = pages_behind;
 
   // Page to queue, a whole page unless it is the fragment's last. A command's head page comes
   // with its shape worked out, which keeps arithmetic off the path from the scheduler's queue.

@@ -135,6 +135,7 @@ module gld_page_alloc
 
   // Fresh pages
   logic [CountW-1:0] fresh_count;
+  (* keep *) logic [CountW-1:0] fresh_count_up;
   logic [CountW-1:0] fresh_count_next;
   logic fresh_left;
 
@@ -440,11 +441,14 @@ module gld_page_alloc
   );
 
   // Fresh-page counter, which hands out every page again after a rebuild
+  // The grant decides late, so the incremented count is a kept net and the grant only selects
+  assign fresh_count_up = fresh_count + 1'b1;
+
   always_comb begin
     if (rebuild) begin
       fresh_count_next = '0;
     end else if (grant_any && !own_spare && fresh_left) begin
-      fresh_count_next = fresh_count + 1'b1;
+      fresh_count_next = fresh_count_up;
     end else begin
       fresh_count_next = fresh_count;
     end
@@ -684,13 +688,15 @@ module gld_page_alloc
   assign abandon_apply = abandon.valid;
   assign abandon_ready = !abandon.valid;
 
+  // The owner and amount load on every cycle the register is empty and count only with the
+  // valid bit, so the readers' late request steers that bit alone
   always_comb begin
     abandon_next = abandon;
     if (abandon_apply) begin
       abandon_next.valid = 1'b0;
     end
-    if (abandon_valid && abandon_ready && (abandon_pages != '0)) begin
-      abandon_next.valid  = 1'b1;
+    if (abandon_ready) begin
+      abandon_next.valid  = abandon_valid && (abandon_pages != '0);
       abandon_next.owner  = abandon_owner;
       abandon_next.amount = abandon_pages[CountW-1:0];
     end
