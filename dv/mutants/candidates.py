@@ -42,7 +42,8 @@ def mutate(line, start):
     return None
 
 
-# Units by folder, and the trigger throttle with the registers
+# Units by folder, the trigger throttle with the registers, and the top level's reset
+# synchronizer and trigger register with the common cells
 UNITS = {
     "rtl/rx": "rx",
     "rtl/filter": "filter",
@@ -53,6 +54,7 @@ UNITS = {
     "rtl/gld_trigger_throttle.sv": "regs",
     "rtl/common": "common",
     "rtl/mem": "common",
+    "rtl/gld_glue.sv": "common",
 }
 
 
