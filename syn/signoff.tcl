@@ -32,11 +32,11 @@ foreach corner $::env(CORNERS) {
     > $::env(REPORTS_DIR)/signoff_hold_outputs_$corner.rpt
 }
 
-# Signal nets with two or more pins and no routed wire
+# Signal and clock nets with two or more pins and no routed wire
 set unrouted 0
 set signal_nets 0
 foreach net [[ord::get_db_block] getNets] {
-  if {[$net getSigType] ne "SIGNAL"} { continue }
+  if {[$net getSigType] ni {SIGNAL CLOCK}} { continue }
   if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} { continue }
   incr signal_nets
   if {[$net getWire] eq "NULL"} { incr unrouted }
