@@ -630,12 +630,14 @@ module tb;
         longint first = b.event_first_cycle[id];
         longint previous_done = b.event_previous_done.exists(id) ? b.event_previous_done[id] : 0;
         longint bound;
+        // L1 IDs between this event and the one before, modulo 2^32 across the wrap
+        int unsigned between = i > 0 ? id - b.event_ids[i-1] - 1 : 0;
         if (!last_trailer.exists(id) || !b.event_all_present[id] || trailer_count[id] != NumChips) continue;
         // Idle uplink: the previous event left before this trailer
         if (previous_done >= last_trailer[id]) continue;
         bound = last_trailer[id] + 32;
-        if (i > 0 && b.event_first_cycle[b.event_ids[i-1]] + (id - b.event_ids[i-1] - 1) + 16 > bound)
-          bound = b.event_first_cycle[b.event_ids[i-1]] + (id - b.event_ids[i-1] - 1) + 16;
+        if (i > 0 && b.event_first_cycle[b.event_ids[i-1]] + between + 16 > bound)
+          bound = b.event_first_cycle[b.event_ids[i-1]] + between + 16;
         if (latency_uplink_off(u, i, last_trailer[id], first, bound, previous_done)) begin
           latency_left_out_uplink[u]++;
           continue;
@@ -705,12 +707,14 @@ module tb;
         longint bound_terms[4] = '{-1, -1, -1, -1};
         longint ready = -1, bound = -1, start;
         int source = 0;
+        // L1 IDs between this event and the one before, modulo 2^32 across the wrap
+        int unsigned between = b.event_previous_id.exists(id) ? id - b.event_previous_id[id] - 1 : 0;
         if (!b.event_deadline.exists(id) || b.event_deadline[id] < 0) continue;
         if (b.event_after_packet[id]) bound_terms[0] = previous_done + 1;
         if (b.event_trailer[id] >= 0) bound_terms[1] = b.event_trailer[id] + 32;
         if (b.event_silent[id]) bound_terms[2] = b.event_deadline[id] + 16;
         if (b.event_after_event[id] && b.event_first_cycle.exists(b.event_previous_id[id]))
-          bound_terms[3] = b.event_first_cycle[b.event_previous_id[id]] + (id - b.event_previous_id[id] - 1) + 16;
+          bound_terms[3] = b.event_first_cycle[b.event_previous_id[id]] + between + 16;
         for (int k = 1; k < 4; k++) if (bound_terms[k] > ready) ready = bound_terms[k];
         wait_ready_edge[u][id] = ready;
         for (int k = 0; k < 4; k++) begin
@@ -744,7 +748,7 @@ module tb;
                      b.event_trailer[id] >= 0 ? $sformatf("%0d", b.event_trailer[id]) : "none",
                      b.event_silent[id] ? $sformatf("%0d with a chip silent", b.event_deadline[id]) : "not used",
                      bound_terms[3] >= 0 ? $sformatf("%0d with %0d L1 IDs between", b.event_first_cycle[b.event_previous_id[id]],
-                                                     id - b.event_previous_id[id] - 1) : "none since reset");
+                                                     between) : "none since reset");
         end
       end
     end
