@@ -505,6 +505,10 @@ int gm_apb_write(long long cycle, int address, int data, int strobe, int actual_
     int expected = 0;
     if (commit && commit_pending_possible()) expected = uplink_held ? 1 : 2;
     if (actual_error) return expected;
+    if (commit && epoch_count >= MAX_EPOCHS) {
+      model_error("too many commits for the model's epoch table", NULL);
+      return expected;
+    }
     if (commit) {
       /* New epoch: taken at the next accept */
       epoch_config_t *next = &epochs[epoch_count];

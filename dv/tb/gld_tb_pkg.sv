@@ -1084,6 +1084,8 @@ package gld_tb_pkg;
     int unsigned event_word2[int unsigned];
     // Corrupted-fragment bits of each event's first trailer word, bit c for chip c
     bit [3:0] event_corrupted[int unsigned];
+    // Fragment header word of each chip in each event, chip c in bits 32c + 31 to 32c
+    bit [NumChips*32-1:0] event_chip_headers[int unsigned];
     longint status_first_cycle[$];
     // Every packet in order: type, length and the edge of its last word
     int     log_type[$];
@@ -1142,6 +1144,15 @@ package gld_tb_pkg;
       event_all_present[words[1]] = words[2][12] && words[2][17] && words[2][22] && words[2][27];
       event_word2[words[1]] = words[2];
       event_corrupted[words[1]] = words[length-2][19:16];
+      begin
+        bit [NumChips*32-1:0] headers = '0;
+        int position = 3;
+        for (int c = 0; c < NumChips && position < length - 2; c++) begin
+          headers[32*c+:32] = words[position];
+          position += 1 + words[position][12:0];
+        end
+        event_chip_headers[words[1]] = headers;
+      end
       for (int c = 0; c < NumChips; c++) cover_flags.push_back({c[1:0], words[2][12+5*c+:5]});
       if (expected_length == 0) begin
         tb_error($sformatf("cycle %0d: event 0x%08h not predicted", cycle, words[1]));

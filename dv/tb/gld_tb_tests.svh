@@ -2491,6 +2491,10 @@ task automatic run_test(string name);
     "late_after_reject": test_late_after_reject();
     "desync_after_reject": test_desync_after_reject();
     "up2_port_saturated": test_up2_port_saturated();
+    "epoch_edges": test_epoch_edges();
+    "epoch_status": test_epoch_status();
+    "epoch_full_table": test_epoch_full_table();
+    "epoch_random": test_epoch_random();
     default: tb_error($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -871,6 +871,7 @@ module tb;
   `include "gld_tb_gls.svh"
   `include "gld_tb_up2_mix.svh"
   `include "gld_tb_port_limit.svh"
+  `include "gld_tb_epoch.svh"
 `ifdef GLD_TB_ECC
   `include "gld_tb_ecc.svh"
   `include "gld_tb_ecc_inject.svh"
