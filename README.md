@@ -156,8 +156,8 @@ the mutants. The make targets can also be run one by one:
 | `make mutants-ci` | the deliberate one-line faults of the mutation table, each against its test, and the equivalence proofs of those that no test can catch |
 | `make model` | the two Murphi protocol models (rumur, not run in CI; its limits are wall-clock times that need several verifier threads, `JOBS`) |
 | `make targets` | the tests that measure the requirement targets, with the 100,000-trigger run |
-| `make synth` | full-size synthesis at the slow corner |
-| `make pnr`, `make equiv`, `make gls` | unit-by-unit layout, equivalence part by part, and the gate-level test |
+| `make synth` | full-size synthesis at the slow corner, which fails on negative setup slack with ideal clocks or by the layout estimate |
+| `make pnr`, `make equiv`, `make gls` | layout of each of the nine units at both corners, failing on any unit that misses, equivalence part by part, and the gate-level test |
 
 CI starts coverage and the proofs beside the tests, each with a quarter of the cores, and gives
 coverage every core once the tests end. The tools behind each step, their versions and their
@@ -180,12 +180,12 @@ commands are in `tools/README.rst`.
 | RTL line and branch coverage | at least 90% | 99.6% of lines (2,455 of 2,464), 98.8% of branch arms (636 of 644), 50 of 50 required cover points, in the CI run of `1cd9499` (157 runs, 1,001 s beside the tests). The gate-level test is left out of coverage, because its own check that its SRAM errors lie in full buffer words holds only for the simulator's random stream | `make coverage` |
 | Mutants | every one killed, at most two waived | 72 rows with the 5 drawn over the full-word flag of `ECC_INJECT` (M081 to M085): 62 killed, 8 proved equivalent, 2 waived, in the CI run of `1cd9499` (229 s with eight jobs, the proofs beside the mutant runs) | `make mutants-ci` |
 | Proofs | all pass | 31 of 31 in the CI run of `1cd9499` (842 s with two jobs beside the tests and coverage), with the readers' release FIFOs (never more than one entry above the limit for pages freed without a read, so a read always finds room), with the event table's two release pointers, the SECDED codec at all four widths (the descriptor's at 132 bits), the page allocator with lost pages and the rebuild, the buffer port arbiter (one grant a cycle, each reader granted within 4 cycles and each writer within 8, unused slots to other requesters), the truncation bound of each writer (24 cycles alone, 27 with the other writers' done requests first) with the writers' token skid buffers, and the skid buffer as a two-entry FIFO, with covers that reach each bound | `make formal` |
-| Setup slack, full-size synthesis at the slow corner | not negative | +0.74 ns with the layout estimate, met; -0.27 ns with ideal clocks, missed (9 negative endpoints, total -1.91 ns), on `5668001` after two attempts (known issues) | `make synth` |
-| Copies of every protected bit in the netlist | three | three for all 18,317 bits (54,951 flops) on `5668001` | `make synth` |
-| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative setup or hold slack, the outputs held to the receiver's 0.5 ns of hold | met on all seven units with the output hold constrained: the link front end, the hit filter and the registers on `4c2566b` (their RTL unchanged since), the fragment parser and the event core on `bd811de`, the uplink scheduler on `e4b552a` and the fragment buffer, with its ten macros, on `5668001` (its RTL unchanged since). Worst fast-corner hold +0.103 ns (fragment buffer, into an SRAM data pin), worst at an output +0.177 ns (hit filter) | `make pnr` |
-| Smallest distance between two copies of one bit | reported | 7.56 um (two rows), no copies abutting | `make pnr` |
-| Equivalence of synthesized and routed netlists | proved | every routed unit proved in its `make pnr`; the fragment buffer and the top level with the units as boxes by `make equiv-part` on `92ec3ac`; the other parts by `make equiv` on `73a5869`, unchanged since; the flat netlist not proved (known issues) | `make equiv`, `make pnr` |
-| Gate-level test with upsets and SRAM errors | passes | passed on the netlist of `5668001` (and again on `92ec3ac`, whose netlist is the same) with `gld_top_gls_two_uplinks`: three events on each uplink, 17 of 17 copy upsets repaired, five SRAM errors in full buffer words each read by the reader planned for it (two by reader 0, three by reader 1), control outputs of both uplinks known on all 1,418 edges after reset; each uplink sends on the edges that the Makefile's upset list names (known issues) | `make gls` |
+| Setup slack, full-size synthesis at the slow corner | not negative | +1.33 ns with the layout estimate and +0.45 ns with ideal clocks, met, on `f65c8be` (818,685 cells, 3 min 31 s from a clean clone) | `make synth` |
+| Copies of every protected bit in the netlist | three | three for all 18,341 bits (55,023 flops) on `f65c8be` | `make synth` |
+| Unit layouts at the slow and fast corners | all nets routed, no DRC, no negative setup or hold slack, the outputs held to the receiver's 0.5 ns of hold | met on all nine units in one plain `make pnr` on a clean clone of `f65c8be` (28 min on eight cores): the link front end, fragment parser, hit filter, event core, uplink scheduler, registers, fragment buffer with its ten macros, trigger throttle and `gld_glue` (the top level's reset synchronizer and trigger register). Worst slow-corner setup +2.503 ns (event core), worst fast-corner hold +0.146 ns (fragment buffer), worst at an output +0.177 ns (hit filter), every routed netlist proved equal to its RTL | `make pnr` |
+| Smallest distance between two copies of one bit | reported | 7.56 um (two rows, event core), no copies abutting, on `f65c8be` | `make pnr` |
+| Equivalence of synthesized and routed netlists | proved | every routed unit proved in the `make pnr` of `f65c8be`; the top level's wiring with the nine units as boxes by `make equiv-part PART=gld_top_glue` on `2a8198f`; the event core alone by `make equiv-part` on `14d247b`; the hit filter for each chip number by `make equiv` on `73a5869`, unchanged since; the flat netlist not proved (known issues) | `make equiv`, `make pnr` |
+| Gate-level test with upsets and SRAM errors | passes | passed on the netlist of `f65c8be` (and before on `5668001` and `92ec3ac`) with `gld_top_gls_two_uplinks`: three events on each uplink, 17 of 17 copy upsets repaired, five SRAM errors in full buffer words each read by the reader planned for it (two by reader 0, three by reader 1), control outputs of both uplinks known on all 1,418 edges after reset; each uplink sends on the edges that the Makefile's upset list names (known issues) | `make gls` |
 | Protocol models | no invariant violated | five runs of the two models with two uplinks, each to the end of its state space with no error: `make model JOBS=6` passed on `d04a502` in 1,009 s (protocol model document). With one verifier thread on a loaded machine every run reached its wall-clock limit | `make model` |
 
 The verification and implementation documents give the details and say what was not run.
@@ -279,22 +279,23 @@ The verification and implementation documents give the details and say what was 
   the target checks which reader reads each SRAM error but not that each upset lands while its
   uplink or reader is in use. From `144a798` until `c1e35b9` the gate-level build failed,
   because the testbench read a name inside the top level that the netlist lacks.
-- Fast-corner hold of the routed fragment buffer is +0.103 ns (`5668001`), from a writer's data
-  register into an SRAM data pin, below the 0.2 ns that the hold repair aims at but not negative,
-  and five other units also end between +0.177 ns and +0.209 ns.
-- Full-size synthesis misses the clock with ideal clocks by 0.27 ns on `5668001` (`make synth`;
-  the layout estimate meets it with +0.74 ns). The worst paths run from the returned-page FIFO's
-  macro through its decode into the buffer's error report (-0.27 ns) and into the allocator's
-  fresh-page count (-0.13 ns), logic that the change at `5668001` did not touch: the commit
-  before it gives +0.25 ns, and small changes elsewhere have moved these paths by up to a
-  nanosecond before. Two attempts in the synthesis-only constraints, a 0.3 ns margin on the
-  clock and a 0.5 ns margin on those endpoints alone, gave -2.15 ns and -0.47 ns, so the plain
-  run's -0.27 ns is the best figure (implementation document, section Full buffer words for
-  ECC_INJECT). The fragment buffer's own layout meets both corners.
-- The top level has not been laid out as a whole. Each unit is laid out alone from one
-  configuration and one constraint file, and the paths between units are covered only by the
-  port budgets of that file, each taken at the unit's own clock pin, so clock skew between
-  units is not covered. No DRC or LVS beyond the router's checks has been run.
+- Fast-corner hold of the routed fragment buffer is +0.146 ns (`make pnr` on `f65c8be`), below
+  the 0.2 ns that the hold repair aims at but not negative, and six other units end between
+  +0.177 ns and +0.202 ns.
+- Full-size synthesis meets the clock with +0.45 ns with ideal clocks (`make synth` on
+  `f65c8be`). That margin rests on the structure of a few late selects: the error report's sums
+  with and without the returned-page FIFO's decode, and the incremented fresh-page count, are
+  kept nets so that synthesis cannot fold the late flags back into the adders. Without them the
+  same buffer RTL gave -0.27 ns on `5668001` and -0.94 ns beside the event table's deadline
+  store, because unrelated changes moved the way synthesis built those paths. The worst
+  endpoints are now the check-bit macro's write mask (+0.45 ns) and the error report (+0.51 ns).
+- The top level is laid out unit by unit, not as a whole. `make pnr` lays out all nine units
+  alone from one configuration and one constraint file, and the top level keeps only their
+  wiring and the gates that merge the units' upset flags and each chip's bit-error flags, which
+  are proved by `make equiv` but are in no layout. The paths between units are covered only by
+  the port budgets of that file, each taken at the unit's own clock pin, so clock skew between
+  units is not covered. The per-chip units are laid out once, with chip number 0. No DRC or LVS
+  beyond the router's checks has been run.
 - The fragment buffer synthesized alone grew from 45,222 to about 75,600 cells with the writer
   split and the error correction, for 7,898 flops against 7,212, while the full-size netlist
   grew by only about 18,000 cells. With the second reader it has about 84,600 cells and 9,086
