@@ -1846,3 +1846,59 @@ Not run
   windows were printed again, the readers' were not.
 * With the deadline store, the proofs of ``make formal`` other than the five of the event
   table, ``make mutants-ci``, ``make coverage``, ``make gls`` and ``make targets``.
+
+Late selects kept, and every unit laid out
+------------------------------------------
+
+Full-size synthesis with ideal clocks missed the clock on ``5668001`` (-0.27 ns) on paths that
+that change had not touched, and the same buffer RTL gave -0.94 ns once the event table gained
+its deadline store. Both times synthesis had folded a late flag back into an adder: the
+returned-page FIFO's decode, which leaves its macro at 6.44 ns, into the error report's sums,
+and the allocator's grant into the fresh-page count. The error report's sums with and without
+the FIFO's decode, the incremented fresh-page count and the reader's abandoned-page count are
+now kept nets, so the late flag only selects between finished sums. The abandon register loads
+its owner and amount on every cycle that it is empty and counts only with its valid bit, which
+the readers' late request alone steers. Nothing changes at the buffer's ports.
+
+The top level's own registers, the reset synchronizer and the trigger input register with their
+upset flag, moved into ``gld_glue``, so that ``gld_top`` holds only wiring and the gates that
+merge flags. ``make pnr`` now lays out all nine units in one call, the trigger throttle and
+``gld_glue`` among them. ``gld_glue`` is mostly copy flops and gets 20% core utilization, for
+the room that its copies need in their row bands. Sign-off also counts clock nets among the
+nets that must be routed.
+
+Plain ``make synth`` and then plain ``make pnr`` ran on a clean clone of ``f65c8be`` with eight
+cores, beside the gate-level test. Synthesis took 3 min 31 s and the layouts 28 min.
+
+==========================================  ================  =======
+Figure (``make synth``, full size, slow)    ``f65c8be``       Target
+==========================================  ================  =======
+Cells                                       818,685
+Protected bits, each in three copies        18,341            all
+Worst setup slack, layout estimate          +1.33 ns          >= 0
+Worst setup slack, ideal clocks             +0.45 ns          >= 0
+Total negative slack, ideal clocks          0                 0
+==========================================  ================  =======
+
+The worst endpoints with ideal clocks are the write mask of the check-bit macro from a writer's
+write queue (+0.45 ns) and the error report (+0.51 ns). The fresh-page count has +0.82 ns.
+
+=========================  ==========  ==========  ==========  ==========  ==============  =========
+``make pnr``               Setup slow  Hold slow   Setup fast  Hold fast   Closest copies  Equivalent
+=========================  ==========  ==========  ==========  ==========  ==============  =========
+``gld_link_frontend``      +7.928 ns   +0.371 ns   +9.124 ns   +0.191 ns   14.59 um        exit 0
+``gld_frag_parser``        +6.387 ns   +0.287 ns   +8.518 ns   +0.185 ns   8.09 um         exit 0
+``gld_hit_filter``         +5.050 ns   +0.290 ns   +8.046 ns   +0.177 ns   14.59 um        exit 0
+``gld_event_core``         +2.503 ns   +0.330 ns   +6.069 ns   +0.202 ns   7.56 um         exit 0
+``gld_uplink_sched``       +4.843 ns   +0.283 ns   +6.576 ns   +0.191 ns   9.80 um         exit 0
+``gld_regs``               +3.745 ns   +0.348 ns   +5.954 ns   +0.183 ns   14.59 um        exit 0
+``gld_frag_buffer``        +2.814 ns   +0.220 ns   +7.090 ns   +0.146 ns   9.22 um         exit 0
+``gld_trigger_throttle``   +8.043 ns   +0.501 ns   +9.185 ns   +0.201 ns   15.00 um        exit 0
+``gld_glue``               +7.876 ns   +0.268 ns   +9.113 ns   +0.182 ns   7.58 um         exit 0
+=========================  ==========  ==========  ==========  ==========  ==============  =========
+
+Every unit routed all its nets with no router DRC violation. ``make gls`` passed on the same
+netlist. ``make equiv-part PART=gld_top_glue`` proved the top level's wiring with its 18 unit
+instances as boxes on ``2a8198f``. The later commits change the buffer's synthesis structure
+and sign-off, and the layouts above include them. ``make equiv`` as a whole and ``make targets``
+were not run again.
