@@ -317,6 +317,19 @@ Each test is a line in ``dv/tests.txt`` (``gld_top_NAME``) and runs with ``make 
      - the same with ``TIMEOUT`` 500, accept 65 allocated once entry 0 has left, then two
        fragments tagged 63 from each chip with the BCIDs of accepts 64 and 65
      - missed accept only for the accept right after the header's
+   * - ``epoch_edges``
+     - commits whose write completes on the edge before, on and after an L1 accept, with
+       timeout, filter and uplink map changed at each commit
+     - the epoch of each event at its accept edge, checked against the reference model
+   * - ``epoch_status``
+     - ``STATUS.EPOCH`` around commits, and commits refused while one is pending
+     - epoch status and refused commits
+   * - ``epoch_full_table``
+     - commits among back-to-back accepts with 64 events open and the tags wrapping
+     - epochs at a full table across the tag wrap
+   * - ``epoch_random``
+     - commits at random edges in random traffic
+     - every event's configuration against the reference model
 
 ``gld_top_random_init`` runs ``random_traffic`` with all registers of ``gld_top`` started from
 random two-state values (the test line's ``random_init=gld_top`` option), on seeds 1 and 2.
