@@ -289,6 +289,12 @@ The verification and implementation documents give the details and say what was 
   same buffer RTL gave -0.27 ns on `5668001` and -0.94 ns beside the event table's deadline
   store, because unrelated changes moved the way synthesis built those paths. The worst
   endpoints are now the check-bit macro's write mask (+0.45 ns) and the error report (+0.51 ns).
+- Sign-off times both corners from one set of parasitics, extracted with the kit's nominal
+  rules, and does not run the timer's constraint checks (untimed endpoints, ports without a
+  delay) in the routed layout. The kit's minimum and maximum extraction rules were not tried.
+- On the RTL of `f65c8be`, `make synth`, `make pnr` and `make gls` ran, and `make equiv` as a
+  whole and `make targets` did not (the event core alone, the top level's wiring and every
+  routed unit were proved).
 - The top level is laid out unit by unit, not as a whole. `make pnr` lays out all nine units
   alone from one configuration and one constraint file, and the top level keeps only their
   wiring and the gates that merge the units' upset flags and each chip's bit-error flags, which
