@@ -295,6 +295,11 @@ The verification and implementation documents give the details and say what was 
 - On the RTL of `f65c8be`, `make synth`, `make pnr` and `make gls` ran, and `make equiv` as a
   whole and `make targets` did not (the event core alone, the top level's wiring and every
   routed unit were proved).
+- Where every accept of a commit's epoch was rejected and the table later empties, the
+  specification does not say whether `STATUS.EPOCH` toggles for that commit, and
+  `gld_top_epoch_status` prints what happened without checking it. With an uplink held, the
+  reference model can expect a refused commit after the design's pending commit has cleared, so
+  the epoch tests avoid that case.
 - The top level is laid out unit by unit, not as a whole. `make pnr` lays out all nine units
   alone from one configuration and one constraint file, and the top level keeps only their
   wiring and the gates that merge the units' upset flags and each chip's bit-error flags, which
