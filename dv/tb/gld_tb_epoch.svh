@@ -131,15 +131,15 @@ function automatic void epoch_check_events(int slow_chip = -1, int unsigned slow
       epoch_events_checked++;
       if (offset >= -1 && offset <= 1) epoch_events_near++;
       if (s.map[id[3:0]] != u)
-        tb_error($sformatf("event 0x%08h accepted on edge %0d (commit edge %+0d) on uplink %0d, its epoch's map 0x%04h names uplink %0d",
+        tb_error($sformatf("event 0x%08h accepted on edge %0d (commit edge %0d) on uplink %0d, its epoch's map 0x%04h names uplink %0d",
                            id, accept_cycles[id], offset, u, s.map[15:0], s.map[id[3:0]]));
       for (int c = 0; c < NumChips; c++) begin
         bit [31:0] header = boards[u].event_chip_headers[id][32*c+:32];
         if (header[24:13] > s.filter[27:16])
-          tb_error($sformatf("event 0x%08h accepted on edge %0d (commit edge %+0d): chip %0d kept %0d records, its epoch's cap is %0d",
+          tb_error($sformatf("event 0x%08h accepted on edge %0d (commit edge %0d): chip %0d kept %0d records, its epoch's cap is %0d",
                              id, accept_cycles[id], offset, c, header[24:13], s.filter[27:16]));
         if (c == slow_chip && header[25] != (s.timeout >= slow_timeout))
-          tb_error($sformatf("event 0x%08h accepted on edge %0d (commit edge %+0d): slow chip %0d %s with its epoch's timeout %0d",
+          tb_error($sformatf("event 0x%08h accepted on edge %0d (commit edge %0d): slow chip %0d %s with its epoch's timeout %0d",
                              id, accept_cycles[id], offset, c, header[25] ? "present" : "missing", s.timeout));
       end
     end
