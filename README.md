@@ -300,6 +300,9 @@ The verification and implementation documents give the details and say what was 
   `gld_top_epoch_status` prints what happened without checking it. With an uplink held, the
   reference model can expect a refused commit after the design's pending commit has cleared, so
   the epoch tests avoid that case.
+- `gld_top_epoch_full_table` is left out of coverage: under Verilator's random stream its seed 1
+  puts no commit at a full table and no rejected accept next to a commit, so its own placement
+  checks fail there (`dv/coverage_skip.txt`). It passes in `make test` on seeds 1 to 3.
 - The top level is laid out unit by unit, not as a whole. `make pnr` lays out all nine units
   alone from one configuration and one constraint file, and the top level keeps only their
   wiring and the gates that merge the units' upset flags and each chip's bit-error flags, which
